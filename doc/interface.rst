@@ -1,0 +1,713 @@
+.. ============================================================================
+.. interface.rst  Cupar-NPU interface specification
+.. ============================================================================
+
+##################################
+Cupar-NPU Interface Specification
+##################################
+
+Cupar-NPU is an inference engine for decoder-only language models. It has one
+clock, one synchronous active-low reset, an APB4 register slave, one 256-bit
+AXI4 master for all system-memory traffic, two 32x32 matrix cores with FI32
+accumulation, and a 512 KiB banked scratchpad (the gbuf). The host writes
+64-byte commands into rings in system memory and announces them by writing the
+ring's tail register. Everything that is visible at the ports and registers is
+specified here. Where two requests can meet on one address or resource, the
+outcome is given, or the order is stated to be free.
+
+.. contents::
+   :depth: 2
+
+1 Parameters
+============
+
+The build parameters are fixed in the package ``cpr_pkg``. The top-level
+parameters of ``cpr_npu`` document the build and must equal the package
+values. The reduced build is selected with the define ``CPR_REDUCED`` and
+exists so that place and route can run one small core.
+
+.. table:: Build parameters
+
+   ============  =======  =======  ===============================================
+   Parameter     Default  Reduced  Meaning
+   ============  =======  =======  ===============================================
+   BLOCK         32       8        Array side and block length. A word is
+                                   8 x BLOCK bits.
+   NUM_CORES     2        1        Matrix cores
+   NUM_BANKS     16       2        gbuf banks
+   BANK_WORDS    1024     1024     Words per bank
+   NUM_RINGS     2        2        Command rings
+   AXI_ID_W      2        2        AXI ID width (four IDs)
+   ============  =======  =======  ===============================================
+
+The widths that follow from them are listed below for the default build.
+
+.. table:: Derived widths (default build)
+
+   ================  =====  ==========================================
+   Name              Value  Meaning
+   ================  =====  ==========================================
+   WORD_W            256    gbuf word and AXI data width in bits
+   GADDR_W           14     gbuf word address
+   AXI_ADDR_W        40     system byte address
+   NUM_TAGS          16     command tags in flight
+   NUM_REGIONS       32     gbuf regions of 512 words (16 KiB)
+   NUM_SYNC_IDS      16     sync identifiers, 8-bit counters
+   ================  =====  ==========================================
+
+2 Ports
+=======
+
+All ports are synchronous to ``i_clk``. Inputs are sampled and outputs change
+at its rising edge. The port list of ``cpr_npu`` is given below.
+
+.. table:: Top-level ports
+
+   ==================  ===  =====  ===============================================
+   Port                Dir  Width  Function
+   ==================  ===  =====  ===============================================
+   i_clk               in   1      Clock, 450 MHz
+   i_rst_n             in   1      Synchronous reset, active low
+   i_apb_psel          in   1      APB4 select
+   i_apb_penable       in   1      APB4 enable
+   i_apb_pwrite        in   1      APB4 write
+   i_apb_paddr         in   12     APB4 byte address
+   i_apb_pwdata        in   32     APB4 write data
+   i_apb_pstrb         in   4      APB4 write strobes
+   i_apb_pprot         in   3      APB4 protection (ignored)
+   o_apb_pready        out  1      APB4 ready
+   o_apb_prdata        out  32     APB4 read data
+   o_apb_pslverr       out  1      APB4 error
+   o_axi_aw*           out         AXI4 write address: id (2), addr (40),
+                                   len (8), size (3), burst (2), lock (1),
+                                   cache (4), prot (3), valid; i_axi_awready
+   o_axi_w*            out         AXI4 write data: data (256), strb (32),
+                                   last, valid; i_axi_wready
+   i_axi_b*            in          AXI4 write response: id (2), resp (2),
+                                   valid; o_axi_bready
+   o_axi_ar*           out         AXI4 read address, as for write address;
+                                   i_axi_arready
+   i_axi_r*            in          AXI4 read data: id (2), data (256),
+                                   resp (2), last, valid; o_axi_rready
+   o_irq               out  1      Level interrupt
+   o_sync_out_req      out  1      Outbound sync request
+   o_sync_out_id       out  4      Outbound sync ID
+   o_sync_out_peer     out  4      Outbound peer number
+   i_sync_out_ack      in   1      Outbound sync acknowledge
+   i_sync_in_req       in   1      Inbound sync request
+   i_sync_in_id        in   4      Inbound sync ID
+   o_sync_in_ack       out  1      Inbound sync acknowledge
+   i_stop_req          in   1      Quiesce request
+   o_idle_ack          out  1      Quiesce acknowledge
+   ==================  ===  =====  ===============================================
+
+The AXI master issues INCR bursts of full 32-byte beats (size 5), lock 0,
+cache 4'b0011 and prot 3'b000. A sync transfer takes place in a cycle in which
+request and acknowledge are both high.
+
+3 Number Formats
+================
+
+3.1 Elements and Blocks
+-----------------------
+
+An MXINT8 block holds BLOCK signed 8-bit elements m and one signed 8-bit
+exponent E. Element i has the value m x 2^E. Every element value from -128 to
+127 is legal. An MXINT4 block holds BLOCK signed 4-bit elements and one signed
+8-bit exponent, and its elements are sign-extended to eight bits wherever they
+are used. Blocks run along the reduction axis of the operation that consumes
+them. An all-zero block produced by the NPU carries the exponent -128.
+
+3.2 FI32
+--------
+
+An FI32 value is a 32-bit word with a signed 8-bit exponent E in bits 31:24
+and a signed 24-bit fraction F in bits 23:0. Its value is F x 2^E. The
+encodings below are fixed.
+
+.. table:: FI32 special encodings
+
+   ===============  ===========  ===========  ======================================
+   Name             E            F            Use
+   ===============  ===========  ===========  ======================================
+   Zero             0            0            The only encoding of zero (word 0)
+   Mask             127          -2^23        Reserved, minus infinity for MAX
+   Largest          127          2^23 - 1     Positive saturation
+   Most negative    127          -(2^23 - 1)  Negative saturation
+   ===============  ===========  ===========  ======================================
+
+A result is normalized. It is either zero, or F is non-zero and bits 23 and 22
+of F differ, or E is -128 (the smallest exponent, where a fraction of any size
+is kept). F = -2^23 is a normal fraction for every E below 127.
+
+**Rounding.** Every operation computes its exact result first and rounds it
+once. To round an exact value v to FI32, choose the exponent E as the smallest
+value of at least -128 for which round(v / 2^E) fits in 24 signed bits, where
+round() is round to nearest with ties to even. F is that rounded quotient. If
+F is zero the result is the zero encoding. If after rounding the value lies
+outside plus or minus (2^23 - 1) x 2^127 the result saturates symmetrically to
+Largest or Most negative. The mask code is therefore never produced by
+rounding or saturation.
+
+**Add.** The sum of two FI32 values is the exact sum rounded as above. A
+difference of exponents beyond 24 bits is covered by the same rule: the larger
+operand is returned unless the smaller one changes its rounding. If either
+operand is the mask code, the result is the mask code.
+
+**Multiply.** The product of two FI32 values is the exact product rounded as
+above. If either operand is the mask code, the result is the mask code, even
+when the other operand is zero.
+
+**Accumulate.** A TMATMUL block product is the exact integer dot product S of
+two blocks (at most 21 signed bits) with the exponent Ea + Eb. The accumulator
+adds S x 2^(Ea + Eb) to its running FI32 value by the add rule. The first K
+step of a tile adds to zero, so it is the rounding of S x 2^(Ea + Eb) alone.
+A running value equal to the mask code stays the mask code.
+
+3.3 Conversions
+---------------
+
+**MXINT8 to FI32.** Element m with block exponent E converts to the FI32
+rounding of m x 2^E, which is exact. When the command marks the input as a
+masked tensor, an element of -128 converts to the mask code instead.
+
+**FI32 to MXINT8 (requantization).** A block of BLOCK FI32 values is
+requantized as follows.
+
+1. Emax is the largest exponent E among the values that are neither zero nor
+   the mask code. If there is none, the block exponent is -128 and every
+   element is 0, except that masked values are written as -128.
+2. The block exponent is Eb = min(Emax + 16, 127).
+3. Each value F x 2^E that is not masked becomes the element
+   m = round(F x 2^(E - Eb)), rounded to nearest even and saturated to the
+   range -128 to 127. When the command marks the output as a masked tensor
+   the range is -127 to 127, so that -128 is left for the mask.
+4. A masked value is written as -128.
+
+The requantized block of a tile row is the row word. Its exponent goes into
+the tile's exponent word.
+
+4 Tensors and Tiles
+===================
+
+4.1 Tile Layout
+---------------
+
+Tensors are stored in tiles, in the gbuf and in system memory alike, with the
+same words in the same order. A tile holds up to BLOCK rows of one block each.
+The table below gives the word layout of each tile type.
+
+.. table:: Tile layouts
+
+   ==========  =====================  ============================================
+   Type        Words                  Layout
+   ==========  =====================  ============================================
+   MXINT8      1 + R                  Word 0 holds the row exponents, byte r for
+                                      row r. Word 1 + r holds row r, element i
+                                      in byte i.
+   MXINT4      1 + ceil(R / 2)        Word 0 as above. Word 1 + j holds row 2j
+                                      in its low half and row 2j + 1 in its
+                                      high half, element i in nibble i.
+   FI32        4 x R                  Row r takes words 4r to 4r + 3, value i
+                                      of the row in bits 32(i mod 8) + 31 down
+                                      to 32(i mod 8) of word 4r + i / 8.
+   ==========  =====================  ============================================
+
+R is the number of valid rows of the tile. Rows and elements that are missing
+from a partial tile read as zero and are never written. The exponent byte of
+a missing row is written as -128 (0x80) when the NPU writes an exponent word.
+In the reduced build a FI32 row still takes four words of 64 bits.
+
+4.2 Tile Pitches
+----------------
+
+Every tensor operand of a command carries its base word address and two tile
+pitches in words: pitch_k between successive tiles along the block axis and
+pitch_g between successive groups of BLOCK rows. Tile (g, k) of a tensor
+starts at base + g x pitch_g + k x pitch_k. A pitch that is used (more than
+one tile along its axis) must be at least the size of the largest tile it
+holds. A tensor that grows in place, such as a KV cache, uses full-size
+pitches (33 words for MXINT8 and 17 for MXINT4 at BLOCK = 32).
+
+An FI32 vector holds one value per index, value i in lane i mod 8 of word
+base + i / 8.
+
+5 Commands
+==========
+
+5.1 Common Rules
+----------------
+
+A command is 64 bytes, sixteen little-endian dwords. Byte 0 is bits 7:0 and
+dword d is bits 32d + 31 to 32d. Byte 0 holds the opcode. Every field not
+listed for a class is reserved and must be zero. A field outside its stated
+range, a non-zero reserved field, or an unknown opcode makes the command
+malformed. A malformed command aborts its job (section 7). Engines that are
+not built yet reject their commands as unsupported, which also aborts the
+job. The opcodes are listed below.
+
+.. table:: Opcodes
+
+   ======  =========  =============  ===========================================
+   Code    Class      Engine         Built
+   ======  =========  =============  ===========================================
+   0x00    (invalid)  none           Always malformed
+   0x01    JOB        command        yes
+   0x02    DMA        DMA            yes
+   0x03    TMATMUL    core           yes, zero init, MXINT8/FI32/no output
+   0x04    POST       core (PPA)     no, rejected as unsupported
+   0x05    REDUCE     core (PPA)     no, rejected as unsupported
+   0x06    TMU        tensor unit    no, rejected as unsupported
+   0x07    SYNC       command        no, rejected as unsupported
+   0x08    FENCE      command        yes
+   ======  =========  =============  ===========================================
+
+Word addresses in commands are 16-bit fields. An address or any word that a
+command touches at or beyond the gbuf size (16,384 words) makes the command
+malformed.
+
+5.2 JOB
+-------
+
+A job is a JOB command followed by the rest of its commands. The job's length
+counts every command of the job, the JOB included.
+
+.. table:: JOB fields
+
+   ===========  ==========  ============================================
+   Field        Bits        Meaning
+   ===========  ==========  ============================================
+   opcode       dw0[7:0]    0x01
+   irq          dw0[8]      Raise the job-done interrupt of the ring
+   length       dw1[15:0]   Commands in the job, 1 to 65,535
+   ===========  ==========  ============================================
+
+5.3 FENCE
+---------
+
+FENCE waits until every earlier command of its job has completed. With irq
+set it then raises the fence interrupt.
+
+.. table:: FENCE fields
+
+   ===========  ==========  ============================================
+   Field        Bits        Meaning
+   ===========  ==========  ============================================
+   opcode       dw0[7:0]    0x08
+   irq          dw0[8]      Raise the fence interrupt when passed
+   ===========  ==========  ============================================
+
+5.4 SYNC
+--------
+
+SIGNAL waits for every earlier command of its job to complete and then
+places (sync_id, peer) in the outbound queue. WAIT holds issue until the
+counter of its sync ID is non-zero, then decrements it.
+
+.. table:: SYNC fields
+
+   ===========  ==========  ============================================
+   Field        Bits        Meaning
+   ===========  ==========  ============================================
+   opcode       dw0[7:0]    0x07
+   wait         dw0[8]      0 SIGNAL, 1 WAIT
+   sync_id      dw1[3:0]    Sync ID
+   peer         dw1[11:8]   Peer number for SIGNAL, zero for WAIT
+   ===========  ==========  ============================================
+
+5.5 DMA
+-------
+
+A DMA command moves count2 x count1 rows of row_bytes bytes each. Row
+(j2, j1), with j1 the inner index, lies at system byte address
+sys_addr + j2 x sys_stride2 + j1 x sys_stride1 (modulo 2^40) and at gbuf word
+gbuf_addr + j2 x gbuf_stride2 + j1 x gbuf_stride1. Byte b of a row sits in
+gbuf word b / 32 of the row, byte lane b mod 32. A load writes
+ceil(row_bytes / 32) words per row and fills the bytes of the last word beyond
+the row with zero. A store writes exactly the row's bytes, with strobes.
+
+.. table:: DMA fields
+
+   =============  ===========  =============================================
+   Field          Bits         Meaning
+   =============  ===========  =============================================
+   opcode         dw0[7:0]     0x02
+   store          dw0[8]       0 load (memory to gbuf), 1 store
+   sys_addr       dw2[7:0],    40-bit byte address, any alignment
+                  dw1[31:0]
+   gbuf_addr      dw3[15:0]    Word address of the first row
+   row_bytes      dw4[15:0]    1 to 65,535
+   count1         dw5[15:0]    Rows in the inner dimension, at least 1
+   count2         dw5[31:16]   Repeats of the inner dimension, at least 1
+   sys_stride1    dw6          Bytes between inner rows
+   sys_stride2    dw7          Bytes between outer repeats
+   gbuf_stride1   dw8[15:0]    Words between inner rows
+   gbuf_stride2   dw8[31:16]   Words between outer repeats
+   =============  ===========  =============================================
+
+A DMA command is malformed if the last gbuf word of its last row lies at or
+beyond the gbuf size, computed without wrap. Bursts are INCR, at most 16
+beats, never cross a 4 KB boundary, and all bursts of one row use one AXI ID.
+Successive rows rotate through the four IDs.
+
+5.6 TMATMUL
+-----------
+
+TMATMUL computes OUT = IN0 x IN1^T for IN0 of M rows and IN1 of N rows, both
+of K blocks. The stationary operand is held in the array one tile of BLOCK
+rows by one block at a time. The other operand streams through. The output
+tile is indexed [streamed row][stationary row], so output blocks run along the
+stationary operand's rows. Output tile (i, j), for streamed row group i and
+stationary row group j, is at out_base + i x out_pitch_g + j x out_pitch_k.
+With IN1 stationary the output is OUT blocked along N. With IN0 stationary it
+is OUT^T blocked along M.
+
+The tiles are run with the streamed operand's row groups outermost, the
+stationary operand's row groups in the middle and K blocks innermost. The
+accumulator is initialized to zero for the first K block. A batched TMATMUL
+has up to three N segments that share IN0, M, K, the formats and all pitches.
+Each segment has its own N, IN1 base, output base, stationary choice and
+rotary enable, and runs in segment order. The fields are listed below.
+
+.. table:: TMATMUL fields
+
+   ===============  ===========  =============================================
+   Field            Bits         Meaning
+   ===============  ===========  =============================================
+   opcode           dw0[7:0]     0x03
+   core             dw0[8]       Core, below NUM_CORES
+   nseg_m1          dw0[10:9]    Segments minus one, 0 to 2
+   init             dw0[12:11]   0 zero, 1 causal mask, 2 partial sum
+   in0_fmt          dw0[13]      0 MXINT8, 1 MXINT4
+   in1_fmt          dw0[14]      0 MXINT8, 1 MXINT4
+   out_fmt          dw0[16:15]   0 MXINT8, 1 FI32, 2 none
+   out_masked       dw0[17]      Requantize as a masked tensor (3.3)
+   m                dw1[12:0]    M, 1 to 4,096
+   func             dw1[15:13]   Function, 0 none, 1 exp, 2 reciprocal,
+                                 3 inverse square root, 4 SiLU
+   k                dw1[23:16]   K in blocks, 1 to 128
+   bias_mode        dw1[25:24]   0 off, 1 vector along N, 2 vector along M,
+                                 3 immediate
+   bias_negate      dw1[26]      Subtract the bias
+   scale_mode       dw1[28:27]   Coded as bias_mode
+   combine          dw1[30:29]   0 none, 1 multiply, 2 add
+   in0_base         dw2[15:0]    IN0 base word
+   in0_pitch_k      dw2[31:16]
+   in0_pitch_g      dw3[15:0]
+   in1_pitch_k      dw3[31:16]   Shared by all segments
+   in1_pitch_g      dw4[15:0]
+   out_pitch_k      dw4[31:16]   Shared by all segments
+   out_pitch_g      dw5[15:0]
+   init_base        dw5[31:16]   Partial-sum FI32 tensor base
+   init_a           dw6[15:0]    Partial-sum pitch_k, or query position
+   init_b           dw6[31:16]   Partial-sum pitch_g, or key position
+   seg s: n         dw(7+2s)     N of the segment, 1 to 4,096, bits 12:0
+   seg s: in0_stat  dw(7+2s)     Bit 13, 1 when IN0 is stationary
+   seg s: rotary    dw(7+2s)     Bit 14, rotary enable
+   seg s: in1_base  dw(7+2s)     Bits 31:16
+   seg s: out_base  dw(8+2s)     Bits 15:0
+   bias_arg         dw13         Bias vector base (bits 15:0) or FI32
+                                 immediate
+   scale_arg        dw14         Rescale vector base or FI32 immediate
+   aux_a            dw15[15:0]   Rotary cos base or combine tensor base
+   aux_b            dw15[31:16]  Rotary sin base
+   ===============  ===========  =============================================
+
+The fields of unused segments must be zero. A vector along N is indexed by
+the output's N coordinate, counted across the segments in order, and a vector
+along M by its M coordinate. The hardware picks lane or row indexing from
+each segment's stationary choice. Rotary and combine may not both be enabled.
+
+The checks below make a TMATMUL malformed: a field out of range, a core not
+present, a reserved code (init 3, out_fmt 3, function above 4, combine 3), a
+pitch below the tile size it holds, or any tile of an operand, the output or
+the partial sum reaching beyond the gbuf. Init modes other than zero, the
+post-processing stages (bias, rescale, rotary, function, combine) and more
+than one segment are not built yet, and a TMATMUL that uses them is rejected
+as unsupported.
+
+5.7 POST
+--------
+
+POST runs a gbuf tensor of rows x blocks through the PPA of a core, or loads
+a function table. Its fields are listed below.
+
+.. table:: POST fields
+
+   ===============  ===========  =============================================
+   Field            Bits         Meaning
+   ===============  ===========  =============================================
+   opcode           dw0[7:0]     0x04
+   core             dw0[8]       Core
+   table_load       dw0[9]       Load the table of func from in_base
+   in_fi32          dw0[10]      Input is FI32 (else MXINT8)
+   in_masked        dw0[11]      Input is a masked tensor (3.3)
+   out_fmt          dw0[13:12]   As TMATMUL
+   out_masked       dw0[14]      As TMATMUL
+   rows             dw1[12:0]    1 to 4,096
+   func             dw1[15:13]   As TMATMUL
+   blocks           dw1[23:16]   1 to 128
+   pp controls      dw1[31:24]   As TMATMUL
+   in_base          dw2[15:0]
+   in_pitch_k       dw2[31:16]
+   in_pitch_g       dw3[15:0]
+   out_pitch_k      dw3[31:16]
+   out_base         dw4[15:0]
+   out_pitch_g      dw4[31:16]
+   bias_arg         dw13         As TMATMUL
+   scale_arg        dw14         As TMATMUL
+   aux_a, aux_b     dw15         As TMATMUL
+   ===============  ===========  =============================================
+
+A table load is issued to core 0 only. It reads the table's words from
+in_base (the count of words is fixed per function). POST is not built yet.
+
+5.8 REDUCE
+----------
+
+REDUCE computes a row maximum, sum or sum of squares over a gbuf tensor and
+writes one FI32 value per row as a vector.
+
+.. table:: REDUCE fields
+
+   ===============  ===========  =============================================
+   Field            Bits         Meaning
+   ===============  ===========  =============================================
+   opcode           dw0[7:0]     0x05
+   core             dw0[8]       Core
+   kind             dw0[10:9]    0 max, 1 sum, 2 sum of squares
+   in_fi32          dw0[11]      Input is FI32
+   in_masked        dw0[12]      Input is a masked tensor
+   rows             dw1[12:0]    1 to 4,096
+   blocks           dw1[23:16]   1 to 128
+   in_base          dw2[15:0]
+   in_pitch_k       dw2[31:16]
+   in_pitch_g       dw3[15:0]
+   out_base         dw3[31:16]   FI32 vector, one value per row
+   ===============  ===========  =============================================
+
+REDUCE is not built yet.
+
+5.9 TMU
+-------
+
+TMU moves MXINT8 tile rows with their exponent bytes. Copy moves rows rows
+from (src_base, src_row) to (dst_base, dst_row), repeated count1 x count2
+times with the strides given in words. Zero fill writes rows of zero with the
+exponent -128 at the destination. V append inserts element BLOCK-wise: for
+each of count1 blocks, the source row (a block along channels) is merged into
+position dst_row of every row of the destination tile, and each merged block
+is the requantization of its exact merged values.
+
+.. table:: TMU fields
+
+   ===============  ===========  =============================================
+   Field            Bits         Meaning
+   ===============  ===========  =============================================
+   opcode           dw0[7:0]     0x06
+   kind             dw0[9:8]     0 copy, 1 zero fill, 2 V append
+   src_base         dw1[15:0]    Source tile
+   src_row          dw1[20:16]   First source row
+   rows             dw1[26:21]   Rows per move, 1 to 32
+   dst_base         dw2[15:0]    Destination tile
+   dst_row          dw2[20:16]   First destination row, or append position
+   count1, count2   dw3          Repeats, at least 1 each
+   src_stride1, 2   dw4          Words
+   dst_stride1, 2   dw5          Words
+   ===============  ===========  =============================================
+
+TMU is not built yet.
+
+6 Command Processing
+====================
+
+6.1 Rings and Jobs
+------------------
+
+There are NUM_RINGS rings. Each has a base byte address (64-byte aligned), a
+size of 2^n commands (n from 1 to 15), a 16-bit tail written by the host and
+a 16-bit fetch pointer kept by the NPU. Both pointers count commands and run
+freely modulo 2^16. Slot p of a ring lies at base + 64 x (p mod size). The
+ring holds tail - fetch commands when that difference, taken as a signed
+16-bit number, is positive, and is empty otherwise. The host keeps the
+difference at most the ring size.
+
+Every job starts with a JOB command. The fetcher reads commands in bursts of
+up to eight, never across a 4 KB boundary or the end of the ring, for the
+running job and, once all of it is fetched, for the next job of the same
+ring. It switches rings only between jobs, round robin among enabled rings
+with work. Jobs are serialized. The first command of a job issues only after
+every command of the previous job has completed. When a job ends the ring's
+completed-job count is incremented, and the job-done interrupt of the ring is
+raised if its JOB asked for it.
+
+A first command of a job that is not a JOB command is a framing error. It is
+logged, and the ring is disabled with its fetch pointer at that command. A
+JOB command inside a job is malformed.
+
+6.2 Issue
+---------
+
+Commands issue in order, at most one a cycle. A command issues when its
+engine can take it. The engine queues hold four DMA commands, two commands
+for each core and two for the tensor unit. Each issued command takes one of
+16 tags, which is freed by the engine's completion event. Every engine
+reports two events per tag. Release means that the command's last gbuf access
+has been performed in its bank. Completion means that the command has no
+effect left outside the NPU. For a store that is its last write response.
+FENCE, SIGNAL and job end wait for completion of every earlier command of the
+job.
+
+The decoder derives from each command the set of gbuf regions that it reads
+and the set that it writes, as the bounding word range of each operand
+divided into regions of 512 words. A 33rd pseudo-region stands for the
+function tables. The region scoreboard that will use these sets is not built
+yet. Until then software separates every gbuf hazard between engines with a
+FENCE: a load and a later TMATMUL on its data, a TMATMUL and a later store of
+its output, and any two commands that write or read the same region.
+
+Hazards in system memory are not tracked. Any two system-memory transfers
+that overlap and of which at least one is a store must be separated by a
+FENCE, because writes on different AXI IDs are not ordered.
+
+6.3 Order of Meeting Requests
+-----------------------------
+
+The outcomes below hold where two requests meet.
+
+.. table:: Meeting requests
+
+   =============================================  =============================================
+   Case                                           Outcome
+   =============================================  =============================================
+   Tail write in the cycle a fetch is decided     The fetch uses the old tail. The new commands
+                                                  are fetched by a later burst. None is lost.
+   Ring base or size written while enabled        Refused with PSLVERR, no effect
+   Fetch pointer written while enabled            Refused with PSLVERR, no effect
+   Ring disabled while a job of it runs           The job runs to its end. No further job of
+                                                  the ring starts.
+   Inbound signal in the same cycle as a WAIT     The WAIT sees the counter after the increment
+   on its ID                                      of the cycle before. It passes one cycle
+                                                  later. No signal is lost.
+   APB access during reset                        PREADY is low. No access takes place.
+   APB access during quiesce                      Served normally
+   Two engines on one gbuf bank                   The older request wins, ties by fixed port
+                                                  order. Both complete.
+   Host abort while no job runs                   No effect
+   =============================================  =============================================
+
+7 Errors and Abort
+==================
+
+An AXI error response (SLVERR or DECERR) on a DMA data burst, a malformed or
+unsupported command, or a host abort aborts the running job. Issue stops.
+Commands that have not started are removed from the engine queues and their
+tags freed. Started commands finish, a TMATMUL at its current output tile.
+The DMA issues no new bursts and waits until every outstanding read has
+returned its last beat and every write its response, so every burst retires
+exactly once. Read beats after the error are still written to the gbuf. Tags
+are freed by the normal release and completion rules, and the job ends when
+no tag is in use. At that point the DMA realignment state and ID rotation
+return to their reset values, an error-log entry is written, the error
+interrupt is raised, and the fetcher moves the ring's fetch pointer to the end
+of the job by its length. If the end of the job lies beyond the tail, the
+ring stays empty until the host posts past it (6.1), so commands of an older
+lap are never run.
+
+An error on a command fetch read belongs to the job whose command was being
+fetched. If that job has not started its fetched commands are discarded. In
+every case the ring is disabled until the host enables it again.
+
+The abort completes within the time to retire the DMA's outstanding bursts
+(at most 16 reads and 8 writes) plus the longest output tile of a started
+TMATMUL (K x 32 cycles for the tile plus its drain), plus 64 cycles.
+
+8 Registers
+===========
+
+The APB4 slave has a 12-bit byte address and 32-bit registers. Every access
+completes with one wait state (PREADY is high in the second cycle of the
+access phase). An access to an unmapped address, a write to a read-only
+register, or a write that a register refuses ends with PSLVERR and has no
+effect. Partial strobes are treated as a full write of the strobed bytes.
+The register map is given below.
+
+.. table:: Register map
+
+   =======  ===============  ======  ==============================================
+   Offset   Name             Access  Contents
+   =======  ===============  ======  ==============================================
+   0x000    ID               RO      0x43505231
+   0x004    CONFIG           RO      [7:0] BLOCK, [11:8] NUM_CORES,
+                                     [19:12] NUM_BANKS, [23:20] NUM_RINGS
+   0x008    CONTROL          WO      [0] abort the running job (write 1)
+   0x00C    STATUS           RO      [0] busy, [1] idle acknowledge,
+                                     [2] job running
+   0x010    IRQ_STATUS       W1C     [0] error, [1] fence, [2 + r] job done r
+   0x014    IRQ_ENABLE       RW      As IRQ_STATUS
+   0x020    ERR_STATUS       RO/W1C  [2:0] entries held, [8] overflow.
+                                     Writing bit 31 clears the log.
+   0x030    ERR_n_CAUSE      RO      n = 0 to 3 at 0x030 + 16n:
+                                     [3:0] cause, [5:4] ring, [31:16] command
+                                     index
+   0x034    ERR_n_ADDR_LO    RO      AXI address bits 31:0
+   0x038    ERR_n_ADDR_HI    RO      [7:0] AXI address bits 39:32,
+                                     [9:8] AXI response
+   0x100    RING_r_BASE_LO   RW      r = 0 to 3 at 0x100 + 32r. Bits 31:6 of
+                                     the base, bits 5:0 read as zero
+   0x104    RING_r_BASE_HI   RW      [7:0] base bits 39:32
+   0x108    RING_r_SIZE      RW      [3:0] n, size 2^n commands, 1 to 15
+   0x10C    RING_r_TAIL      RW      [15:0] tail (doorbell)
+   0x110    RING_r_FETCH     RW      [15:0] fetch pointer, writable while
+                                     disabled
+   0x114    RING_r_ENABLE    RW      [0] enable. Cleared by the NPU on a
+                                     framing or fetch error
+   0x118    RING_r_JOBS      RO      Completed jobs, 32 bits, wraps
+   0x200    SYNC_COUNT_i     RW      i = 0 to 15 at 0x200 + 4i, [7:0] counter
+   0x300    BUSY_e_LO        RO      e = 0 to 7 at 0x300 + 16e, busy cycles
+                                     bits 31:0
+   0x304    BUSY_e_HI        RO      Bits 47:32
+   0x308    STALL_e_LO       RO      Stall cycles bits 31:0
+   0x30C    STALL_e_HI       RO      Bits 47:32
+   =======  ===============  ======  ==============================================
+
+Engines are numbered 0 command processor, 1 DMA, 2 tensor unit, 3 + c core c.
+Registers of rings, engines or log entries that the build does not have are
+unmapped. The error causes are listed below.
+
+.. table:: Error causes
+
+   =====  ==================================================
+   Code   Cause
+   =====  ==================================================
+   1      AXI error response on a DMA data burst
+   2      AXI error response on a command fetch
+   3      Malformed command
+   4      Unsupported command
+   5      Framing error (first command of a job not JOB)
+   6      Host abort
+   7      Sync counter overflow
+   =====  ==================================================
+
+The error log holds four entries in arrival order. An error that finds it full
+sets the overflow flag and is dropped. The interrupt output is high while any
+bit of IRQ_STATUS AND IRQ_ENABLE is set.
+
+9 Reset and Quiesce
+===================
+
+Reset is synchronous and active low, for the one clock domain. While
+``i_rst_n`` is low no port accepts or offers a transfer: ARVALID, AWVALID,
+WVALID, RREADY, BREADY, PREADY, the sync request and acknowledge outputs and
+the interrupt are low. Control state is reset, datapath registers and RAM
+contents are not. Registers return to zero, rings are disabled, queues are
+empty and the sync counters are zero. A signal still in the outbound sync
+queue is lost. The first cycle with ``i_rst_n`` high accepts an APB access and
+a doorbell.
+
+AXI4 cannot cancel a burst. Reset may therefore be applied while the AXI port
+is busy only if the interconnect port is reset with the NPU. Otherwise the NPU
+is quiesced first. While ``i_stop_req`` is high the NPU issues no new AR or
+AW, finishes the W beats of accepted writes and drives ``o_idle_ack`` high
+once every read and write has retired. Command issue pauses too. When
+``i_stop_req`` falls, work resumes where it stopped.

@@ -1,0 +1,382 @@
+// ============================================================================
+// cpr_npu.sv  Cupar-NPU top level
+// ============================================================================
+module cpr_npu
+  import cpr_pkg::*;
+  import cpr_cmd_pkg::*;
+#(
+  parameter int unsigned P_BLOCK     = cpr_pkg::BLOCK,
+  parameter int unsigned P_NUM_CORES = cpr_pkg::NUM_CORES,
+  parameter int unsigned P_NUM_BANKS = cpr_pkg::NUM_BANKS,
+  parameter int unsigned P_NUM_RINGS = cpr_pkg::NUM_RINGS
+) (
+  input  logic                    i_clk,
+  input  logic                    i_rst_n,
+
+  // APB4 slave
+  input  logic                    i_apb_psel,
+  input  logic                    i_apb_penable,
+  input  logic                    i_apb_pwrite,
+  input  logic [APB_ADDR_W-1:0]   i_apb_paddr,
+  input  logic [APB_DATA_W-1:0]   i_apb_pwdata,
+  input  logic [3:0]              i_apb_pstrb,
+  input  logic [2:0]              i_apb_pprot,
+  output logic                    o_apb_pready,
+  output logic [APB_DATA_W-1:0]   o_apb_prdata,
+  output logic                    o_apb_pslverr,
+
+  // AXI4 master, write address
+  output logic [AXI_ID_W-1:0]     o_axi_awid,
+  output logic [AXI_ADDR_W-1:0]   o_axi_awaddr,
+  output logic [7:0]              o_axi_awlen,
+  output logic [2:0]              o_axi_awsize,
+  output logic [1:0]              o_axi_awburst,
+  output logic                    o_axi_awlock,
+  output logic [3:0]              o_axi_awcache,
+  output logic [2:0]              o_axi_awprot,
+  output logic                    o_axi_awvalid,
+  input  logic                    i_axi_awready,
+
+  // AXI4 master, write data
+  output logic [AXI_DATA_W-1:0]   o_axi_wdata,
+  output logic [AXI_STRB_W-1:0]   o_axi_wstrb,
+  output logic                    o_axi_wlast,
+  output logic                    o_axi_wvalid,
+  input  logic                    i_axi_wready,
+
+  // AXI4 master, write response
+  input  logic [AXI_ID_W-1:0]     i_axi_bid,
+  input  logic [1:0]              i_axi_bresp,
+  input  logic                    i_axi_bvalid,
+  output logic                    o_axi_bready,
+
+  // AXI4 master, read address
+  output logic [AXI_ID_W-1:0]     o_axi_arid,
+  output logic [AXI_ADDR_W-1:0]   o_axi_araddr,
+  output logic [7:0]              o_axi_arlen,
+  output logic [2:0]              o_axi_arsize,
+  output logic [1:0]              o_axi_arburst,
+  output logic                    o_axi_arlock,
+  output logic [3:0]              o_axi_arcache,
+  output logic [2:0]              o_axi_arprot,
+  output logic                    o_axi_arvalid,
+  input  logic                    i_axi_arready,
+
+  // AXI4 master, read data
+  input  logic [AXI_ID_W-1:0]     i_axi_rid,
+  input  logic [AXI_DATA_W-1:0]   i_axi_rdata,
+  input  logic [1:0]              i_axi_rresp,
+  input  logic                    i_axi_rlast,
+  input  logic                    i_axi_rvalid,
+  output logic                    o_axi_rready,
+
+  // Interrupt
+  output logic                    o_irq,
+
+  // Outbound sync
+  output logic                    o_sync_out_req,
+  output logic [SYNC_ID_W-1:0]    o_sync_out_id,
+  output logic [SYNC_PEER_W-1:0]  o_sync_out_peer,
+  input  logic                    i_sync_out_ack,
+
+  // Inbound sync
+  input  logic                    i_sync_in_req,
+  input  logic [SYNC_ID_W-1:0]    i_sync_in_id,
+  output logic                    o_sync_in_ack,
+
+  // Quiesce
+  input  logic                    i_stop_req,
+  output logic                    o_idle_ack
+);
+
+  // ==========================================================================
+  // Build check
+  // ==========================================================================
+  // The packages fix every width, so the parameters only document the build
+  // and must agree with them.
+  if (P_BLOCK != BLOCK || P_NUM_CORES != NUM_CORES || P_NUM_BANKS != NUM_BANKS ||
+      P_NUM_RINGS != NUM_RINGS) begin : g_param_mismatch
+    $error("cpr_npu parameters disagree with cpr_pkg");
+  end
+
+  localparam int unsigned NUM_ENGINES = 3 + NUM_CORES;
+
+  // ==========================================================================
+  // Interconnect
+  // ==========================================================================
+  ring_cfg_t    ring_cfg      [NUM_RINGS];
+  ring_status_t ring_status   [NUM_RINGS];
+  logic [NUM_RINGS-1:0]   ring_ptr_load;
+  logic [RING_PTR_W-1:0]  ring_ptr_value;
+  logic                   host_abort;
+  logic [NUM_RINGS-1:0]   job_done;
+  logic                   fence_irq;
+  logic                   err_valid;
+  err_entry_t             err_entry;
+  logic [NUM_SYNC_IDS*SYNC_CNT_W-1:0] sync_count;
+  logic                   sync_wr_valid;
+  logic [SYNC_ID_W-1:0]   sync_wr_id;
+  logic [SYNC_CNT_W-1:0]  sync_wr_data;
+  logic [NUM_ENGINES-1:0] engine_busy;
+  logic [NUM_ENGINES-1:0] engine_stall;
+  logic                   cmd_busy;
+  logic                   cmd_stall;
+
+  fetch_req_t   fetch_req;
+  logic         fetch_req_ready;
+  fetch_rsp_t   fetch_rsp;
+
+  logic         dma_issue_valid;
+  logic         dma_issue_ready;
+  dma_issue_t   dma_issue;
+  tag_event_t   dma_release;
+  tag_event_t   dma_complete;
+  axi_err_t     dma_err;
+  logic         dma_busy;
+  logic         dma_stall;
+
+  logic         core_issue_valid [NUM_CORES];
+  logic         core_issue_ready [NUM_CORES];
+  core_issue_t  core_issue       [NUM_CORES];
+  tag_event_t   core_release     [NUM_CORES];
+  tag_event_t   core_complete    [NUM_CORES];
+  logic         core_busy        [NUM_CORES];
+  logic         core_stall       [NUM_CORES];
+
+  logic         tmu_issue_valid;
+  logic         tmu_issue_ready;
+  tmu_issue_t   tmu_issue;
+  tag_event_t   tmu_release;
+  tag_event_t   tmu_complete;
+
+  logic         abort;
+  logic         abort_done;
+
+  gb_rd_req_t [GB_RD_PORTS-1:0] gb_rd_req;
+  logic       [GB_RD_PORTS-1:0] gb_rd_ready;
+  gb_rd_rsp_t [GB_RD_PORTS-1:0] gb_rd_rsp;
+  gb_wr_req_t [GB_WR_PORTS-1:0] gb_wr_req;
+  logic       [GB_WR_PORTS-1:0] gb_wr_ready;
+  logic       [GB_WR_PORTS-1:0] gb_wr_done;
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+  cpr_csr #(
+    .NUM_ENGINES (NUM_ENGINES)
+  ) u_csr (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_psel           (i_apb_psel),
+    .i_penable        (i_apb_penable),
+    .i_pwrite         (i_apb_pwrite),
+    .i_paddr          (i_apb_paddr),
+    .i_pwdata         (i_apb_pwdata),
+    .i_pstrb          (i_apb_pstrb),
+    .i_pprot          (i_apb_pprot),
+    .o_pready         (o_apb_pready),
+    .o_prdata         (o_apb_prdata),
+    .o_pslverr        (o_apb_pslverr),
+    .o_ring_cfg       (ring_cfg),
+    .i_ring_status    (ring_status),
+    .o_ring_ptr_load  (ring_ptr_load),
+    .o_ring_ptr_value (ring_ptr_value),
+    .o_host_abort     (host_abort),
+    .i_job_done       (job_done),
+    .i_fence_irq      (fence_irq),
+    .i_err_valid      (err_valid),
+    .i_err_entry      (err_entry),
+    .i_sync_count     (sync_count),
+    .o_sync_wr_valid  (sync_wr_valid),
+    .o_sync_wr_id     (sync_wr_id),
+    .o_sync_wr_data   (sync_wr_data),
+    .i_engine_busy    (engine_busy),
+    .i_engine_stall   (engine_stall),
+    .i_idle           (o_idle_ack),
+    .o_irq            (o_irq)
+  );
+
+  // ==========================================================================
+  // Command processor
+  // ==========================================================================
+  cpr_cmd u_cmd (
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_ring_cfg         (ring_cfg),
+    .o_ring_status      (ring_status),
+    .i_ring_ptr_load    (ring_ptr_load),
+    .i_ring_ptr_value   (ring_ptr_value),
+    .i_host_abort       (host_abort),
+    .o_job_done         (job_done),
+    .o_fence_irq        (fence_irq),
+    .o_err_valid        (err_valid),
+    .o_err_entry        (err_entry),
+    .o_fetch_req        (fetch_req),
+    .i_fetch_req_ready  (fetch_req_ready),
+    .i_fetch_rsp        (fetch_rsp),
+    .o_dma_issue_valid  (dma_issue_valid),
+    .o_dma_issue        (dma_issue),
+    .i_dma_issue_ready  (dma_issue_ready),
+    .i_dma_release      (dma_release),
+    .i_dma_complete     (dma_complete),
+    .i_dma_err          (dma_err),
+    .o_core_issue_valid (core_issue_valid),
+    .o_core_issue       (core_issue),
+    .i_core_issue_ready (core_issue_ready),
+    .i_core_release     (core_release),
+    .i_core_complete    (core_complete),
+    .o_tmu_issue_valid  (tmu_issue_valid),
+    .o_tmu_issue        (tmu_issue),
+    .i_tmu_issue_ready  (tmu_issue_ready),
+    .i_tmu_release      (tmu_release),
+    .i_tmu_complete     (tmu_complete),
+    .o_abort            (abort),
+    .o_abort_done       (abort_done),
+    .o_sync_out_req     (o_sync_out_req),
+    .o_sync_out_id      (o_sync_out_id),
+    .o_sync_out_peer    (o_sync_out_peer),
+    .i_sync_out_ack     (i_sync_out_ack),
+    .i_sync_in_req      (i_sync_in_req),
+    .i_sync_in_id       (i_sync_in_id),
+    .o_sync_in_ack      (o_sync_in_ack),
+    .o_sync_count       (sync_count),
+    .i_sync_wr_valid    (sync_wr_valid),
+    .i_sync_wr_id       (sync_wr_id),
+    .i_sync_wr_data     (sync_wr_data),
+    .o_busy             (cmd_busy),
+    .o_stall            (cmd_stall)
+  );
+
+  // ==========================================================================
+  // DMA
+  // ==========================================================================
+  cpr_dma u_dma (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .o_axi_awid        (o_axi_awid),
+    .o_axi_awaddr      (o_axi_awaddr),
+    .o_axi_awlen       (o_axi_awlen),
+    .o_axi_awsize      (o_axi_awsize),
+    .o_axi_awburst     (o_axi_awburst),
+    .o_axi_awlock      (o_axi_awlock),
+    .o_axi_awcache     (o_axi_awcache),
+    .o_axi_awprot      (o_axi_awprot),
+    .o_axi_awvalid     (o_axi_awvalid),
+    .i_axi_awready     (i_axi_awready),
+    .o_axi_wdata       (o_axi_wdata),
+    .o_axi_wstrb       (o_axi_wstrb),
+    .o_axi_wlast       (o_axi_wlast),
+    .o_axi_wvalid      (o_axi_wvalid),
+    .i_axi_wready      (i_axi_wready),
+    .i_axi_bid         (i_axi_bid),
+    .i_axi_bresp       (i_axi_bresp),
+    .i_axi_bvalid      (i_axi_bvalid),
+    .o_axi_bready      (o_axi_bready),
+    .o_axi_arid        (o_axi_arid),
+    .o_axi_araddr      (o_axi_araddr),
+    .o_axi_arlen       (o_axi_arlen),
+    .o_axi_arsize      (o_axi_arsize),
+    .o_axi_arburst     (o_axi_arburst),
+    .o_axi_arlock      (o_axi_arlock),
+    .o_axi_arcache     (o_axi_arcache),
+    .o_axi_arprot      (o_axi_arprot),
+    .o_axi_arvalid     (o_axi_arvalid),
+    .i_axi_arready     (i_axi_arready),
+    .i_axi_rid         (i_axi_rid),
+    .i_axi_rdata       (i_axi_rdata),
+    .i_axi_rresp       (i_axi_rresp),
+    .i_axi_rlast       (i_axi_rlast),
+    .i_axi_rvalid      (i_axi_rvalid),
+    .o_axi_rready      (o_axi_rready),
+    .i_issue_valid     (dma_issue_valid),
+    .i_issue           (dma_issue),
+    .o_issue_ready     (dma_issue_ready),
+    .i_fetch_req       (fetch_req),
+    .o_fetch_req_ready (fetch_req_ready),
+    .o_fetch_rsp       (fetch_rsp),
+    .o_gb_wr_req       (gb_wr_req[GB_WR_DMA]),
+    .i_gb_wr_ready     (gb_wr_ready[GB_WR_DMA]),
+    .i_gb_wr_done      (gb_wr_done[GB_WR_DMA]),
+    .o_gb_rd_req       (gb_rd_req[GB_RD_DMA]),
+    .i_gb_rd_ready     (gb_rd_ready[GB_RD_DMA]),
+    .i_gb_rd_rsp       (gb_rd_rsp[GB_RD_DMA]),
+    .o_release         (dma_release),
+    .o_complete        (dma_complete),
+    .o_err             (dma_err),
+    .i_abort           (abort),
+    .i_abort_done      (abort_done),
+    .i_stop_req        (i_stop_req),
+    .o_idle            (o_idle_ack),
+    .o_busy            (dma_busy),
+    .o_stall           (dma_stall)
+  );
+
+  // ==========================================================================
+  // Global buffer
+  // ==========================================================================
+  cpr_gbuf u_gbuf (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_rd_req   (gb_rd_req),
+    .o_rd_ready (gb_rd_ready),
+    .o_rd_rsp   (gb_rd_rsp),
+    .i_wr_req   (gb_wr_req),
+    .o_wr_ready (gb_wr_ready),
+    .o_wr_done  (gb_wr_done)
+  );
+
+  // ==========================================================================
+  // Matrix cores
+  // ==========================================================================
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
+    localparam int unsigned RD = GB_RD_CORE0 + GB_RD_PER_CORE * c;
+    localparam int unsigned WR = GB_WR_CORE0 + c;
+
+    cpr_core u_core (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_issue_valid  (core_issue_valid[c]),
+      .i_issue        (core_issue[c]),
+      .o_issue_ready  (core_issue_ready[c]),
+      .o_opa_rd_req   (gb_rd_req[RD+1:RD]),
+      .i_opa_rd_ready (gb_rd_ready[RD+1:RD]),
+      .i_opa_rd_rsp   (gb_rd_rsp[RD+1:RD]),
+      .o_ppa_rd_req   (gb_rd_req[RD+2]),
+      .i_ppa_rd_ready (gb_rd_ready[RD+2]),
+      .i_ppa_rd_rsp   (gb_rd_rsp[RD+2]),
+      .o_ppa_wr_req   (gb_wr_req[WR]),
+      .i_ppa_wr_ready (gb_wr_ready[WR]),
+      .i_ppa_wr_done  (gb_wr_done[WR]),
+      .o_release      (core_release[c]),
+      .o_complete     (core_complete[c]),
+      .i_abort        (abort),
+      .o_busy         (core_busy[c]),
+      .o_stall        (core_stall[c])
+    );
+
+    assign engine_busy[3+c]  = core_busy[c];
+    assign engine_stall[3+c] = core_stall[c];
+  end
+
+  // ==========================================================================
+  // Tensor unit ports
+  // ==========================================================================
+  // The tensor unit is not built yet. The decoder rejects TMU commands as
+  // unsupported, so its queue stays empty and its gbuf ports stay idle.
+  assign tmu_issue_ready          = 1'b0;
+  assign tmu_release              = '0;
+  assign tmu_complete             = '0;
+  assign gb_rd_req[GB_RD_TMU]     = '0;
+  assign gb_wr_req[GB_WR_TMU]     = '0;
+
+  // ==========================================================================
+  // Activity counters
+  // ==========================================================================
+  assign engine_busy[0]  = cmd_busy;
+  assign engine_stall[0] = cmd_stall;
+  assign engine_busy[1]  = dma_busy;
+  assign engine_stall[1] = dma_stall;
+  assign engine_busy[2]  = 1'b0;
+  assign engine_stall[2] = 1'b0;
+
+endmodule
