@@ -304,6 +304,13 @@ SIGNAL waits for every earlier command of its job to complete and then
 places (sync_id, peer) in the outbound queue. WAIT holds issue until the
 counter of its sync ID is non-zero, then decrements it.
 
+WAIT holds the issue of its whole ring, and rings are served round robin at
+job boundaries. Two clients whose jobs wait on each other across two NPUs can
+therefore deadlock when the NPUs start their jobs in different orders. Every
+job that contains a WAIT must run on one designated ring of each NPU, and the
+host posts such jobs in the same order on every peer. Other rings carry only
+jobs without WAIT.
+
 .. table:: SYNC fields
 
    ===========  ==========  ============================================
@@ -709,5 +716,6 @@ AXI4 cannot cancel a burst. Reset may therefore be applied while the AXI port
 is busy only if the interconnect port is reset with the NPU. Otherwise the NPU
 is quiesced first. While ``i_stop_req`` is high the NPU issues no new AR or
 AW, finishes the W beats of accepted writes and drives ``o_idle_ack`` high
-once every read and write has retired. Command issue pauses too. When
-``i_stop_req`` falls, work resumes where it stopped.
+once every read and write has retired. Commands keep issuing to the engines,
+whose gbuf work goes on. When ``i_stop_req`` falls, work resumes where it
+stopped.

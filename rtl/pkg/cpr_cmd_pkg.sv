@@ -3,6 +3,9 @@
 // ============================================================================
 package cpr_cmd_pkg;
 
+  // Each unit uses only part of the shared constants
+  /* verilator lint_off UNUSEDPARAM */
+
   import cpr_pkg::*;
 
   // ==========================================================================
@@ -282,5 +285,7 @@ package cpr_cmd_pkg;
     axi_resp_e             resp;
     word_t                 data;
   } fetch_rsp_t;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -3,6 +3,9 @@
 // ============================================================================
 package cpr_core_pkg;
 
+  // Each unit uses only part of the shared constants
+  /* verilator lint_off UNUSEDPARAM */
+
   import cpr_pkg::*;
 
   // ==========================================================================
@@ -60,5 +63,7 @@ package cpr_core_pkg;
     tile_desc_t                        desc;
     fi32_t [DRAIN_LANES-1:0]           value;
   } acc_drain_t;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -3,6 +3,9 @@
 // ============================================================================
 package cpr_pkg;
 
+  // Each unit uses only part of the shared constants
+  /* verilator lint_off UNUSEDPARAM */
+
   // ==========================================================================
   // Build size
   // ==========================================================================
@@ -162,6 +165,8 @@ package cpr_pkg;
     word_t  data;
   } gb_wr_req_t;
 
+  // The bank and row functions each read only part of the address
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [BANK_W-1:0] gb_bank(gaddr_t addr);
     if (NUM_BANKS == 1) begin
       return '0;
@@ -172,6 +177,7 @@ package cpr_pkg;
   function automatic logic [BANK_ROW_W-1:0] gb_row(gaddr_t addr);
     return addr[GADDR_W-1-:BANK_ROW_W];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // Tags, regions and engine events
@@ -223,5 +229,7 @@ package cpr_pkg;
     logic [AXI_ADDR_W-1:0] addr;
     axi_resp_e             resp;
   } err_entry_t;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -152,12 +152,38 @@ module cpr_npu
   logic         abort;
   logic         abort_done;
 
+  logic         apb_pready;
+  logic         irq;
+  logic         axi_awvalid;
+  logic         axi_wvalid;
+  logic         axi_bready;
+  logic         axi_arvalid;
+  logic         axi_rready;
+  logic         sync_out_req;
+  logic         sync_in_ack;
+
   gb_rd_req_t [GB_RD_PORTS-1:0] gb_rd_req;
   logic       [GB_RD_PORTS-1:0] gb_rd_ready;
   gb_rd_rsp_t [GB_RD_PORTS-1:0] gb_rd_rsp;
   gb_wr_req_t [GB_WR_PORTS-1:0] gb_wr_req;
   logic       [GB_WR_PORTS-1:0] gb_wr_ready;
   logic       [GB_WR_PORTS-1:0] gb_wr_done;
+
+  // ==========================================================================
+  // Handshake outputs
+  // ==========================================================================
+  // Registered outputs still hold their last value in the first cycle of a
+  // synchronous reset. Gating with the reset input keeps every port quiet for
+  // the whole time reset is asserted.
+  assign o_apb_pready   = apb_pready && i_rst_n;
+  assign o_irq          = irq && i_rst_n;
+  assign o_axi_awvalid  = axi_awvalid && i_rst_n;
+  assign o_axi_wvalid   = axi_wvalid && i_rst_n;
+  assign o_axi_bready   = axi_bready && i_rst_n;
+  assign o_axi_arvalid  = axi_arvalid && i_rst_n;
+  assign o_axi_rready   = axi_rready && i_rst_n;
+  assign o_sync_out_req = sync_out_req && i_rst_n;
+  assign o_sync_in_ack  = sync_in_ack && i_rst_n;
 
   // ==========================================================================
   // Registers
@@ -174,7 +200,7 @@ module cpr_npu
     .i_pwdata         (i_apb_pwdata),
     .i_pstrb          (i_apb_pstrb),
     .i_pprot          (i_apb_pprot),
-    .o_pready         (o_apb_pready),
+    .o_pready         (apb_pready),
     .o_prdata         (o_apb_prdata),
     .o_pslverr        (o_apb_pslverr),
     .o_ring_cfg       (ring_cfg),
@@ -193,7 +219,7 @@ module cpr_npu
     .i_engine_busy    (engine_busy),
     .i_engine_stall   (engine_stall),
     .i_idle           (o_idle_ack),
-    .o_irq            (o_irq)
+    .o_irq            (irq)
   );
 
   // ==========================================================================
@@ -232,13 +258,13 @@ module cpr_npu
     .i_tmu_complete     (tmu_complete),
     .o_abort            (abort),
     .o_abort_done       (abort_done),
-    .o_sync_out_req     (o_sync_out_req),
+    .o_sync_out_req     (sync_out_req),
     .o_sync_out_id      (o_sync_out_id),
     .o_sync_out_peer    (o_sync_out_peer),
     .i_sync_out_ack     (i_sync_out_ack),
     .i_sync_in_req      (i_sync_in_req),
     .i_sync_in_id       (i_sync_in_id),
-    .o_sync_in_ack      (o_sync_in_ack),
+    .o_sync_in_ack      (sync_in_ack),
     .o_sync_count       (sync_count),
     .i_sync_wr_valid    (sync_wr_valid),
     .i_sync_wr_id       (sync_wr_id),
@@ -261,17 +287,17 @@ module cpr_npu
     .o_axi_awlock      (o_axi_awlock),
     .o_axi_awcache     (o_axi_awcache),
     .o_axi_awprot      (o_axi_awprot),
-    .o_axi_awvalid     (o_axi_awvalid),
+    .o_axi_awvalid     (axi_awvalid),
     .i_axi_awready     (i_axi_awready),
     .o_axi_wdata       (o_axi_wdata),
     .o_axi_wstrb       (o_axi_wstrb),
     .o_axi_wlast       (o_axi_wlast),
-    .o_axi_wvalid      (o_axi_wvalid),
+    .o_axi_wvalid      (axi_wvalid),
     .i_axi_wready      (i_axi_wready),
     .i_axi_bid         (i_axi_bid),
     .i_axi_bresp       (i_axi_bresp),
     .i_axi_bvalid      (i_axi_bvalid),
-    .o_axi_bready      (o_axi_bready),
+    .o_axi_bready      (axi_bready),
     .o_axi_arid        (o_axi_arid),
     .o_axi_araddr      (o_axi_araddr),
     .o_axi_arlen       (o_axi_arlen),
@@ -280,14 +306,14 @@ module cpr_npu
     .o_axi_arlock      (o_axi_arlock),
     .o_axi_arcache     (o_axi_arcache),
     .o_axi_arprot      (o_axi_arprot),
-    .o_axi_arvalid     (o_axi_arvalid),
+    .o_axi_arvalid     (axi_arvalid),
     .i_axi_arready     (i_axi_arready),
     .i_axi_rid         (i_axi_rid),
     .i_axi_rdata       (i_axi_rdata),
     .i_axi_rresp       (i_axi_rresp),
     .i_axi_rlast       (i_axi_rlast),
     .i_axi_rvalid      (i_axi_rvalid),
-    .o_axi_rready      (o_axi_rready),
+    .o_axi_rready      (axi_rready),
     .i_issue_valid     (dma_issue_valid),
     .i_issue           (dma_issue),
     .o_issue_ready     (dma_issue_ready),

@@ -1,0 +1,183 @@
+.. ============================================================================
+.. design_review.rst  Review findings against the architecture
+.. ============================================================================
+
+####################
+Design Review Record
+####################
+
+The architecture was reviewed before design work by working concrete cases
+through it: operations that meet on the same state, full queues, errors and
+resets in mid-operation, and the clock, throughput, area and simulation
+budgets. Each finding below was shown with a failing case, and the
+architecture was changed to remove it. The last column names the test or run
+that covers the finding, or says that none exists yet.
+
+1 Findings of the First Review
+==============================
+
+The findings of the first review are listed below.
+
+.. list-table:: First review
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Reset is applied with reads and half a write burst outstanding while
+       the interconnect keeps running. Stale read beats are taken as the
+       first command fetch after reset and the first new store finishes the
+       orphaned burst.
+     - high
+     - Quiesce handshake (stop request, idle acknowledge). Reset with the
+       AXI port busy is legal only with the interconnect reset as well.
+     - Top-level modes reset_mid and quiesce_reset, each with an APB access
+       and a doorbell in the first cycle after reset.
+   * - R2
+     - After SLVERR the scoreboard is cleared when the last R beat arrives,
+       while the aborted load's last word still waits for its gbuf write.
+       The next job's zero fill of the same region is then overwritten.
+     - high
+     - Nothing is cleared by force. Tags are freed by their own release and
+       completion events, and the job ends only when no tag is in use. The
+       DMA realignment state and ID rotation are reset at that point.
+     - DMA unit test of abort with error injection. The error-then-clean-job
+       top-level test is not written yet (known issues).
+   * - R3
+     - A fetch error on a prefetched command of another ring aborted the
+       running job, and a host abort of a job whose last command was not
+       posted could not find the end of the job.
+     - medium
+     - Jobs start with a JOB command that carries their length. A fetch
+       error belongs to the job whose command was fetched and stops that
+       ring only. Only the running job and the next are prefetched.
+     - Command processor unit tests of fetch errors and of aborting a partly
+       posted job.
+   * - R4
+     - The mask value times a rescale became an ordinary number, and a block
+       of -128 at exponent 127 saturated onto the mask code.
+     - medium
+     - Symmetric saturation. The mask code is reserved, passes every stage
+       unchanged, is left out of the block maximum and requantizes to -128.
+     - Reference-model tests of saturation next to the mask code. ACC unit
+       test corner cases. Rescale is not built yet.
+   * - R5
+     - A late peer signal after a host abort let a retried WAIT pass on
+       stale data. A SIGNAL to a peer in reset kept the abort from ending.
+     - medium
+     - Outbound signals sit in a queue outside the job. Abort leaves the
+       counters unchanged. Counters are readable and writable over APB.
+     - Murphi model of the sync exchange. Sync is not built yet.
+   * - R6
+     - A V append into an empty block kept exponent 0 and rounded small new
+       elements to zero.
+     - high
+     - V append is the requantization of the exact merged values. A block
+       whose older elements are all zero takes the new exponent. Zero fill
+       writes exponent -128.
+     - Not covered yet. The tensor unit is not built.
+   * - R7
+     - A load released its tag when its last-issued burst returned first on
+       another ID. A store released at its last gbuf read let the next job
+       read stale memory.
+     - high
+     - Per-command burst counters in the DMA. Two events per tag, release
+       and completion. FENCE and job end wait for completion.
+     - DMA unit test with reordering across IDs. Top-level random cases with
+       reordering.
+   * - R8
+     - Both cores running a fused exponential share a 16-lane table engine,
+       so each drains at eight values a cycle.
+     - medium
+     - The table engine stays at 16 lanes. The schedule staggers the cores.
+     - Not covered yet. The table engine is not built.
+   * - R9
+     - A K cache tile with four valid rows took five words, so an append
+       overwrote the next tile's exponent word.
+     - medium
+     - Every tensor operand carries its own tile pitches. A pitch below its
+       tile size is a malformed command.
+     - Decoder unit test of short pitches. Top-level partial-tile cases.
+   * - R10
+     - Sixteen-lane lookups with large tables put the table engine and
+       reduction unit near 11 % of the area against a 6 % limit.
+     - high
+     - Table sizes are set with the reference model before RTL.
+     - Not covered yet. The table engine is not built.
+   * - R11
+     - With one operand per read port the streamed port needs 103 % of its
+       cycles, and loading the whole input first costs about 5,000 cycles.
+     - medium
+     - The two read ports of a core form one fetch engine for both operands.
+       The schedule slices N and starts after the first tiles land.
+     - Core unit test of the streamed row rate. The 85 % utilization run is
+       not built yet.
+   * - R12
+     - The long target runs may not fit the CI time aim.
+     - medium
+     - The simulator rate is measured and the suite sized from it. Long runs
+       are separate make jobs.
+     - README, simulator rate figure.
+
+2 Findings of the Second Review
+===============================
+
+A second review of the architecture and requirements found the cases below.
+Each was settled in the specification, and the last column gives its state.
+
+.. list-table:: Second review
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A job of length 20 is posted up to slot 8 and aborted. Skipping to
+       the end of the job moves the fetch pointer past the tail, so the
+       ring seems to hold 52 commands and stale commands of the previous
+       lap run.
+     - high
+     - Ring pointers run freely modulo 2^16 and the ring is empty while
+       tail minus fetch, as a signed number, is not positive. After the skip
+       the ring stays empty until the host posts past the end of the job.
+     - Command processor unit test of a partly posted job with an error.
+   * - S2
+     - A masked score requantized to MXINT8 is stored as -128, which reads
+       back as a real -2.0 in a later softmax.
+     - medium
+     - A masked-tensor flag on requantization limits real values to -127 and
+       keeps -128 for the mask. The same flag on an MXINT8 input decodes
+       -128 as the mask. Without it, -128 is a number.
+     - Reference-model tests of masked requantization. The input stage is
+       not built yet.
+   * - S3
+     - Two clients that exchange sync signals over two NPUs deadlock when
+       round robin starts different clients' jobs on the two NPUs.
+     - medium
+     - Every job that contains a WAIT runs on one designated ring of each
+       NPU, posted in the same order on every peer.
+     - Murphi model of the sync exchange. Sync is not built yet.
+   * - S4
+     - A batched Q/K/V projection applies V's channel bias along tokens,
+       because the bias source is shared by segments of opposite
+       stationary choice.
+     - medium
+     - Bias and rescale vectors are defined along the output's N or M axis
+       and indexed per segment. The hardware derives lane or row from each
+       segment's stationary choice.
+     - Specification only. Bias, rescale and segments are not built yet.
+   * - S5
+     - Two overlapping stores are committed out of order on different AXI
+       IDs, so older data lands last.
+     - medium
+     - Any two overlapping system-memory transfers of which one is a store
+       are separated by a FENCE. The memory model commits writes out of
+       order across IDs.
+     - Top-level backpressure mode with write reordering.

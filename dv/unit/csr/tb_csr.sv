@@ -1,0 +1,440 @@
+// ============================================================================
+// tb_csr.sv  Register block test against the software header
+// ============================================================================
+// Every offset and bit used here comes from the C register header through
+// DPI, so a mismatch between header and register block fails the test.
+module tb_csr;
+
+  import cpr_pkg::*;
+  import cpr_cmd_pkg::*;
+
+  localparam int unsigned NUM_ENGINES = 3 + NUM_CORES;
+  localparam int unsigned WATCHDOG = 200000;
+
+  // Header names, in the order of csr_header.c
+  typedef enum int {
+    H_ID,
+    H_ID_VALUE,
+    H_CONFIG,
+    H_CONTROL,
+    H_STATUS,
+    H_IRQ_STATUS,
+    H_IRQ_ENABLE,
+    H_IRQ_ERROR,
+    H_IRQ_FENCE,
+    H_IRQ_JOB_DONE,
+    H_ERR_STATUS,
+    H_ERR_CAUSE,
+    H_ERR_ADDR_LO,
+    H_ERR_ADDR_HI,
+    H_RING_BASE_LO,
+    H_RING_BASE_HI,
+    H_RING_SIZE,
+    H_RING_TAIL,
+    H_RING_FETCH,
+    H_RING_ENABLE,
+    H_RING_JOBS,
+    H_SYNC_COUNT,
+    H_BUSY_LO,
+    H_BUSY_HI,
+    H_STALL_LO,
+    H_STALL_HI,
+    H_ERR_OVERFLOW,
+    H_ERR_CLEAR,
+    H_CONTROL_ABORT,
+    H_STATUS_BUSY,
+    H_STATUS_IDLE,
+    H_STATUS_RUNNING
+  } hdr_e;
+
+  import "DPI-C" function int unsigned cpr_hdr(
+    input int which,
+    input int index
+  );
+
+  function automatic logic [APB_ADDR_W-1:0] reg_at(hdr_e name, int index = 0);
+    return APB_ADDR_W'(cpr_hdr(int'(name), index));
+  endfunction
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+  logic                                       clk;
+  logic                                       rst_n;
+  logic                                       psel;
+  logic                                       penable;
+  logic                                       pwrite;
+  logic         [             APB_ADDR_W-1:0] paddr;
+  logic         [             APB_DATA_W-1:0] pwdata;
+  logic         [                        3:0] pstrb;
+  logic                                       pready;
+  logic         [             APB_DATA_W-1:0] prdata;
+  logic                                       pslverr;
+  ring_cfg_t                                  ring_cfg      [NUM_RINGS];
+  ring_status_t                               ring_status   [NUM_RINGS];
+  logic         [              NUM_RINGS-1:0] ptr_load;
+  logic         [             RING_PTR_W-1:0] ptr_value;
+  logic                                       host_abort;
+  logic         [              NUM_RINGS-1:0] job_done;
+  logic                                       fence_irq;
+  logic                                       err_valid;
+  err_entry_t                                 err_entry;
+  logic         [NUM_SYNC_IDS*SYNC_CNT_W-1:0] sync_count;
+  logic                                       sync_wr_valid;
+  logic         [              SYNC_ID_W-1:0] sync_wr_id;
+  logic         [             SYNC_CNT_W-1:0] sync_wr_data;
+  logic         [            NUM_ENGINES-1:0] engine_busy;
+  logic         [            NUM_ENGINES-1:0] engine_stall;
+  logic                                       idle;
+  logic                                       irq;
+
+  cpr_csr #(
+      .NUM_ENGINES(NUM_ENGINES)
+  ) u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_psel          (psel),
+      .i_penable       (penable),
+      .i_pwrite        (pwrite),
+      .i_paddr         (paddr),
+      .i_pwdata        (pwdata),
+      .i_pstrb         (pstrb),
+      .i_pprot         (3'b000),
+      .o_pready        (pready),
+      .o_prdata        (prdata),
+      .o_pslverr       (pslverr),
+      .o_ring_cfg      (ring_cfg),
+      .i_ring_status   (ring_status),
+      .o_ring_ptr_load (ptr_load),
+      .o_ring_ptr_value(ptr_value),
+      .o_host_abort    (host_abort),
+      .i_job_done      (job_done),
+      .i_fence_irq     (fence_irq),
+      .i_err_valid     (err_valid),
+      .i_err_entry     (err_entry),
+      .i_sync_count    (sync_count),
+      .o_sync_wr_valid (sync_wr_valid),
+      .o_sync_wr_id    (sync_wr_id),
+      .o_sync_wr_data  (sync_wr_data),
+      .i_engine_busy   (engine_busy),
+      .i_engine_stall  (engine_stall),
+      .i_idle          (idle),
+      .o_irq           (irq)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // ==========================================================================
+  // Checks
+  // ==========================================================================
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+  int unsigned cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $fatal(1, "watchdog: no finish count_after %0d cycles", WATCHDOG);
+    end
+  end
+
+  task automatic check(input string what, input logic [31:0] seen, input logic [31:0] expected);
+    checks++;
+    if (seen !== expected) begin
+      errors++;
+      $error("%s: expected 0x%08h, seen 0x%08h", what, expected, seen);
+    end
+  endtask
+
+  // Captures of one-cycle outputs
+  logic [ NUM_RINGS-1:0] ptr_load_seen;
+  logic [RING_PTR_W-1:0] ptr_value_seen;
+  logic                  abort_seen;
+  logic                  sync_wr_seen;
+  logic [ SYNC_ID_W-1:0] sync_id_seen;
+  logic [SYNC_CNT_W-1:0] sync_data_seen;
+
+  always @(posedge clk) begin
+    if (|ptr_load) begin
+      ptr_load_seen  <= ptr_load;
+      ptr_value_seen <= ptr_value;
+    end
+    if (host_abort) begin
+      abort_seen <= 1'b1;
+    end
+    if (sync_wr_valid) begin
+      sync_wr_seen   <= 1'b1;
+      sync_id_seen   <= sync_wr_id;
+      sync_data_seen <= sync_wr_data;
+    end
+  end
+
+  // ==========================================================================
+  // APB master
+  // ==========================================================================
+  task automatic apb_access(input logic write, input logic [APB_ADDR_W-1:0] addr,
+                            input logic [31:0] data, input logic [3:0] strb,
+                            output logic [31:0] rdata, output logic err);
+    int unsigned waits = 0;
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = data;
+    pstrb   = strb;
+    @(negedge clk);
+    penable = 1'b1;
+    forever begin
+      @(posedge clk);
+      #0;
+      if (pready) break;
+      waits++;
+      if (waits > 16) $fatal(1, "PREADY timeout at 0x%03h", addr);
+    end
+    rdata = prdata;
+    err   = pslverr;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+  endtask
+
+  task automatic wr(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] data,
+                    input logic expect_err = 1'b0, input logic [3:0] strb = 4'hf);
+    logic [31:0] unused;
+    logic        err;
+    apb_access(1'b1, addr, data, strb, unused, err);
+    check($sformatf("write error flag at 0x%03h", addr), 32'(err), 32'(expect_err));
+  endtask
+
+  task automatic rd(input logic [APB_ADDR_W-1:0] addr, output logic [31:0] data,
+                    input logic expect_err = 1'b0);
+    logic err;
+    apb_access(1'b0, addr, '0, 4'h0, data, err);
+    check($sformatf("read error flag at 0x%03h", addr), 32'(err), 32'(expect_err));
+  endtask
+
+  task automatic rd_check(input string what, input logic [APB_ADDR_W-1:0] addr,
+                          input logic [31:0] expected);
+    logic [31:0] data;
+    rd(addr, data);
+    check(what, data, expected);
+  endtask
+
+  task automatic pulse_error(input err_cause_e cause, input int ring, input int index,
+                             input logic [AXI_ADDR_W-1:0] addr, input axi_resp_e resp);
+    @(negedge clk);
+    err_valid           = 1'b1;
+    err_entry.cause     = cause;
+    err_entry.ring      = RING_W'(ring);
+    err_entry.cmd_index = RING_PTR_W'(index);
+    err_entry.addr      = addr;
+    err_entry.resp      = resp;
+    @(negedge clk);
+    err_valid = 1'b0;
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+  initial begin
+    logic [31:0] data;
+    logic [31:0] expected;
+
+    psel          = 1'b0;
+    penable       = 1'b0;
+    pwrite        = 1'b0;
+    paddr         = '0;
+    pwdata        = '0;
+    pstrb         = '0;
+    job_done      = '0;
+    fence_irq     = 1'b0;
+    err_valid     = 1'b0;
+    err_entry     = '0;
+    engine_busy   = '0;
+    engine_stall  = '0;
+    idle          = 1'b0;
+    sync_count    = '0;
+    abort_seen    = 1'b0;
+    sync_wr_seen  = 1'b0;
+    ptr_load_seen = '0;
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      ring_status[r] = '0;
+    end
+    rst_n = 1'b0;
+
+    // PREADY stays low while reset is held, even with an access pending
+    psel    = 1'b1;
+    penable = 1'b1;
+    paddr   = reg_at(H_ID);
+    repeat (4) begin
+      @(negedge clk);
+      check("PREADY in reset", 32'(pready), 32'd0);
+    end
+    psel    = 1'b0;
+    penable = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // Identification, in the first cycle count_after reset
+    rd_check("ID", reg_at(H_ID), cpr_hdr(H_ID_VALUE, 0));
+    expected = {8'd0, 4'(NUM_RINGS), 8'(NUM_BANKS), 4'(NUM_CORES), 8'(BLOCK)};
+    rd_check("CONFIG", reg_at(H_CONFIG), expected);
+
+    // Reset values
+    rd_check("IRQ_STATUS reset", reg_at(H_IRQ_STATUS), 32'd0);
+    rd_check("IRQ_ENABLE reset", reg_at(H_IRQ_ENABLE), 32'd0);
+    rd_check("ERR_STATUS reset", reg_at(H_ERR_STATUS), 32'd0);
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      rd_check("RING_ENABLE reset", reg_at(H_RING_ENABLE, r), 32'd0);
+      rd_check("RING_TAIL reset", reg_at(H_RING_TAIL, r), 32'd0);
+    end
+
+    // Unmapped and read-only addresses
+    rd(12'hffc, data, 1'b1);
+    wr(reg_at(H_ID), 32'h1, 1'b1);
+    wr(reg_at(H_RING_JOBS, 0), 32'h1, 1'b1);
+    rd(reg_at(H_RING_BASE_LO, NUM_RINGS), data, NUM_RINGS < 4);
+    rd(reg_at(H_BUSY_LO, NUM_ENGINES), data, 1'b1);
+
+    // Ring configuration
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      wr(reg_at(H_RING_BASE_LO, r), 32'h1234_5678 + 32'(r << 12));
+      wr(reg_at(H_RING_BASE_HI, r), 32'h0000_00a0 + 32'(r));
+      wr(reg_at(H_RING_SIZE, r), 32'd6);
+      wr(reg_at(H_RING_SIZE, r), 32'd0, 1'b1);
+      wr(reg_at(H_RING_FETCH, r), 32'h0000_0123 + 32'(r));
+      check("fetch load", 32'(ptr_load_seen), 32'(1 << r));
+      check("fetch value", 32'(ptr_value_seen), 32'h123 + 32'(r));
+      rd_check("BASE_LO", reg_at(H_RING_BASE_LO, r), (32'h1234_5678 + 32'(r << 12)) & ~32'h3f);
+      rd_check("BASE_HI", reg_at(H_RING_BASE_HI, r), 32'h0000_00a0 + 32'(r));
+      rd_check("SIZE", reg_at(H_RING_SIZE, r), 32'd6);
+      check("cfg base", ring_cfg[r].base[31:0], (32'h1234_5678 + 32'(r << 12)) & ~32'h3f);
+      check("cfg base hi", 32'(ring_cfg[r].base[AXI_ADDR_W-1:32]), 32'h0000_00a0 + 32'(r));
+      check("cfg size", 32'(ring_cfg[r].size_log2), 32'd6);
+
+      wr(reg_at(H_RING_ENABLE, r), 32'd1);
+      check("cfg enable", 32'(ring_cfg[r].enable), 32'd1);
+
+      // Refused while enabled
+      wr(reg_at(H_RING_BASE_LO, r), 32'hffff_ffc0, 1'b1);
+      wr(reg_at(H_RING_SIZE, r), 32'd3, 1'b1);
+      ptr_load_seen = '0;
+      wr(reg_at(H_RING_FETCH, r), 32'h0, 1'b1);
+      check("no fetch load while enabled", 32'(ptr_load_seen), 32'd0);
+      rd_check("BASE_LO kept", reg_at(H_RING_BASE_LO, r), (32'h1234_5678 + 32'(r << 12)) & ~32'h3f);
+
+      // Doorbell at any time, with byte strobes
+      wr(reg_at(H_RING_TAIL, r), 32'h0000_0a05);
+      check("cfg tail", 32'(ring_cfg[r].tail), 32'h0a05);
+      wr(reg_at(H_RING_TAIL, r), 32'h0000_ff11, 1'b0, 4'b0001);
+      check("cfg tail strobe", 32'(ring_cfg[r].tail), 32'h0a11);
+
+      // Status from the command processor
+      ring_status[r].fetch_ptr = 16'h00aa + 16'(r);
+      ring_status[r].jobs_done = 32'h0001_0000 + 32'(r);
+      rd_check("FETCH", reg_at(H_RING_FETCH, r), 32'h00aa + 32'(r));
+      rd_check("JOBS", reg_at(H_RING_JOBS, r), 32'h0001_0000 + 32'(r));
+
+      // A stop clears the enable bit
+      @(negedge clk);
+      ring_status[r].stopped = 1'b1;
+      @(negedge clk);
+      @(negedge clk);
+      rd_check("ENABLE count_after stop", reg_at(H_RING_ENABLE, r), 32'd0);
+      ring_status[r].stopped = 1'b0;
+    end
+
+    // Status
+    @(negedge clk);
+    engine_busy[1]         = 1'b1;
+    idle                   = 1'b1;
+    ring_status[0].running = 1'b1;
+    rd_check("STATUS", reg_at(H_STATUS), cpr_hdr(H_STATUS_BUSY, 0) | cpr_hdr(H_STATUS_IDLE, 0
+             ) | cpr_hdr(H_STATUS_RUNNING, 0));
+    engine_busy            = '0;
+    idle                   = 1'b0;
+    ring_status[0].running = 1'b0;
+
+    // Interrupts: set, enable, level, write-one-to-clear
+    @(negedge clk);
+    job_done[NUM_RINGS-1] = 1'b1;
+    fence_irq             = 1'b1;
+    @(negedge clk);
+    job_done  = '0;
+    fence_irq = 1'b0;
+    expected  = cpr_hdr(H_IRQ_JOB_DONE, NUM_RINGS - 1) | cpr_hdr(H_IRQ_FENCE, 0);
+    rd_check("IRQ_STATUS set", reg_at(H_IRQ_STATUS), expected);
+    check("irq masked", 32'(irq), 32'd0);
+    wr(reg_at(H_IRQ_ENABLE), cpr_hdr(H_IRQ_FENCE, 0));
+    @(negedge clk);
+    check("irq enabled", 32'(irq), 32'd1);
+    wr(reg_at(H_IRQ_STATUS), cpr_hdr(H_IRQ_FENCE, 0));
+    @(negedge clk);
+    check("irq cleared", 32'(irq), 32'd0);
+    rd_check("IRQ_STATUS count_after clear", reg_at(H_IRQ_STATUS), cpr_hdr(
+             H_IRQ_JOB_DONE, NUM_RINGS - 1));
+    wr(reg_at(H_IRQ_STATUS), 32'hffff_ffff);
+    rd_check("IRQ_STATUS all clear", reg_at(H_IRQ_STATUS), 32'd0);
+
+    // Error log: four entries, then overflow
+    wr(reg_at(H_IRQ_ENABLE), cpr_hdr(H_IRQ_ERROR, 0));
+    for (int n = 0; n < 5; n++) begin
+      pulse_error(err_cause_e'(n + 1), n % NUM_RINGS, 16'h100 + n, 40'h12_3456_7800 + 40'(n),
+                  AXI_RESP_SLVERR);
+    end
+    @(negedge clk);
+    check("irq on error", 32'(irq), 32'd1);
+    rd_check("ERR_STATUS full", reg_at(H_ERR_STATUS), 32'd4 | cpr_hdr(H_ERR_OVERFLOW, 0));
+    for (int n = 0; n < 4; n++) begin
+      expected = 32'(n + 1) | (32'(n % NUM_RINGS) << 4) | (32'(16'h100 + n) << 16);
+      rd_check("ERR_CAUSE", reg_at(H_ERR_CAUSE, n), expected);
+      rd_check("ERR_ADDR_LO", reg_at(H_ERR_ADDR_LO, n), 32'h3456_7800 + 32'(n));
+      rd_check("ERR_ADDR_HI", reg_at(H_ERR_ADDR_HI, n), 32'h12 | (32'(AXI_RESP_SLVERR) << 8));
+    end
+    wr(reg_at(H_ERR_STATUS), cpr_hdr(H_ERR_CLEAR, 0));
+    rd_check("ERR_STATUS cleared", reg_at(H_ERR_STATUS), 32'd0);
+
+    // Host abort
+    wr(reg_at(H_CONTROL), cpr_hdr(H_CONTROL_ABORT, 0));
+    check("host abort pulse", 32'(abort_seen), 32'd1);
+
+    // Sync counters
+    for (int i = 0; i < NUM_SYNC_IDS; i += 5) begin
+      sync_wr_seen = 1'b0;
+      wr(reg_at(H_SYNC_COUNT, i), 32'h40 + 32'(i));
+      check("sync write", 32'(sync_wr_seen), 32'd1);
+      check("sync id", 32'(sync_id_seen), 32'(i));
+      check("sync data", 32'(sync_data_seen), 32'h40 + 32'(i));
+      sync_count[SYNC_CNT_W*i+:SYNC_CNT_W] = SYNC_CNT_W'(8'h80 + i);
+      rd_check("sync read", reg_at(H_SYNC_COUNT, i), 32'h80 + 32'(i));
+    end
+
+    // Activity counters
+    begin
+      logic [31:0] count_before;
+      logic [31:0] count_after;
+      rd(reg_at(H_BUSY_LO, NUM_ENGINES - 1), count_before);
+      @(negedge clk);
+      engine_busy[NUM_ENGINES-1]  = 1'b1;
+      engine_stall[NUM_ENGINES-1] = 1'b1;
+      repeat (10) @(negedge clk);
+      engine_busy  = '0;
+      engine_stall = '0;
+      rd(reg_at(H_BUSY_LO, NUM_ENGINES - 1), count_after);
+      check("busy counter", count_after - count_before, 32'd10);
+      rd_check("stall counter", reg_at(H_STALL_LO, NUM_ENGINES - 1), 32'd10);
+      rd_check("busy counter high", reg_at(H_BUSY_HI, NUM_ENGINES - 1), 32'd0);
+      rd_check("stall counter high", reg_at(H_STALL_HI, NUM_ENGINES - 1), 32'd0);
+    end
+
+    if (errors != 0) begin
+      $fatal(1, "FAIL tb_csr: %0d of %0d checks failed", errors, checks);
+    end
+    $display("PASS tb_csr: %0d checks", checks);
+    $finish;
+  end
+
+endmodule
