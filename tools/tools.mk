@@ -1,0 +1,37 @@
+# ============================================================================
+# tools.mk  Commands of the installed EDA tools
+# ============================================================================
+# Every command, option and message of the four installed tools lives in this
+# folder. The Makefile calls them only through the names defined here.
+
+# ============================================================================
+# Second simulator
+# ============================================================================
+SIM2          ?= poppy
+SIM2_CACHE    ?= $(BUILD)/sim2-cache
+
+# $(call sim2_run,FILELIST,TOP,SEED,PLUSARGS)
+sim2_run = $(SIM2) sim -f $(1) --top $(2) --seed $(3) --cache $(SIM2_CACHE) $(4)
+
+# $(call sim2_run_random,FILELIST,TOP,SEED,PLUSARGS): flops start random
+sim2_run_random = $(SIM2) sim -f $(1) --top $(2) --seed $(3) --cache $(SIM2_CACHE) \
+                  -initreg random:$(3) $(4)
+
+# ============================================================================
+# Design-rule elaboration
+# ============================================================================
+ELAB_TOOL     ?= gatesyn
+ELAB_BOXES    := fakeram7_256x256 fakeregfile_32x46
+
+# $(call elab_run,TOP,FILELIST,DEFINES)
+elab_run = $(ELAB_TOOL) lint --top $(1) --rules chip --no-latches --check-all \
+           $(foreach b,$(ELAB_BOXES),--blackbox $(b)) --ours syn/asap7_macros.sv \
+           $(3) -f $(2)
+
+# ============================================================================
+# Synthesis
+# ============================================================================
+SYNTH_TOOL    ?= gatesyn
+
+# $(call synth_run,OUTDIR,FILELIST,TOP)
+synth_run = $(SYNTH_TOOL) tools/synth.tcl $(1) $(2) $(3)
