@@ -35,3 +35,12 @@ SYNTH_TOOL    ?= gatesyn
 
 # $(call synth_run,OUTDIR,FILELIST,TOP)
 synth_run = $(SYNTH_TOOL) tools/synth.tcl $(1) $(2) $(3)
+
+# ============================================================================
+# Presence check
+# ============================================================================
+.PHONY: tool-check
+tool-check:
+	@for t in $(SIM2) $(ELAB_TOOL) $(SYNTH_TOOL); do \
+	  command -v $$t >/dev/null || { echo "FAIL: $$t not found"; exit 1; }; \
+	done
