@@ -143,8 +143,11 @@ is kept). F = -2^23 is a normal fraction for every E below 127.
 **Rounding.** Every operation computes its exact result first and rounds it
 once. To round an exact value v to FI32, choose the exponent E as the smallest
 value of at least -128 for which round(v / 2^E) fits in 24 signed bits, where
-round() is round to nearest with ties to even. F is that rounded quotient. If
-F is zero the result is the zero encoding. If after rounding the value lies
+round() is round to nearest with ties to even. F x 2^E is that rounded value,
+written with the smallest exponent at which it is an exact 24-bit fraction.
+This differs from the quotient only when a negative quotient rounds up to
+-2^22, which is written as F = -2^23 at E - 1. If F is zero the result is the
+zero encoding. If after rounding the value lies
 outside plus or minus (2^23 - 1) x 2^127 the result saturates symmetrically to
 Largest or Most negative. The mask code is therefore never produced by
 rounding or saturation.
@@ -208,13 +211,15 @@ The table below gives the word layout of each tile type.
    MXINT4      1 + ceil(R / 2)        Word 0 as above. Word 1 + j holds row 2j
                                       in its low half and row 2j + 1 in its
                                       high half, element i in nibble i.
-   FI32        4 x R                  Row r takes words 4r to 4r + 3, value i
-                                      of the row in bits 32(i mod 8) + 31 down
-                                      to 32(i mod 8) of word 4r + i / 8.
+   FI32        4 x R                  Row r takes words 4r to 4r + 3. Value i
+                                      of the row is in lane i mod (BLOCK / 4)
+                                      of word 4r + i / (BLOCK / 4), lane l
+                                      being bits 32l + 31 down to 32l.
    ==========  =====================  ============================================
 
 R is the number of valid rows of the tile. Rows and elements that are missing
-from a partial tile read as zero and are never written. The exponent byte of
+from a partial tile read as zero. Missing rows are never written, and missing
+elements of a row that is written are written as zero. The exponent byte of
 a missing row is written as -128 (0x80) when the NPU writes an exponent word.
 In the reduced build a FI32 row still takes four words of 64 bits.
 
@@ -229,8 +234,8 @@ one tile along its axis) must be at least the size of the largest tile it
 holds. A tensor that grows in place, such as a KV cache, uses full-size
 pitches (33 words for MXINT8 and 17 for MXINT4 at BLOCK = 32).
 
-An FI32 vector holds one value per index, value i in lane i mod 8 of word
-base + i / 8.
+An FI32 vector holds one value per index, value i in lane i mod (BLOCK / 4)
+of word base + i / (BLOCK / 4).
 
 5 Commands
 ==========
@@ -328,10 +333,12 @@ jobs without WAIT.
 A DMA command moves count2 x count1 rows of row_bytes bytes each. Row
 (j2, j1), with j1 the inner index, lies at system byte address
 sys_addr + j2 x sys_stride2 + j1 x sys_stride1 (modulo 2^40) and at gbuf word
-gbuf_addr + j2 x gbuf_stride2 + j1 x gbuf_stride1. Byte b of a row sits in
-gbuf word b / 32 of the row, byte lane b mod 32. A load writes
-ceil(row_bytes / 32) words per row and fills the bytes of the last word beyond
-the row with zero. A store writes exactly the row's bytes, with strobes.
+gbuf_addr + j2 x gbuf_stride2 + j1 x gbuf_stride1. A word holds BLOCK bytes.
+Byte b of a row sits in gbuf word b / BLOCK of the row, byte lane b mod BLOCK.
+A load writes ceil(row_bytes / BLOCK) words per row and fills the bytes of the
+last word beyond the row with zero. A store writes exactly the row's bytes,
+with strobes. Where rows of one load overlap in the gbuf, the order of their
+writes is free.
 
 .. table:: DMA fields
 
@@ -420,7 +427,15 @@ rotary enable, and runs in segment order. The fields are listed below.
    aux_b            dw15[31:16]  Rotary sin base
    ===============  ===========  =============================================
 
-The fields of unused segments must be zero. A vector along N is indexed by
+The fields of unused segments must be zero. Only the operands that a command
+uses are checked: the output when out_fmt is not none, the partial sum when
+init is 2 (FI32 tiles on the output's grid, init_a its pitch_k and init_b its
+pitch_g), and a bias or rescale vector when its mode selects one. The output
+pitch_k is used when there is more than one stationary row group and must hold
+a tile of min(streamed rows, BLOCK) rows. The output pitch_g is used when there
+is more than one streamed row group and must hold a full tile. A command that
+is both malformed and unsupported is reported as malformed. A JOB of length 0
+is malformed. A WAIT with a non-zero peer is malformed. A vector along N is indexed by
 the output's N coordinate, counted across the segments in order, and a vector
 along M by its M coordinate. The hardware picks lane or row indexing from
 each segment's stationary choice. Rotary and combine may not both be enabled.
@@ -546,7 +561,7 @@ ring. It switches rings only between jobs, round robin among enabled rings
 with work. Jobs are serialized. The first command of a job issues only after
 every command of the previous job has completed. When a job ends the ring's
 completed-job count is incremented, and the job-done interrupt of the ring is
-raised if its JOB asked for it.
+raised if its JOB asked for it. An aborted job ends too and is counted.
 
 A first command of a job that is not a JOB command is a framing error. It is
 logged, and the ring is disabled with its fetch pointer at that command. A

@@ -1,0 +1,170 @@
+# ============================================================================
+# Makefile  Lint, elaboration, model checks and tests
+# ============================================================================
+SHELL       := /bin/bash
+.DEFAULT_GOAL := all
+BUILD       ?= build
+PYTHON      ?= /usr/bin/python3
+VERILATOR   ?= verilator
+SLANG       ?= slang
+NPROC       := $(shell nproc)
+RUN         := dv/bin/run_test
+
+include tools/tools.mk
+-include model/model.mk
+
+# ============================================================================
+# File lists
+# ============================================================================
+RTL_F       := rtl/cpr_npu.f
+RTL_RED_F   := rtl/cpr_npu_reduced.f
+MACRO_F     := dv/macro/macro.f
+TB_F        := dv/tb/tb.f
+TB_RED_F    := dv/tb/tb_reduced.f
+
+# ============================================================================
+# Simulator options
+# ============================================================================
+# Optimised C with no host-specific tuning.
+VL_TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+               --x-assign unique --x-initial unique \
+               -j $(NPROC) -CFLAGS -O2 -CFLAGS -fno-strict-aliasing
+VL_LINT     := --lint-only -Wall
+
+# ============================================================================
+# Known issues: tests that run but may fail, see doc/known_issues.rst
+# ============================================================================
+KNOWN_FAIL  ?=
+
+expect = $(if $(filter $(1),$(KNOWN_FAIL)),xfail,pass)
+
+.PHONY: all lint elab test test-model test-units test-top test-top-sim2 \
+        test-reduced clean help
+
+all: lint elab test
+
+help:
+	@echo "make lint   Verilator -Wall and slang on each shipped build"
+	@echo "make elab   design-rule elaboration of the whole design"
+	@echo "make test   model tests, unit testbenches and top-level tests"
+	@echo "make model  protocol models (outside CI)"
+
+# ============================================================================
+# Lint
+# ============================================================================
+lint:
+	$(VERILATOR) $(VL_LINT) -f $(RTL_F) -f $(MACRO_F) --top-module cpr_npu
+	$(VERILATOR) $(VL_LINT) -f $(RTL_RED_F) -f $(MACRO_F) --top-module cpr_npu
+	$(SLANG) -q -f $(RTL_F) -f $(MACRO_F) --top cpr_npu
+	$(SLANG) -q -f $(RTL_RED_F) -f $(MACRO_F) --top cpr_npu
+	@echo "PASS lint"
+
+# ============================================================================
+# Elaboration: no latch, loop, undriven or multiply driven net
+# ============================================================================
+elab:
+	$(call elab_run,cpr_npu,$(RTL_F),)
+	$(call elab_run,cpr_npu,$(RTL_RED_F),)
+	@echo "PASS elab"
+
+# ============================================================================
+# Tests
+# ============================================================================
+test: test-model test-units test-top test-top-sim2 test-reduced
+	@echo "PASS test"
+
+# Reference model
+test-model:
+	@$(RUN) model $(BUILD)/logs/model.log $(call expect,model) \
+	  bash -c 'cd dv/model && $(PYTHON) -m pytest -q -p no:cacheprovider tests && echo PASS model'
+
+# ----------------------------------------------------------------------------
+# Unit testbenches
+# ----------------------------------------------------------------------------
+UNITS       := csr gbuf dma cmd acc core
+UNIT_TOP_csr  := tb_csr
+UNIT_TOP_gbuf := tb_gbuf
+UNIT_TOP_dma  := tb_dma
+UNIT_TOP_cmd  := tb_cmd
+UNIT_TOP_acc  := tb_acc
+UNIT_TOP_core := tb_core
+UNIT_EXTRA_csr := $(CURDIR)/dv/unit/csr/csr_header.c -CFLAGS -I$(CURDIR)/include
+
+UNIT_BINS   := $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/V$(UNIT_TOP_$(u)))
+
+define unit_rules
+$(BUILD)/unit/$(1)/V$(UNIT_TOP_$(1)): $$(wildcard rtl/*/*.sv dv/unit/$(1)/*) dv/unit/$(1)/$(1).f
+	@mkdir -p $$(@D)
+	$(VERILATOR) $(VL_TB_FLAGS) -f dv/unit/$(1)/$(1).f -f $(MACRO_F) $(UNIT_EXTRA_$(1)) \
+	  --top-module $(UNIT_TOP_$(1)) -Mdir $$(@D)/obj -o ../V$(UNIT_TOP_$(1)) > $$(@D)/build.log 2>&1 \
+	  || (tail -40 $$(@D)/build.log; exit 1)
+
+test-unit-$(1): $(BUILD)/unit/$(1)/V$(UNIT_TOP_$(1))
+	@$(RUN) unit-$(1) $(BUILD)/logs/unit-$(1).log $$(call expect,unit-$(1)) \
+	  $(BUILD)/unit/$(1)/V$(UNIT_TOP_$(1)) +seed=1
+endef
+$(foreach u,$(UNITS),$(eval $(call unit_rules,$(u))))
+
+test-units: $(foreach u,$(UNITS),test-unit-$(u))
+
+# ----------------------------------------------------------------------------
+# Top level
+# ----------------------------------------------------------------------------
+CASES_DIR   := dv/tests/cases
+TOP_CASES   := mm_i8i8_in1stat mm_i8i8_in0stat mm_i8i4_in1stat mm_i8i4_in0stat \
+               mm_fi32_out mm_partial mm_m1 mm_k1 mm_k32 mm_unaligned mm_corner \
+               rand_s1 rand_s2 rand_s3 rand_s4 err_malformed
+TOP_MODES   := mm_i8i8_in1stat--reset_mid mm_i8i4_in0stat--quiesce_reset \
+               mm_partial--random_init rand_s1--backpressure rand_s2--backpressure \
+               mm_i8i8_in1stat--regs
+RED_CASES   := reduced_mm reduced_mm_in0stat
+SIM2_CASES  := mm_i8i8_in1stat mm_i8i4_in0stat mm_partial err_malformed
+SIM2_RED    := reduced_mm
+
+TOP_BIN     := $(BUILD)/top/Vtb_top
+TOP_RED_BIN := $(BUILD)/top-reduced/Vtb_top
+
+$(TOP_BIN): $(wildcard rtl/*/*.sv dv/tb/*) $(RTL_F) $(TB_F)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VL_TB_FLAGS) -f $(TB_F) --top-module tb_top -Mdir $(@D)/obj -o ../Vtb_top \
+	  > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+
+$(TOP_RED_BIN): $(wildcard rtl/*/*.sv dv/tb/*) $(RTL_RED_F) $(TB_RED_F)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VL_TB_FLAGS) -f $(TB_RED_F) --top-module tb_top -Mdir $(@D)/obj -o ../Vtb_top \
+	  > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+
+top-case-%: $(TOP_BIN)
+	@$(RUN) top-$* $(BUILD)/logs/top-$*.log $(call expect,top-$*) \
+	  $(TOP_BIN) +case=$(CASES_DIR)/$* +mode=normal +verilator+seed+1
+
+top-mode-%: $(TOP_BIN)
+	@$(RUN) top-$* $(BUILD)/logs/top-mode-$*.log $(call expect,top-$*) \
+	  $(TOP_BIN) +case=$(CASES_DIR)/$(word 1,$(subst --, ,$*)) +mode=$(word 2,$(subst --, ,$*)) \
+	  +verilator+seed+7 +verilator+rand+reset+2
+
+red-case-%: $(TOP_RED_BIN)
+	@$(RUN) reduced-$* $(BUILD)/logs/reduced-$*.log $(call expect,reduced-$*) \
+	  $(TOP_RED_BIN) +case=$(CASES_DIR)/$* +mode=normal +verilator+seed+1
+
+sim2-case-%:
+	@mkdir -p $(SIM2_CACHE)
+	@$(RUN) sim2-$* $(BUILD)/logs/sim2-$*.log $(call expect,sim2-$*) \
+	  $(call sim2_run,$(TB_F),tb_top,1,+case=$(CASES_DIR)/$* +mode=normal)
+
+sim2-red-%:
+	@mkdir -p $(SIM2_CACHE)
+	@$(RUN) sim2-reduced-$* $(BUILD)/logs/sim2-reduced-$*.log $(call expect,sim2-reduced-$*) \
+	  $(call sim2_run,$(TB_RED_F),tb_top,1,+case=$(CASES_DIR)/$* +mode=normal)
+
+test-top: $(addprefix top-case-,$(TOP_CASES)) $(addprefix top-mode-,$(TOP_MODES))
+test-reduced: $(addprefix red-case-,$(RED_CASES))
+test-top-sim2: $(addprefix sim2-case-,$(SIM2_CASES)) $(addprefix sim2-red-,$(SIM2_RED))
+
+# ============================================================================
+# Housekeeping
+# ============================================================================
+clean:
+	rm -rf $(BUILD)
+
+FORCE:
