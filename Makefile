@@ -81,27 +81,35 @@ test-model:
 # ----------------------------------------------------------------------------
 # Unit testbenches
 # ----------------------------------------------------------------------------
-UNITS       := csr gbuf dma cmd acc core
+UNITS       := csr gbuf ram fifo dma cmd acc core
 UNIT_TOP_csr  := tb_csr
 UNIT_TOP_gbuf := tb_gbuf
+UNIT_TOP_ram  := tb_ram
+UNIT_TOP_fifo := tb_fifo
 UNIT_TOP_dma  := tb_dma
 UNIT_TOP_cmd  := tb_cmd
 UNIT_TOP_acc  := tb_acc
 UNIT_TOP_core := tb_core
+UNIT_F_csr    := dv/unit/csr/csr.f
+UNIT_F_gbuf   := dv/unit/gbuf/gbuf.f
+UNIT_F_ram    := dv/unit/gbuf/ram.f
+UNIT_F_fifo   := dv/unit/gbuf/fifo.f
+UNIT_F_dma    := dv/unit/dma/dma.f
+UNIT_F_cmd    := dv/unit/cmd/cmd.f
+UNIT_F_acc    := dv/unit/acc/acc.f
+UNIT_F_core   := dv/unit/core/core.f
 UNIT_EXTRA_csr := $(CURDIR)/dv/unit/csr/csr_header.c -CFLAGS -I$(CURDIR)/include
 
-UNIT_BINS   := $(foreach u,$(UNITS),$(BUILD)/unit/$(u)/V$(UNIT_TOP_$(u)))
-
 define unit_rules
-$(BUILD)/unit/$(1)/V$(UNIT_TOP_$(1)): $$(wildcard rtl/*/*.sv dv/unit/$(1)/*) dv/unit/$(1)/$(1).f
+$(BUILD)/unit/$(1)/V$(UNIT_TOP_$(1)): $$(wildcard rtl/*/*.sv $$(dir $(UNIT_F_$(1)))*) $(UNIT_F_$(1))
 	@mkdir -p $$(@D)
-	$(VERILATOR) $(VL_TB_FLAGS) -f dv/unit/$(1)/$(1).f -f $(MACRO_F) $(UNIT_EXTRA_$(1)) \
+	$(VERILATOR) $(VL_TB_FLAGS) -f $(UNIT_F_$(1)) $(UNIT_EXTRA_$(1)) \
 	  --top-module $(UNIT_TOP_$(1)) -Mdir $$(@D)/obj -o ../V$(UNIT_TOP_$(1)) > $$(@D)/build.log 2>&1 \
 	  || (tail -40 $$(@D)/build.log; exit 1)
 
 test-unit-$(1): $(BUILD)/unit/$(1)/V$(UNIT_TOP_$(1))
 	@$(RUN) unit-$(1) $(BUILD)/logs/unit-$(1).log $$(call expect,unit-$(1)) \
-	  $(BUILD)/unit/$(1)/V$(UNIT_TOP_$(1)) +seed=1
+	  $(BUILD)/unit/$(1)/V$(UNIT_TOP_$(1)) +verilator+seed+1
 endef
 $(foreach u,$(UNITS),$(eval $(call unit_rules,$(u))))
 

@@ -81,6 +81,7 @@ module cpr_csr
   localparam int unsigned ERR_DEPTH = 4;
   localparam int unsigned IRQ_W = 2 + NUM_RINGS;
   localparam int unsigned CNT_W = 48;
+  localparam int unsigned ENG_IDX_W = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1;
   localparam int unsigned IRQ_ERR = 0;
   localparam int unsigned IRQ_FENCE = 1;
   localparam int unsigned IRQ_JOB0 = 2;
@@ -154,7 +155,7 @@ module cpr_csr
   logic                  sel_sync;
   logic [ SYNC_ID_W-1:0] sync_idx;
   logic                  sel_cnt;
-  logic [           2:0] cnt_idx;
+  logic [ENG_IDX_W-1:0] cnt_idx;
   logic [           3:0] cnt_ofs;
 
   always_comb begin
@@ -171,7 +172,7 @@ module cpr_csr
     sync_idx = i_paddr[5:2];
     sel_cnt  = (i_paddr[APB_ADDR_W-1:7] == A_CNT_BASE[APB_ADDR_W-1:7]) &&
                (32'(i_paddr[6:4]) < NUM_ENGINES) && (i_paddr[1:0] == 2'b00);
-    cnt_idx = i_paddr[6:4];
+    cnt_idx = i_paddr[4+:ENG_IDX_W];
     cnt_ofs = i_paddr[3:0];
   end
 

@@ -143,9 +143,12 @@ module cpr_npu
   logic         core_busy        [NUM_CORES];
   logic         core_stall       [NUM_CORES];
 
+  // The tensor unit is not built, so nothing reads its issue port
+  /* verilator lint_off UNUSEDSIGNAL */
   logic         tmu_issue_valid;
-  logic         tmu_issue_ready;
   tmu_issue_t   tmu_issue;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         tmu_issue_ready;
   tag_event_t   tmu_release;
   tag_event_t   tmu_complete;
 
