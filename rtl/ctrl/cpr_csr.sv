@@ -108,8 +108,9 @@ module cpr_csr
   logic       [           2:0] err_count_r;
   logic                        err_overflow_r;
 
-  logic       [     CNT_W-1:0] busy_cnt_r      [NUM_ENGINES];
-  logic       [     CNT_W-1:0] stall_cnt_r     [NUM_ENGINES];
+  // Padded to a power of two so that every index reads a defined entry
+  logic       [     CNT_W-1:0] busy_cnt_r      [2**ENG_IDX_W];
+  logic       [     CNT_W-1:0] stall_cnt_r     [2**ENG_IDX_W];
 
   logic                        host_abort_r;
   logic       [ NUM_RINGS-1:0] ptr_load_r;
@@ -482,7 +483,7 @@ module cpr_csr
   // ==========================================================================
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int e = 0; e < NUM_ENGINES; e++) begin
+      for (int e = 0; e < 2 ** ENG_IDX_W; e++) begin
         busy_cnt_r[e]  <= '0;
         stall_cnt_r[e] <= '0;
       end

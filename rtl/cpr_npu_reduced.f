@@ -1,0 +1,46 @@
+// Cupar-NPU RTL file list, reduced build (8x8 array, one core, two banks)
++define+CPR_REDUCED
+rtl/pkg/cpr_pkg.sv
+rtl/pkg/cpr_cmd_pkg.sv
+rtl/pkg/cpr_core_pkg.sv
+rtl/core/cpr_mpa_pkg.sv
+rtl/mem/cpr_dma_pkg.sv
+rtl/common/cpr_fifo.sv
+rtl/common/cpr_ram_1r1w.sv
+rtl/common/cpr_ram_sp.sv
+rtl/core/cpr_acc.sv
+rtl/core/cpr_acc_lane.sv
+rtl/core/cpr_core.sv
+rtl/core/cpr_mpa.sv
+rtl/core/cpr_mpa_array.sv
+rtl/core/cpr_mpa_fetch.sv
+rtl/core/cpr_mpa_issue.sv
+rtl/core/cpr_mpa_lane.sv
+rtl/core/cpr_mpa_seq.sv
+rtl/core/cpr_mpa_stat.sv
+rtl/core/cpr_mpa_stream.sv
+rtl/core/cpr_ppa.sv
+rtl/core/cpr_ppa_requant.sv
+rtl/core/cpr_ppa_wrq.sv
+rtl/ctrl/cpr_cmd.sv
+rtl/ctrl/cpr_cmd_buf.sv
+rtl/ctrl/cpr_cmd_decode.sv
+rtl/ctrl/cpr_cmd_fetch.sv
+rtl/ctrl/cpr_cmd_issue.sv
+rtl/ctrl/cpr_cmd_queues.sv
+rtl/ctrl/cpr_cmd_sync.sv
+rtl/ctrl/cpr_csr.sv
+rtl/mem/cpr_dma.sv
+rtl/mem/cpr_dma_fetch.sv
+rtl/mem/cpr_dma_gbwr.sv
+rtl/mem/cpr_dma_rd.sv
+rtl/mem/cpr_dma_rows.sv
+rtl/mem/cpr_dma_split.sv
+rtl/mem/cpr_dma_st.sv
+rtl/mem/cpr_dma_track.sv
+rtl/mem/cpr_dma_wr.sv
+rtl/mem/cpr_gbuf.sv
+rtl/mem/cpr_gbuf_age.sv
+rtl/mem/cpr_gbuf_arb.sv
+rtl/mem/cpr_gbuf_bank.sv
+rtl/top/cpr_npu.sv
