@@ -81,7 +81,7 @@ test-model:
 # ----------------------------------------------------------------------------
 # Unit testbenches
 # ----------------------------------------------------------------------------
-UNITS       := csr gbuf ram fifo dma cmd acc core
+UNITS       := csr gbuf ram fifo dma cmd acc
 UNIT_TOP_csr  := tb_csr
 UNIT_TOP_gbuf := tb_gbuf
 UNIT_TOP_ram  := tb_ram
@@ -113,7 +113,11 @@ test-unit-$(1): $(BUILD)/unit/$(1)/V$(UNIT_TOP_$(1))
 endef
 $(foreach u,$(UNITS),$(eval $(call unit_rules,$(u))))
 
-test-units: $(foreach u,$(UNITS),test-unit-$(u))
+# The core cases each name their build and plusargs in their tb.args
+test-unit-core:
+	@dv/unit/core/run_core.sh $(CURDIR)/$(BUILD)/unit/core
+
+test-units: $(foreach u,$(UNITS),test-unit-$(u)) test-unit-core
 
 # ----------------------------------------------------------------------------
 # Top level

@@ -1,0 +1,53 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run_core.sh  Build the core testbench and run every core case
+# ============================================================================
+# Usage: run_core.sh [BUILD_DIR] [CASE...]
+# Builds the full and the reduced (CPR_REDUCED) testbench with Verilator and
+# runs each dv/tests/cases/core_* case on the build its tb.args names.
+set -uo pipefail
+
+repo=$(cd "$(dirname "$0")/../../.." && pwd)
+build=${1:-$repo/build/core}
+shift || true
+cd "$repo"
+
+build_tb() {
+  local name=$1
+  shift
+  verilator --binary --timing --assert -Wall -j 8 --Mdir "$build/obj_$name" -o tb \
+    --top-module tb_core -f dv/unit/core/core.f "$@" >"$build/build_$name.log" 2>&1 || {
+    echo "FAIL   build $name, $build/build_$name.log"
+    tail -n 20 "$build/build_$name.log"
+    exit 1
+  }
+}
+
+mkdir -p "$build"
+build_tb full
+build_tb reduced +define+CPR_REDUCED
+
+if [[ $# -gt 0 ]]; then
+  cases=("$@")
+else
+  cases=()
+  for dir in dv/tests/cases/core_*; do
+    cases+=("$(basename "$dir")")
+  done
+fi
+
+status=0
+for name in "${cases[@]}"; do
+  dir=dv/tests/cases/$name
+  variant=$(awk '$1 == "build" { print $2 }' "$dir/tb.args")
+  args=$(awk '$1 == "args" { $1 = ""; print }' "$dir/tb.args")
+  if [[ -z $variant ]]; then
+    echo "FAIL   $name: no build line in $dir/tb.args"
+    status=1
+    continue
+  fi
+  # shellcheck disable=SC2086
+  dv/bin/run_test "$name" "$build/log/$name.log" pass \
+    "$build/obj_$variant/tb" "+case=$dir" $args || status=1
+done
+exit $status

@@ -1,0 +1,564 @@
+// ============================================================================
+// tb_core.sv  Matrix core testbench with a gbuf model
+// ============================================================================
+// The gbuf model and the checkers are behavioral, with queues and counters
+// updated in place.
+/* verilator lint_off BLKSEQ */
+// The checkers read only the command and row fields that TMATMUL uses.
+/* verilator lint_off UNUSEDSIGNAL */
+
+module tb_core;
+
+  import cpr_pkg::*;
+  import cpr_cmd_pkg::*;
+  import cpr_core_pkg::*;
+
+  localparam int unsigned MAX_CMDS = 64;
+  localparam int unsigned RD_PORTS = 3;
+
+  // ==========================================================================
+  // Clock, reset and settings
+  // ==========================================================================
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  string  case_dir;
+  int     rd_ready_pct;
+  int     max_grant_delay;
+  int     wr_ready_pct;
+  int     issue_gap_max;
+  int     timeout_cycles;
+  bit     check_rate;
+  int     abort_cycle;
+  int     errors;
+  longint cycle;
+
+  initial begin
+    if (!$value$plusargs("case=%s", case_dir)) begin
+      $fatal(1, "tb_core: +case=<directory> is required");
+    end
+    if (!$value$plusargs("rd_ready_pct=%d", rd_ready_pct)) rd_ready_pct = 75;
+    if (!$value$plusargs("max_grant_delay=%d", max_grant_delay)) max_grant_delay = 3;
+    if (!$value$plusargs("wr_ready_pct=%d", wr_ready_pct)) wr_ready_pct = 75;
+    if (!$value$plusargs("issue_gap_max=%d", issue_gap_max)) issue_gap_max = 4;
+    if (!$value$plusargs("timeout=%d", timeout_cycles)) timeout_cycles = 200000;
+    check_rate = $test$plusargs("check_rate");
+    if (!$value$plusargs("abort_cycle=%d", abort_cycle)) abort_cycle = 0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+    end
+  end
+
+  // ==========================================================================
+  // Device under test
+  // ==========================================================================
+  logic                       issue_valid;
+  core_issue_t                issue;
+  logic                       issue_ready;
+  gb_rd_req_t  [RD_PORTS-1:0] rd_req;
+  logic        [RD_PORTS-1:0] rd_ready;
+  gb_rd_rsp_t  [RD_PORTS-1:0] rd_rsp;
+  gb_wr_req_t                 wr_req;
+  logic                       wr_ready;
+  logic                       wr_done;
+  tag_event_t                 release_event;
+  tag_event_t                 complete_event;
+  logic                       abort;
+  logic                       busy;
+  logic                       stall;
+
+  cpr_core dut (
+    .i_clk         (clk),
+    .i_rst_n       (rst_n),
+    .i_issue_valid (issue_valid),
+    .i_issue       (issue),
+    .o_issue_ready (issue_ready),
+    .o_opa_rd_req  (rd_req[1:0]),
+    .i_opa_rd_ready(rd_ready[1:0]),
+    .i_opa_rd_rsp  (rd_rsp[1:0]),
+    .o_ppa_rd_req  (rd_req[2]),
+    .i_ppa_rd_ready(rd_ready[2]),
+    .i_ppa_rd_rsp  (rd_rsp[2]),
+    .o_ppa_wr_req  (wr_req),
+    .i_ppa_wr_ready(wr_ready),
+    .i_ppa_wr_done (wr_done),
+    .o_release     (release_event),
+    .o_complete    (complete_event),
+    .i_abort       (abort),
+    .o_busy        (busy),
+    .o_stall       (stall)
+  );
+
+  // ==========================================================================
+  // Gbuf model
+  // ==========================================================================
+  word_t mem[GBUF_WORDS];
+
+  typedef struct {
+    gaddr_t addr;
+    longint due;
+  } rd_pending_t;
+
+  rd_pending_t rd_queue      [RD_PORTS] [$];
+  longint      operand_words;
+  longint      last_grant    [RD_PORTS];
+
+  // Read ports: random ready, a random grant delay, fixed latency after
+  // the grant and in-order return per port
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < RD_PORTS; p++) begin
+      if (!rst_n) begin
+        rd_ready[p]     <= 1'b0;
+        rd_rsp[p].valid <= 1'b0;
+        last_grant[p] = 0;
+        rd_queue[p].delete();
+        operand_words = 0;
+      end else begin
+        rd_ready[p] <= ($urandom_range(99) < 32'(rd_ready_pct));
+        if (rd_req[p].valid && rd_ready[p]) begin
+          rd_pending_t pend;
+          longint      grant;
+          grant = cycle + longint'($urandom_range(max_grant_delay));
+          if (grant <= last_grant[p]) begin
+            grant = last_grant[p] + 1;
+          end
+          last_grant[p] = grant;
+          pend.addr     = rd_req[p].addr;
+          pend.due      = grant + longint'(GB_RD_LATENCY);
+          rd_queue[p].push_back(pend);
+          if (p < 2) begin
+            operand_words++;
+          end
+        end
+        if (rd_queue[p].size() != 0 && rd_queue[p][0].due <= cycle) begin
+          rd_pending_t head;
+          head = rd_queue[p].pop_front();
+          rd_rsp[p].valid <= 1'b1;
+          rd_rsp[p].data  <= mem[head.addr];
+        end else begin
+          rd_rsp[p].valid <= 1'b0;
+          rd_rsp[p].data  <= 'x;
+        end
+      end
+    end
+  end
+
+  // Write port: random ready, write at acceptance, done in order
+  longint wr_done_queue[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ready <= 1'b0;
+      wr_done  <= 1'b0;
+      wr_done_queue.delete();
+    end else begin
+      wr_ready <= ($urandom_range(99) < 32'(wr_ready_pct));
+      if (wr_req.valid && wr_ready) begin
+        mem[wr_req.addr] <= wr_req.data;
+        wr_done_queue.push_back(cycle + longint'($urandom_range(1, 4)));
+      end
+      if (wr_done_queue.size() != 0 && wr_done_queue[0] <= cycle) begin
+        void'(wr_done_queue.pop_front());
+        wr_done <= 1'b1;
+      end else begin
+        wr_done <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Vector files
+  // ==========================================================================
+  cmd_raw_t cmds       [MAX_CMDS];
+  int       num_cmds;
+  gaddr_t   expect_addr[       $];
+  word_t    expect_data[       $];
+
+  function automatic bit skip_line(string line);
+    return line.len() < 2 || line.substr(0, 1) == "//" || line.substr(0, 0) == "#";
+  endfunction
+
+  task automatic load_words(string path, bit to_memory);
+    int           fd;
+    string        line;
+    logic  [31:0] addr;
+    word_t        data;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $fatal(1, "tb_core: cannot open %s", path);
+    end
+    while ($fgets(
+      line, fd
+    ) != 0) begin
+      if (skip_line(line)) continue;
+      if ($sscanf(line, "%h %h", addr, data) != 2) begin
+        $fatal(1, "tb_core: bad line in %s: %s", path, line);
+      end
+      if (to_memory) begin
+        mem[gaddr_t'(addr)] = data;
+      end else begin
+        expect_addr.push_back(gaddr_t'(addr));
+        if (addr >= GBUF_WORDS) begin
+          $fatal(1, "tb_core: address %h beyond the gbuf in %s", addr, path);
+        end
+        expect_data.push_back(data);
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic load_cmds(string path);
+    int       fd;
+    string    line;
+    cmd_raw_t raw;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $fatal(1, "tb_core: cannot open %s", path);
+    end
+    num_cmds = 0;
+    while ($fgets(
+      line, fd
+    ) != 0) begin
+      if (skip_line(line)) continue;
+      if ($sscanf(line, "%h", raw) != 1) begin
+        $fatal(1, "tb_core: bad line in %s: %s", path, line);
+      end
+      cmds[num_cmds] = raw;
+      num_cmds++;
+    end
+    $fclose(fd);
+    if (num_cmds == 0) begin
+      $fatal(1, "tb_core: no commands in %s", path);
+    end
+  endtask
+
+  // ==========================================================================
+  // MAC row checker
+  // ==========================================================================
+  // Each row leaving the MPA is recomputed here from the gbuf image, in the
+  // order the tile loops define.
+  int     cur_cmd;
+  int     cur_i;
+  int     cur_j;
+  int     cur_k;
+  int     cur_r;
+  int     rows_checked;
+  longint first_row_cycle;
+  longint last_row_cycle;
+  logic   next_buf;
+  logic   tile_buf;
+  logic   tile_last;
+  int     num_accepted;
+
+  function automatic int group_rows(int rows, int g);
+    int left;
+    left = rows - g * BLOCK;
+    return (left < BLOCK) ? left : BLOCK;
+  endfunction
+
+  function automatic int tile_elem(gaddr_t base, op_fmt_e fmt, int r, int e);
+    word_t w;
+    if (fmt == FMT_MXINT4) begin
+      w = mem[gaddr_t'(base+gaddr_t'(1+r/2))];
+      return int'(signed'(w[(r%2)*BLOCK*4+e*4+:4]));
+    end
+    w = mem[gaddr_t'(base+gaddr_t'(1+r))];
+    return int'(signed'(w[e*8+:8]));
+  endfunction
+
+  function automatic int tile_exp(gaddr_t base, int r);
+    word_t w;
+    w = mem[base];
+    return int'(signed'(w[r*8+:8]));
+  endfunction
+
+  task automatic check_row(mac_row_t row);
+    cmd_mm_t c;
+    bit      in0_stat;
+    int      stat_rows;
+    int      strm_rows;
+    int      ni;
+    int      nj;
+    int      nr;
+    int      nl;
+    op_fmt_e stat_fmt;
+    op_fmt_e strm_fmt;
+    gaddr_t  stat_addr;
+    gaddr_t  strm_addr;
+    gaddr_t  out_addr;
+    int      s_exp;
+    int      dot;
+    bit      bad;
+
+    if (cur_cmd >= num_accepted) begin
+      $display("ERROR tb_core: MAC row after the last command");
+      errors++;
+      return;
+    end
+    c         = cmd_mm_t'(cmds[cur_cmd]);
+    in0_stat  = c.seg[0].in0_stationary;
+    stat_rows = in0_stat ? int'(c.m) : int'(c.seg[0].n);
+    strm_rows = in0_stat ? int'(c.seg[0].n) : int'(c.m);
+    stat_fmt  = in0_stat ? c.in0_fmt : c.in1_fmt;
+    strm_fmt  = in0_stat ? c.in1_fmt : c.in0_fmt;
+    ni        = (strm_rows + BLOCK - 1) / BLOCK;
+    nj        = (stat_rows + BLOCK - 1) / BLOCK;
+    nr        = group_rows(strm_rows, cur_i);
+    nl        = group_rows(stat_rows, cur_j);
+    if (in0_stat) begin
+      stat_addr = gaddr_t'(int'(c.in0_base) + cur_j * int'(c.in0_pitch_g) + cur_k * int'(c.in0_pitch_k));
+      strm_addr = gaddr_t'(int'(c.seg[0].in1_base) + cur_i * int'(c.in1_pitch_g) + cur_k * int'(c.in1_pitch_k));
+    end else begin
+      stat_addr = gaddr_t'(int'(c.seg[0].in1_base) + cur_j * int'(c.in1_pitch_g) + cur_k * int'(c.in1_pitch_k));
+      strm_addr = gaddr_t'(int'(c.in0_base) + cur_i * int'(c.in0_pitch_g) + cur_k * int'(c.in0_pitch_k));
+    end
+    out_addr = gaddr_t'(int'(c.seg[0].out_base) + cur_i * int'(c.out_pitch_g) + cur_j * int'(c.out_pitch_k));
+
+    bad = 1'b0;
+    if (int'(row.row) != cur_r || row.first != (cur_k == 0) || row.last != (cur_k == int'(c.k) - 1)) begin
+      bad = 1'b1;
+    end
+    if (row.desc_valid != (cur_k == 0 && cur_r == 0)) begin
+      bad = 1'b1;
+    end
+    if (cur_k == 0 && cur_r == 0) begin
+      tile_buf  = next_buf;
+      next_buf  = !next_buf;
+      tile_last = row.desc.last_tile;
+      // After an abort the command may close on any tile
+      if (row.desc.tag != tag_t'(cur_cmd) || row.desc.fmt != c.out_fmt ||
+          row.desc.masked != c.out_masked || row.desc.out_addr != out_addr ||
+          int'(row.desc.rows) != nr || int'(row.desc.lanes) != nl ||
+          (abort_cycle == 0 && row.desc.last_tile != (cur_i == ni - 1 && cur_j == nj - 1)) ||
+          (cur_i == ni - 1 && cur_j == nj - 1 && !row.desc.last_tile)) begin
+        $display("ERROR tb_core: tile descriptor mismatch cmd %0d tile (%0d,%0d)", cur_cmd, cur_i,
+                 cur_j);
+        errors++;
+      end
+    end
+    if (row.buf_sel != tile_buf) begin
+      bad = 1'b1;
+    end
+    s_exp = tile_exp(strm_addr, cur_r);
+    for (int l = 0; l < BLOCK; l++) begin
+      dot = 0;
+      if (l < nl) begin
+        for (int e = 0; e < BLOCK; e++) begin
+          dot += tile_elem(strm_addr, strm_fmt, cur_r, e) * tile_elem(stat_addr, stat_fmt, l, e);
+        end
+        if (int'(row.exp[l]) != s_exp + tile_exp(stat_addr, l)) begin
+          bad = 1'b1;
+        end
+      end
+      if (int'(row.dot[l]) != dot) begin
+        bad = 1'b1;
+      end
+    end
+    if (bad) begin
+      if (errors < 20) begin
+        $display(
+          "ERROR tb_core: MAC row mismatch cmd %0d i %0d j %0d k %0d row %0d (got row %0d first %0d last %0d)",
+          cur_cmd, cur_i, cur_j, cur_k, cur_r, row.row, row.first, row.last);
+      end
+      errors++;
+    end
+    rows_checked++;
+
+    // Next position in loop order
+    cur_r++;
+    if (cur_r == nr) begin
+      cur_r = 0;
+      cur_k++;
+      if (cur_k == int'(c.k)) begin
+        cur_k = 0;
+        cur_j++;
+        if (cur_j == nj) begin
+          cur_j = 0;
+          cur_i++;
+        end
+        if (tile_last) begin
+          cur_i = 0;
+          cur_j = 0;
+          cur_cmd++;
+        end
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && dut.mac_row.valid) begin
+      if (rows_checked == 0) begin
+        first_row_cycle = cycle;
+      end
+      last_row_cycle = cycle;
+      check_row(dut.mac_row);
+    end
+  end
+
+  // ==========================================================================
+  // Tag events
+  // ==========================================================================
+  longint stall_cycles;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stall_cycles <= 0;
+    end else if (stall) begin
+      stall_cycles <= stall_cycles + 1;
+    end
+  end
+
+  int released     [NUM_TAGS];
+  int completed    [NUM_TAGS];
+  int num_complete;
+
+  always @(posedge clk) begin
+    if (rst_n && release_event.valid) begin
+      released[release_event.tag]++;
+    end
+    if (rst_n && complete_event.valid) begin
+      completed[complete_event.tag]++;
+      num_complete++;
+    end
+  end
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+  initial begin
+    longint start;
+    errors       = 0;
+    num_accepted = 0;
+    tile_last    = 1'b0;
+    rows_checked = 0;
+    num_complete = 0;
+    cur_cmd      = 0;
+    cur_i        = 0;
+    cur_j        = 0;
+    cur_k        = 0;
+    cur_r        = 0;
+    next_buf     = 1'b0;
+    tile_buf     = 1'b0;
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      released[t]  = 0;
+      completed[t] = 0;
+    end
+    for (int a = 0; a < GBUF_WORDS; a++) begin
+      mem[a] = '0;
+    end
+    load_words({case_dir, "/gbuf.hex"}, 1'b1);
+    load_words({case_dir, "/expect.hex"}, 1'b0);
+    load_cmds({case_dir, "/cmd.hex"});
+    if (num_cmds > NUM_TAGS) begin
+      $fatal(1, "tb_core: at most %0d commands per case", NUM_TAGS);
+    end
+
+    rst_n       = 1'b0;
+    issue_valid = 1'b0;
+    issue       = '0;
+    abort       = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // Abort, raised once and held until every accepted command completes
+    fork
+      if (abort_cycle != 0) begin
+        while (cycle < longint'(abort_cycle)) @(posedge clk);
+        abort <= 1'b1;
+      end
+    join_none
+
+    // Commands in order, with random gaps. Under abort the queue is dropped.
+    for (int n = 0; n < num_cmds && !abort; n++) begin
+      repeat ($urandom_range(issue_gap_max)) @(posedge clk);
+      issue_valid <= 1'b1;
+      issue.tag   <= tag_t'(n);
+      issue.cmd   <= cmds[n];
+      @(posedge clk);
+      while (!(issue_ready && issue_valid) && !abort) @(posedge clk);
+      if (issue_ready && issue_valid) begin
+        num_accepted++;
+      end
+      issue_valid <= 1'b0;
+    end
+
+    start = cycle;
+    while (num_complete < num_accepted && cycle - start < longint'(timeout_cycles)) begin
+      @(posedge clk);
+    end
+    if (num_complete < num_accepted) begin
+      $display("ERROR tb_core: time-out, %0d of %0d commands complete", num_complete, num_accepted);
+      errors++;
+    end
+    // Steps fetched ahead of an abort are still consumed after completion
+    start = cycle;
+    while (busy && cycle - start < longint'(timeout_cycles)) @(posedge clk);
+    repeat (20) @(posedge clk);
+    abort <= 1'b0;
+    @(posedge clk);
+    if (abort_cycle == 0 && num_accepted != num_cmds) begin
+      $display("ERROR tb_core: only %0d of %0d commands accepted", num_accepted, num_cmds);
+      errors++;
+    end
+    if (abort_cycle != 0 && num_accepted == num_cmds) begin
+      $display("ERROR tb_core: abort at cycle %0d came after the last command", abort_cycle);
+      errors++;
+    end
+
+    // Tag events and results
+    for (int n = 0; n < num_accepted; n++) begin
+      if (released[n] != 1 || completed[n] != 1) begin
+        $display("ERROR tb_core: tag %0d released %0d and completed %0d times", n, released[n],
+                 completed[n]);
+        errors++;
+      end
+    end
+    if (cur_cmd != num_accepted || cur_i != 0 || cur_j != 0 || cur_k != 0 || cur_r != 0) begin
+      $display("ERROR tb_core: MAC rows stopped at cmd %0d i %0d j %0d k %0d row %0d", cur_cmd,
+               cur_i, cur_j, cur_k, cur_r);
+      errors++;
+    end
+    for (int w = 0; w < expect_addr.size(); w++) begin
+      if (mem[expect_addr[w]] !== expect_data[w]) begin
+        if (errors < 40) begin
+          $display("ERROR tb_core: word %h is %h, expected %h", expect_addr[w],
+                   mem[expect_addr[w]], expect_data[w]);
+        end
+        errors++;
+      end
+    end
+    if (busy) begin
+      $display("ERROR tb_core: core still busy at the end");
+      errors++;
+    end
+
+    $display("tb_core: %s rows %0d, first row at %0d, last at %0d, rate %0.4f rows a cycle",
+             case_dir, rows_checked, first_row_cycle, last_row_cycle,
+             real'(rows_checked) / real'(last_row_cycle - first_row_cycle + 1));
+    if (check_rate && rows_checked != int'(last_row_cycle - first_row_cycle + 1)) begin
+      $display("ERROR tb_core: MAC rows %0d over %0d cycles, one a cycle required", rows_checked,
+               last_row_cycle - first_row_cycle + 1);
+      errors++;
+    end
+    $display("tb_core: %0d operand words read, %0.4f a MAC row, %0.4f a cycle of the row window",
+             operand_words, real'(operand_words) / real'(rows_checked),
+             real'(operand_words) / real'(last_row_cycle - first_row_cycle + 1));
+    $display("tb_core: %0d stall cycles, %0d expected words, %0d errors", stall_cycles,
+             expect_addr.size(), errors);
+    if (errors != 0) begin
+      $fatal(1, "tb_core: FAILED");
+    end
+    $display("PASS tb_core %s", case_dir);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,106 @@
+// ============================================================================
+// cpr_core.sv  Matrix core: MPA, ACC and PPA
+// ============================================================================
+module cpr_core
+  import cpr_pkg::*;
+  import cpr_cmd_pkg::*;
+  import cpr_core_pkg::*;
+(
+  input logic i_clk,
+  input logic i_rst_n,
+
+  // Commands
+  input  logic        i_issue_valid,
+  input  core_issue_t i_issue,
+  output logic        o_issue_ready,
+
+  // Operand read ports
+  output gb_rd_req_t [1:0] o_opa_rd_req,
+  input  logic       [1:0] i_opa_rd_ready,
+  input  gb_rd_rsp_t [1:0] i_opa_rd_rsp,
+
+  // PPA ports
+  output gb_rd_req_t o_ppa_rd_req,
+  input  logic       i_ppa_rd_ready,
+  input  gb_rd_rsp_t i_ppa_rd_rsp,
+  output gb_wr_req_t o_ppa_wr_req,
+  input  logic       i_ppa_wr_ready,
+  input  logic       i_ppa_wr_done,
+
+  // Tag events
+  output tag_event_t o_release,
+  output tag_event_t o_complete,
+
+  input logic i_abort,
+
+  // Activity
+  output logic o_busy,
+  output logic o_stall
+);
+
+  // ==========================================================================
+  // Matrix processing array
+  // ==========================================================================
+  mac_row_t       mac_row;
+  logic     [1:0] buf_done;
+  logic           mpa_busy;
+  logic           mpa_stall;
+
+  cpr_mpa u_mpa (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_issue_valid(i_issue_valid),
+    .i_issue      (i_issue),
+    .o_issue_ready(o_issue_ready),
+    .i_abort      (i_abort),
+    .o_rd_req     (o_opa_rd_req),
+    .i_rd_ready   (i_opa_rd_ready),
+    .i_rd_rsp     (i_opa_rd_rsp),
+    .o_row        (mac_row),
+    .i_buf_done   (buf_done),
+    .o_busy       (mpa_busy),
+    .o_stall      (mpa_stall)
+  );
+
+  // ==========================================================================
+  // Accumulator
+  // ==========================================================================
+  acc_drain_t drain;
+  logic       drain_ready;
+
+  cpr_acc u_acc (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_row        (mac_row),
+    .o_buf_done   (buf_done),
+    .o_drain      (drain),
+    .i_drain_ready(drain_ready)
+  );
+
+  // ==========================================================================
+  // Post-processing
+  // ==========================================================================
+  logic ppa_busy;
+
+  cpr_ppa u_ppa (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_drain      (drain),
+    .o_drain_ready(drain_ready),
+    .o_wr_req     (o_ppa_wr_req),
+    .i_wr_ready   (i_ppa_wr_ready),
+    .i_wr_done    (i_ppa_wr_done),
+    .o_rd_req     (o_ppa_rd_req),
+    .i_rd_ready   (i_ppa_rd_ready),
+    .i_rd_rsp     (i_ppa_rd_rsp),
+    .o_release    (o_release),
+    .o_complete   (o_complete),
+    .o_busy       (ppa_busy)
+  );
+
+  // The MPA stays busy while an ACC buffer holds a tile, so the two flags
+  // cover all three units.
+  assign o_busy  = mpa_busy || ppa_busy;
+  assign o_stall = mpa_stall;
+
+endmodule
