@@ -592,7 +592,39 @@ Hazards in system memory are not tracked. Any two system-memory transfers
 that overlap and of which at least one is a store must be separated by a
 FENCE, because writes on different AXI IDs are not ordered.
 
-6.3 Order of Meeting Requests
+6.3 Scoreboard and Sync Rules
+-----------------------------
+
+The rules below were settled with the protocol models (Protocol Models,
+section 5) and bind the scoreboard and sync logic when they are built.
+
+* The hazard check and the tag allocation of a command take place in one
+  issue cycle against the registered scoreboard. A command that reads and
+  writes one region is checked against the state before its own allocation.
+* Release, completion and queue pops are seen by the issue stage one cycle
+  later. A tag freed in one cycle can be allocated in the next at the
+  earliest. Release clears every writer entry and reader bit of its tag in
+  one cycle, and several engines may release in the same cycle.
+* FENCE and job end take no tag and wait until no tag of the job is in use.
+* In the cycle an abort is taken, issue stops and every command not yet
+  started is removed with its regions cleared and its tag freed. A command
+  that starts in that cycle counts as started.
+* WAIT reads the registered counter, so a signal that arrives in one cycle
+  satisfies a WAIT from the next. The counter's next value is the count plus
+  the increment minus the decrement, so a signal and a WAIT in one cycle lose
+  nothing.
+* SIGNAL enters the outbound queue only when every earlier command of its job
+  has completed and the queue has room. A job may end with its signal still
+  queued. An abort does not wait for the outbound queue and leaves it and the
+  counters unchanged. Reset empties the queue and zeroes the counters. An NPU
+  in reset drives neither request nor acknowledge.
+* A job that only signals a waiting job on a peer follows the same ring rule
+  as jobs with WAIT (5.4), or it can be starved behind a waiting job.
+* After an abort on both peers, the host zeroes the counters only when both
+  jobs have ended and both outbound queues are empty. A status bit for an
+  empty outbound queue is to be added with the sync logic.
+
+6.4 Order of Meeting Requests
 -----------------------------
 
 The outcomes below hold where two requests meet.
