@@ -1,0 +1,11 @@
+rtl/pkg/cpr_pkg.sv
+rtl/pkg/cpr_core_pkg.sv
+rtl/common/cpr_fifo.sv
+rtl/common/cpr_ram_1r1w.sv
+dv/macro/fakeregfile_32x46.sv
+rtl/core/cpr_acc_lane.sv
+rtl/core/cpr_acc.sv
+rtl/core/cpr_ppa_wrq.sv
+rtl/core/cpr_ppa_requant.sv
+rtl/core/cpr_ppa.sv
+dv/unit/acc/tb_acc.sv

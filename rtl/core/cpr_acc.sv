@@ -1,0 +1,439 @@
+// ============================================================================
+// cpr_acc.sv  FI32 accumulator with two tile buffers
+// ============================================================================
+module cpr_acc
+  import cpr_pkg::*;
+  import cpr_core_pkg::*;
+(
+  input logic i_clk,
+  input logic i_rst_n,
+
+  input  mac_row_t       i_row,
+  output logic     [1:0] o_buf_done,
+
+  output acc_drain_t o_drain,
+  input  logic       i_drain_ready
+);
+
+  // ==========================================================================
+  // Constants and types
+  // ==========================================================================
+  // Lane stages S1 to S4. The row is read in the cycle it enters and written
+  // from S4, so a second update of the row may enter one cycle later.
+  localparam int unsigned LANE_STAGES = 4;
+  localparam int unsigned ROW_W = BLOCK * FI32_W;
+  localparam int unsigned BEAT_W = DRAIN_LANES * FI32_W;
+
+  if (ACC_RMW_LATENCY != LANE_STAGES + 1) begin : g_latency_check
+    $error("ACC_RMW_LATENCY must equal the lane stages plus one");
+  end
+
+  typedef logic [DRAIN_BEAT_W-1:0] beat_idx_t;
+
+  typedef struct packed {
+    logic     buf_sel;
+    row_idx_t row;
+    logic     last;
+  } stage_t;
+
+  // ==========================================================================
+  // Lane control pipeline
+  // ==========================================================================
+  logic   [LANE_STAGES:1] stage_valid_r;
+  stage_t                 stage_r       [1:LANE_STAGES];
+  stage_t                 write_stage;
+  logic                   first_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_valid_r <= '0;
+    end else begin
+      stage_valid_r <= {stage_valid_r[LANE_STAGES-1:1], i_row.valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    stage_r[1] <= '{buf_sel: i_row.buf_sel, row: i_row.row, last: i_row.last};
+    first_r    <= i_row.first;
+    for (int s = 2; s <= LANE_STAGES; s++) begin
+      stage_r[s] <= stage_r[s-1];
+    end
+  end
+
+  assign write_stage = stage_r[LANE_STAGES];
+
+  // ==========================================================================
+  // Tile descriptors
+  // ==========================================================================
+  tile_desc_t desc_r[2];
+
+  always_ff @(posedge i_clk) begin
+    if (i_row.valid && i_row.desc_valid) begin
+      desc_r[i_row.buf_sel] <= i_row.desc;
+    end
+  end
+
+  // ==========================================================================
+  // Tile buffers
+  // ==========================================================================
+  logic                 rmw_re;
+  logic                 drain_re;
+  logic                 drain_buf;
+  row_idx_t             drain_row;
+  logic     [      1:0] buf_re;
+  row_idx_t [      1:0] buf_raddr;
+  logic     [      1:0] buf_we;
+  logic     [ROW_W-1:0] buf_rdata [2];
+  logic     [ROW_W-1:0] wr_data;
+
+  // Gated with reset so that no RAM access takes place before the control
+  // state is known
+  assign rmw_re = i_rst_n && i_row.valid && !i_row.first;
+
+  for (genvar b = 0; b < 2; b++) begin : g_buf
+    logic drain_here;
+
+    assign drain_here   = drain_re && (drain_buf == 1'(b));
+    assign buf_re[b]    = drain_here || (rmw_re && (i_row.buf_sel == 1'(b)));
+    assign buf_raddr[b] = drain_here ? drain_row : i_row.row;
+    assign buf_we[b]    = i_rst_n && stage_valid_r[LANE_STAGES] && (write_stage.buf_sel == 1'(b));
+
+    cpr_ram_1r1w #(
+      .WIDTH(ROW_W),
+      .DEPTH(BLOCK)
+    ) u_ram (
+      .i_clk  (i_clk),
+      .i_re   (buf_re[b]),
+      .i_raddr(buf_raddr[b]),
+      .o_rdata(buf_rdata[b]),
+      .i_we   (buf_we[b]),
+      .i_waddr(write_stage.row),
+      .i_wdata(wr_data)
+    );
+  end
+
+  // ==========================================================================
+  // Lanes
+  // ==========================================================================
+  logic [ROW_W-1:0] running_row;
+
+  assign running_row = buf_rdata[stage_r[1].buf_sel];
+
+  for (genvar j = 0; j < BLOCK; j++) begin : g_lane
+    fi32_t result;
+
+    cpr_acc_lane u_lane (
+      .i_clk        (i_clk),
+      .i_dot        (i_row.dot[j]),
+      .i_exp        (i_row.exp[j]),
+      .i_use_running(!first_r),
+      .i_running    (running_row[j*FI32_W+:FI32_W]),
+      .o_result     (result)
+    );
+
+    assign wr_data[j*FI32_W+:FI32_W] = result;
+  end
+
+  // ==========================================================================
+  // Finished rows
+  // ==========================================================================
+  // Rows take their final update in order, and the drain reads a row only
+  // after its final write. A tile joins the drain queue when its last row
+  // has entered, because the buffer read port is free from then on.
+  logic     final_write;
+  logic     drain_start;
+  row_cnt_t entry_rows;
+  row_cnt_t final_rows_r[2];
+  row_idx_t last_row    [2];
+
+  assign last_row[0] = row_idx_t'(desc_r[0].rows - row_cnt_t'(1));
+  assign last_row[1] = row_idx_t'(desc_r[1].rows - row_cnt_t'(1));
+  assign final_write = stage_valid_r[LANE_STAGES] && write_stage.last;
+  assign entry_rows = i_row.desc_valid ? i_row.desc.rows : desc_r[i_row.buf_sel].rows;
+  assign drain_start = i_row.valid && i_row.last &&
+                       (row_cnt_t'(i_row.row) + row_cnt_t'(1) == entry_rows);
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < 2; b++) begin
+      if (!i_rst_n) begin
+        final_rows_r[b] <= '0;
+      end else if (i_row.valid && i_row.desc_valid && i_row.buf_sel == 1'(b)) begin
+        final_rows_r[b] <= '0;
+      end else if (final_write && write_stage.buf_sel == 1'(b)) begin
+        final_rows_r[b] <= final_rows_r[b] + row_cnt_t'(1);
+      end
+    end
+  end
+
+  // Drain queue, oldest first
+  logic [1:0] queue_valid_r;
+  logic [1:0] queue_buf_r;
+  logic       queue_pop;
+  logic [1:0] queue_op;
+
+  assign queue_op = {drain_start, queue_pop};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_valid_r <= '0;
+    end else begin
+      case (queue_op)
+        2'b10: begin
+          if (queue_valid_r[0]) begin
+            queue_valid_r[1] <= 1'b1;
+          end else begin
+            queue_valid_r[0] <= 1'b1;
+          end
+        end
+        2'b01: begin
+          queue_valid_r <= {1'b0, queue_valid_r[1]};
+        end
+        2'b11: begin
+          queue_valid_r <= {1'b0, 1'b1};
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    case (queue_op)
+      2'b10: begin
+        if (queue_valid_r[0]) begin
+          queue_buf_r[1] <= i_row.buf_sel;
+        end else begin
+          queue_buf_r[0] <= i_row.buf_sel;
+        end
+      end
+      2'b01: begin
+        queue_buf_r[0] <= queue_buf_r[1];
+      end
+      2'b11: begin
+        queue_buf_r[0] <= queue_valid_r[1] ? queue_buf_r[1] : i_row.buf_sel;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // ==========================================================================
+  // Drain read issue
+  // ==========================================================================
+  // The beat on o_drain comes straight from the RAM read port. While it is
+  // held, the same row is read again, because the RAM keeps its read data
+  // for one cycle only. An idle issue pointer starts on the queue head in
+  // the cycle it appears.
+  logic      issue_active_r;
+  logic      issue_buf_r;
+  row_idx_t  issue_row_r;
+  beat_idx_t issue_beat_r;
+  logic      cur_active;
+  logic      cur_buf;
+  row_idx_t  cur_row;
+  beat_idx_t cur_beat;
+  logic      issue_last;
+  logic      issue;
+
+  logic      out_valid_r;
+  logic      out_buf_r;
+  row_idx_t  out_row_r;
+  beat_idx_t out_beat_r;
+  logic      out_last_r;
+  logic      hold;
+
+  assign cur_active = issue_active_r || queue_valid_r[0];
+  assign cur_buf    = issue_active_r ? issue_buf_r : queue_buf_r[0];
+  assign cur_row    = issue_active_r ? issue_row_r : '0;
+  assign cur_beat   = issue_active_r ? issue_beat_r : '0;
+
+  assign hold       = out_valid_r && !i_drain_ready;
+  assign issue      = cur_active && !hold && (row_cnt_t'(cur_row) < final_rows_r[cur_buf]);
+  assign issue_last = (cur_row == last_row[cur_buf]) && (cur_beat == beat_idx_t'(DRAIN_BEATS - 1));
+  assign queue_pop  = issue && !issue_active_r;
+
+  assign drain_re   = i_rst_n && (hold || issue);
+  assign drain_buf  = hold ? out_buf_r : cur_buf;
+  assign drain_row  = hold ? out_row_r : cur_row;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_active_r <= 1'b0;
+    end else if (issue) begin
+      issue_active_r <= !issue_last;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      issue_buf_r <= cur_buf;
+      if (cur_beat == beat_idx_t'(DRAIN_BEATS - 1)) begin
+        issue_beat_r <= '0;
+        issue_row_r  <= cur_row + row_idx_t'(1);
+      end else begin
+        issue_beat_r <= cur_beat + beat_idx_t'(1);
+        issue_row_r  <= cur_row;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else if (!hold) begin
+      out_valid_r <= issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      out_buf_r  <= cur_buf;
+      out_row_r  <= cur_row;
+      out_beat_r <= cur_beat;
+      out_last_r <= issue_last;
+    end
+  end
+
+  // ==========================================================================
+  // Drain beat
+  // ==========================================================================
+  logic       [ ROW_W-1:0] drain_row_data;
+  logic       [BEAT_W-1:0] beat_data;
+  tile_desc_t              out_desc;
+
+  assign drain_row_data = buf_rdata[out_buf_r];
+  assign out_desc       = desc_r[out_buf_r];
+
+  if (DRAIN_BEATS > 1) begin : g_beat_select
+    assign beat_data = drain_row_data[out_beat_r*BEAT_W+:BEAT_W];
+  end else begin : g_beat_whole
+    assign beat_data = drain_row_data;
+  end
+
+  // Lanes at and above desc.lanes drain as zero
+  always_comb begin
+    o_drain       = '0;
+    o_drain.valid = out_valid_r;
+    o_drain.row   = out_row_r;
+    o_drain.beat  = out_beat_r;
+    o_drain.last  = out_last_r;
+    o_drain.desc  = out_desc;
+    for (int j = 0; j < DRAIN_LANES; j++) begin
+      if ((BLOCK_W + 1)'(out_beat_r) * (BLOCK_W + 1)'(DRAIN_LANES) + (BLOCK_W + 1)'(j) <
+          out_desc.lanes) begin
+        o_drain.value[j] = beat_data[j*FI32_W+:FI32_W];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Buffer release
+  // ==========================================================================
+  // The pulse comes in the cycle the last beat is taken, not a cycle later,
+  // because at K = 2 the next tile of this buffer is already waiting for it.
+  logic drain_end;
+
+  assign drain_end  = out_valid_r && i_drain_ready && out_last_r;
+  assign o_buf_done = {drain_end && out_buf_r, drain_end && !out_buf_r};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  // Shadow state of the checks below, not part of the design
+  logic [        1:0] busy_r;
+  logic [BLOCK_W+1:0] drained_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r    <= '0;
+      drained_r <= '0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (drain_start && i_row.buf_sel == 1'(b)) begin
+          busy_r[b] <= 1'b1;
+        end else if (o_buf_done[b]) begin
+          busy_r[b] <= 1'b0;
+        end
+      end
+      if (out_valid_r && i_drain_ready) begin
+        drained_r <= out_last_r ? '0 : drained_r + (BLOCK_W + 2)'(1);
+      end
+    end
+  end
+`endif
+
+  // Row input
+  a_valid_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_row.valid));
+
+  a_row_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_row.valid |-> !$isunknown(
+      {i_row.buf_sel, i_row.row, i_row.first, i_row.last, i_row.desc_valid}
+  ));
+
+  a_desc_with_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_row.desc_valid |-> i_row.valid);
+
+  a_desc_size :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_row.valid && i_row.desc_valid |->
+      i_row.desc.rows != '0 && i_row.desc.rows <= row_cnt_t'(BLOCK) &&
+      i_row.desc.lanes != '0 && i_row.desc.lanes <= row_cnt_t'(BLOCK));
+
+  a_row_in_tile :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_row.valid |-> row_cnt_t'(i_row.row) <
+      (i_row.desc_valid ? i_row.desc.rows : desc_r[i_row.buf_sel].rows));
+
+  // A row may be updated again only after its previous update is written
+  for (genvar s = 1; s <= LANE_STAGES; s++) begin : g_revisit
+    a_revisit_distance :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_row.valid |-> !(stage_valid_r[s] && stage_r[s].buf_sel == i_row.buf_sel &&
+                        stage_r[s].row == i_row.row));
+  end
+
+`ifndef SYNTHESIS
+  a_update_free_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_row.valid |-> !busy_r[i_row.buf_sel] || o_buf_done[i_row.buf_sel]);
+
+  a_drain_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    out_valid_r && i_drain_ready && out_last_r |->
+      drained_r + (BLOCK_W + 2)'(1) == (BLOCK_W + 2)'(out_desc.rows) * (BLOCK_W + 2)'(DRAIN_BEATS));
+`endif
+
+  // Buffers and drain
+  a_read_conflict :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(drain_re && rmw_re && drain_buf == i_row.buf_sel));
+
+  a_final_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    final_write |-> row_cnt_t'(write_stage.row) == final_rows_r[write_stage.buf_sel]);
+
+  a_queue_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(drain_start && !queue_pop && &queue_valid_r));
+
+  a_queue_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_valid_r[1] |-> queue_valid_r[0]);
+
+  a_drain_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_drain.valid && !i_drain_ready |=> o_drain.valid && $stable(
+      o_drain
+  ));
+
+  a_drain_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_drain.valid |-> !$isunknown(o_drain));
+
+  a_ready_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_drain_ready));
+
+  a_buf_done_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&o_buf_done));
+
+endmodule
