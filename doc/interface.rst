@@ -715,7 +715,8 @@ The register map is given below.
    0x110    RING_r_FETCH     RW      [15:0] fetch pointer, writable while
                                      disabled
    0x114    RING_r_ENABLE    RW      [0] enable. Cleared by the NPU on a
-                                     framing or fetch error
+                                     framing or fetch error. Setting it is
+                                     refused while SIZE is 0
    0x118    RING_r_JOBS      RO      Completed jobs, 32 bits, wraps
    0x200    SYNC_COUNT_i     RW      i = 0 to 15 at 0x200 + 4i, [7:0] counter
    0x300    BUSY_e_LO        RO      e = 0 to 7 at 0x300 + 16e, busy cycles

@@ -267,7 +267,7 @@ module cpr_csr
           end
           R_ENABLE: begin
             read_data[0] = ring_enable_r[ring_idx];
-            write_ok     = 1'b1;
+            write_ok     = (ring_size_r[ring_idx] != '0) || !i_pwdata[0];
           end
           R_JOBS:  read_data = i_ring_status[ring_idx].jobs_done;
           default: read_hit = 1'b0;
@@ -336,7 +336,7 @@ module cpr_csr
       if (!i_rst_n) begin
         ring_enable_r[r]  <= 1'b0;
         ring_base_r[r]    <= '0;
-        ring_size_r[r]    <= 5'd1;
+        ring_size_r[r]    <= '0;
         ring_tail_r[r]    <= '0;
         ring_stopped_r[r] <= 1'b0;
       end else begin

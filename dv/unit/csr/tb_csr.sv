@@ -303,6 +303,8 @@ module tb_csr;
     for (int r = 0; r < NUM_RINGS; r++) begin
       wr(reg_at(H_RING_BASE_LO, r), 32'h1234_5678 + 32'(r << 12));
       wr(reg_at(H_RING_BASE_HI, r), 32'h0000_00a0 + 32'(r));
+      rd_check("SIZE reset", reg_at(H_RING_SIZE, r), 32'd0);
+      wr(reg_at(H_RING_ENABLE, r), 32'd1, 1'b1);
       wr(reg_at(H_RING_SIZE, r), 32'd6);
       wr(reg_at(H_RING_SIZE, r), 32'd0, 1'b1);
       wr(reg_at(H_RING_FETCH, r), 32'h0000_0123 + 32'(r));
