@@ -15,7 +15,7 @@ sim2_run = $(SIM2) sim -f $(1) --top $(2) --seed $(3) --cache $(SIM2_CACHE) $(4)
 
 # $(call sim2_run_random,FILELIST,TOP,SEED,PLUSARGS): flops start random
 sim2_run_random = $(SIM2) sim -f $(1) --top $(2) --seed $(3) --cache $(SIM2_CACHE) \
-                  -initreg random:$(3) $(4)
+                  --two-state=random:$(3) --two-state-module cpr_npu $(4)
 
 # ============================================================================
 # Design-rule elaboration
@@ -33,8 +33,12 @@ elab_run = $(ELAB_TOOL) lint --top $(1) --rules chip --no-latches --check-all \
 # ============================================================================
 SYNTH_TOOL    ?= gatesyn
 
-# $(call synth_run,OUTDIR,FILELIST,TOP)
-synth_run = $(SYNTH_TOOL) tools/synth.tcl $(1) $(2) $(3)
+# $(call synth_run,OUTDIR,FILELIST,TOP): reports and log in OUTDIR
+# Latches, undriven nets and open inputs are only warnings there, so the log
+# is searched for them.
+synth_run = mkdir -p $(1) && set -o pipefail && \
+            $(SYNTH_TOOL) tools/synth.tcl $(1) $(2) $(3) 2>&1 | tee $(1)/synth.log && \
+            ! grep -E '\[(SV-22[67]|WIR-00[134])\]' $(1)/synth.log
 
 # ============================================================================
 # Presence check
