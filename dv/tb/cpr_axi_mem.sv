@@ -1,0 +1,727 @@
+// ============================================================================
+// cpr_axi_mem.sv  AXI4 slave memory model with protocol checks
+// ============================================================================
+module cpr_axi_mem #(
+  parameter int unsigned ID_W   = 2,
+  parameter int unsigned ADDR_W = 40,
+  parameter int unsigned DATA_W = 256
+) (
+  input  logic              i_clk,
+  input  logic              i_rst_n,
+
+  // Write address
+  input  logic [ID_W-1:0]   i_awid,
+  input  logic [ADDR_W-1:0] i_awaddr,
+  input  logic [7:0]        i_awlen,
+  input  logic [2:0]        i_awsize,
+  input  logic [1:0]        i_awburst,
+  input  logic              i_awlock,
+  input  logic [3:0]        i_awcache,
+  input  logic [2:0]        i_awprot,
+  input  logic              i_awvalid,
+  output logic              o_awready,
+
+  // Write data
+  input  logic [DATA_W-1:0]   i_wdata,
+  input  logic [DATA_W/8-1:0] i_wstrb,
+  input  logic                i_wlast,
+  input  logic                i_wvalid,
+  output logic                o_wready,
+
+  // Write response
+  output logic [ID_W-1:0]   o_bid,
+  output logic [1:0]        o_bresp,
+  output logic              o_bvalid,
+  input  logic              i_bready,
+
+  // Read address
+  input  logic [ID_W-1:0]   i_arid,
+  input  logic [ADDR_W-1:0] i_araddr,
+  input  logic [7:0]        i_arlen,
+  input  logic [2:0]        i_arsize,
+  input  logic [1:0]        i_arburst,
+  input  logic              i_arlock,
+  input  logic [3:0]        i_arcache,
+  input  logic [2:0]        i_arprot,
+  input  logic              i_arvalid,
+  output logic              o_arready,
+
+  // Read data
+  output logic [ID_W-1:0]   o_rid,
+  output logic [DATA_W-1:0] o_rdata,
+  output logic [1:0]        o_rresp,
+  output logic              o_rlast,
+  output logic              o_rvalid,
+  input  logic              i_rready
+);
+
+  // Record fields are used in part by each channel
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Constants and types
+  // ==========================================================================
+  localparam int unsigned BYTES     = DATA_W / 8;
+  localparam int unsigned STRB_W    = BYTES;
+  localparam int unsigned BEAT_SIZE = $clog2(BYTES);
+  localparam int unsigned MAX_LEN   = 15;
+  localparam int unsigned PAGE      = 4096;
+  localparam int unsigned REPORT_MAX = 20;
+  localparam logic [ADDR_W-1:0] BYTE_MASK = ADDR_W'(BYTES - 1);
+
+  localparam logic [1:0] RESP_OKAY   = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [1:0] RESP_DECERR = 2'b11;
+
+  typedef logic [ADDR_W-1:0] addr_t;
+
+  typedef struct packed {
+    addr_t           addr;
+    logic [ID_W-1:0] id;
+    logic [7:0]      len;
+    logic [1:0]      resp;
+    logic [31:0]     serial;
+    logic [63:0]     ready;
+  } burst_t;
+
+  // ==========================================================================
+  // Configuration
+  // ==========================================================================
+  int unsigned ar_ready_pct     = 100;
+  int unsigned aw_ready_pct     = 100;
+  int unsigned w_ready_pct      = 100;
+  int unsigned r_bubble_pct     = 0;
+  int unsigned rd_lat_min       = 8;
+  int unsigned rd_lat_max       = 8;
+  int unsigned rd_lat_long_pct  = 0;
+  int unsigned rd_lat_long      = 0;
+  int unsigned b_lat_min        = 4;
+  int unsigned b_lat_max        = 4;
+  bit          reorder          = 1'b0;
+  bit          fill_random      = 1'b0;
+
+  // Error injection: the Nth read burst (1-based, 0 off) and one address range
+  int unsigned err_read_nth     = 0;
+  logic [1:0]  err_read_resp    = RESP_SLVERR;
+  bit          err_range_on     = 1'b0;
+  addr_t       err_range_lo     = '0;
+  addr_t       err_range_hi     = '0;
+  logic [1:0]  err_range_resp   = RESP_SLVERR;
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+  logic [7:0]  mem [addr_t];
+  logic [DATA_W+STRB_W-1:0] wbeat [longint];
+
+  burst_t      rd_q   [$];
+  burst_t      aw_q   [$];
+  burst_t      b_q    [$];
+  logic [DATA_W+STRB_W:0] w_q [$];
+
+  longint unsigned cycle = 0;
+  int unsigned     serial_next = 0;
+  int unsigned     rd_count = 0;
+
+  // Burst accounting: every accepted burst must retire exactly once
+  int unsigned     rd_accepted = 0;
+  int unsigned     rd_retired  = 0;
+  int unsigned     wr_accepted = 0;
+  int unsigned     wr_retired  = 0;
+  int unsigned     rd_err_sent = 0;
+  int unsigned     wr_err_sent = 0;
+  int unsigned     max_rd_out  = 0;
+  int unsigned     max_wr_out  = 0;
+  bit              retired [int unsigned];
+  int unsigned     violations = 0;
+
+  // Read channel progress
+  bit              r_active = 1'b0;
+  burst_t          r_cur;
+  int unsigned     r_beat = 0;
+  int unsigned     w_beat = 0;
+
+  // Output shadows, copied to the ports with nonblocking assignments
+  logic              arready_s;
+  logic              awready_s;
+  logic              wready_s;
+  logic              rvalid_s;
+  logic [ID_W-1:0]   rid_s;
+  logic [DATA_W-1:0] rdata_s;
+  logic [1:0]        rresp_s;
+  logic              rlast_s;
+  logic              bvalid_s;
+  logic [ID_W-1:0]   bid_s;
+  logic [1:0]        bresp_s;
+
+  // Previous-cycle view for the stability checks
+  logic              ar_wait_q = 1'b0;
+  logic              aw_wait_q = 1'b0;
+  logic              w_wait_q  = 1'b0;
+  logic [ID_W+ADDR_W+8+3+2+1+4+3-1:0] ar_pay_q;
+  logic [ID_W+ADDR_W+8+3+2+1+4+3-1:0] aw_pay_q;
+  logic [DATA_W+STRB_W:0]             w_pay_q;
+
+  // ==========================================================================
+  // Configuration tasks
+  // ==========================================================================
+  function automatic void set_mode(input string name);
+    if (name == "simple") begin
+      ar_ready_pct = 100;
+      aw_ready_pct = 100;
+      w_ready_pct  = 100;
+      r_bubble_pct = 0;
+      rd_lat_min   = 8;
+      rd_lat_max   = 8;
+      rd_lat_long_pct = 0;
+      b_lat_min    = 4;
+      b_lat_max    = 4;
+      reorder      = 1'b0;
+    end else if (name == "random") begin
+      ar_ready_pct = 55;
+      aw_ready_pct = 55;
+      w_ready_pct  = 70;
+      r_bubble_pct = 20;
+      rd_lat_min   = 1;
+      rd_lat_max   = 40;
+      rd_lat_long_pct = 10;
+      rd_lat_long  = 250;
+      b_lat_min    = 0;
+      b_lat_max    = 60;
+      reorder      = 1'b1;
+    end else if (name == "fixed") begin
+      // Read latency counts from the AR handshake to the first R beat
+      ar_ready_pct = 100;
+      aw_ready_pct = 100;
+      w_ready_pct  = 100;
+      r_bubble_pct = 0;
+      rd_lat_min   = 180;
+      rd_lat_max   = 180;
+      rd_lat_long_pct = 0;
+      b_lat_min    = 180;
+      b_lat_max    = 180;
+      reorder      = 1'b0;
+    end else begin
+      $fatal(1, "cpr_axi_mem: unknown mode %s", name);
+    end
+    apply_plusargs();
+    $display("NOTE memory %s: ready %0d/%0d/%0d%%, read latency %0d-%0d, B latency %0d-%0d, reorder %0d",
+             name, ar_ready_pct, aw_ready_pct, w_ready_pct, rd_lat_min, rd_lat_max, b_lat_min,
+             b_lat_max, reorder);
+  endfunction
+
+  function automatic void apply_plusargs();
+    int unsigned value;
+    if ($value$plusargs("axi_ar_ready_pct=%d", value)) ar_ready_pct = value;
+    if ($value$plusargs("axi_aw_ready_pct=%d", value)) aw_ready_pct = value;
+    if ($value$plusargs("axi_w_ready_pct=%d", value))  w_ready_pct  = value;
+    if ($value$plusargs("axi_r_bubble_pct=%d", value)) r_bubble_pct = value;
+    if ($value$plusargs("axi_rd_lat_min=%d", value))   rd_lat_min   = value;
+    if ($value$plusargs("axi_rd_lat_max=%d", value))   rd_lat_max   = value;
+    if ($value$plusargs("axi_b_lat_min=%d", value))    b_lat_min    = value;
+    if ($value$plusargs("axi_b_lat_max=%d", value))    b_lat_max    = value;
+    if ($value$plusargs("axi_reorder=%d", value))      reorder      = (value != 0);
+    if ($value$plusargs("axi_fill_random=%d", value))  fill_random  = (value != 0);
+    if ($value$plusargs("axi_err_read=%d", value))     err_read_nth = value;
+    if ($value$plusargs("axi_err_decerr=%d", value)) begin
+      err_read_resp  = (value != 0) ? RESP_DECERR : RESP_SLVERR;
+      err_range_resp = err_read_resp;
+    end
+    if (rd_lat_max < rd_lat_min) rd_lat_max = rd_lat_min;
+    if (b_lat_max < b_lat_min) b_lat_max = b_lat_min;
+  endfunction
+
+  function automatic void set_error_read(input int unsigned nth, input logic [1:0] resp);
+    err_read_nth  = nth;
+    err_read_resp = resp;
+  endfunction
+
+  function automatic void set_error_range(input addr_t lo, input addr_t hi,
+                                          input logic [1:0] resp);
+    err_range_on   = 1'b1;
+    err_range_lo   = lo;
+    err_range_hi   = hi;
+    err_range_resp = resp;
+  endfunction
+
+  // ==========================================================================
+  // Backdoor access
+  // ==========================================================================
+  function automatic void clear();
+    mem.delete();
+  endfunction
+
+  function automatic void write_byte(input addr_t addr, input logic [7:0] data);
+    mem[addr] = data;
+  endfunction
+
+  function automatic logic [7:0] read_byte(input addr_t addr);
+    if (mem.exists(addr)) return mem[addr];
+    return 8'h00;
+  endfunction
+
+  function automatic bit has_byte(input addr_t addr);
+    return mem.exists(addr) ? 1'b1 : 1'b0;
+  endfunction
+
+  // Memory that the case does not list is zero. A pattern can be chosen
+  // instead to show a design that uses bytes outside what it asked for.
+  function automatic logic [7:0] fetch_byte(input addr_t addr);
+    if (mem.exists(addr)) return mem[addr];
+    if (!fill_random) return 8'h00;
+    return 8'(addr[7:0] ^ addr[15:8] ^ 8'h5a);
+  endfunction
+
+  // Lines "AAAAAAAAAA DATA": 32 bytes, byte 0 in the last two digits
+  task automatic load_hex(input string path, output int unsigned lines);
+    int    fd;
+    int    count;
+    string line;
+    logic [63:0]  addr;
+    logic [255:0] data;
+    lines = 0;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cpr_axi_mem: cannot open %s", path);
+    while ($fgets(line, fd) > 0) begin
+      if (is_blank(line)) continue;
+      count = $sscanf(line, "%h %h", addr, data);
+      if (count != 2) $fatal(1, "cpr_axi_mem: bad line in %s: %s", path, line);
+      if (addr[4:0] != 5'd0 || addr[63:ADDR_W] != '0) begin
+        $fatal(1, "cpr_axi_mem: bad address in %s: %s", path, line);
+      end
+      for (int b = 0; b < 32; b++) begin
+        mem[addr_t'(addr) + addr_t'(b)] = data[8*b+:8];
+      end
+      lines++;
+    end
+    $fclose(fd);
+  endtask
+
+  // Lines "AAAAAAAAAA DATA MASK": mask bit b means byte b must match
+  task automatic compare_hex(input string path, output int unsigned mismatches,
+                             output int unsigned checked);
+    int    fd;
+    int    count;
+    string line;
+    logic [63:0]  addr;
+    logic [255:0] data;
+    logic [31:0]  mask;
+    addr_t        byte_addr;
+    mismatches = 0;
+    checked = 0;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cpr_axi_mem: cannot open %s", path);
+    while ($fgets(line, fd) > 0) begin
+      if (is_blank(line)) continue;
+      count = $sscanf(line, "%h %h %h", addr, data, mask);
+      if (count != 3) $fatal(1, "cpr_axi_mem: bad line in %s: %s", path, line);
+      if (addr[4:0] != 5'd0 || addr[63:ADDR_W] != '0) begin
+        $fatal(1, "cpr_axi_mem: bad address in %s: %s", path, line);
+      end
+      for (int b = 0; b < 32; b++) begin
+        if (!mask[b]) continue;
+        checked++;
+        byte_addr = addr_t'(addr) + addr_t'(b);
+        if (!mem.exists(byte_addr) || mem[byte_addr] !== data[8*b+:8]) begin
+          if (mismatches < REPORT_MAX) begin
+            if (mem.exists(byte_addr)) begin
+              $display("MISMATCH addr=0x%010h expected=%02h seen=%02h", byte_addr,
+                       data[8*b+:8], mem[byte_addr]);
+            end else begin
+              $display("MISMATCH addr=0x%010h expected=%02h seen=never written",
+                       byte_addr, data[8*b+:8]);
+            end
+          end
+          mismatches++;
+        end
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  function automatic bit is_blank(input string line);
+    for (int i = 0; i < line.len(); i++) begin
+      if (line[i] == "#") return 1'b1;
+      if (line[i] != " " && line[i] != 8'd9 && line[i] != 8'd10 && line[i] != 8'd13) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // ==========================================================================
+  // Status
+  // ==========================================================================
+  function automatic int unsigned reads_outstanding();
+    return rd_accepted - rd_retired;
+  endfunction
+
+  function automatic int unsigned writes_outstanding();
+    return wr_accepted - wr_retired;
+  endfunction
+
+  function automatic int unsigned w_beats_pending();
+    return w_q.size();
+  endfunction
+
+  function automatic int unsigned violation_count();
+    return violations;
+  endfunction
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+  function automatic int unsigned pick(input int unsigned lo, input int unsigned hi);
+    if (hi <= lo) return lo;
+    return $urandom_range(hi, lo);
+  endfunction
+
+  function automatic bit chance(input int unsigned pct);
+    if (pct >= 100) return 1'b1;
+    if (pct == 0) return 1'b0;
+    return ($urandom_range(99, 0) < pct) ? 1'b1 : 1'b0;
+  endfunction
+
+  function automatic addr_t beat_addr(input addr_t addr, input int unsigned beat);
+    addr_t base;
+    base = addr & ~BYTE_MASK;
+    return base + addr_t'(beat * BYTES);
+  endfunction
+
+  function automatic bit touches(input addr_t addr, input logic [7:0] len,
+                                 input addr_t lo, input addr_t hi);
+    addr_t first;
+    addr_t last;
+    first = addr & ~BYTE_MASK;
+    last  = first + addr_t'(32'((int'(len) + 1) * BYTES - 1));
+    return (first <= hi && last >= lo) ? 1'b1 : 1'b0;
+  endfunction
+
+  function automatic void violation(input string what);
+    violations++;
+    $error("cpr_axi_mem: %s (cycle %0d)", what, cycle);
+  endfunction
+
+  // Address channel rules shared by AR and AW
+  function automatic void check_addr(input string ch, input addr_t addr, input logic [7:0] len,
+                                     input logic [2:0] size, input logic [1:0] burst,
+                                     input logic lock, input logic [3:0] cache,
+                                     input logic [2:0] prot);
+    addr_t first;
+    addr_t last;
+    if ($isunknown({addr, len, size, burst, lock, cache, prot})) begin
+      violation($sformatf("%s payload has X or Z", ch));
+      return;
+    end
+    if (burst != 2'b01) violation($sformatf("%s burst type %0d is not INCR", ch, burst));
+    if (int'(len) > MAX_LEN) violation($sformatf("%s len %0d above %0d", ch, len, MAX_LEN));
+    if (size != 3'(BEAT_SIZE)) violation($sformatf("%s size %0d is not a full beat", ch, size));
+    if (lock != 1'b0) violation($sformatf("%s lock set", ch));
+    if (cache != 4'b0011) violation($sformatf("%s cache %b, not 0011", ch, cache));
+    if (prot != 3'b000) violation($sformatf("%s prot %b, not 000", ch, prot));
+    first = addr;
+    last  = (addr & ~BYTE_MASK) + addr_t'(32'((int'(len) + 1) * BYTES - 1));
+    if ((first / addr_t'(PAGE)) != (last / addr_t'(PAGE))) begin
+      violation($sformatf("%s 0x%010h len %0d crosses 4 KB", ch, addr, len));
+    end
+  endfunction
+
+  // ==========================================================================
+  // Cycle process
+  // ==========================================================================
+  // All state is updated with blocking assignments inside this one process
+  // and copied to the output ports with nonblocking assignments, so the design
+  // always samples the value of the previous cycle.
+  initial begin
+    arready_s = 1'b0;
+    awready_s = 1'b0;
+    wready_s  = 1'b0;
+    rvalid_s  = 1'b0;
+    rid_s     = '0;
+    rdata_s   = '0;
+    rresp_s   = RESP_OKAY;
+    rlast_s   = 1'b0;
+    bvalid_s  = 1'b0;
+    bid_s     = '0;
+    bresp_s   = RESP_OKAY;
+    drive_outputs();
+    forever begin
+      @(posedge i_clk);
+      cycle++;
+      if (!i_rst_n) begin
+        drop_state();
+      end else begin
+        step();
+      end
+      drive_outputs();
+    end
+  end
+
+  task automatic drive_outputs();
+    o_arready <= arready_s;
+    o_awready <= awready_s;
+    o_wready  <= wready_s;
+    o_rvalid  <= rvalid_s;
+    o_rid     <= rid_s;
+    o_rdata   <= rdata_s;
+    o_rresp   <= rresp_s;
+    o_rlast   <= rlast_s;
+    o_bvalid  <= bvalid_s;
+    o_bid     <= bid_s;
+    o_bresp   <= bresp_s;
+  endtask
+
+  // Own reset: every outstanding burst is forgotten
+  function automatic void drop_state();
+    rd_q.delete();
+    aw_q.delete();
+    b_q.delete();
+    w_q.delete();
+    wbeat.delete();
+    retired.delete();
+    r_active    = 1'b0;
+    r_beat      = 0;
+    w_beat      = 0;
+    rd_accepted = 0;
+    rd_retired  = 0;
+    wr_accepted = 0;
+    wr_retired  = 0;
+    rd_count    = 0;
+    arready_s   = 1'b0;
+    awready_s   = 1'b0;
+    wready_s    = 1'b0;
+    rvalid_s    = 1'b0;
+    rlast_s     = 1'b0;
+    bvalid_s    = 1'b0;
+    ar_wait_q   = 1'b0;
+    aw_wait_q   = 1'b0;
+    w_wait_q    = 1'b0;
+  endfunction
+
+  function automatic void step();
+    logic [ID_W+ADDR_W+8+3+2+1+4+3-1:0] ar_pay;
+    logic [ID_W+ADDR_W+8+3+2+1+4+3-1:0] aw_pay;
+    logic [DATA_W+STRB_W:0]             w_pay;
+    bit ar_fire;
+    bit aw_fire;
+    bit w_fire;
+    bit r_fire;
+    bit b_fire;
+
+    ar_pay = {i_arid, i_araddr, i_arlen, i_arsize, i_arburst, i_arlock, i_arcache, i_arprot};
+    aw_pay = {i_awid, i_awaddr, i_awlen, i_awsize, i_awburst, i_awlock, i_awcache, i_awprot};
+    w_pay  = {i_wdata, i_wstrb, i_wlast};
+
+    if ($isunknown({i_arvalid, i_awvalid, i_wvalid, i_rready, i_bready})) begin
+      violation("valid or ready from the master is X or Z");
+    end
+
+    // Valid held until ready with a stable payload
+    if (ar_wait_q && (!i_arvalid || ar_pay !== ar_pay_q)) violation("AR dropped or changed before ready");
+    if (aw_wait_q && (!i_awvalid || aw_pay !== aw_pay_q)) violation("AW dropped or changed before ready");
+    if (w_wait_q && (!i_wvalid || w_pay !== w_pay_q)) violation("W dropped or changed before ready");
+
+    ar_fire = i_arvalid && arready_s;
+    aw_fire = i_awvalid && awready_s;
+    w_fire  = i_wvalid && wready_s;
+    r_fire  = rvalid_s && i_rready;
+    b_fire  = bvalid_s && i_bready;
+
+    ar_wait_q = i_arvalid && !arready_s;
+    aw_wait_q = i_awvalid && !awready_s;
+    w_wait_q  = i_wvalid && !wready_s;
+    ar_pay_q  = ar_pay;
+    aw_pay_q  = aw_pay;
+    w_pay_q   = w_pay;
+
+    if (ar_fire) accept_ar();
+    if (aw_fire) accept_aw();
+    if (w_fire) w_q.push_back({i_wdata, i_wstrb, i_wlast});
+    match_writes();
+
+    if (r_fire) retire_r_beat();
+    if (b_fire) retire_b();
+
+    if (!rvalid_s || r_fire) present_r();
+    if (!bvalid_s || b_fire) present_b();
+
+    if (rd_accepted - rd_retired > max_rd_out) max_rd_out = rd_accepted - rd_retired;
+    if (wr_accepted - wr_retired > max_wr_out) max_wr_out = wr_accepted - wr_retired;
+
+    arready_s = chance(ar_ready_pct);
+    awready_s = chance(aw_ready_pct);
+    wready_s  = chance(w_ready_pct);
+  endfunction
+
+  function automatic void accept_ar();
+    burst_t b;
+    int unsigned lat;
+    check_addr("AR", i_araddr, i_arlen, i_arsize, i_arburst, i_arlock, i_arcache, i_arprot);
+    rd_count++;
+    lat = pick(rd_lat_min, rd_lat_max);
+    if (chance(rd_lat_long_pct)) lat = rd_lat_long;
+    b.addr   = i_araddr;
+    b.id     = i_arid;
+    b.len    = i_arlen;
+    b.serial = serial_next;
+    b.ready  = cycle + 64'(lat);
+    b.resp   = RESP_OKAY;
+    if (err_read_nth != 0 && rd_count == err_read_nth) b.resp = err_read_resp;
+    if (err_range_on && touches(i_araddr, i_arlen, err_range_lo, err_range_hi)) b.resp = err_range_resp;
+    serial_next++;
+    rd_accepted++;
+    rd_q.push_back(b);
+  endfunction
+
+  function automatic void accept_aw();
+    burst_t b;
+    check_addr("AW", i_awaddr, i_awlen, i_awsize, i_awburst, i_awlock, i_awcache, i_awprot);
+    b.addr   = i_awaddr;
+    b.id     = i_awid;
+    b.len    = i_awlen;
+    b.serial = serial_next;
+    b.ready  = '0;
+    b.resp   = RESP_OKAY;
+    if (err_range_on && touches(i_awaddr, i_awlen, err_range_lo, err_range_hi)) b.resp = err_range_resp;
+    serial_next++;
+    wr_accepted++;
+    aw_q.push_back(b);
+  endfunction
+
+  // Write beats follow the order of the write addresses (no interleaving in
+  // AXI4). Data may arrive ahead of its address, so beats wait in w_q.
+  function automatic void match_writes();
+    logic [DATA_W-1:0] data;
+    logic [STRB_W-1:0] strb;
+    logic              last;
+    int unsigned       offset;
+    burst_t            b;
+    while (aw_q.size() > 0 && w_q.size() > 0) begin
+      {data, strb, last} = w_q.pop_front();
+      if ($isunknown(strb) || $isunknown(last)) violation("W strobe or last is X or Z");
+      if (w_beat == 0) begin
+        offset = int'(aw_q[0].addr) & (BYTES - 1);
+        for (int i = 0; i < int'(offset); i++) begin
+          if (strb[i]) violation($sformatf("W strobe %0d below unaligned start 0x%010h", i, aw_q[0].addr));
+        end
+      end
+      for (int i = 0; i < BYTES; i++) begin
+        if (strb[i] && $isunknown(data[8*i+:8])) begin
+          violation($sformatf("W data byte %0d strobed with X or Z", i));
+        end
+      end
+      wbeat[{32'(aw_q[0].serial), 32'(w_beat)}] = {data, strb};
+      if (last != (w_beat == int'(aw_q[0].len))) begin
+        violation($sformatf("WLAST %0d on beat %0d of a burst of %0d", last, w_beat,
+                            int'(aw_q[0].len) + 1));
+      end
+      if (w_beat == int'(aw_q[0].len)) begin
+        b = aw_q.pop_front();
+        b.ready = cycle + 64'(pick(b_lat_min, b_lat_max));
+        b_q.push_back(b);
+        w_beat = 0;
+      end else begin
+        w_beat++;
+      end
+    end
+  endfunction
+
+  // Choose among the IDs whose oldest burst is ready: at random when
+  // reordering, else the oldest overall.
+  function automatic int find_ready(ref burst_t q[$]);
+    int candidates[$];
+    bit seen[int unsigned];
+    for (int i = 0; i < q.size(); i++) begin
+      if (seen.exists(int'(q[i].id))) continue;
+      seen[int'(q[i].id)] = 1'b1;
+      if (q[i].ready <= cycle) begin
+        candidates.push_back(i);
+        if (!reorder) break;
+      end else if (!reorder) begin
+        break;
+      end
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(candidates.size() - 1, 0)];
+  endfunction
+
+  function automatic void present_r();
+    int idx;
+    addr_t a;
+    rvalid_s = 1'b0;
+    rlast_s  = 1'b0;
+    if (!r_active) begin
+      idx = find_ready(rd_q);
+      if (idx < 0) return;
+      r_cur = rd_q[idx];
+      rd_q.delete(idx);
+      r_active = 1'b1;
+      r_beat = 0;
+    end
+    if (r_beat != 0 && chance(r_bubble_pct)) return;
+    a = beat_addr(r_cur.addr, r_beat);
+    for (int i = 0; i < BYTES; i++) rdata_s[8*i+:8] = fetch_byte(a + addr_t'(i));
+    rvalid_s = 1'b1;
+    rid_s    = r_cur.id;
+    rresp_s  = r_cur.resp;
+    rlast_s  = (r_beat == int'(r_cur.len));
+  endfunction
+
+  function automatic void retire_r_beat();
+    if (r_beat == int'(r_cur.len)) begin
+      retire(r_cur.serial);
+      rd_retired++;
+      if (r_cur.resp != RESP_OKAY) rd_err_sent++;
+      r_active = 1'b0;
+    end else begin
+      r_beat++;
+    end
+  endfunction
+
+  function automatic void present_b();
+    int idx;
+    bvalid_s = 1'b0;
+    idx = find_ready(b_q);
+    if (idx < 0) return;
+    bvalid_s = 1'b1;
+    bid_s    = b_q[idx].id;
+    bresp_s  = b_q[idx].resp;
+    // Keep the presented burst at the front so that retire_b finds it
+    if (idx != 0) begin
+      burst_t b;
+      b = b_q[idx];
+      b_q.delete(idx);
+      b_q.push_front(b);
+    end
+  endfunction
+
+  // The write reaches memory when its response is taken. An error response
+  // leaves memory unchanged.
+  function automatic void retire_b();
+    burst_t b;
+    logic [DATA_W-1:0] data;
+    logic [STRB_W-1:0] strb;
+    addr_t a;
+    longint key;
+    b = b_q.pop_front();
+    for (int beat = 0; beat <= int'(b.len); beat++) begin
+      key = {32'(b.serial), 32'(beat)};
+      {data, strb} = wbeat[key];
+      wbeat.delete(key);
+      if (b.resp != RESP_OKAY) continue;
+      a = beat_addr(b.addr, beat);
+      for (int i = 0; i < BYTES; i++) begin
+        if (strb[i]) mem[a + addr_t'(i)] = data[8*i+:8];
+      end
+    end
+    if (b.resp != RESP_OKAY) wr_err_sent++;
+    retire(b.serial);
+    wr_retired++;
+  endfunction
+
+  function automatic void retire(input logic [31:0] serial);
+    if (retired.exists(int'(serial))) violation($sformatf("burst %0d retired twice", serial));
+    retired[int'(serial)] = 1'b1;
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,2 @@
++define+CPR_REDUCED
+-f dv/tb/tb.f
