@@ -125,7 +125,7 @@ test-units: $(foreach u,$(UNITS),test-unit-$(u)) test-unit-core
 CASES_DIR   := dv/tests/cases
 TOP_CASES   := mm_i8i8_in1stat mm_i8i8_in0stat mm_i8i4_in1stat mm_i8i4_in0stat \
                mm_fi32_out mm_partial mm_m1 mm_k1 mm_k32 mm_unaligned mm_corner \
-               rand_s1 rand_s2 rand_s3 rand_s4 err_malformed
+               rand_s1 rand_s2 rand_s3 rand_s4 err_malformed err_axi_then_clean store_order
 TOP_MODES   := mm_i8i8_in1stat--reset_mid mm_i8i4_in0stat--quiesce_reset \
                mm_partial--random_init rand_s1--backpressure rand_s2--backpressure \
                mm_i8i8_in1stat--regs

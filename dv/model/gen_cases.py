@@ -10,7 +10,7 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from cprmodel.commands import (encode_dma, encode_fence, encode_job,  # noqa: E402
+from cprmodel.commands import (decode, dma_sys_addr, encode_dma, encode_fence, encode_job,  # noqa: E402
                                encode_tmatmul, set_bits)
 from cprmodel.npu import Npu  # noqa: E402
 from cprmodel.tmatmul import (MXINT4, MXINT8, OUT_FI32, OUT_MXINT8,  # noqa: E402
@@ -65,6 +65,7 @@ class Case:
         self.compute = 0
         self.errors = 0
         self.error_cause = None
+        self.read_faults = []
         self.gbuf_words = 16384 if block == 32 else 2048
 
     # Memory helpers
@@ -240,6 +241,7 @@ class Case:
             entry.update(base=base, log2_size=log2_size)
 
         npu.mem = dict(self.mem)
+        npu.read_faults = list(self.read_faults)
         for index, entry in self.rings.items():
             npu.set_ring(index, entry["base"], entry["log2_size"], len(entry["commands"]))
         npu.run()
@@ -262,6 +264,8 @@ class Case:
         cfg.append(f"errors {self.errors}")
         if self.errors:
             cfg.append(f"error_cause {self.error_cause}")
+        for lo, hi in self.read_faults:
+            cfg.append(f"inject_range {lo:#x} {hi:#x} slverr")
         (case_dir / "case.cfg").write_text("\n".join(cfg) + "\n")
 
         def line_value(memory, line):
@@ -355,6 +359,38 @@ def err_malformed(out_dir):
     return case.finish(out_dir, {0: RING0})
 
 
+def err_axi_then_clean(out_dir):
+    """SLVERR in the middle of a weight load, then a clean job on the same gbuf."""
+    case = Case("err_axi_then_clean", 32, 41)
+    first = case.matmul_job(32, 64, 4, MXINT8, MXINT4, [(OUT_MXINT8, 0, 0)])
+    weights = decode(first[1], 32).fields
+    start = dma_sys_addr(weights)
+    span = weights["row_bytes"] * weights["count1"] * weights["count2"]
+    case.read_faults.append((start + span // 2, start + span // 2 + 31))
+    case.matmul_job(32, 64, 4, MXINT8, MXINT4, [(OUT_MXINT8, 0, 0)])
+    case.errors, case.error_cause = 1, 1
+    return case.finish(out_dir, {0: RING0})
+
+
+def store_order(out_dir):
+    """Two stores to one memory area, separated by a FENCE, must land in order."""
+    case = Case("store_order", 32, 43)
+    size = 32 * 40
+    first = case.sys_alloc(size, 3)
+    second = case.sys_alloc(size, 7)
+    target = case.sys_alloc(size, 11)
+    case.fill_random(first, size)
+    case.fill_random(second, size)
+    case.fill_random(target - 64, size + 128)
+    rows = dict(row_bytes=size // 8, count1=8, sys_stride1=size // 8, gbuf_stride1=6)
+    commands = [encode_dma(0, first, 0, **rows), encode_dma(0, second, 512, **rows),
+                encode_fence(), encode_dma(1, target, 0, **rows), encode_fence(),
+                encode_dma(1, target, 512, **rows)]
+    case.add_job(0, commands)
+    case.beats += 4 * case.dma_beats(first, size // 8, 8)
+    return case.finish(out_dir, {0: RING0})
+
+
 def random_case(name, seed, two_rings=False, high_addresses=False):
     def build(out_dir):
         rng = random.Random(seed)
@@ -407,6 +443,8 @@ CASES = {
     "rand_s3": random_case("rand_s3", 3, two_rings=True),
     "rand_s4": random_case("rand_s4", 4, two_rings=True, high_addresses=True),
     "err_malformed": err_malformed,
+    "err_axi_then_clean": err_axi_then_clean,
+    "store_order": store_order,
     "reduced_mm": reduced("reduced_mm", 0, MXINT4, MXINT8, 31),
     "reduced_mm_in0stat": reduced("reduced_mm_in0stat", 1, MXINT8, MXINT4, 37),
 }

@@ -8,6 +8,7 @@ from .commands import (MALFORMED, OK, OP_DMA, OP_FENCE, OP_JOB, OP_TMATMUL, Buil
                        decode, dma_sys_addr, tmatmul_fields)
 from .tmatmul import ceil_div, tmatmul
 
+CAUSE_AXI_DATA = 1
 CAUSE_MALFORMED = 3
 CAUSE_UNSUPPORTED = 4
 CAUSE_FRAMING = 5
@@ -64,6 +65,7 @@ class Npu:
     errors: list = field(default_factory=list)
     written: set = field(default_factory=set)
     trace: list = field(default_factory=list)
+    read_faults: list = field(default_factory=list)
 
     def __post_init__(self):
         self.build = Build(self.block)
@@ -137,6 +139,11 @@ class Npu:
                     self.log(cause, index, pointer)
                     self.trace.append((index, pointer, decoded.name, decoded.reason))
                     break
+                if self.faulting_load(decoded):
+                    # Commands after the failing load do not run. Its own
+                    # data lands in the gbuf, but the job's outputs are lost.
+                    self.log(CAUSE_AXI_DATA, index, pointer)
+                    break
                 self.execute(decoded)
 
         ring.fetch = (ring.fetch + length) & 0xFFFF
@@ -153,6 +160,15 @@ class Npu:
             tmatmul(self.gbuf, tmatmul_fields(decoded.fields), self.block)
         elif decoded.opcode != OP_FENCE:
             raise ModelError(f"no model for {decoded.name}")
+
+    def faulting_load(self, decoded):
+        """True for a load that reads a range given an error response."""
+        if decoded.opcode != OP_DMA or decoded.fields["store"]:
+            return False
+        size = decoded.fields["row_bytes"]
+        return any(lo < sys_addr + size and sys_addr <= hi
+                   for sys_addr, _ in self.dma_rows(decoded.fields)
+                   for lo, hi in self.read_faults)
 
     def dma_rows(self, v):
         for j2 in range(v["count2"]):

@@ -186,14 +186,14 @@ def case_names(cases):
 
 
 def test_case_list(cases):
-    assert len(case_names(cases)) == 18
+    assert len(case_names(cases)) == 20
 
 
 @pytest.mark.parametrize("name", [
     "mm_i8i8_in1stat", "mm_i8i8_in0stat", "mm_i8i4_in1stat", "mm_i8i4_in0stat",
     "mm_fi32_out", "mm_partial", "mm_m1", "mm_k1", "mm_k32", "mm_unaligned", "mm_corner",
-    "rand_s1", "rand_s2", "rand_s3", "rand_s4", "err_malformed", "reduced_mm",
-    "reduced_mm_in0stat"])
+    "rand_s1", "rand_s2", "rand_s3", "rand_s4", "err_malformed", "err_axi_then_clean",
+    "store_order", "reduced_mm", "reduced_mm_in0stat"])
 def test_case_replays(cases, name):
     folder = cases / name
     cfg = folder.joinpath("case.cfg").read_text().splitlines()
@@ -203,6 +203,8 @@ def test_case_replays(cases, name):
     errors = int(next(s[1] for s in settings if s[0] == "errors"))
 
     npu = CheckedNpu(block)
+    npu.read_faults = [(int(s[1], 16), int(s[2], 16)) for s in settings
+                       if s[0] == "inject_range"]
     for addr, (data,) in read_hex(folder / "mem.hex", 2).items():
         for b in range(32):
             npu.mem[addr + b] = (data >> (8 * b)) & 0xFF
@@ -213,7 +215,7 @@ def test_case_replays(cases, name):
         npu.set_ring(int(index), int(base, 16), int(log2_size), int(tail))
     npu.run()
     assert len(npu.errors) == errors
-    assert getattr(npu, "matmuls", 0) >= 1
+    assert getattr(npu, "matmuls", 0) >= 1 or name == "store_order"
     for _, index, _, _, _, jobs in rings:
         assert npu.rings[int(index)].jobs == int(jobs)
 
