@@ -48,6 +48,7 @@ help:
 	@echo "make elab   design-rule elaboration of the whole design"
 	@echo "make test   model tests, unit testbenches and top-level tests"
 	@echo "make model  protocol models (outside CI)"
+	@echo "make synth  full-size synthesis and timing (outside CI)"
 
 # ============================================================================
 # Lint
@@ -172,6 +173,17 @@ sim2-red-%:
 test-top: $(addprefix top-case-,$(TOP_CASES)) $(addprefix top-mode-,$(TOP_MODES))
 test-reduced: $(addprefix red-case-,$(RED_CASES))
 test-top-sim2: $(addprefix sim2-case-,$(SIM2_CASES)) $(addprefix sim2-red-,$(SIM2_RED))
+
+# ============================================================================
+# Synthesis (outside CI)
+# ============================================================================
+.PHONY: synth synth-reduced
+
+synth:
+	$(call synth_run,$(BUILD)/synth,$(RTL_F),cpr_npu)
+
+synth-reduced:
+	$(call synth_run,$(BUILD)/synth-reduced,$(RTL_RED_F),cpr_npu)
 
 # ============================================================================
 # Housekeeping

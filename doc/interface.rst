@@ -757,8 +757,12 @@ WVALID, RREADY, BREADY, PREADY, the sync request and acknowledge outputs and
 the interrupt are low. Control state is reset, datapath registers and RAM
 contents are not. Registers return to zero, rings are disabled, queues are
 empty and the sync counters are zero. A signal still in the outbound sync
-queue is lost. The first cycle with ``i_rst_n`` high accepts an APB access and
-a doorbell.
+queue is lost. The reset input is registered once inside, so the logic enters
+and leaves reset one cycle after the input changes, while the port outputs
+above follow the input at once. The first cycle with ``i_rst_n`` high accepts
+the setup phase of an APB access, so an access or a doorbell that starts in
+that cycle completes normally. The activity counters count one cycle behind
+their engines.
 
 AXI4 cannot cancel a burst. Reset may therefore be applied while the AXI port
 is busy only if the interconnect port is reset with the NPU. Otherwise the NPU

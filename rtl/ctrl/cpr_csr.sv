@@ -481,16 +481,25 @@ module cpr_csr
   // ==========================================================================
   // Activity counters
   // ==========================================================================
+  // The activity inputs are registered first, so that the engines' status
+  // logic and the 48-bit increment are timed in separate cycles.
+  logic [NUM_ENGINES-1:0] busy_q;
+  logic [NUM_ENGINES-1:0] stall_q;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      busy_q  <= '0;
+      stall_q <= '0;
       for (int e = 0; e < 2 ** ENG_IDX_W; e++) begin
         busy_cnt_r[e]  <= '0;
         stall_cnt_r[e] <= '0;
       end
     end else begin
+      busy_q  <= i_engine_busy;
+      stall_q <= i_engine_stall;
       for (int e = 0; e < NUM_ENGINES; e++) begin
-        busy_cnt_r[e]  <= busy_cnt_r[e] + CNT_W'(i_engine_busy[e]);
-        stall_cnt_r[e] <= stall_cnt_r[e] + CNT_W'(i_engine_stall[e]);
+        busy_cnt_r[e]  <= busy_cnt_r[e] + CNT_W'(busy_q[e]);
+        stall_cnt_r[e] <= stall_cnt_r[e] + CNT_W'(stall_q[e]);
       end
     end
   end

@@ -173,6 +173,20 @@ module cpr_npu
   logic       [GB_WR_PORTS-1:0] gb_wr_done;
 
   // ==========================================================================
+  // Reset
+  // ==========================================================================
+  // The reset input is registered once before it fans out to every control
+  // flop, so that its input delay and the reset tree do not share one cycle.
+  // Logic inside therefore leaves reset one cycle after the input rises. An
+  // APB access needs a setup cycle first, so one in the first cycle after
+  // reset still completes normally.
+  logic rst_n_q;
+
+  always_ff @(posedge i_clk) begin
+    rst_n_q <= i_rst_n;
+  end
+
+  // ==========================================================================
   // Handshake outputs
   // ==========================================================================
   // Registered outputs still hold their last value in the first cycle of a
@@ -195,7 +209,7 @@ module cpr_npu
     .NUM_ENGINES (NUM_ENGINES)
   ) u_csr (
     .i_clk            (i_clk),
-    .i_rst_n          (i_rst_n),
+    .i_rst_n          (rst_n_q),
     .i_psel           (i_apb_psel),
     .i_penable        (i_apb_penable),
     .i_pwrite         (i_apb_pwrite),
@@ -230,7 +244,7 @@ module cpr_npu
   // ==========================================================================
   cpr_cmd u_cmd (
     .i_clk              (i_clk),
-    .i_rst_n            (i_rst_n),
+    .i_rst_n            (rst_n_q),
     .i_ring_cfg         (ring_cfg),
     .o_ring_status      (ring_status),
     .i_ring_ptr_load    (ring_ptr_load),
@@ -281,7 +295,7 @@ module cpr_npu
   // ==========================================================================
   cpr_dma u_dma (
     .i_clk             (i_clk),
-    .i_rst_n           (i_rst_n),
+    .i_rst_n           (rst_n_q),
     .o_axi_awid        (o_axi_awid),
     .o_axi_awaddr      (o_axi_awaddr),
     .o_axi_awlen       (o_axi_awlen),
@@ -345,7 +359,7 @@ module cpr_npu
   // ==========================================================================
   cpr_gbuf u_gbuf (
     .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
+    .i_rst_n    (rst_n_q),
     .i_rd_req   (gb_rd_req),
     .o_rd_ready (gb_rd_ready),
     .o_rd_rsp   (gb_rd_rsp),
@@ -363,7 +377,7 @@ module cpr_npu
 
     cpr_core u_core (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (rst_n_q),
       .i_issue_valid  (core_issue_valid[c]),
       .i_issue        (core_issue[c]),
       .o_issue_ready  (core_issue_ready[c]),
