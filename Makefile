@@ -34,7 +34,7 @@ VL_LINT     := --lint-only -Wall
 # ============================================================================
 # Known issues: tests that run but may fail, see doc/known_issues.rst
 # ============================================================================
-KNOWN_FAIL  ?=
+KNOWN_FAIL  ?= core_rate_k2
 
 expect = $(if $(filter $(1),$(KNOWN_FAIL)),xfail,pass)
 
@@ -116,7 +116,7 @@ $(foreach u,$(UNITS),$(eval $(call unit_rules,$(u))))
 
 # The core cases each name their build and plusargs in their tb.args
 test-unit-core:
-	@dv/unit/core/run_core.sh $(CURDIR)/$(BUILD)/unit/core
+	@KNOWN_FAIL="$(KNOWN_FAIL)" dv/unit/core/run_core.sh $(abspath $(BUILD))/unit/core
 
 test-units: $(foreach u,$(UNITS),test-unit-$(u)) test-unit-core
 

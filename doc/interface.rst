@@ -672,9 +672,11 @@ An error on a command fetch read belongs to the job whose command was being
 fetched. If that job has not started its fetched commands are discarded. In
 every case the ring is disabled until the host enables it again.
 
-The abort completes within the time to retire the DMA's outstanding bursts
-(at most 16 reads and 8 writes) plus the longest output tile of a started
-TMATMUL (K x 32 cycles for the tile plus its drain), plus 64 cycles.
+Each started TMATMUL ends on its output tile in progress, or on its first
+tile if none was in progress. A core can hold two started commands, so the
+abort completes within the time to retire the DMA's outstanding bursts (at
+most 16 reads and 8 writes) plus two output tiles of a core (K x 32 cycles
+each, plus the drain of the last one), plus 64 cycles.
 
 8 Registers
 ===========

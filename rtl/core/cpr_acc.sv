@@ -9,6 +9,7 @@ module cpr_acc
   input logic i_rst_n,
 
   input  mac_row_t       i_row,
+  output logic     [1:0] o_row_free,
   output logic     [1:0] o_buf_done,
 
   output acc_drain_t o_drain,
@@ -33,16 +34,19 @@ module cpr_acc
   typedef struct packed {
     logic     buf_sel;
     row_idx_t row;
-    logic     last;
+    logic     tile_end;
+    logic     close;
   } stage_t;
 
   // ==========================================================================
   // Lane control pipeline
   // ==========================================================================
-  logic   [LANE_STAGES:1] stage_valid_r;
-  stage_t                 stage_r       [1:LANE_STAGES];
-  stage_t                 write_stage;
-  logic                   first_r;
+  logic     [LANE_STAGES:1] stage_valid_r;
+  stage_t                   stage_r       [1:LANE_STAGES];
+  stage_t                   write_stage;
+  logic                     first_r;
+  logic                     tile_end;
+  row_cnt_t                 entry_rows;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -53,8 +57,13 @@ module cpr_acc
   end
 
   always_ff @(posedge i_clk) begin
-    stage_r[1] <= '{buf_sel: i_row.buf_sel, row: i_row.row, last: i_row.last};
-    first_r    <= i_row.first;
+    stage_r[1] <= '{
+      buf_sel: i_row.buf_sel,
+      row: i_row.row,
+      tile_end: tile_end,
+      close: i_row.close
+    };
+    first_r <= i_row.first;
     for (int s = 2; s <= LANE_STAGES; s++) begin
       stage_r[s] <= stage_r[s-1];
     end
@@ -65,11 +74,28 @@ module cpr_acc
   // ==========================================================================
   // Tile descriptors
   // ==========================================================================
-  tile_desc_t desc_r[2];
+  // The drain keeps its own copy, because the next tile of a buffer may
+  // start while the buffer is still draining.
+  tile_desc_t desc_r       [2];
+  tile_desc_t drain_desc_r [2];
+  logic       tile_written;
+
+  assign entry_rows = i_row.desc_valid ? i_row.desc.rows : desc_r[i_row.buf_sel].rows;
+  assign tile_end   = i_row.last && (row_cnt_t'(i_row.row) + row_cnt_t'(1) == entry_rows);
 
   always_ff @(posedge i_clk) begin
     if (i_row.valid && i_row.desc_valid) begin
       desc_r[i_row.buf_sel] <= i_row.desc;
+    end
+  end
+
+  // A close on the final row ends the command with this tile
+  always_ff @(posedge i_clk) begin
+    if (tile_written) begin
+      drain_desc_r[write_stage.buf_sel] <= desc_r[write_stage.buf_sel];
+      if (write_stage.close) begin
+        drain_desc_r[write_stage.buf_sel].last_tile <= 1'b1;
+      end
     end
   end
 
@@ -135,35 +161,12 @@ module cpr_acc
   end
 
   // ==========================================================================
-  // Finished rows
+  // Finished tiles
   // ==========================================================================
-  // Rows take their final update in order, and the drain reads a row only
-  // after its final write. A tile joins the drain queue when its last row
-  // has entered, because the buffer read port is free from then on.
-  logic     final_write;
-  logic     drain_start;
-  row_cnt_t entry_rows;
-  row_cnt_t final_rows_r[2];
-  row_idx_t last_row    [2];
-
-  assign last_row[0] = row_idx_t'(desc_r[0].rows - row_cnt_t'(1));
-  assign last_row[1] = row_idx_t'(desc_r[1].rows - row_cnt_t'(1));
-  assign final_write = stage_valid_r[LANE_STAGES] && write_stage.last;
-  assign entry_rows = i_row.desc_valid ? i_row.desc.rows : desc_r[i_row.buf_sel].rows;
-  assign drain_start = i_row.valid && i_row.last &&
-                       (row_cnt_t'(i_row.row) + row_cnt_t'(1) == entry_rows);
-
-  always_ff @(posedge i_clk) begin
-    for (int b = 0; b < 2; b++) begin
-      if (!i_rst_n) begin
-        final_rows_r[b] <= '0;
-      end else if (i_row.valid && i_row.desc_valid && i_row.buf_sel == 1'(b)) begin
-        final_rows_r[b] <= '0;
-      end else if (final_write && write_stage.buf_sel == 1'(b)) begin
-        final_rows_r[b] <= final_rows_r[b] + row_cnt_t'(1);
-      end
-    end
-  end
+  // A tile joins the drain queue when its final row is written. Rows take
+  // their final update in order, so every row of the tile is in the RAM by
+  // then, and the read port of the buffer is free from then on.
+  assign tile_written = stage_valid_r[LANE_STAGES] && write_stage.tile_end;
 
   // Drain queue, oldest first
   logic [1:0] queue_valid_r;
@@ -171,7 +174,7 @@ module cpr_acc
   logic       queue_pop;
   logic [1:0] queue_op;
 
-  assign queue_op = {drain_start, queue_pop};
+  assign queue_op = {tile_written, queue_pop};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -201,16 +204,16 @@ module cpr_acc
     case (queue_op)
       2'b10: begin
         if (queue_valid_r[0]) begin
-          queue_buf_r[1] <= i_row.buf_sel;
+          queue_buf_r[1] <= write_stage.buf_sel;
         end else begin
-          queue_buf_r[0] <= i_row.buf_sel;
+          queue_buf_r[0] <= write_stage.buf_sel;
         end
       end
       2'b01: begin
         queue_buf_r[0] <= queue_buf_r[1];
       end
       2'b11: begin
-        queue_buf_r[0] <= queue_valid_r[1] ? queue_buf_r[1] : i_row.buf_sel;
+        queue_buf_r[0] <= queue_valid_r[1] ? queue_buf_r[1] : write_stage.buf_sel;
       end
       default: begin
       end
@@ -224,6 +227,7 @@ module cpr_acc
   // held, the same row is read again, because the RAM keeps its read data
   // for one cycle only. An idle issue pointer starts on the queue head in
   // the cycle it appears.
+  row_idx_t  last_row       [2];
   logic      issue_active_r;
   logic      issue_buf_r;
   row_idx_t  issue_row_r;
@@ -242,19 +246,21 @@ module cpr_acc
   logic      out_last_r;
   logic      hold;
 
-  assign cur_active = issue_active_r || queue_valid_r[0];
-  assign cur_buf    = issue_active_r ? issue_buf_r : queue_buf_r[0];
-  assign cur_row    = issue_active_r ? issue_row_r : '0;
-  assign cur_beat   = issue_active_r ? issue_beat_r : '0;
+  assign last_row[0] = row_idx_t'(drain_desc_r[0].rows - row_cnt_t'(1));
+  assign last_row[1] = row_idx_t'(drain_desc_r[1].rows - row_cnt_t'(1));
+  assign cur_active  = issue_active_r || queue_valid_r[0];
+  assign cur_buf     = issue_active_r ? issue_buf_r : queue_buf_r[0];
+  assign cur_row     = issue_active_r ? issue_row_r : '0;
+  assign cur_beat    = issue_active_r ? issue_beat_r : '0;
 
-  assign hold       = out_valid_r && !i_drain_ready;
-  assign issue      = cur_active && !hold && (row_cnt_t'(cur_row) < final_rows_r[cur_buf]);
-  assign issue_last = (cur_row == last_row[cur_buf]) && (cur_beat == beat_idx_t'(DRAIN_BEATS - 1));
-  assign queue_pop  = issue && !issue_active_r;
+  assign hold        = out_valid_r && !i_drain_ready;
+  assign issue       = cur_active && !hold;
+  assign issue_last  = (cur_row == last_row[cur_buf]) && (cur_beat == beat_idx_t'(DRAIN_BEATS - 1));
+  assign queue_pop   = issue && !issue_active_r;
 
-  assign drain_re   = i_rst_n && (hold || issue);
-  assign drain_buf  = hold ? out_buf_r : cur_buf;
-  assign drain_row  = hold ? out_row_r : cur_row;
+  assign drain_re    = i_rst_n && (hold || issue);
+  assign drain_buf   = hold ? out_buf_r : cur_buf;
+  assign drain_row   = hold ? out_row_r : cur_row;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -302,7 +308,7 @@ module cpr_acc
   tile_desc_t              out_desc;
 
   assign drain_row_data = buf_rdata[out_buf_r];
-  assign out_desc       = desc_r[out_buf_r];
+  assign out_desc       = drain_desc_r[out_buf_r];
 
   if (DRAIN_BEATS > 1) begin : g_beat_select
     assign beat_data = drain_row_data[out_beat_r*BEAT_W+:BEAT_W];
@@ -329,34 +335,73 @@ module cpr_acc
   // ==========================================================================
   // Buffer release
   // ==========================================================================
-  // The pulse comes in the cycle the last beat is taken, not a cycle later,
-  // because at K = 2 the next tile of this buffer is already waiting for it.
+  // A row is free once its last beat is taken, because a held beat reads
+  // its row again. Both pulses are registered, and the MPA counts them
+  // against the first K step of the next tile of the buffer.
+  logic drain_take;
+  logic row_taken;
   logic drain_end;
 
-  assign drain_end  = out_valid_r && i_drain_ready && out_last_r;
-  assign o_buf_done = {drain_end && out_buf_r, drain_end && !out_buf_r};
+  assign drain_take = out_valid_r && i_drain_ready;
+  assign row_taken  = drain_take && (out_beat_r == beat_idx_t'(DRAIN_BEATS - 1));
+  assign drain_end  = drain_take && out_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_row_free <= '0;
+      o_buf_done <= '0;
+    end else begin
+      o_row_free <= {row_taken && out_buf_r, row_taken && !out_buf_r};
+      o_buf_done <= {drain_end && out_buf_r, drain_end && !out_buf_r};
+    end
+  end
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
   // Shadow state of the checks below, not part of the design
-  logic [        1:0] busy_r;
-  logic [BLOCK_W+1:0] drained_r;
+  logic     [          1:0] pending_r;
+  row_cnt_t                 drained_rows_r[2];
+  row_cnt_t                 final_rows_r  [2];
+  logic     [  BLOCK_W+1:0] drained_r;
+  logic     [LANE_STAGES:1] last_pipe_r;
+  logic                     final_write;
+
+  assign final_write = stage_valid_r[LANE_STAGES] && last_pipe_r[LANE_STAGES];
+
+  always_ff @(posedge i_clk) begin
+    last_pipe_r <= {last_pipe_r[LANE_STAGES-1:1], i_row.last};
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      busy_r    <= '0;
+      pending_r <= '0;
       drained_r <= '0;
+      for (int b = 0; b < 2; b++) begin
+        drained_rows_r[b] <= '0;
+        final_rows_r[b]   <= '0;
+      end
     end else begin
       for (int b = 0; b < 2; b++) begin
-        if (drain_start && i_row.buf_sel == 1'(b)) begin
-          busy_r[b] <= 1'b1;
-        end else if (o_buf_done[b]) begin
-          busy_r[b] <= 1'b0;
+        if (i_row.valid && tile_end && i_row.buf_sel == 1'(b)) begin
+          pending_r[b]      <= 1'b1;
+          drained_rows_r[b] <= '0;
+        end else begin
+          if (drain_end && out_buf_r == 1'(b)) begin
+            pending_r[b] <= 1'b0;
+          end
+          if (row_taken && out_buf_r == 1'(b)) begin
+            drained_rows_r[b] <= drained_rows_r[b] + row_cnt_t'(1);
+          end
+        end
+        if (tile_written && write_stage.buf_sel == 1'(b)) begin
+          final_rows_r[b] <= '0;
+        end else if (final_write && write_stage.buf_sel == 1'(b)) begin
+          final_rows_r[b] <= final_rows_r[b] + row_cnt_t'(1);
         end
       end
-      if (out_valid_r && i_drain_ready) begin
+      if (drain_take) begin
         drained_r <= out_last_r ? '0 : drained_r + (BLOCK_W + 2)'(1);
       end
     end
@@ -369,7 +414,7 @@ module cpr_acc
 
   a_row_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_row.valid |-> !$isunknown(
-      {i_row.buf_sel, i_row.row, i_row.first, i_row.last, i_row.desc_valid}
+    {i_row.buf_sel, i_row.row, i_row.first, i_row.last, i_row.desc_valid}
   ));
 
   a_desc_with_row :
@@ -395,9 +440,20 @@ module cpr_acc
   end
 
 `ifndef SYNTHESIS
-  a_update_free_buffer :
+  // While a buffer holds a finished tile, the next tile may only write
+  // rows with its first K step, and only rows already drained
+  a_first_write_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_row.valid |-> !busy_r[i_row.buf_sel] || o_buf_done[i_row.buf_sel]);
+    i_row.valid && pending_r[i_row.buf_sel] |->
+      i_row.first && row_cnt_t'(i_row.row) < drained_rows_r[i_row.buf_sel]);
+
+  a_final_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    final_write |-> row_cnt_t'(write_stage.row) == final_rows_r[write_stage.buf_sel]);
+
+  a_drain_rows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    row_taken |-> row_cnt_t'(out_row_r) == drained_rows_r[out_buf_r] && pending_r[out_buf_r]);
 
   a_drain_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -410,13 +466,12 @@ module cpr_acc
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(drain_re && rmw_re && drain_buf == i_row.buf_sel));
 
-  a_final_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    final_write |-> row_cnt_t'(write_stage.row) == final_rows_r[write_stage.buf_sel]);
-
   a_queue_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(drain_start && !queue_pop && &queue_valid_r));
+    !(tile_written && !queue_pop && &queue_valid_r));
+
+  a_close_on_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_row.valid && i_row.close |-> i_row.last);
 
   a_queue_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_valid_r[1] |-> queue_valid_r[0]);
@@ -424,7 +479,7 @@ module cpr_acc
   a_drain_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_drain.valid && !i_drain_ready |=> o_drain.valid && $stable(
-      o_drain
+    o_drain
   ));
 
   a_drain_known :
@@ -435,5 +490,8 @@ module cpr_acc
 
   a_buf_done_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&o_buf_done));
+
+  a_done_with_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_buf_done & ~o_row_free) == '0);
 
 endmodule

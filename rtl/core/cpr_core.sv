@@ -42,6 +42,7 @@ module cpr_core
   // Matrix processing array
   // ==========================================================================
   mac_row_t       mac_row;
+  logic     [1:0] row_free;
   logic     [1:0] buf_done;
   logic           mpa_busy;
   logic           mpa_stall;
@@ -57,6 +58,7 @@ module cpr_core
     .i_rd_ready   (i_opa_rd_ready),
     .i_rd_rsp     (i_opa_rd_rsp),
     .o_row        (mac_row),
+    .i_row_free   (row_free),
     .i_buf_done   (buf_done),
     .o_busy       (mpa_busy),
     .o_stall      (mpa_stall)
@@ -72,6 +74,7 @@ module cpr_core
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
     .i_row        (mac_row),
+    .o_row_free   (row_free),
     .o_buf_done   (buf_done),
     .o_drain      (drain),
     .i_drain_ready(drain_ready)

@@ -23,6 +23,7 @@ module cpr_mpa
 
   // Accumulator
   output mac_row_t       o_row,
+  input  logic     [1:0] i_row_free,
   input  logic     [1:0] i_buf_done,
 
   output logic o_busy,
@@ -229,6 +230,7 @@ module cpr_mpa
     .i_exp_valid  (exp_valid),
     .i_exp_word   (exp_word),
     .o_exp_pop    (exp_pop),
+    .i_row_free   (i_row_free),
     .i_buf_done   (i_buf_done),
     .i_abort      (i_abort),
     .o_operand    (operand),
@@ -265,6 +267,13 @@ module cpr_mpa
   logic        updated_r     [2] [BLOCK];
   logic [31:0] cmds_open_r;
   logic        tile_open_r   [2];
+  logic        tile_last_r   [2];
+  logic        final_row;
+  logic        row_last_tile;
+
+  assign final_row = o_row.valid && o_row.last &&
+                     o_row.row == row_idx_t'(o_row.desc.rows - row_cnt_t'(1));
+  assign row_last_tile = o_row.desc_valid ? o_row.desc.last_tile : tile_last_r[o_row.buf_sel];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -283,13 +292,14 @@ module cpr_mpa
         update_cycle_r[o_row.buf_sel][o_row.row] <= cycle_r;
         if (o_row.desc_valid) begin
           tile_open_r[o_row.buf_sel] <= 1'b1;
+          tile_last_r[o_row.buf_sel] <= o_row.desc.last_tile;
         end
-        if (o_row.last && o_row.row == row_idx_t'(o_row.desc.rows - row_cnt_t'(1))) begin
+        if (final_row) begin
           tile_open_r[o_row.buf_sel] <= 1'b0;
         end
       end
       cmds_open_r <= cmds_open_r + 32'(i_issue_valid && o_issue_ready)
-                   - 32'(o_row.valid && o_row.desc_valid && o_row.desc.last_tile);
+                   - 32'(final_row && (row_last_tile || o_row.close));
     end
   end
 
@@ -306,10 +316,15 @@ module cpr_mpa
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_row.valid && !o_row.desc_valid |-> tile_open_r[o_row.buf_sel]);
 
-  // Every command closes with exactly one last tile
+  // Every command closes with exactly one tile, marked last by its
+  // descriptor or closed by an abort
   a_last_tile_per_cmd :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_row.valid && o_row.desc_valid && o_row.desc.last_tile |-> cmds_open_r != '0);
+    final_row && (row_last_tile || o_row.close) |-> cmds_open_r != '0);
+
+  a_close_not_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_row.valid && o_row.close |-> o_row.last && !row_last_tile);
 
   a_cmds_open_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cmds_open_r <= 32'(CMDS_OPEN_MAX));

@@ -28,6 +28,7 @@ module cpr_mpa_array
     row_idx_t   row;
     logic       first;
     logic       last;
+    logic       close;
     logic       desc_valid;
     tile_desc_t desc;
   } side_t;
@@ -63,6 +64,7 @@ module cpr_mpa_array
     side_r[0].row        <= i_operand.row;
     side_r[0].first      <= i_operand.first;
     side_r[0].last       <= i_operand.last;
+    side_r[0].close      <= i_operand.close;
     side_r[0].desc_valid <= i_operand.desc_valid;
     side_r[0].desc       <= i_operand.desc;
     for (int s = 1; s <= LANE_STAGES; s++) begin
@@ -98,6 +100,7 @@ module cpr_mpa_array
     o_row.row        = side_r[LANE_STAGES].row;
     o_row.first      = side_r[LANE_STAGES].first;
     o_row.last       = side_r[LANE_STAGES].last;
+    o_row.close      = side_r[LANE_STAGES].close;
     o_row.desc_valid = side_valid_r[LANE_STAGES] && side_r[LANE_STAGES].desc_valid;
     o_row.desc       = side_r[LANE_STAGES].desc;
     o_row.exp        = lane_exp;

@@ -27,6 +27,7 @@ module cpr_mpa_issue
   output logic  o_exp_pop,
 
   // Accumulator buffers
+  input logic [1:0] i_row_free,
   input logic [1:0] i_buf_done,
   input logic       i_abort,
 
@@ -42,81 +43,106 @@ module cpr_mpa_issue
   // ==========================================================================
   // Issue decision
   // ==========================================================================
-  row_idx_t       row_r;
-  logic     [1:0] buf_busy_r;
-  logic           next_buf_r;
-  logic           tile_buf_r;
-  wait_t          rmw_wait_r;
+  row_idx_t row_r;
+  row_cnt_t free_rows_r   [2];
+  logic     next_buf_r;
+  logic     tile_buf_r;
+  wait_t    rmw_wait_r;
+  logic     tile_open_r;
+  logic     forced_r;
+  logic     close_r;
+  logic     abort_hold_r;
+  logic     discard_r;
 
-  logic           start;
-  logic           last_row;
-  logic           start_ok;
-  logic           issue;
-  logic           row_buf;
-  logic           tile_start;
-  logic           tile_end;
-  logic           close_now;
-  logic           abort_hold_r;
-  logic           closing_r;
-  logic           discard_r;
+  logic     start;
+  logic     last_row;
+  logic     start_ok;
+  logic     row_ok;
+  logic     issue;
+  logic     row_buf;
+  logic     tile_start;
+  logic     tile_end;
+  logic     abort_now;
+  logic     close_now;
+  logic     row_close;
+  row_cnt_t buf_free_rows;
 
   assign start = (row_r == '0);
   assign last_row = (row_cnt_t'(row_r) == i_step.strm_rows - row_cnt_t'(1));
-  assign row_buf = (start && i_step.first) ? next_buf_r : tile_buf_r;
-
-  // Abort closes the command on the next tile that starts here, or on the
-  // tile in progress if the sequencer already marked it last. The steps the
-  // sequencer built beyond that tile are consumed without reaching the ACC.
   assign tile_start = start && i_step.first;
   assign tile_end = last_row && i_step.last;
-  assign close_now  = tile_start && (i_abort || abort_hold_r) && !discard_r &&
-                      !i_step.desc.last_tile;
+  assign row_buf = tile_start ? next_buf_r : tile_buf_r;
 
-  // A first K step opens the next tile buffer once the ACC has drained it. A
-  // later K step must keep every row at least ACC_RMW_LATENCY cycles behind
-  // the previous update of the same row.
+  // Abort ends the command on the tile in progress: its last K step carries
+  // close. With no tile in progress, the next tile to start is the closing
+  // one. The steps the sequencer built beyond it are consumed without
+  // reaching the ACC.
+  assign abort_now = i_abort || abort_hold_r;
+  assign close_now = tile_start && abort_now && !discard_r && !i_step.desc.last_tile;
+  assign row_close = i_step.last && !discard_r && !i_step.desc.last_tile && !forced_r &&
+                     (close_r || (tile_open_r && abort_now));
+
+  // A first K step writes its rows without reading them, so it may enter a
+  // buffer whose previous tile is still draining, row by row behind the
+  // drain. Its final row waits for the whole drain, so that the later K
+  // steps and the next drain find the buffer to themselves. The free counts
+  // trail the ACC by the pulse register, which only delays the issue. A
+  // later K step keeps every row ACC_RMW_LATENCY cycles behind its previous
+  // update.
+  assign buf_free_rows = free_rows_r[row_buf];
+
   always_comb begin
     start_ok = i_stat_loaded && i_exp_valid;
-    if (!discard_r && i_step.first) begin
-      start_ok = start_ok && !buf_busy_r[next_buf_r];
-    end else if (!discard_r) begin
+    if (!discard_r && !i_step.first) begin
       start_ok = start_ok && (rmw_wait_r == '0);
     end
   end
 
-  assign issue        = i_step_valid && i_row_valid && (!start || start_ok);
+  assign row_ok = discard_r || !i_step.first ||
+                  (last_row ? (buf_free_rows == row_cnt_t'(BLOCK))
+                            : (row_cnt_t'(row_r) < buf_free_rows));
+
+  assign issue        = i_step_valid && i_row_valid && (!start || start_ok) && row_ok;
   assign o_step_pop   = issue && last_row;
   assign o_exp_pop    = issue && last_row;
   assign o_stat_claim = issue && start;
   assign o_row_pop    = issue && (i_step.strm_fmt == FMT_MXINT8 || row_r[0] || last_row);
   assign o_stall      = i_step_valid && !issue;
-  assign o_busy       = |buf_busy_r;
+
+  assign o_busy = tile_open_r || (free_rows_r[0] != row_cnt_t'(BLOCK)) ||
+                  (free_rows_r[1] != row_cnt_t'(BLOCK));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       row_r        <= '0;
-      buf_busy_r   <= '0;
       next_buf_r   <= 1'b0;
       tile_buf_r   <= 1'b0;
       rmw_wait_r   <= '0;
+      tile_open_r  <= 1'b0;
+      forced_r     <= 1'b0;
+      close_r      <= 1'b0;
       abort_hold_r <= 1'b0;
-      closing_r    <= 1'b0;
       discard_r    <= 1'b0;
     end else begin
-      if (issue && tile_end && i_step.desc.last_tile) begin
+      if (issue && tile_end && i_step.cmd_end) begin
         abort_hold_r <= 1'b0;
-      end else if (i_abort && i_step_valid) begin
+      end else if (i_abort && (i_step_valid || tile_open_r)) begin
         abort_hold_r <= 1'b1;
       end
-      if (issue && close_now) begin
-        closing_r <= 1'b1;
-      end else if (issue && tile_end) begin
-        closing_r <= 1'b0;
+      if (issue && tile_end) begin
+        forced_r <= 1'b0;
+        close_r  <= 1'b0;
+      end else if (issue) begin
+        forced_r <= forced_r || close_now;
+        close_r  <= close_r || row_close;
       end
-      if (issue && tile_end && (closing_r || close_now)) begin
-        discard_r <= 1'b1;
-      end else if (issue && tile_end && i_step.desc.last_tile) begin
-        discard_r <= 1'b0;
+      if (issue && tile_end) begin
+        discard_r <= !i_step.cmd_end && (discard_r || forced_r || close_now || row_close);
+      end
+      if (issue && tile_end) begin
+        tile_open_r <= 1'b0;
+      end else if (issue && tile_start && !discard_r) begin
+        tile_open_r <= 1'b1;
       end
       if (issue) begin
         row_r <= last_row ? '0 : row_r + row_idx_t'(1);
@@ -125,18 +151,27 @@ module cpr_mpa_issue
         next_buf_r <= !next_buf_r;
         tile_buf_r <= next_buf_r;
       end
-      for (int b = 0; b < 2; b++) begin
-        if (issue && tile_start && !discard_r && next_buf_r == 1'(b)) begin
-          buf_busy_r[b] <= 1'b1;
-        end else if (i_buf_done[b]) begin
-          buf_busy_r[b] <= 1'b0;
-        end
-      end
       if (issue && last_row && !discard_r) begin
         rmw_wait_r <= (i_step.strm_rows < row_cnt_t'(ACC_RMW_LATENCY))
                     ? wait_t'(row_cnt_t'(ACC_RMW_LATENCY) - i_step.strm_rows) : '0;
       end else if (rmw_wait_r != '0) begin
         rmw_wait_r <= rmw_wait_r - wait_t'(1);
+      end
+    end
+  end
+
+  // Free rows of each buffer for the next tile, empty from the issue of a
+  // tile's final row until the ACC drains it
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < 2; b++) begin
+      if (!i_rst_n) begin
+        free_rows_r[b] <= row_cnt_t'(BLOCK);
+      end else if (issue && tile_end && !discard_r && row_buf == 1'(b)) begin
+        free_rows_r[b] <= '0;
+      end else if (i_buf_done[b]) begin
+        free_rows_r[b] <= row_cnt_t'(BLOCK);
+      end else if (i_row_free[b]) begin
+        free_rows_r[b] <= free_rows_r[b] + row_cnt_t'(1);
       end
     end
   end
@@ -179,6 +214,7 @@ module cpr_mpa_issue
       operand_r.row        <= row_r;
       operand_r.first      <= i_step.first;
       operand_r.last       <= i_step.last;
+      operand_r.close      <= row_close;
       operand_r.desc_valid <= start && i_step.first;
       operand_r.desc       <= i_step.desc;
       if (close_now) begin
@@ -203,23 +239,49 @@ module cpr_mpa_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_step_valid |-> i_step.strm_rows != '0 && i_step.strm_rows <= row_cnt_t'(BLOCK));
 
-  a_done_when_busy :
+  a_free_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_buf_done[0] |-> buf_busy_r[0]) and (i_buf_done[1] |-> buf_busy_r[1]));
+    free_rows_r[0] <= row_cnt_t'(BLOCK) && free_rows_r[1] <= row_cnt_t'(BLOCK));
 
-  a_open_free_buffer :
+  // Pulses come only for a tile whose final row has gone out, and never
+  // together with the final row of the next tile of the buffer
+  for (genvar b = 0; b < 2; b++) begin : g_free
+    a_free_pulse :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_row_free[b] |-> free_rows_r[b] < row_cnt_t'(BLOCK));
+
+    a_done_pulse :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_buf_done[b] |-> i_row_free[b]);
+
+    a_final_row_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue && tile_end && !discard_r && row_buf == 1'(b) |->
+        !i_row_free[b] && !i_buf_done[b] && free_rows_r[b] == row_cnt_t'(BLOCK));
+  end
+
+  a_first_row_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    issue && tile_start && !discard_r |-> !buf_busy_r[next_buf_r]);
+    issue && i_step.first && !discard_r |-> row_cnt_t'(row_r) < free_rows_r[row_buf]);
+
+  a_later_step_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue && !i_step.first && !discard_r |->
+      tile_open_r && free_rows_r[tile_buf_r] == row_cnt_t'(BLOCK));
 
   a_close_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue && close_now |-> !closing_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue && (close_now || row_close) |-> !forced_r);
+
+  a_close_in_tile :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue && row_close |-> tile_open_r || tile_start);
 
   a_discard_whole_tiles :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(discard_r) |-> row_r == '0);
 
   a_step_in_open_tile :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    issue && !i_step.first && !discard_r |-> buf_busy_r[tile_buf_r]);
+    issue && !tile_start && !discard_r |-> tile_open_r);
 
   a_wait_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rmw_wait_r < wait_t'(ACC_RMW_LATENCY));

@@ -38,6 +38,7 @@ package cpr_mpa_pkg;
     row_cnt_t   strm_rows;
     logic       first;
     logic       last;
+    logic       cmd_end;
     tile_desc_t desc;
   } mpa_step_t;
 
@@ -61,6 +62,7 @@ package cpr_mpa_pkg;
     row_idx_t          row;
     logic              first;
     logic              last;
+    logic              close;
     logic              desc_valid;
     tile_desc_t        desc;
     bexp_t             exp;

@@ -138,6 +138,7 @@ module cpr_mpa_seq
   logic stat_end;
   logic strm_end;
   logic tile_last;
+  logic cmd_end;
 
   assign build = active_r && (!step_valid_r || i_step_ready);
   assign k_end = (k_r == k_last_r);
@@ -145,10 +146,11 @@ module cpr_mpa_seq
   assign strm_end = (strm_group_r == strm_last_r);
 
   // An abort seen at the start of a tile makes that tile the last one. A tile
-  // already begun has sent its descriptor, so it runs on and the next tile
-  // closes the command.
+  // already begun runs to its end, and the issue stage closes the command
+  // on the tile it has in progress.
   assign tile_last = (k_r == '0) ? ((stat_end && strm_end) || i_abort || abort_seen_r)
                                  : tile_last_r;
+  assign cmd_end = k_end && (tile_last || i_abort || abort_seen_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -164,7 +166,7 @@ module cpr_mpa_seq
         abort_seen_r <= 1'b0;
       end else if (build) begin
         step_valid_r <= 1'b1;
-        if (k_end && tile_last) begin
+        if (cmd_end) begin
           active_r <= 1'b0;
         end
         if (i_abort) begin
@@ -226,6 +228,7 @@ module cpr_mpa_seq
       step_r.strm_rows      <= strm_end ? strm_tail_r : row_cnt_t'(BLOCK);
       step_r.first          <= (k_r == '0);
       step_r.last           <= k_end;
+      step_r.cmd_end        <= cmd_end;
       step_r.desc.tag       <= tag_r;
       step_r.desc.last_tile <= tile_last;
       step_r.desc.fmt       <= out_fmt_r;

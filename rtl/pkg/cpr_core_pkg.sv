@@ -46,6 +46,7 @@ package cpr_core_pkg;
     row_idx_t                   row;
     logic                       first;
     logic                       last;
+    logic                       close;
     logic                       desc_valid;
     tile_desc_t                 desc;
     dot_exp_t [BLOCK-1:0]       exp;

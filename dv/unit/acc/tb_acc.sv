@@ -31,6 +31,7 @@ module tb_acc;
   logic             clk;
   logic             rst_n;
   mac_row_t         row;
+  logic       [1:0] row_free;
   logic       [1:0] buf_done;
   acc_drain_t       acc_drain;
   logic             acc_ready;
@@ -55,6 +56,7 @@ module tb_acc;
     .i_clk        (clk),
     .i_rst_n      (rst_n),
     .i_row        (row),
+    .o_row_free   (row_free),
     .o_buf_done   (buf_done),
     .o_drain      (acc_drain),
     .i_drain_ready(acc_ready)
@@ -97,6 +99,7 @@ module tb_acc;
   out_fmt_e        t_fmt           [MAX_TILES];
   logic            t_masked        [MAX_TILES];
   logic            t_last          [MAX_TILES];
+  logic            t_close         [MAX_TILES];
   tag_t            t_tag           [MAX_TILES];
   logic            t_rate          [MAX_TILES];
   int              t_stim          [MAX_TILES];
@@ -107,7 +110,7 @@ module tb_acc;
   int              t_writes_through[MAX_TILES];
 
   // Plusargs: +vectors=FILE, +seed=N, and +rate_check, which fails the run
-  // when a rate tile waits for a free buffer
+  // when a rate tile waits for free rows
   task automatic load_vectors();
     string path;
     int    pos;
@@ -162,7 +165,7 @@ module tb_acc;
   logic   rate_check;
   int     cycle;
   logic   random_mode;
-  logic   buf_free         [        2];
+  int     free_rows        [        2];
   int     drain_tiles      [        $];
   write_t expect_writes    [        $];
   int     expect_events    [        $];
@@ -234,7 +237,9 @@ module tb_acc;
   // Row driver
   // ==========================================================================
   int     drive_cycle;
-  int     last_entry   [2][BLOCK];
+  int     open_tiles;
+  int     closes_driven;
+  int     last_entry    [2][BLOCK];
   gaddr_t next_addr;
   int     writes_total;
   logic   next_buf;
@@ -273,23 +278,18 @@ module tb_acc;
         random_mode = 1'b1;
       end
 
-      while (!buf_free[0] && !buf_free[1]) begin
-        if (t_rate[t]) begin
-          rate_wait_cycles++;
-          waits++;
-        end
-        idle_cycle();
-      end
-      if (t_rate[t] && waits != 0) begin
-        $display("tb_acc: rate tile %0d waited %0d cycles for a free buffer", t, waits);
-      end
-      if (buf_free[0] && buf_free[1]) begin
-        b = random_mode ? 1'($urandom_range(0, 1)) : next_buf;
-      end else begin
-        b = buf_free[1];
-      end
+      // Buffers alternate as in the MPA, or are picked at random. The first
+      // K step enters a buffer row by row behind its drain.
+      b = random_mode ? 1'($urandom_range(0, 1)) : next_buf;
       next_buf = !b;
-      buf_free[b] = 1'b0;
+      // Every other non-last tile of the random part is closed by the rows
+      // of its last K step
+      t_close[t] = 1'b0;
+      if (random_mode && !t_last[t]) begin
+        t_close[t] = open_tiles[0];
+        open_tiles++;
+      end
+      closes_driven += int'(t_close[t]);
 
       t_addr[t] = next_addr;
       next_addr = next_addr + gaddr_t'(t_rows[t] * FI32_ROW_WORDS + 1) +
@@ -298,18 +298,18 @@ module tb_acc;
       writes_total += queue_writes(t);
       t_writes_through[t] = writes_total;
       drain_tiles.push_back(t);
-      if (t_last[t]) begin
+      if (t_last[t] || t_close[t]) begin
         expect_events.push_back(t);
       end
 
       desc = '{
-          tag: t_tag[t],
-          last_tile: t_last[t],
-          fmt: t_fmt[t],
-          masked: t_masked[t],
-          out_addr: t_addr[t],
-          rows: row_cnt_t'(t_rows[t]),
-          lanes: row_cnt_t'(t_lanes[t])
+        tag: t_tag[t],
+        last_tile: t_last[t],
+        fmt: t_fmt[t],
+        masked: t_masked[t],
+        out_addr: t_addr[t],
+        rows: row_cnt_t'(t_rows[t]),
+        lanes: row_cnt_t'(t_lanes[t])
       };
 
       for (int k = 0; k < t_k[t]; k++) begin
@@ -317,7 +317,12 @@ module tb_acc;
           if (random_mode && $urandom_range(0, 99) < 10) begin
             repeat ($urandom_range(1, 3)) idle_cycle();
           end
-          while (drive_cycle < last_entry[b][r] + int'(ACC_RMW_LATENCY)) begin
+          while (drive_cycle < last_entry[b][r] + int'(ACC_RMW_LATENCY) ||
+                 (k == 0 && (r == t_rows[t] - 1 ? free_rows[b] != BLOCK : r >= free_rows[b]))) begin
+            if (t_rate[t]) begin
+              rate_wait_cycles++;
+              waits++;
+            end
             idle_cycle();
           end
 
@@ -326,6 +331,7 @@ module tb_acc;
           row.row        <= row_idx_t'(r);
           row.first      <= (k == 0);
           row.last       <= (k == t_k[t] - 1);
+          row.close      <= (k == t_k[t] - 1) && t_close[t];
           row.desc_valid <= (k == 0 && r == 0);
           row.desc       <= desc;
           for (int j = 0; j < BLOCK; j++) begin
@@ -335,9 +341,15 @@ module tb_acc;
             row.dot[j] <= dot_t'(signed'(word[20:0]));
           end
           last_entry[b][r] = drive_cycle;
+          if (k == t_k[t] - 1 && r == t_rows[t] - 1) begin
+            free_rows[b] = 0;
+          end
           @(posedge clk);
           drive_cycle++;
         end
+      end
+      if (t_rate[t] && waits != 0) begin
+        $display("tb_acc: rate tile %0d waited %0d cycles for free rows", t, waits);
       end
     end
     idle_cycle();
@@ -350,11 +362,17 @@ module tb_acc;
     forever begin
       @(posedge clk);
       for (int b = 0; b < 2; b++) begin
-        if (rst_n && buf_done[b]) begin
-          if (buf_free[b]) begin
-            report($sformatf("buffer %0d released while free", b));
+        if (rst_n && row_free[b]) begin
+          if (free_rows[b] >= BLOCK) begin
+            report($sformatf("row of buffer %0d freed while the buffer is free", b));
           end
-          buf_free[b] = 1'b1;
+          free_rows[b]++;
+        end
+        if (rst_n && buf_done[b]) begin
+          if (!row_free[b]) begin
+            report($sformatf("buffer %0d released without its last row", b));
+          end
+          free_rows[b] = BLOCK;
         end
       end
     end
@@ -390,6 +408,7 @@ module tb_acc;
                    ));
           end
           if (acc_drain.desc.out_addr != t_addr[t] || acc_drain.desc.tag != t_tag[t] ||
+              acc_drain.desc.last_tile != (t_last[t] || t_close[t]) ||
               acc_drain.desc.fmt != t_fmt[t] || int'(acc_drain.desc.rows) != t_rows[t] ||
               int'(acc_drain.desc.lanes) != t_lanes[t]) begin
             report($sformatf("tile %0d drained with a wrong descriptor", t));
@@ -556,7 +575,7 @@ module tb_acc;
     repeat (4) begin
       @(posedge clk);
       if (acc_drain.valid || ppa_ready || wr_req.valid || release_event.valid ||
-          complete_event.valid || buf_done != '0) begin
+          complete_event.valid || buf_done != '0 || row_free != '0) begin
         report("a port offers or accepts a transfer during reset");
       end
     end
@@ -564,11 +583,11 @@ module tb_acc;
     expect_writes.delete();
     expect_events.delete();
     done_times.delete();
-    drain_row   = 0;
-    drain_beat  = 0;
+    drain_row = 0;
+    drain_beat = 0;
     writes_done = 0;
-    buf_free[0] = 1'b1;
-    buf_free[1] = 1'b1;
+    free_rows[0] = BLOCK;
+    free_rows[1] = BLOCK;
     driver_init();
     resets++;
     rst_n <= 1'b1;
@@ -593,9 +612,11 @@ module tb_acc;
     drain_beat        = 0;
     drain_first_cycle = 0;
     drive_cycle       = 0;
+    open_tiles        = 0;
+    closes_driven     = 0;
     random_mode       = 1'b0;
-    buf_free[0]       = 1'b1;
-    buf_free[1]       = 1'b1;
+    free_rows[0]      = BLOCK;
+    free_rows[1]      = BLOCK;
     row               = '0;
     rst_n             = 1'b0;
     load_vectors();
@@ -634,13 +655,13 @@ module tb_acc;
     if (resets != 1) begin
       report("the reset under traffic did not take place");
     end
-    // The row driver takes a buffer one cycle after o_buf_done, as a
-    // registered sequencer would
-    $display("tb_acc: rate tiles waited %0d cycles in all for a free buffer", rate_wait_cycles);
+    // The row driver counts the registered pulses, as the MPA does
+    $display("tb_acc: rate tiles waited %0d cycles in all for free rows", rate_wait_cycles);
     if (rate_check && rate_wait_cycles != 0) begin
       report("rate tiles at K = 2 were not hidden behind the drain");
     end
-    if (values_checked == 0 || writes_checked == 0 || events_checked == 0) begin
+    $display("tb_acc: %0d tiles closed by their rows", closes_driven);
+    if (values_checked == 0 || writes_checked == 0 || events_checked == 0 || closes_driven == 0) begin
       report("nothing was checked");
     end
     if (errors != 0) begin
@@ -648,8 +669,8 @@ module tb_acc;
              values_checked, writes_checked, events_checked);
     end
     $display(
-        "PASS tb_acc BLOCK %0d: %0d tiles, %0d FI32 values, %0d writes, %0d events, %0d cycles, %0d reset in traffic",
-        BLOCK, num_tiles, values_checked, writes_checked, events_checked, cycle, resets);
+      "PASS tb_acc BLOCK %0d: %0d tiles, %0d FI32 values, %0d writes, %0d events, %0d cycles, %0d reset in traffic",
+      BLOCK, num_tiles, values_checked, writes_checked, events_checked, cycle, resets);
     $finish;
   end
 

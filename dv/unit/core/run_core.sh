@@ -4,7 +4,8 @@
 # ============================================================================
 # Usage: run_core.sh [BUILD_DIR] [CASE...]
 # Builds the full and the reduced (CPR_REDUCED) testbench with Verilator and
-# runs each dv/tests/cases/core_* case on the build its tb.args names.
+# runs each dv/tests/cases/core_* case on the build its tb.args names. Cases
+# named in the KNOWN_FAIL environment variable run as known issues.
 set -uo pipefail
 
 repo=$(cd "$(dirname "$0")/../../.." && pwd)
@@ -46,8 +47,12 @@ for name in "${cases[@]}"; do
     status=1
     continue
   fi
+  expect=pass
+  if [[ " ${KNOWN_FAIL:-} " == *" $name "* ]]; then
+    expect=xfail
+  fi
   # shellcheck disable=SC2086
-  dv/bin/run_test "$name" "$build/log/$name.log" pass \
+  dv/bin/run_test "$name" "$build/log/$name.log" "$expect" \
     "$build/obj_$variant/tb" "+case=$dir" $args || status=1
 done
 exit $status

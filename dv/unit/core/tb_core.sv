@@ -15,6 +15,8 @@ module tb_core;
 
   localparam int unsigned MAX_CMDS = 64;
   localparam int unsigned RD_PORTS = 3;
+  // Cycles from the MPA's row issue decision to the MAC row at the ACC
+  localparam int unsigned ISSUE_TO_ROW = 6;
 
   // ==========================================================================
   // Clock, reset and settings
@@ -32,6 +34,7 @@ module tb_core;
   int     issue_gap_max;
   int     timeout_cycles;
   bit     check_rate;
+  real    min_rate;
   int     abort_cycle;
   int     errors;
   longint cycle;
@@ -46,6 +49,7 @@ module tb_core;
     if (!$value$plusargs("issue_gap_max=%d", issue_gap_max)) issue_gap_max = 4;
     if (!$value$plusargs("timeout=%d", timeout_cycles)) timeout_cycles = 200000;
     check_rate = $test$plusargs("check_rate");
+    if (!$value$plusargs("min_rate=%f", min_rate)) min_rate = 0.0;
     if (!$value$plusargs("abort_cycle=%d", abort_cycle)) abort_cycle = 0;
   end
 
@@ -256,7 +260,23 @@ module tb_core;
   logic   next_buf;
   logic   tile_buf;
   logic   tile_last;
+  logic   tile_close;
   int     num_accepted;
+
+  // Abort bound: a command with a tile in progress when the abort reaches
+  // the issue stage closes on that tile, and any other started command on
+  // its first tile
+  longint abort_row_cycle;
+  bit     abort_snapped;
+  int     snap_cmd;
+  bit     snap_open;
+  int     rows_after      [MAX_CMDS];
+  int     tiles_after     [MAX_CMDS];
+
+  // Rows and row window of each command
+  int     cmd_rows        [MAX_CMDS];
+  longint cmd_first       [MAX_CMDS];
+  longint cmd_last        [MAX_CMDS];
 
   function automatic int group_rows(int rows, int g);
     int left;
@@ -330,9 +350,18 @@ module tb_core;
       bad = 1'b1;
     end
     if (cur_k == 0 && cur_r == 0) begin
-      tile_buf  = next_buf;
-      next_buf  = !next_buf;
-      tile_last = row.desc.last_tile;
+      tile_buf   = next_buf;
+      next_buf   = !next_buf;
+      tile_last  = row.desc.last_tile;
+      tile_close = 1'b0;
+      if (abort_snapped) begin
+        tiles_after[cur_cmd]++;
+        if ((cur_cmd == snap_cmd && snap_open) || tiles_after[cur_cmd] > 1) begin
+          $display("ERROR tb_core: cmd %0d starts tile (%0d,%0d) after the abort", cur_cmd, cur_i,
+                   cur_j);
+          errors++;
+        end
+      end
       // After an abort the command may close on any tile
       if (row.desc.tag != tag_t'(cur_cmd) || row.desc.fmt != c.out_fmt ||
           row.desc.masked != c.out_masked || row.desc.out_addr != out_addr ||
@@ -347,6 +376,23 @@ module tb_core;
     if (row.buf_sel != tile_buf) begin
       bad = 1'b1;
     end
+    // Close only after an abort, on the last K step of a tile not already last
+    if (row.close && (!abort_snapped && abort_row_cycle < 0 || !row.last || tile_last)) begin
+      $display("ERROR tb_core: close on cmd %0d tile (%0d,%0d) k %0d row %0d", cur_cmd, cur_i,
+               cur_j, cur_k, cur_r);
+      errors++;
+    end
+    if (cur_r == nr - 1 && cur_k == int'(c.k) - 1) begin
+      tile_close = row.close;
+    end
+    if (abort_snapped) begin
+      rows_after[cur_cmd]++;
+    end
+    if (cmd_rows[cur_cmd] == 0) begin
+      cmd_first[cur_cmd] = cycle;
+    end
+    cmd_last[cur_cmd] = cycle;
+    cmd_rows[cur_cmd]++;
     s_exp = tile_exp(strm_addr, cur_r);
     for (int l = 0; l < BLOCK; l++) begin
       dot = 0;
@@ -384,7 +430,7 @@ module tb_core;
           cur_j = 0;
           cur_i++;
         end
-        if (tile_last) begin
+        if (tile_last || tile_close) begin
           cur_i = 0;
           cur_j = 0;
           cur_cmd++;
@@ -394,6 +440,14 @@ module tb_core;
   endtask
 
   always @(posedge clk) begin
+    if (rst_n && abort && abort_row_cycle < 0) begin
+      abort_row_cycle = cycle + longint'(ISSUE_TO_ROW);
+    end
+    if (rst_n && abort_row_cycle >= 0 && cycle >= abort_row_cycle && !abort_snapped) begin
+      abort_snapped = 1'b1;
+      snap_cmd      = cur_cmd;
+      snap_open     = (cur_r != 0 || cur_k != 0);
+    end
     if (rst_n && dut.mac_row.valid) begin
       if (rows_checked == 0) begin
         first_row_cycle = cycle;
@@ -435,9 +489,21 @@ module tb_core;
   // ==========================================================================
   initial begin
     longint start;
-    errors       = 0;
-    num_accepted = 0;
-    tile_last    = 1'b0;
+    errors          = 0;
+    num_accepted    = 0;
+    tile_last       = 1'b0;
+    tile_close      = 1'b0;
+    abort_row_cycle = -1;
+    abort_snapped   = 1'b0;
+    snap_cmd        = 0;
+    snap_open       = 1'b0;
+    for (int n = 0; n < MAX_CMDS; n++) begin
+      rows_after[n]  = 0;
+      tiles_after[n] = 0;
+      cmd_rows[n]    = 0;
+      cmd_first[n]   = 0;
+      cmd_last[n]    = 0;
+    end
     rows_checked = 0;
     num_complete = 0;
     cur_cmd      = 0;
@@ -522,6 +588,24 @@ module tb_core;
         errors++;
       end
     end
+    if (abort_cycle != 0) begin
+      if (!abort_snapped) begin
+        $display("ERROR tb_core: the abort never reached the MAC rows");
+        errors++;
+      end
+      for (int n = 0; n < num_accepted; n++) begin
+        cmd_mm_t c;
+        c = cmd_mm_t'(cmds[n]);
+        $display("tb_core: cmd %0d has %0d MAC rows and %0d tile starts after the abort%s", n,
+                 rows_after[n], tiles_after[n],
+                 (n == snap_cmd && snap_open) ? ", tile in progress" : "");
+        if (rows_after[n] > int'(c.k) * BLOCK) begin
+          $display("ERROR tb_core: cmd %0d ran %0d MAC rows after the abort, one tile is %0d", n,
+                   rows_after[n], int'(c.k) * BLOCK);
+          errors++;
+        end
+      end
+    end
     if (cur_cmd != num_accepted || cur_i != 0 || cur_j != 0 || cur_k != 0 || cur_r != 0) begin
       $display("ERROR tb_core: MAC rows stopped at cmd %0d i %0d j %0d k %0d row %0d", cur_cmd,
                cur_i, cur_j, cur_k, cur_r);
@@ -548,6 +632,24 @@ module tb_core;
       $display("ERROR tb_core: MAC rows %0d over %0d cycles, one a cycle required", rows_checked,
                last_row_cycle - first_row_cycle + 1);
       errors++;
+    end
+    // The minimum rate holds for the whole case and for each command
+    if (real'(rows_checked) < min_rate * real'(last_row_cycle - first_row_cycle + 1)) begin
+      $display("ERROR tb_core: MAC rows %0d over %0d cycles, at least %0.2f a cycle required",
+               rows_checked, last_row_cycle - first_row_cycle + 1, min_rate);
+      errors++;
+    end
+    for (int n = 0; n < num_accepted; n++) begin
+      longint window;
+      window = cmd_last[n] - cmd_first[n] + 1;
+      $display("tb_core: cmd %0d rows %0d, first row at %0d, last at %0d, rate %0.4f rows a cycle",
+               n, cmd_rows[n], cmd_first[n], cmd_last[n], real'(cmd_rows[n]) / real'(window));
+      if (real'(cmd_rows[n]) < min_rate * real'(window)) begin
+        $display(
+          "ERROR tb_core: cmd %0d has MAC rows %0d over %0d cycles, at least %0.2f a cycle required",
+          n, cmd_rows[n], window, min_rate);
+        errors++;
+      end
     end
     $display("tb_core: %0d operand words read, %0.4f a MAC row, %0.4f a cycle of the row window",
              operand_words, real'(operand_words) / real'(rows_checked),
