@@ -82,13 +82,14 @@ test-model:
 # ----------------------------------------------------------------------------
 # Unit testbenches
 # ----------------------------------------------------------------------------
-UNITS       := csr gbuf ram fifo dma cmd acc
+UNITS       := csr gbuf ram fifo dma cmd cmddec acc
 UNIT_TOP_csr  := tb_csr
 UNIT_TOP_gbuf := tb_gbuf
 UNIT_TOP_ram  := tb_ram
 UNIT_TOP_fifo := tb_fifo
 UNIT_TOP_dma  := tb_dma
 UNIT_TOP_cmd  := tb_cmd
+UNIT_TOP_cmddec := tb_cmd_decode
 UNIT_TOP_acc  := tb_acc
 UNIT_TOP_core := tb_core
 UNIT_F_csr    := dv/unit/csr/csr.f
@@ -97,6 +98,7 @@ UNIT_F_ram    := dv/unit/gbuf/ram.f
 UNIT_F_fifo   := dv/unit/gbuf/fifo.f
 UNIT_F_dma    := dv/unit/dma/dma.f
 UNIT_F_cmd    := dv/unit/cmd/cmd.f
+UNIT_F_cmddec := dv/unit/cmd/cmd.f
 UNIT_F_acc    := dv/unit/acc/acc.f
 UNIT_F_core   := dv/unit/core/core.f
 UNIT_EXTRA_csr := $(CURDIR)/dv/unit/csr/csr_header.c -CFLAGS -I$(CURDIR)/include

@@ -561,7 +561,9 @@ ring. It switches rings only between jobs, round robin among enabled rings
 with work. Jobs are serialized. The first command of a job issues only after
 every command of the previous job has completed. When a job ends the ring's
 completed-job count is incremented, and the job-done interrupt of the ring is
-raised if its JOB asked for it. An aborted job ends too and is counted.
+raised if its JOB asked for it. An aborted job is not counted and raises the
+error interrupt instead, so the count tells the host how many jobs ran to
+their end.
 
 A first command of a job that is not a JOB command is a framing error. It is
 logged, and the ring is disabled with its fetch pointer at that command. A

@@ -356,6 +356,7 @@ def err_malformed(out_dir):
     commands[position] = set_bits(commands[position], 0, 9, 1, 1)
     case.matmul_job(20, 32, 2, MXINT8, MXINT4, [(OUT_FI32, 1, 0)])
     case.errors, case.error_cause = 1, 3
+    case.rings[0]["jobs"] -= 1
     return case.finish(out_dir, {0: RING0})
 
 
@@ -369,6 +370,7 @@ def err_axi_then_clean(out_dir):
     case.read_faults.append((start + span // 2, start + span // 2 + 31))
     case.matmul_job(32, 64, 4, MXINT8, MXINT4, [(OUT_MXINT8, 0, 0)])
     case.errors, case.error_cause = 1, 1
+    case.rings[0]["jobs"] -= 1
     return case.finish(out_dir, {0: RING0})
 
 

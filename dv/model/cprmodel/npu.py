@@ -125,6 +125,7 @@ class Npu:
 
         job = decode(first, self.block)
         length = max(job.fields["length"], 1)
+        aborted = job.status != OK
         if job.status != OK:
             self.log(CAUSE_MALFORMED, index, ring.fetch)
         else:
@@ -138,16 +139,19 @@ class Npu:
                     cause = CAUSE_MALFORMED if decoded.status == MALFORMED else CAUSE_UNSUPPORTED
                     self.log(cause, index, pointer)
                     self.trace.append((index, pointer, decoded.name, decoded.reason))
+                    aborted = True
                     break
                 if self.faulting_load(decoded):
                     # Commands after the failing load do not run. Its own
                     # data lands in the gbuf, but the job's outputs are lost.
                     self.log(CAUSE_AXI_DATA, index, pointer)
+                    aborted = True
                     break
                 self.execute(decoded)
 
         ring.fetch = (ring.fetch + length) & 0xFFFF
-        ring.jobs += 1
+        if not aborted:
+            ring.jobs += 1
 
     # ------------------------------------------------------------------------
     # Engines

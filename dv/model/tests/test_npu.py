@@ -96,7 +96,8 @@ def test_jobs_and_abort():
     assert [(e.cause, e.ring, e.index) for e in npu.errors] == [(3, 0, 2)]
     assert all(0x9000 + b not in npu.mem for b in range(32))
     assert [npu.mem[0xA000 + b] for b in range(32)] == list(range(1, 33))
-    assert npu.rings[0].fetch == 8 and npu.rings[0].jobs == 2
+    # The aborted job is not counted
+    assert npu.rings[0].fetch == 8 and npu.rings[0].jobs == 1
 
 
 def test_unsupported_and_inner_job():

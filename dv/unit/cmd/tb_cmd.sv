@@ -1,0 +1,1078 @@
+// ============================================================================
+// tb_cmd.sv  Command processor test with ring, fetch and engine models
+// ============================================================================
+
+module tb_cmd;
+
+  import cpr_pkg::*;
+  import cpr_cmd_pkg::*;
+  import cmd_ref_pkg::*;
+  import cmd_gen_pkg::*;
+
+  localparam int unsigned BEATS = CMD_W / WORD_W;
+  localparam int unsigned WATCHDOG = 400000;
+  localparam int unsigned NUM_ENG = 2 + NUM_CORES;  // DMA, TMU, cores
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+  logic                                       clk = 1'b0;
+  logic                                       rst_n = 1'b0;
+  ring_cfg_t                                  ring_cfg        [NUM_RINGS];
+  ring_status_t                               ring_status     [NUM_RINGS];
+  logic         [              NUM_RINGS-1:0] ptr_load;
+  logic         [             RING_PTR_W-1:0] ptr_value;
+  logic                                       host_abort;
+  logic         [              NUM_RINGS-1:0] job_done;
+  logic                                       fence_irq;
+  logic                                       err_valid;
+  err_entry_t                                 err_entry;
+  fetch_req_t                                 fetch_req;
+  logic                                       fetch_req_ready;
+  fetch_rsp_t                                 fetch_rsp;
+  logic                                       dma_valid;
+  dma_issue_t                                 dma_issue;
+  logic                                       dma_ready;
+  tag_event_t                                 dma_release;
+  tag_event_t                                 dma_complete;
+  axi_err_t                                   dma_err;
+  logic                                       core_valid      [NUM_CORES];
+  core_issue_t                                core_issue      [NUM_CORES];
+  logic                                       core_ready      [NUM_CORES];
+  tag_event_t                                 core_release    [NUM_CORES];
+  tag_event_t                                 core_complete   [NUM_CORES];
+  logic                                       tmu_valid;
+  tmu_issue_t                                 tmu_issue;
+  logic                                       tmu_ready;
+  tag_event_t                                 tmu_release;
+  tag_event_t                                 tmu_complete;
+  logic                                       abort;
+  logic                                       abort_done;
+  logic                                       sync_out_req;
+  logic         [              SYNC_ID_W-1:0] sync_out_id;
+  logic         [            SYNC_PEER_W-1:0] sync_out_peer;
+  logic                                       sync_in_ack;
+  logic         [NUM_SYNC_IDS*SYNC_CNT_W-1:0] sync_count;
+  logic                                       sync_wr_valid;
+  logic         [              SYNC_ID_W-1:0] sync_wr_id;
+  logic         [             SYNC_CNT_W-1:0] sync_wr_data;
+  logic                                       busy;
+  logic                                       stall;
+
+  always #1 clk = ~clk;
+
+  cpr_cmd dut (
+    .i_clk             (clk),
+    .i_rst_n           (rst_n),
+    .i_ring_cfg        (ring_cfg),
+    .o_ring_status     (ring_status),
+    .i_ring_ptr_load   (ptr_load),
+    .i_ring_ptr_value  (ptr_value),
+    .i_host_abort      (host_abort),
+    .o_job_done        (job_done),
+    .o_fence_irq       (fence_irq),
+    .o_err_valid       (err_valid),
+    .o_err_entry       (err_entry),
+    .o_fetch_req       (fetch_req),
+    .i_fetch_req_ready (fetch_req_ready),
+    .i_fetch_rsp       (fetch_rsp),
+    .o_dma_issue_valid (dma_valid),
+    .o_dma_issue       (dma_issue),
+    .i_dma_issue_ready (dma_ready),
+    .i_dma_release     (dma_release),
+    .i_dma_complete    (dma_complete),
+    .i_dma_err         (dma_err),
+    .o_core_issue_valid(core_valid),
+    .o_core_issue      (core_issue),
+    .i_core_issue_ready(core_ready),
+    .i_core_release    (core_release),
+    .i_core_complete   (core_complete),
+    .o_tmu_issue_valid (tmu_valid),
+    .o_tmu_issue       (tmu_issue),
+    .i_tmu_issue_ready (tmu_ready),
+    .i_tmu_release     (tmu_release),
+    .i_tmu_complete    (tmu_complete),
+    .o_abort           (abort),
+    .o_abort_done      (abort_done),
+    .o_sync_out_req    (sync_out_req),
+    .o_sync_out_id     (sync_out_id),
+    .o_sync_out_peer   (sync_out_peer),
+    .i_sync_out_ack    (1'b0),
+    .i_sync_in_req     (1'b0),
+    .i_sync_in_id      ('0),
+    .o_sync_in_ack     (sync_in_ack),
+    .o_sync_count      (sync_count),
+    .i_sync_wr_valid   (sync_wr_valid),
+    .i_sync_wr_id      (sync_wr_id),
+    .i_sync_wr_data    (sync_wr_data),
+    .o_busy            (busy),
+    .o_stall           (stall)
+  );
+
+  // ==========================================================================
+  // Bookkeeping
+  // ==========================================================================
+  int unsigned errors;
+  int unsigned cycle;
+  logic        abort_q;
+  int unsigned issued_total;
+
+  task automatic fail(string what);
+    errors++;
+    if (errors < 30) $display("ERROR %0t: %s", $time, what);
+  endtask
+
+  // Every engine command carries a unique id (DMA sys_addr_lo, TMATMUL
+  // bias_arg with bias off)
+  typedef struct {
+    int ring;
+    int job;        // global job number
+    int pos;        // position in the job
+    int fence_pos;  // position of the last FENCE before it, or -1
+    int index;      // ring pointer value
+    bit stale;
+    bit pushed;
+    bit started;
+    bit completed;
+  } cmd_info_t;
+
+  cmd_info_t info[int unsigned];
+  int unsigned next_id;
+
+  // Jobs
+  typedef struct {
+    int          ring;
+    int          start;
+    int          length;
+    bit          irq;
+    int unsigned ids[$];
+    int          fence_irqs;
+  } job_t;
+
+  job_t jobs[$];
+
+  int unsigned expect_jobs_done[NUM_RINGS];
+  int unsigned expect_job_irqs;
+  int unsigned seen_job_irqs;
+  int unsigned expect_fence_irqs;
+  int unsigned seen_fence_irqs;
+  err_entry_t expect_errs[$];
+  err_entry_t seen_errs[$];
+  int job_order[$];  // ring of each job start seen
+
+  // Ring memory and pointers kept by the host model
+  cmd_t ring_mem[NUM_RINGS][int];
+  int unsigned host_tail[NUM_RINGS];
+  int unsigned err_slot_count[NUM_RINGS][int];  // fetch errors to inject
+
+  function automatic int ring_size(int r);
+    return 1 << ring_cfg[r].size_log2;
+  endfunction
+
+  // ==========================================================================
+  // Command builders
+  // ==========================================================================
+  function automatic cmd_t build_dma(int unsigned id, bit store);
+    cmd_t c;
+    c = '0;
+    put(c, 0, 0, 8, 8'h02);
+    put(c, 0, 8, 1, store);
+    put(c, 1, 0, 32, id);
+    put(c, 3, 0, 16, pick(0, GBUF_WORDS - 64));
+    put(c, 4, 0, 16, pick(1, 4 * WORD_BYTES));
+    put(c, 5, 0, 16, pick(1, 3));
+    put(c, 5, 16, 16, 1);
+    put(c, 8, 0, 16, 4);
+    return c;
+  endfunction
+
+  function automatic cmd_t build_tmatmul(int unsigned id);
+    cmd_t     c;
+    verdict_t v;
+    do begin
+      c = gen_tmatmul();
+      put(c, 0, 8, 1, pick(0, NUM_CORES - 1));
+      put(c, 0, 9, 4, 0);  // one segment, zero init
+      put(c, 1, 13, 3, 0);  // no function
+      put(c, 1, 24, 8, 0);  // no post-processing
+      put(c, 7, 14, 2, 0);  // no rotary
+      for (int d = 9; d <= 12; d++) put(c, d, 0, 32, 0);
+      put(c, 15, 0, 32, 0);
+      put(c, 14, 0, 32, 0);
+      put(c, 13, 0, 32, id);
+      v = check(c, 0);
+    end while (v.malformed || v.unsupported);
+    return c;
+  endfunction
+
+  function automatic int unsigned cmd_id(cmd_t c);
+    if (c[7:0] == 8'h02) return int'(fld(c, 1, 0, 32));
+    return int'(fld(c, 13, 0, 32));
+  endfunction
+
+  // Build a job of body commands (not counting the JOB) for a ring. The
+  // commands are placed at the ring's host tail onwards but not posted.
+  function automatic int make_job(int r, int body, int fence_percent, bit irq, ref cmd_t cmds[$]);
+    job_t j;
+    int   fence_pos;
+    int   jn;
+    cmd_t head;
+    jn = jobs.size();
+    j.ring = r;
+    j.start = int'(host_tail[r]);
+    j.length = body + 1;
+    j.irq = irq;
+    j.fence_irqs = 0;
+    head = '0;
+    put(head, 0, 0, 8, 8'h01);
+    put(head, 0, 8, 1, irq);
+    put(head, 1, 0, 16, body + 1);
+    cmds.push_back(head);
+    fence_pos = -1;
+    for (int p = 1; p <= body; p++) begin
+      cmd_t c;
+      if (chance(fence_percent)) begin
+        bit fi;
+        fi = chance(50);
+        c  = '0;
+        put(c, 0, 0, 8, 8'h08);
+        put(c, 0, 8, 1, fi);
+        fence_pos = p;
+        j.fence_irqs += fi;
+      end else begin
+        cmd_info_t   ci;
+        int unsigned id;
+        id = next_id++;
+        c = chance(50) ? build_dma(id, chance(50)) : build_tmatmul(id);
+        ci.ring = r;
+        ci.job = jn;
+        ci.pos = p;
+        ci.fence_pos = fence_pos;
+        ci.index = (j.start + p) % 65536;
+        ci.stale = 0;
+        ci.pushed = 0;
+        ci.started = 0;
+        ci.completed = 0;
+        info[id] = ci;
+        j.ids.push_back(id);
+      end
+      cmds.push_back(c);
+    end
+    jobs.push_back(j);
+    return jn;
+  endfunction
+
+  // Write commands into the ring at the host tail and optionally post them
+  task automatic write_ring(int r, ref cmd_t cmds[$]);
+    for (int i = 0; i < cmds.size(); i++) begin
+      ring_mem[r][(host_tail[r]+i)%ring_size(r)] = cmds[i];
+    end
+  endtask
+
+  task automatic set_tail(int r, int unsigned value);
+    host_tail[r] = value % 65536;
+    ring_cfg[r].tail <= RING_PTR_W'(value);
+  endtask
+
+  // Build, write and post a whole job
+  task automatic post_job(int r, int body, int fence_percent, output int jn);
+    cmd_t cmds[$];
+    bit   irq;
+    irq = chance(50);
+    jn  = make_job(r, body, fence_percent, irq, cmds);
+    write_ring(r, cmds);
+    expect_jobs_done[r]++;
+    expect_job_irqs += irq;
+    expect_fence_irqs += jobs[jn].fence_irqs;
+    set_tail(r, host_tail[r] + cmds.size());
+  endtask
+
+  // ==========================================================================
+  // Fetch responder
+  // ==========================================================================
+  fetch_req_t fetch_queue[$];
+  int unsigned fetch_requests;
+  int unsigned fetch_errors_sent;
+
+  function automatic bit slot_of(logic [AXI_ADDR_W-1:0] addr, output int r, output int slot);
+    for (int i = 0; i < NUM_RINGS; i++) begin
+      longint offset;
+      offset = longint'(addr) - longint'(ring_cfg[i].base);
+      if (offset >= 0 && offset < 64 * ring_size(i)) begin
+        r = i;
+        slot = int'(offset / 64);
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  logic fetch_req_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_queue.delete();
+      fetch_req_seen <= 1'b0;
+    end else begin
+      if (fetch_req.valid && !fetch_req_seen) begin
+        int r;
+        int slot;
+        int start_index;
+        fetch_requests++;
+        if (!slot_of(fetch_req.addr, r, slot)) begin
+          fail($sformatf("fetch outside every ring %h", fetch_req.addr));
+        end else begin
+          if (fetch_req.cmds == 0 || fetch_req.cmds > 8) fail("fetch burst size");
+          if (slot + fetch_req.cmds > ring_size(r)) fail("fetch crosses the ring end");
+          if ((fetch_req.addr % 4096) + 64 * fetch_req.cmds > 4096) fail("fetch crosses 4 KB");
+          // The pointer already moved past the burst, so it must not pass the tail
+          start_index = int'(dut.u_fetch.ptr_r[r]) - int'(fetch_req.cmds);
+          if (signed'(16'(ring_cfg[r].tail - dut.u_fetch.ptr_r[r])) < 0) begin
+            fail($sformatf("ring %0d fetched past the tail", r));
+          end
+          if ((start_index % ring_size(r) + ring_size(r)) % ring_size(r) != slot) begin
+            fail("fetch address does not match the fetch pointer");
+          end
+        end
+      end
+      fetch_req_seen <= fetch_req.valid && !fetch_req_ready;
+      if (fetch_req.valid && fetch_req_ready) begin
+        fetch_queue.push_back(fetch_req);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    fetch_req_ready <= chance(60);
+  end
+
+  // One beat a cycle at most, with a random delay before each burst and
+  // occasional gaps between beats
+  fetch_req_t  rsp_req;
+  bit          rsp_active;
+  int unsigned rsp_gap;
+  int unsigned rsp_cmd;
+  int unsigned rsp_beat;
+  bit          rsp_bad;
+
+  always @(posedge clk) begin
+    fetch_rsp_t beat;
+    beat = '0;
+    if (!rst_n) begin
+      rsp_active = 0;
+    end else if (rsp_active) begin
+      if (rsp_gap != 0) begin
+        rsp_gap--;
+      end else begin
+        int   r;
+        int   slot;
+        cmd_t cmd;
+        void'(slot_of(rsp_req.addr + AXI_ADDR_W'(64 * rsp_cmd), r, slot));
+        cmd = ring_mem[r].exists(slot) ? ring_mem[r][slot] : '0;
+        if (rsp_beat == 0) begin
+          rsp_bad = 0;
+          if (err_slot_count[r].exists(slot) && err_slot_count[r][slot] != 0) begin
+            rsp_bad = 1;
+            err_slot_count[r][slot]--;
+            fetch_errors_sent++;
+          end
+        end
+        beat.valid = 1'b1;
+        beat.data  = cmd[rsp_beat*WORD_W+:WORD_W];
+        beat.resp  = (rsp_bad && rsp_beat == BEATS - 1) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        beat.last  = (rsp_cmd == rsp_req.cmds - 1) && (rsp_beat == BEATS - 1);
+        rsp_gap    = chance(10) ? pick(1, 3) : 0;
+        if (rsp_beat == BEATS - 1) begin
+          rsp_beat = 0;
+          rsp_cmd++;
+        end else begin
+          rsp_beat++;
+        end
+        if (beat.last) rsp_active = 0;
+      end
+    end else if (fetch_queue.size() != 0) begin
+      rsp_req    = fetch_queue.pop_front();
+      rsp_active = 1;
+      rsp_gap    = pick(0, 12);
+      rsp_cmd    = 0;
+      rsp_beat   = 0;
+    end
+    fetch_rsp <= beat;
+  end
+
+  // ==========================================================================
+  // Engine models
+  // ==========================================================================
+  typedef struct {
+    tag_t        tag;
+    int unsigned id;
+    int unsigned release_at;
+    int unsigned complete_at;
+    bit          released;
+    bit          fail;
+  } work_t;
+
+  work_t       work                                             [NUM_ENG] [$];
+  int unsigned dma_err_id;  // id whose DMA reports an AXI error
+  bit          dma_err_sent;
+  int unsigned slow;  // extra engine delay
+  int unsigned capacity                                         [NUM_ENG];
+
+  function automatic int unsigned work_delay(int unsigned base);
+    return base + pick(0, 6 + slow);
+  endfunction
+
+  task automatic accept(int e, tag_t tag, int unsigned id, bit store);
+    work_t w;
+    w.tag         = tag;
+    w.id          = id;
+    w.release_at  = cycle + work_delay(2);
+    w.complete_at = w.release_at + (store ? pick(10, 60) : 0);
+    w.released    = 0;
+    w.fail        = (e == 0) && (id == dma_err_id);
+    work[e].push_back(w);
+    // Queued commands are removed in the first cycle of an abort
+    if (abort && abort_q) fail($sformatf("command %0d started during an abort", id));
+    if (!info.exists(id)) fail($sformatf("engine %0d got unknown id %0d", e, id));
+    else if (info[id].completed) fail($sformatf("removed command %0d started", id));
+    else info[id].started = 1;
+  endtask
+
+  // Ready, events and errors, one release and one completion per engine
+  always @(posedge clk) begin
+    tag_event_t rel[NUM_ENG];
+    tag_event_t cpl[NUM_ENG];
+    if (!rst_n) begin
+      for (int e = 0; e < NUM_ENG; e++) work[e].delete();
+      dma_ready <= 1'b0;
+      tmu_ready <= 1'b0;
+      for (int c = 0; c < NUM_CORES; c++) core_ready[c] <= 1'b0;
+      dma_release  <= '0;
+      dma_complete <= '0;
+      dma_err      <= '0;
+      tmu_release  <= '0;
+      tmu_complete <= '0;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        core_release[c]  <= '0;
+        core_complete[c] <= '0;
+      end
+    end else begin
+      // Take commands
+      if (dma_valid && dma_ready)
+        accept(0, dma_issue.tag, cmd_id(cmd_t'(dma_issue.cmd)), dma_issue.cmd.store);
+      if (tmu_valid && tmu_ready) fail("the tensor unit received a command");
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (core_valid[c] && core_ready[c]) begin
+          if (core_issue[c].cmd[8] != 1'(c)) fail("TMATMUL sent to the wrong core");
+          accept(2 + c, core_issue[c].tag, cmd_id(core_issue[c].cmd), 0);
+        end
+      end
+
+      // Abort: started work stops at the next boundary
+      if (abort) begin
+        for (int e = 0; e < NUM_ENG; e++) begin
+          for (int i = 0; i < work[e].size(); i++) begin
+            if (work[e][i].release_at > cycle + 3) work[e][i].release_at = cycle + 3;
+            if (work[e][i].complete_at > work[e][i].release_at + 20) begin
+              work[e][i].complete_at = work[e][i].release_at + 20;
+            end
+          end
+        end
+      end
+
+      dma_err <= '0;
+      for (int e = 0; e < NUM_ENG; e++) begin
+        rel[e] = '0;
+        cpl[e] = '0;
+        // Completion of a tag released in an earlier cycle
+        for (int i = 0; i < work[e].size(); i++) begin
+          if (work[e][i].released && work[e][i].complete_at <= cycle) begin
+            cpl[e] = '{valid: 1'b1, tag: work[e][i].tag};
+            info[work[e][i].id].completed = 1;
+            work[e].delete(i);
+            break;
+          end
+        end
+        for (int i = 0; i < work[e].size(); i++) begin
+          if (!work[e][i].released && work[e][i].release_at <= cycle) begin
+            if (work[e][i].fail && !dma_err_sent) begin
+              dma_err <= '{
+                valid: 1'b1,
+                tag: work[e][i].tag,
+                id: 2'd1,
+                addr: 40'h12_3456_7890,
+                resp: AXI_RESP_DECERR
+              };
+              dma_err_sent = 1;
+            end
+            rel[e] = '{valid: 1'b1, tag: work[e][i].tag};
+            work[e][i].released = 1;
+            break;
+          end
+        end
+      end
+      dma_release  <= rel[0];
+      dma_complete <= cpl[0];
+      tmu_release  <= rel[1];
+      tmu_complete <= cpl[1];
+      for (int c = 0; c < NUM_CORES; c++) begin
+        core_release[c]  <= rel[2+c];
+        core_complete[c] <= cpl[2+c];
+      end
+
+      dma_ready <= chance(70) && work[0].size() < capacity[0];
+      tmu_ready <= chance(50);
+      for (int c = 0; c < NUM_CORES; c++) begin
+        core_ready[c] <= chance(70) && work[2+c].size() < capacity[2+c];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Issue monitor: order, FENCE and job serialization
+  // ==========================================================================
+  int unsigned last_pos[int];  // per job, position of the last command pushed
+  int current_job;
+  int unsigned last_index;  // ring index of the last command the issue stage took
+  int unsigned host_abort_index;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      current_job = -1;
+      abort_q <= 1'b0;
+    end else begin
+      bit pushed;
+      pushed = dut.dma_push_valid;
+      for (int c = 0; c < NUM_CORES; c++) pushed |= dut.core_push_valid[c];
+      abort_q <= abort;
+      // Commands still queued at the end of an abort were removed
+      if (abort_done) begin
+        foreach (info[k]) begin
+          if (info[k].pushed && !info[k].started) info[k].completed = 1;
+        end
+      end
+      if (host_abort && !abort) host_abort_index = (last_index + 1) % 65536;
+      if (dut.dec_valid && dut.dec_ready && !abort && !dut.u_issue.discard_r) begin
+        last_index = dut.dec_index;
+      end
+      if (pushed) begin
+        int unsigned id;
+        cmd_info_t   ci;
+        id = cmd_id(dut.dec_cmd);
+        if (abort) fail("command pushed during an abort");
+        if (!info.exists(id)) begin
+          fail($sformatf("unknown command %0d issued", id));
+        end else begin
+          ci = info[id];
+          if (ci.stale) fail($sformatf("stale command %0d from an older lap issued", id));
+          if (ci.pushed) fail($sformatf("command %0d issued twice", id));
+          info[id].pushed = 1;
+          issued_total++;
+          // In order within the job, and the job started after the previous one
+          if (ci.job != current_job) begin
+            foreach (info[k]) begin
+              if (info[k].pushed && !info[k].completed && info[k].job != ci.job) begin
+                fail(
+                  $sformatf(
+                  "job %0d started before command %0d of job %0d completed", ci.job, k, info[k].job
+                  ));
+                break;
+              end
+            end
+            current_job = ci.job;
+            job_order.push_back(ci.ring);
+          end
+          if (last_pos.exists(ci.job) && last_pos[ci.job] >= ci.pos) fail("out-of-order issue");
+          last_pos[ci.job] = ci.pos;
+          foreach (info[k]) begin
+            if (info[k].job == ci.job && info[k].pos < ci.fence_pos && !info[k].completed) begin
+              fail($sformatf("command %0d passed a FENCE before %0d completed", id, k));
+              break;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Interrupts and error log
+  always @(posedge clk) begin
+    if (rst_n) begin
+      seen_job_irqs += $countones(job_done);
+      seen_fence_irqs += fence_irq;
+      if (err_valid) seen_errs.push_back(err_entry);
+    end
+  end
+
+  // ==========================================================================
+  // Scenario helpers
+  // ==========================================================================
+  task automatic reset_all(int log2_0, int log2_1);
+    rst_n <= 1'b0;
+    host_abort <= 1'b0;
+    ptr_load <= '0;
+    ptr_value <= '0;
+    sync_wr_valid <= 1'b0;
+    sync_wr_id <= '0;
+    sync_wr_data <= '0;
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      ring_cfg[r].enable <= 1'b0;
+      // The base sits just below a 4 KB boundary so that bursts must split
+      ring_cfg[r].base <= AXI_ADDR_W'(40'h10_0000_0000 + r * 40'h100_0000 + 40'hFC0);
+      ring_cfg[r].size_log2 <= 5'((r == 0) ? log2_0 : log2_1);
+      ring_cfg[r].tail <= '0;
+      host_tail[r] = 0;
+      ring_mem[r].delete();
+      err_slot_count[r].delete();
+      expect_jobs_done[r] = 0;
+    end
+    info.delete();
+    jobs.delete();
+    last_pos.delete();
+    job_order.delete();
+    expect_errs.delete();
+    seen_errs.delete();
+    expect_job_irqs = 0;
+    seen_job_irqs = 0;
+    expect_fence_irqs = 0;
+    seen_fence_irqs = 0;
+    dma_err_id = '1;
+    dma_err_sent = 0;
+    slow = 0;
+    capacity[0] = 6;
+    capacity[1] = 1;
+    for (int c = 0; c < NUM_CORES; c++) capacity[2+c] = 1;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    for (int r = 0; r < NUM_RINGS; r++) ring_cfg[r].enable <= 1'b1;
+  endtask
+
+  task automatic wait_jobs(int unsigned limit);
+    int unsigned start;
+    bit          done;
+    start = cycle;
+    do begin
+      @(posedge clk);
+      done = !busy && !dut.fetch_busy;
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        done &= ring_status[r].jobs_done == expect_jobs_done[r];
+      end
+    end while (!done && cycle - start < limit);
+    if (!done) begin
+      fail($sformatf(
+           "jobs did not finish: done %0d/%0d %0d/%0d",
+           ring_status[0].jobs_done,
+           expect_jobs_done[0],
+           ring_status[1].jobs_done,
+           expect_jobs_done[1]
+           ));
+    end
+    repeat (30) @(posedge clk);
+  endtask
+
+  task automatic check_counts(string name);
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      if (ring_status[r].jobs_done != expect_jobs_done[r]) begin
+        fail($sformatf(
+             "%s: ring %0d jobs_done %0d expected %0d",
+             name,
+             r,
+             ring_status[r].jobs_done,
+             expect_jobs_done[r]
+             ));
+      end
+    end
+    if (seen_job_irqs != expect_job_irqs) begin
+      fail($sformatf("%s: job interrupts %0d expected %0d", name, seen_job_irqs, expect_job_irqs));
+    end
+    if (seen_fence_irqs != expect_fence_irqs) begin
+      fail($sformatf(
+           "%s: fence interrupts %0d expected %0d", name, seen_fence_irqs, expect_fence_irqs));
+    end
+    if (seen_errs.size() != expect_errs.size()) begin
+      fail($sformatf(
+           "%s: %0d error entries, expected %0d", name, seen_errs.size(), expect_errs.size()));
+    end else begin
+      foreach (seen_errs[i]) begin
+        if (seen_errs[i] !== expect_errs[i]) begin
+          fail($sformatf("%s: error entry %p expected %p", name, seen_errs[i], expect_errs[i]));
+        end
+      end
+    end
+  endtask
+
+  // Every command of the listed jobs must have been issued
+  task automatic check_all_issued(int jn);
+    foreach (jobs[jn].ids[i]) begin
+      if (!info[jobs[jn].ids[i]].pushed) fail($sformatf("job %0d command never issued", jn));
+    end
+  endtask
+
+  function automatic err_entry_t entry(err_cause_e cause, int r, int index,
+                                       logic [AXI_ADDR_W-1:0] addr, axi_resp_e resp);
+    err_entry_t e;
+    e.cause     = cause;
+    e.ring      = RING_W'(r);
+    e.cmd_index = RING_PTR_W'(index);
+    e.addr      = addr;
+    e.resp      = resp;
+    return e;
+  endfunction
+
+  function automatic logic [AXI_ADDR_W-1:0] slot_addr(int r, int index);
+    return ring_cfg[r].base + AXI_ADDR_W'(64 * (index % ring_size(r)));
+  endfunction
+
+  // ==========================================================================
+  // Scenarios
+  // ==========================================================================
+
+  // Random jobs on both rings, some posted in pieces
+  task automatic test_random(int unsigned jobs_per_ring);
+    int jn;
+    reset_all(6, 5);
+    for (int n = 0; n < int'(jobs_per_ring); n++) begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        if (chance(30)) begin
+          // Partly posted: the tail stops inside the job for a while
+          cmd_t cmds[$];
+          bit irq;
+          int cut;
+          int unsigned start;
+          irq = chance(50);
+          start = host_tail[r];
+          jn = make_job(r, pick(2, 14), 15, irq, cmds);
+          write_ring(r, cmds);
+          expect_jobs_done[r]++;
+          expect_job_irqs += irq;
+          expect_fence_irqs += jobs[jn].fence_irqs;
+          cut = pick(1, cmds.size() - 1);
+          set_tail(r, start + cut);
+          repeat (pick(20, 120)) @(posedge clk);
+          set_tail(r, start + cmds.size());
+        end else begin
+          post_job(r, pick(0, 14), 15, jn);
+        end
+        // The host keeps the ring from overflowing
+        while (16'(host_tail[r] - ring_status[r].fetch_ptr) > 16'(ring_size(
+          r
+        ) - 16)) begin
+          @(posedge clk);
+        end
+      end
+      repeat (pick(0, 40)) @(posedge clk);
+    end
+    wait_jobs(60000);
+    for (int j = 0; j < jobs.size(); j++) check_all_issued(j);
+    check_counts("random");
+  endtask
+
+  // Both rings full of short jobs: starts must alternate
+  task automatic test_round_robin();
+    int jn;
+    reset_all(6, 6);
+    for (int r = 0; r < NUM_RINGS; r++) ring_cfg[r].enable <= 1'b0;
+    for (int n = 0; n < 6; n++) begin
+      for (int r = 0; r < NUM_RINGS; r++) post_job(r, pick(1, 4), 0, jn);
+    end
+    @(posedge clk);
+    for (int r = 0; r < NUM_RINGS; r++) ring_cfg[r].enable <= 1'b1;
+    wait_jobs(20000);
+    for (int i = 1; i < job_order.size(); i++) begin
+      if (job_order[i] == job_order[i-1]) fail("round robin did not alternate rings");
+    end
+    if (job_order.size() != 12) fail($sformatf("%0d job starts seen", job_order.size()));
+    check_counts("round robin");
+  endtask
+
+  // AXI error on a DMA command in the middle of a job
+  task automatic test_dma_error();
+    cmd_t cmds[$];
+    int jn;
+    int victim;
+    int next_jn;
+    reset_all(6, 6);
+    slow = 30;
+    jn = make_job(0, 12, 0, 0, cmds);
+    // Make command 3 a DMA load and the victim
+    victim = 3;
+    begin
+      int unsigned id;
+      id = jobs[jn].ids[victim-1];
+      cmds[victim] = build_dma(id, 0);
+      dma_err_id = id;
+    end
+    write_ring(0, cmds);
+    set_tail(0, host_tail[0] + cmds.size());
+    expect_errs.push_back(
+      entry(ERR_AXI_DATA, 0, jobs[jn].start + victim, 40'h12_3456_7890, AXI_RESP_DECERR));
+    post_job(0, 3, 0, next_jn);
+    wait_jobs(20000);
+    // Queued commands of the aborted job never start after the abort
+    if (!dma_err_sent) fail("DMA error was not injected");
+    if (ring_status[0].fetch_ptr != 16'(jobs[next_jn].start + jobs[next_jn].length)) begin
+      fail("fetch pointer not past the next job");
+    end
+    check_all_issued(next_jn);
+    check_counts("dma error");
+  endtask
+
+  // Ring of 64, JOB of 20 posted up to 8, error on command 3
+  task automatic test_partial_abort();
+    cmd_t cmds [$];
+    cmd_t stale[$];
+    int   jn;
+    int   jn2;
+    reset_all(6, 6);
+    // Stale commands of an older lap in slots 20 to 63
+    for (int s = 20; s < 64; s++) begin
+      cmd_info_t   ci;
+      int unsigned id;
+      id = next_id++;
+      ci.ring = 0;
+      ci.job = -2;
+      ci.pos = 1;
+      ci.fence_pos = -1;
+      ci.index = s;
+      ci.stale = 1;
+      ci.pushed = 0;
+      ci.started = 0;
+      ci.completed = 0;
+      info[id] = ci;
+      ring_mem[0][s] = build_dma(id, 0);
+    end
+    jn = make_job(0, 19, 0, 0, cmds);
+    begin
+      int unsigned id;
+      id = jobs[jn].ids[2];
+      cmds[3] = build_dma(id, 1);
+      dma_err_id = id;
+    end
+    write_ring(0, cmds);
+    host_tail[0] = 0;
+    set_tail(0, 8);
+    expect_errs.push_back(entry(ERR_AXI_DATA, 0, 3, 40'h12_3456_7890, AXI_RESP_DECERR));
+    wait (abort_done);
+    repeat (50) @(posedge clk);
+    if (ring_status[0].fetch_ptr != 16'd20) begin
+      fail($sformatf("fetch pointer %0d after the abort, expected 20", ring_status[0].fetch_ptr));
+    end
+    // The rest of the aborted job is posted: the ring stays empty
+    begin
+      int unsigned requests_before;
+      requests_before = fetch_requests;
+      set_tail(0, 12);
+      repeat (200) @(posedge clk);
+      set_tail(0, 20);
+      repeat (200) @(posedge clk);
+      if (fetch_requests != requests_before) fail("ring fetched while it should look empty");
+    end
+    // A new job at 20; slots past it still hold stale commands
+    host_tail[0] = 20;
+    post_job(0, 5, 0, jn2);
+    wait_jobs(20000);
+    check_all_issued(jn2);
+    if (ring_status[0].fetch_ptr != 16'(26)) fail("fetch pointer after the new job");
+    check_counts("partial abort");
+  endtask
+
+  // Fetch errors: inside a running job, and on the JOB of a job not started
+  task automatic test_fetch_error();
+    cmd_t cmds[$];
+    int   jn;
+    reset_all(6, 6);
+    // Error on command 10 of a running job
+    jn = make_job(0, 14, 0, 0, cmds);
+    write_ring(0, cmds);
+    err_slot_count[0][10] = 1;
+    set_tail(0, cmds.size());
+    expect_errs.push_back(entry(ERR_AXI_FETCH, 0, 10, slot_addr(0, 10), AXI_RESP_SLVERR));
+    wait (ring_status[0].stopped);
+    ring_cfg[0].enable <= 1'b0;
+    wait (abort_done);
+    repeat (50) @(posedge clk);
+    if (ring_status[0].fetch_ptr != 16'd15) fail("fetch pointer after a fetch error abort");
+    if (ring_status[0].jobs_done != 0) fail("aborted job counted as done");
+
+    // Error on the JOB of the next job: nothing starts, the ring stops at it
+    cmds.delete();
+    host_tail[0] = 15;
+    jn = make_job(0, 4, 0, 0, cmds);
+    write_ring(0, cmds);
+    err_slot_count[0][15] = 1;
+    set_tail(0, 15 + cmds.size());
+    expect_errs.push_back(entry(ERR_AXI_FETCH, 0, 15, slot_addr(0, 15), AXI_RESP_SLVERR));
+    ring_cfg[0].enable <= 1'b1;
+    wait (ring_status[0].stopped);
+    ring_cfg[0].enable <= 1'b0;
+    repeat (100) @(posedge clk);
+    if (ring_status[0].fetch_ptr != 16'd15) fail("fetch pointer not at the failed JOB");
+    foreach (jobs[jn].ids[i]) if (info[jobs[jn].ids[i]].pushed) fail("discarded job ran");
+
+    // Enabled again, the job runs from its start
+    expect_jobs_done[0] = 1;
+    expect_job_irqs += jobs[jn].irq;
+    ring_cfg[0].enable <= 1'b1;
+    wait_jobs(20000);
+    check_all_issued(jn);
+    check_counts("fetch error");
+  endtask
+
+  // First command of a job is not a JOB
+  task automatic test_framing();
+    cmd_t bad;
+    int   jn;
+    reset_all(6, 6);
+    post_job(0, 3, 0, jn);
+    bad = '0;
+    put(bad, 0, 0, 8, 8'h08);
+    ring_mem[0][host_tail[0]%64] = bad;
+    expect_errs.push_back(entry(ERR_FRAMING, 0, host_tail[0], '0, AXI_RESP_OKAY));
+    set_tail(0, host_tail[0] + 1);
+    wait (ring_status[0].stopped);
+    ring_cfg[0].enable <= 1'b0;
+    wait_jobs(20000);
+    if (ring_status[0].fetch_ptr != 16'(host_tail[0] - 1)) fail("fetch pointer after framing");
+    check_counts("framing");
+  endtask
+
+  // Host abort while a long job waits on slow engines
+  task automatic test_host_abort();
+    int jn;
+    int jn2;
+    reset_all(7, 6);
+    slow = 60;
+    post_job(0, 60, 5, jn);
+    expect_jobs_done[0]--;
+    expect_job_irqs -= jobs[jn].irq;
+    expect_fence_irqs -= jobs[jn].fence_irqs;
+    post_job(0, 3, 0, jn2);
+    wait (dut.u_issue.next_index_r > 16'd10);
+    @(posedge clk);
+    host_abort <= 1'b1;
+    @(posedge clk);
+    host_abort <= 1'b0;
+    @(posedge clk);
+    expect_errs.push_back(entry(ERR_HOST_ABORT, 0, host_abort_index, '0, AXI_RESP_OKAY));
+    if (!abort) fail("host abort did not abort");
+    wait_jobs(40000);
+    // The index logged is the next command to issue, so none after it started
+    foreach (jobs[jn].ids[i]) begin
+      cmd_info_t ci;
+      ci = info[jobs[jn].ids[i]];
+      if (ci.started && ci.index > int'(host_abort_index)) begin
+        fail("a command after the logged index started");
+      end
+    end
+    // Fence interrupts of the aborted job depend on how far it got
+    expect_fence_irqs = seen_fence_irqs;
+    check_all_issued(jn2);
+    check_counts("host abort");
+  endtask
+
+  // Malformed and unsupported commands
+  task automatic test_bad_command(bit unsupported);
+    cmd_t cmds[$];
+    int   jn;
+    int   jn2;
+    reset_all(6, 6);
+    jn = make_job(1, 6, 0, 0, cmds);
+    begin
+      cmd_t c;
+      c = cmds[4];
+      if (unsupported) begin
+        c = '0;
+        put(c, 0, 0, 8, 8'h07);
+      end else begin
+        put(c, 0, 0, 8, 8'h00);
+      end
+      cmds[4] = c;
+    end
+    write_ring(1, cmds);
+    set_tail(1, cmds.size());
+    expect_errs.push_back(entry(
+                          unsupported ? ERR_UNSUPPORTED : ERR_MALFORMED, 1, 4, '0, AXI_RESP_OKAY));
+    post_job(1, 4, 0, jn2);
+    wait_jobs(20000);
+    check_all_issued(jn2);
+    check_counts(unsupported ? "unsupported" : "malformed");
+  endtask
+
+  // Sync counters are plain registers
+  task automatic test_sync_counters();
+    reset_all(6, 6);
+    if (sync_count != '0) fail("sync counters not reset");
+    for (int i = 0; i < NUM_SYNC_IDS; i++) begin
+      sync_wr_valid <= 1'b1;
+      sync_wr_id <= SYNC_ID_W'(i);
+      sync_wr_data <= SYNC_CNT_W'(i * 7 + 1);
+      @(posedge clk);
+    end
+    sync_wr_valid <= 1'b0;
+    @(posedge clk);
+    for (int i = 0; i < NUM_SYNC_IDS; i++) begin
+      if (sync_count[i*SYNC_CNT_W+:SYNC_CNT_W] != SYNC_CNT_W'(i * 7 + 1)) fail("sync counter");
+    end
+    if (sync_out_req || sync_in_ack) fail("sync port active");
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+  always @(posedge clk) cycle++;
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    issued_total = 0;
+    next_id = 1;
+    fetch_requests = 0;
+    fetch_errors_sent = 0;
+    host_abort = 1'b0;
+    ptr_load = '0;
+    ptr_value = '0;
+    sync_wr_valid = 1'b0;
+    sync_wr_id = '0;
+    sync_wr_data = '0;
+    for (int r = 0; r < NUM_RINGS; r++) ring_cfg[r] = '0;
+
+    test_sync_counters();
+    $display("tb_cmd: sync counters done, %0d errors", errors);
+    test_round_robin();
+    $display("tb_cmd: round robin done, %0d errors", errors);
+    test_random(12);
+    $display("tb_cmd: random jobs done, %0d errors", errors);
+    test_dma_error();
+    $display("tb_cmd: DMA error done, %0d errors", errors);
+    test_partial_abort();
+    $display("tb_cmd: partial abort done, %0d errors", errors);
+    test_fetch_error();
+    $display("tb_cmd: fetch error done, %0d errors", errors);
+    test_framing();
+    $display("tb_cmd: framing done, %0d errors", errors);
+    test_host_abort();
+    $display("tb_cmd: host abort done, %0d errors", errors);
+    test_bad_command(0);
+    test_bad_command(1);
+    $display("tb_cmd: bad commands done, %0d errors", errors);
+    test_random(20);
+    $display("tb_cmd: random jobs done, %0d errors", errors);
+
+    if (errors == 0) begin
+      $display("PASS tb_cmd: %0d cycles, %0d commands issued, %0d fetch requests, %0d fetch errors",
+               cycle, issued_total, fetch_requests, fetch_errors_sent);
+      $finish;
+    end else begin
+      $display("FAIL tb_cmd: %0d errors", errors);
+      $fatal(1, "tb_cmd failed");
+    end
+  end
+
+  initial begin
+    wait (cycle >= WATCHDOG);
+    $display("FAIL tb_cmd: watchdog at %0d cycles", cycle);
+    $fatal(1, "tb_cmd watchdog");
+  end
+
+endmodule

@@ -1,0 +1,697 @@
+// ============================================================================
+// cpr_cmd_decode.sv  Command checks and gbuf region sets
+// ============================================================================
+module cpr_cmd_decode
+  import cpr_pkg::*;
+  import cpr_cmd_pkg::*;
+#(
+  parameter int unsigned META_W = 1
+) (
+  input logic i_clk,
+  input logic i_rst_n,
+
+  // Command in
+  input  logic                  i_valid,
+  output logic                  o_ready,
+  input  cmd_raw_t              i_cmd,
+  input  logic                  i_first,
+  input  logic     [META_W-1:0] i_meta,
+
+  // Decoded command out
+  output logic                     o_valid,
+  input  logic                     i_ready,
+  output cmd_raw_t                 o_cmd,
+  output logic                     o_first,
+  output logic        [META_W-1:0] o_meta,
+  output logic                     o_malformed,
+  output logic                     o_unsupported,
+  output region_set_t              o_rd_regions,
+  output region_set_t              o_wr_regions
+);
+
+  // ==========================================================================
+  // Spans
+  // ==========================================================================
+  // Every gbuf operand is described as a span: tiles at base + a x pitch_a +
+  // b x pitch_b for a below count_a and b below count_b, the last tile being
+  // size words long. Its bounding range ends at base + (count_a - 1) x
+  // pitch_a + (count_b - 1) x pitch_b + size - 1, computed without wrap.
+  localparam int unsigned NUM_SPANS = 8;
+  localparam int unsigned PROD_W = 32;
+  localparam int unsigned END_W = PROD_W + 2;
+  localparam int unsigned TOP_W = 17;
+
+  localparam int unsigned SPAN_IN0 = 0;
+  localparam int unsigned SPAN_OUT0 = 1;
+  localparam int unsigned SPAN_IN1 = 2;
+  localparam int unsigned SPAN_OUT1 = 5;
+  localparam int unsigned SPAN_PSUM = 7;
+
+  localparam logic [15:0] GBUF_LIMIT = 16'(GBUF_WORDS);
+  localparam int unsigned ROWS_LIMIT = MAX_ROWS;
+  localparam int unsigned KBLK_LIMIT = MAX_KBLOCKS;
+
+  typedef logic [REGION_W-1:0] region_t;
+
+  typedef enum logic [1:0] {
+    TILE_MX8  = 2'd0,
+    TILE_MX4  = 2'd1,
+    TILE_FI32 = 2'd2
+  } tile_e;
+
+  typedef struct packed {
+    logic        rd;
+    logic        wr;
+    logic [15:0] base;
+    logic [15:0] count_a_m1;
+    logic [15:0] pitch_a;
+    logic [15:0] count_b_m1;
+    logic [15:0] pitch_b;
+    logic [15:0] size;
+  } span_t;
+
+  typedef struct packed {
+    logic              rd;
+    logic              wr;
+    logic [15:0]       base;
+    logic [TOP_W-1:0]  top;
+    logic [PROD_W-1:0] prod_a;
+    logic [PROD_W-1:0] prod_b;
+  } span_a_t;
+
+  typedef struct packed {
+    logic    rd;
+    logic    wr;
+    logic    over;
+    region_t lo;
+    region_t hi;
+  } span_b_t;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+  function automatic logic [15:0] tile_words(tile_e kind, logic [15:0] rows);
+    case (kind)
+      TILE_MX4:  return 16'd1 + ((rows + 16'd1) >> 1);
+      TILE_FI32: return rows << 2;
+      default:   return 16'd1 + rows;
+    endcase
+  endfunction
+
+  // Rows of the last group of BLOCK rows, 1 to BLOCK
+  function automatic logic [15:0] last_rows(logic [15:0] rows);
+    logic [BLOCK_W-1:0] rows_m1;
+    rows_m1 = BLOCK_W'(rows - 16'd1);
+    return 16'(rows_m1) + 16'd1;
+  endfunction
+
+  function automatic logic [15:0] groups_m1(logic [15:0] rows);
+    return (rows - 16'd1) >> BLOCK_W;
+  endfunction
+
+  function automatic logic [15:0] min_block(logic [15:0] rows);
+    return (rows > 16'(BLOCK)) ? 16'(BLOCK) : rows;
+  endfunction
+
+  // Tiled tensor of rows x blocks with pitch_g between row groups
+  function automatic span_t tensor_span(logic rd, logic wr, logic [15:0] base, logic [15:0] rows,
+                                        logic [15:0] blocks, logic [15:0] pitch_g,
+                                        logic [15:0] pitch_k, tile_e kind);
+    span_t s;
+    s.rd         = rd;
+    s.wr         = wr;
+    s.base       = base;
+    s.count_a_m1 = groups_m1(rows);
+    s.pitch_a    = pitch_g;
+    s.count_b_m1 = blocks - 16'd1;
+    s.pitch_b    = pitch_k;
+    s.size       = tile_words(kind, last_rows(rows));
+    return s;
+  endfunction
+
+  // A used pitch must hold the largest tile along its axis
+  function automatic logic pitch_bad(logic [15:0] rows, logic [15:0] blocks, logic [15:0] pitch_g,
+                                     logic [15:0] pitch_k, tile_e kind);
+    logic bad_g;
+    logic bad_k;
+    bad_g = (rows > 16'(BLOCK)) && (pitch_g < tile_words(kind, 16'(BLOCK)));
+    bad_k = (blocks > 16'd1) && (pitch_k < tile_words(kind, min_block(rows)));
+    return bad_g || bad_k;
+  endfunction
+
+  function automatic logic rows_bad(logic [15:0] rows);
+    return (rows == 16'd0) || (rows > 16'(ROWS_LIMIT));
+  endfunction
+
+  function automatic logic blocks_bad(logic [15:0] blocks);
+    return (blocks == 16'd0) || (blocks > 16'(KBLK_LIMIT));
+  endfunction
+
+  function automatic logic addr_bad(logic [15:0] addr);
+    return addr >= GBUF_LIMIT;
+  endfunction
+
+  // Bias or rescale vector base, or an immediate that is not checked
+  function automatic logic vec_bad(vec_mode_e mode, logic [31:0] arg);
+    return ((mode == VEC_N) || (mode == VEC_M)) && ((arg[31:16] != '0) || addr_bad(arg[15:0]));
+  endfunction
+
+  function automatic logic core_bad(logic core);
+    return 32'(core) >= NUM_CORES;
+  endfunction
+
+  function automatic tile_e out_tile(out_fmt_e fmt);
+    return (fmt == OUT_FI32) ? TILE_FI32 : TILE_MX8;
+  endfunction
+
+  function automatic tile_e op_tile(op_fmt_e fmt);
+    return (fmt == FMT_MXINT4) ? TILE_MX4 : TILE_MX8;
+  endfunction
+
+  // ==========================================================================
+  // Pipeline control
+  // ==========================================================================
+  logic a_valid_r;
+  logic b_valid_r;
+  logic c_valid_r;
+  logic a_ready;
+  logic b_ready;
+  logic c_ready;
+  logic a_load;
+  logic b_load;
+  logic c_load;
+
+  assign c_ready = !c_valid_r || i_ready;
+  assign b_ready = !b_valid_r || c_ready;
+  assign a_ready = !a_valid_r || b_ready;
+  assign o_ready = a_ready;
+
+  assign a_load  = i_valid && a_ready;
+  assign b_load  = a_valid_r && b_ready;
+  assign c_load  = b_valid_r && c_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      a_valid_r <= 1'b0;
+      b_valid_r <= 1'b0;
+      c_valid_r <= 1'b0;
+    end else begin
+      if (a_ready) begin
+        a_valid_r <= i_valid;
+      end
+      if (b_ready) begin
+        b_valid_r <= a_valid_r;
+      end
+      if (c_ready) begin
+        c_valid_r <= b_valid_r;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stage A: fields, codes and products
+  // ==========================================================================
+  // Each class view leaves the opcode and the fields that need no check unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  cmd_job_t    job;
+  cmd_fence_t  fence;
+  cmd_sync_t   sync;
+  cmd_dma_t    dma;
+  cmd_mm_t     mm;
+  cmd_post_t   post;
+  cmd_reduce_t red;
+  cmd_tmu_t    tmu;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign job   = cmd_job_t'(i_cmd);
+  assign fence = cmd_fence_t'(i_cmd);
+  assign sync  = cmd_sync_t'(i_cmd);
+  assign dma   = cmd_dma_t'(i_cmd);
+  assign mm    = cmd_mm_t'(i_cmd);
+  assign post  = cmd_post_t'(i_cmd);
+  assign red   = cmd_reduce_t'(i_cmd);
+  assign tmu   = cmd_tmu_t'(i_cmd);
+
+  span_t        span        [NUM_SPANS];
+  logic         field_bad;
+  logic         unsupported;
+  logic         table_rd;
+  logic         table_wr;
+
+  // Per-segment TMATMUL geometry
+  logic  [15:0] seg_n       [        3];
+  logic  [15:0] seg_streamed[        3];
+  logic  [15:0] seg_station [        3];
+  logic         seg_used    [        3];
+
+  always_comb begin
+    for (int s = 0; s < 3; s++) begin
+      seg_used[s]     = 2'(s) <= mm.nseg_m1;
+      seg_n[s]        = 16'(mm.seg[s].n);
+      seg_streamed[s] = mm.seg[s].in0_stationary ? seg_n[s] : 16'(mm.m);
+      seg_station[s]  = mm.seg[s].in0_stationary ? 16'(mm.m) : seg_n[s];
+    end
+  end
+
+  always_comb begin
+    logic         any_rotary;
+    logic  [15:0] dma_row_words;
+    logic  [15:0] tmu_src_size;
+    logic  [15:0] tmu_dst_size;
+    logic  [15:0] tmu_rows;
+    tile_e        in_tile;
+
+    for (int i = 0; i < NUM_SPANS; i++) begin
+      span[i] = '0;
+    end
+    field_bad     = 1'b0;
+    unsupported   = 1'b0;
+    table_rd      = 1'b0;
+    table_wr      = 1'b0;
+    any_rotary    = 1'b0;
+    in_tile       = TILE_MX8;
+
+    dma_row_words = (dma.row_bytes + 16'(WORD_BYTES - 1)) >> WORD_OFS_W;
+    tmu_rows      = 16'(tmu.rows);
+
+    case (i_cmd[7:0])
+      // ------------------------------------------------------------------
+      OP_JOB: begin
+        field_bad = (|job.rsvd_hi) || (|job.rsvd1) || (|job.rsvd0) || (job.length == '0) ||
+                    !i_first;
+      end
+
+      // ------------------------------------------------------------------
+      OP_FENCE: begin
+        field_bad = (|fence.rsvd_hi) || (|fence.rsvd1) || (|fence.rsvd0);
+      end
+
+      // ------------------------------------------------------------------
+      OP_SYNC: begin
+        field_bad = (|sync.rsvd_hi) || (|sync.rsvd2) || (|sync.rsvd1) || (|sync.rsvd1b) ||
+                    (|sync.rsvd0) || (sync.wait_not_signal && (sync.peer != '0));
+        unsupported = 1'b1;
+      end
+
+      // ------------------------------------------------------------------
+      OP_DMA: begin
+        field_bad = (|dma.rsvd_hi) || (|dma.rsvd4) || (|dma.rsvd3) || (|dma.rsvd2) ||
+                    (|dma.rsvd0) || (dma.row_bytes == '0) || (dma.count1 == '0) ||
+                    (dma.count2 == '0);
+        span[SPAN_IN0] = '{
+          rd: dma.store,
+          wr: !dma.store,
+          base: dma.gbuf_addr,
+          count_a_m1: dma.count2 - 16'd1,
+          pitch_a: dma.gbuf_stride2,
+          count_b_m1: dma.count1 - 16'd1,
+          pitch_b: dma.gbuf_stride1,
+          size: dma_row_words
+        };
+      end
+
+      // ------------------------------------------------------------------
+      OP_TMATMUL: begin
+        for (int s = 0; s < 3; s++) begin
+          any_rotary = any_rotary || (seg_used[s] && mm.seg[s].rotary);
+        end
+        // Codes and ranges
+        field_bad = (|mm.rsvd0) || mm.pp.rsvd || core_bad(mm.core) || (mm.nseg_m1 == 2'd3);
+        field_bad = field_bad || (mm.init == init_mode_e'(2'd3)) ||
+            (mm.out_fmt == out_fmt_e'(2'd3)) || (mm.func > FUNC_SILU) ||
+            (mm.pp.combine == combine_e'(2'd3));
+        field_bad = field_bad || rows_bad(16'(mm.m)) || blocks_bad(16'(mm.k));
+
+        // Post-processing operands
+        field_bad = field_bad || (any_rotary && (mm.pp.combine != COMB_NONE)) ||
+          vec_bad(mm.pp.bias_mode, mm.bias_arg) || vec_bad(mm.pp.scale_mode, mm.scale_arg);
+        field_bad = field_bad || ((any_rotary || (mm.pp.combine != COMB_NONE)) &&
+                                  addr_bad(mm.aux_a)) || (any_rotary && addr_bad(mm.aux_b));
+
+        // Pitches and segments
+        field_bad = field_bad ||
+          pitch_bad(16'(mm.m), 16'(mm.k), mm.in0_pitch_g, mm.in0_pitch_k, op_tile(mm.in0_fmt));
+        for (int s = 0; s < 3; s++) begin
+          if (seg_used[s]) begin
+            field_bad = field_bad || rows_bad(seg_n[s]) || mm.seg[s].rsvd_a ||
+              (mm.seg[s].rsvd_b != '0) ||
+              pitch_bad(seg_n[s], 16'(mm.k), mm.in1_pitch_g, mm.in1_pitch_k, op_tile(mm.in1_fmt));
+            if (mm.out_fmt != OUT_NONE) begin
+              field_bad = field_bad || pitch_bad(
+                seg_streamed[s],
+                groups_m1(
+                  seg_station[s]
+                ) + 16'd1,
+                mm.out_pitch_g,
+                mm.out_pitch_k,
+                out_tile(
+                  mm.out_fmt)
+              );
+            end
+          end else begin
+            field_bad = field_bad || (mm.seg[s] != '0);
+          end
+        end
+        if (mm.init == INIT_PSUM) begin
+          field_bad = field_bad || pitch_bad(seg_streamed[0], groups_m1(seg_station[0]) + 16'd1,
+                                             mm.init_b, mm.init_a, TILE_FI32);
+        end
+
+        unsupported = (mm.init != INIT_ZERO) || (mm.func != FUNC_NONE) ||
+                      (mm.pp.bias_mode != VEC_OFF) || (mm.pp.scale_mode != VEC_OFF) ||
+                      (mm.pp.combine != COMB_NONE) || any_rotary || (mm.nseg_m1 != 2'd0);
+        table_rd = mm.func != FUNC_NONE;
+
+        span[SPAN_IN0] = tensor_span(
+          1'b1,
+          1'b0,
+          mm.in0_base,
+          16'(mm.m),
+          16'(mm.k),
+          mm.in0_pitch_g,
+          mm.in0_pitch_k,
+          op_tile(
+            mm.in0_fmt)
+        );
+        for (int s = 0; s < 3; s++) begin
+          span[SPAN_IN1+s] = tensor_span(
+            seg_used[s],
+            1'b0,
+            mm.seg[s].in1_base,
+            seg_n[s],
+            16'(mm.k),
+            mm.in1_pitch_g,
+            mm.in1_pitch_k,
+            op_tile(
+              mm.in1_fmt)
+          );
+        end
+        for (int s = 0; s < 3; s++) begin
+          span[(s==0)?SPAN_OUT0 : SPAN_OUT1+s-1] = tensor_span(
+            1'b0,
+            seg_used[s] && (mm.out_fmt != OUT_NONE),
+            mm.seg[s].out_base,
+            seg_streamed[s],
+            groups_m1(
+              seg_station[s]
+            ) + 16'd1,
+            mm.out_pitch_g,
+            mm.out_pitch_k,
+            out_tile(
+              mm.out_fmt)
+          );
+        end
+        span[SPAN_PSUM] = tensor_span(
+          mm.init == INIT_PSUM,
+          1'b0,
+          mm.init_base,
+          seg_streamed[0],
+          groups_m1(
+            seg_station[0]
+          ) + 16'd1,
+          mm.init_b,
+          mm.init_a,
+          TILE_FI32
+        );
+      end
+
+      // ------------------------------------------------------------------
+      OP_POST: begin
+        in_tile = post.in_fi32 ? TILE_FI32 : TILE_MX8;
+        field_bad = (|post.rsvd_mid) || (|post.rsvd0) || post.pp.rsvd || core_bad(post.core) ||
+          (post.func > FUNC_SILU);
+        if (post.table_load) begin
+          field_bad = field_bad || (post.core != 1'b0) || (post.func == FUNC_NONE) ||
+            addr_bad(post.in_base);
+          table_wr = 1'b1;
+          span[SPAN_IN0] = '{
+            rd: 1'b1,
+            wr: 1'b0,
+            base: post.in_base,
+            count_a_m1: '0,
+            pitch_a: '0,
+            count_b_m1: '0,
+            pitch_b: '0,
+            size: 16'd1
+          };
+        end else begin
+          field_bad = field_bad || (post.out_fmt == out_fmt_e'(2'd3)) ||
+                      (post.pp.combine == combine_e'(2'd3)) || rows_bad(
+            16'(post.rows)
+          ) || blocks_bad(
+            16'(post.blocks)
+          ) || vec_bad(
+            post.pp.bias_mode, post.bias_arg
+          ) || vec_bad(
+            post.pp.scale_mode, post.scale_arg
+          ) || ((post.pp.combine != COMB_NONE) && addr_bad(
+            post.aux_a
+          )) || pitch_bad(
+            16'(post.rows), 16'(post.blocks), post.in_pitch_g, post.in_pitch_k, in_tile
+          ) || ((post.out_fmt != OUT_NONE) && pitch_bad(
+            16'(post.rows),
+            16'(post.blocks),
+            post.out_pitch_g,
+            post.out_pitch_k,
+            out_tile(
+              post.out_fmt)
+          ));
+          table_rd = post.func != FUNC_NONE;
+          span[SPAN_IN0] = tensor_span(
+            1'b1,
+            1'b0,
+            post.in_base,
+            16'(post.rows),
+            16'(post.blocks),
+            post.in_pitch_g,
+            post.in_pitch_k,
+            in_tile
+          );
+          span[SPAN_OUT0] = tensor_span(
+            1'b0,
+            post.out_fmt != OUT_NONE,
+            post.out_base,
+            16'(post.rows),
+            16'(post.blocks),
+            post.out_pitch_g,
+            post.out_pitch_k,
+            out_tile(
+              post.out_fmt)
+          );
+        end
+        unsupported = 1'b1;
+      end
+
+      // ------------------------------------------------------------------
+      OP_REDUCE: begin
+        in_tile = red.in_fi32 ? TILE_FI32 : TILE_MX8;
+        field_bad = (|red.rsvd_hi) || (|red.rsvd1b) || (|red.rsvd1a) || (|red.rsvd0) ||
+          core_bad(red.core) || (red.kind == reduce_e'(2'd3)) || rows_bad(16'(red.rows)) ||
+          blocks_bad(16'(red.blocks)) ||
+          pitch_bad(16'(red.rows), 16'(red.blocks), red.in_pitch_g, red.in_pitch_k, in_tile);
+        span[SPAN_IN0] = tensor_span(
+          1'b1,
+          1'b0,
+          red.in_base,
+          16'(red.rows),
+          16'(red.blocks),
+          red.in_pitch_g,
+          red.in_pitch_k,
+          in_tile
+        );
+        span[SPAN_OUT0] = '{
+          rd: 1'b0,
+          wr: 1'b1,
+          base: red.out_base,
+          count_a_m1: '0,
+          pitch_a: '0,
+          count_b_m1: '0,
+          pitch_b: '0,
+          size: (16'(red.rows) + 16'(FI32_PER_WORD - 1)) >> $clog2(FI32_PER_WORD)
+        };
+        unsupported = 1'b1;
+      end
+
+      // ------------------------------------------------------------------
+      OP_TMU: begin
+        field_bad = (|tmu.rsvd_hi) || (|tmu.rsvd2) || (|tmu.rsvd1b) || (|tmu.rsvd0) ||
+                    (tmu.kind == tmu_kind_e'(2'd3)) || (tmu_rows == '0) ||
+                    (tmu_rows > 16'(BLOCK)) || (tmu.count1 == '0) || (tmu.count2 == '0);
+        case (tmu.kind)
+          TMU_APPEND: begin
+            field_bad = field_bad || (16'(tmu.src_row) >= 16'(BLOCK)) ||
+                        (16'(tmu.dst_row) >= 16'(BLOCK));
+            tmu_src_size = 16'(tmu.src_row) + 16'd2;
+            tmu_dst_size = tmu_rows + 16'd1;
+          end
+          default: begin
+            field_bad = field_bad ||
+                        ((tmu.kind == TMU_COPY) &&
+                         (16'(tmu.src_row) + tmu_rows > 16'(BLOCK))) ||
+                        (16'(tmu.dst_row) + tmu_rows > 16'(BLOCK));
+            tmu_src_size = 16'(tmu.src_row) + tmu_rows + 16'd1;
+            tmu_dst_size = 16'(tmu.dst_row) + tmu_rows + 16'd1;
+          end
+        endcase
+        span[SPAN_IN0] = '{
+          rd: tmu.kind != TMU_ZERO,
+          wr: 1'b0,
+          base: tmu.src_base,
+          count_a_m1: tmu.count2 - 16'd1,
+          pitch_a: tmu.src_stride2,
+          count_b_m1: tmu.count1 - 16'd1,
+          pitch_b: tmu.src_stride1,
+          size: tmu_src_size
+        };
+        span[SPAN_OUT0] = '{
+          rd: tmu.kind == TMU_APPEND,
+          wr: 1'b1,
+          base: tmu.dst_base,
+          count_a_m1: tmu.count2 - 16'd1,
+          pitch_a: tmu.dst_stride2,
+          count_b_m1: tmu.count1 - 16'd1,
+          pitch_b: tmu.dst_stride1,
+          size: tmu_dst_size
+        };
+        unsupported = 1'b1;
+      end
+
+      // ------------------------------------------------------------------
+      default: begin
+        field_bad = 1'b1;
+      end
+    endcase
+  end
+
+  // Stage A registers
+  cmd_raw_t              a_cmd_r;
+  logic                  a_first_r;
+  logic     [META_W-1:0] a_meta_r;
+  logic                  a_bad_r;
+  logic                  a_unsup_r;
+  logic                  a_table_rd_r;
+  logic                  a_table_wr_r;
+  span_a_t               a_span_r     [NUM_SPANS];
+
+  always_ff @(posedge i_clk) begin
+    if (a_load) begin
+      a_cmd_r      <= i_cmd;
+      a_first_r    <= i_first;
+      a_meta_r     <= i_meta;
+      a_bad_r      <= field_bad;
+      a_unsup_r    <= unsupported;
+      a_table_rd_r <= table_rd;
+      a_table_wr_r <= table_wr;
+      for (int i = 0; i < NUM_SPANS; i++) begin
+        a_span_r[i].rd     <= span[i].rd;
+        a_span_r[i].wr     <= span[i].wr;
+        a_span_r[i].base   <= span[i].base;
+        a_span_r[i].top    <= TOP_W'(span[i].base) + TOP_W'(span[i].size) - TOP_W'(1);
+        a_span_r[i].prod_a <= PROD_W'(span[i].count_a_m1) * PROD_W'(span[i].pitch_a);
+        a_span_r[i].prod_b <= PROD_W'(span[i].count_b_m1) * PROD_W'(span[i].pitch_b);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stage B: ends and limit compare
+  // ==========================================================================
+  cmd_raw_t              b_cmd_r;
+  logic                  b_first_r;
+  logic     [META_W-1:0] b_meta_r;
+  logic                  b_bad_r;
+  logic                  b_unsup_r;
+  logic                  b_table_rd_r;
+  logic                  b_table_wr_r;
+  span_b_t               b_span_r     [NUM_SPANS];
+
+  always_ff @(posedge i_clk) begin
+    if (b_load) begin
+      b_cmd_r      <= a_cmd_r;
+      b_first_r    <= a_first_r;
+      b_meta_r     <= a_meta_r;
+      b_bad_r      <= a_bad_r;
+      b_unsup_r    <= a_unsup_r;
+      b_table_rd_r <= a_table_rd_r;
+      b_table_wr_r <= a_table_wr_r;
+      for (int i = 0; i < NUM_SPANS; i++) begin
+        logic [END_W-1:0] span_end;
+        span_end = END_W'(a_span_r[i].top) + END_W'(a_span_r[i].prod_a) +
+                   END_W'(a_span_r[i].prod_b);
+        b_span_r[i].rd   <= a_span_r[i].rd;
+        b_span_r[i].wr   <= a_span_r[i].wr;
+        b_span_r[i].over <= span_end >= END_W'(GBUF_WORDS);
+        b_span_r[i].lo   <= a_span_r[i].base[GADDR_W-1-:REGION_W];
+        b_span_r[i].hi   <= span_end[GADDR_W-1-:REGION_W];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stage C: region sets and result
+  // ==========================================================================
+  logic        range_bad;
+  region_set_t rd_set;
+  region_set_t wr_set;
+
+  always_comb begin
+    range_bad = 1'b0;
+    rd_set    = '0;
+    wr_set    = '0;
+    for (int i = 0; i < NUM_SPANS; i++) begin
+      logic [NUM_REGIONS-1:0] mask;
+      mask = ({NUM_REGIONS{1'b1}} << b_span_r[i].lo) &
+             ({NUM_REGIONS{1'b1}} >> (REGION_W'(NUM_REGIONS - 1) - b_span_r[i].hi));
+      range_bad = range_bad || ((b_span_r[i].rd || b_span_r[i].wr) && b_span_r[i].over);
+      if (b_span_r[i].rd) begin
+        rd_set[NUM_REGIONS-1:0] = rd_set[NUM_REGIONS-1:0] | mask;
+      end
+      if (b_span_r[i].wr) begin
+        wr_set[NUM_REGIONS-1:0] = wr_set[NUM_REGIONS-1:0] | mask;
+      end
+    end
+    rd_set[REGION_TABLE] = b_table_rd_r;
+    wr_set[REGION_TABLE] = b_table_wr_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (c_load) begin
+      o_cmd         <= b_cmd_r;
+      o_first       <= b_first_r;
+      o_meta        <= b_meta_r;
+      o_malformed   <= b_bad_r || range_bad;
+      o_unsupported <= !(b_bad_r || range_bad) && b_unsup_r;
+      o_rd_regions  <= rd_set;
+      o_wr_regions  <= wr_set;
+    end
+  end
+
+  assign o_valid = c_valid_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  a_out_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid && !i_ready |=> o_valid && $stable(
+    o_cmd
+  ) && $stable(
+    o_malformed
+  ) && $stable(
+    o_unsupported
+  ) && $stable(
+    o_meta
+  ));
+
+  a_in_no_x :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+    i_valid
+  ) && !$isunknown(
+    i_ready
+  ));
+
+  a_one_verdict :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid |-> !(o_malformed && o_unsupported));
+
+endmodule

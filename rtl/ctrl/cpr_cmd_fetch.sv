@@ -1,0 +1,515 @@
+// ============================================================================
+// cpr_cmd_fetch.sv  Ring fetcher with job framing
+// ============================================================================
+module cpr_cmd_fetch
+  import cpr_pkg::*;
+  import cpr_cmd_pkg::*;
+#(
+  parameter int unsigned BUF_DEPTH = 16,
+  localparam int unsigned FREE_W = $clog2(BUF_DEPTH + 1)
+) (
+  input logic i_clk,
+  input logic i_rst_n,
+
+  // Rings
+  input  ring_cfg_t                  i_ring_cfg      [NUM_RINGS],
+  input  logic      [ NUM_RINGS-1:0] i_ring_ptr_load,
+  input  logic      [RING_PTR_W-1:0] i_ring_ptr_value,
+  output logic      [RING_PTR_W-1:0] o_fetch_ptr     [NUM_RINGS],
+  output logic      [ NUM_RINGS-1:0] o_stopped,
+
+  // Fetch reads
+  output fetch_req_t o_fetch_req,
+  input  logic       i_fetch_req_ready,
+  input  fetch_rsp_t i_fetch_rsp,
+
+  // Command buffer
+  input  logic     [    FREE_W-1:0] i_buf_free,
+  output logic                      o_push_valid,
+  output cmd_raw_t                  o_push_cmd,
+  output logic     [    RING_W-1:0] o_push_ring,
+  output logic     [RING_PTR_W-1:0] o_push_index,
+  output logic                      o_push_first,
+  output logic                      o_push_last,
+
+  // Fetch and framing errors
+  output logic                        o_err_valid,
+  input  logic                        i_err_ready,
+  output err_entry_t                  o_err_entry,
+  output logic       [RING_PTR_W-1:0] o_err_job_start,
+  output logic                        o_err_started,
+
+  // Skip after an abort
+  input logic                  i_skip_valid,
+  input logic [    RING_W-1:0] i_skip_ring,
+  input logic [RING_PTR_W-1:0] i_skip_start,
+  input logic [RING_PTR_W-1:0] i_skip_end,
+
+  output logic o_busy
+);
+
+  localparam int unsigned BEATS = CMD_W / WORD_W;
+  localparam int unsigned BEAT_W = (BEATS > 1) ? $clog2(BEATS) : 1;
+  localparam int unsigned DESC_DEPTH = 4;
+  localparam int unsigned DESC_W = $clog2(DESC_DEPTH);
+  localparam int unsigned BURST_W = 4;
+  localparam int unsigned SLOT_SH = $clog2(CMD_BYTES);
+  localparam int unsigned PAGE_CMDS = PAGE_BYTES / CMD_BYTES;
+  localparam int unsigned PAGE_W = $clog2(PAGE_CMDS);
+
+  typedef logic [RING_PTR_W-1:0] ptr_t;
+  typedef logic [BURST_W-1:0] burst_t;
+  typedef logic [DESC_W-1:0] desc_ptr_t;
+
+  typedef struct packed {
+    logic [RING_W-1:0]     ring;
+    ptr_t                  start;
+    ptr_t                  index;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic                  head;
+    logic                  drop;
+  } desc_t;
+
+  typedef enum logic [1:0] {
+    ST_SELECT = 2'd0,
+    ST_HEAD   = 2'd1,
+    ST_BODY   = 2'd2
+  } state_e;
+
+  // Signed compare of free-running pointers: a is ahead of b
+  function automatic logic ahead(ptr_t a, ptr_t b);
+    ptr_t diff;
+    diff = a - b;
+    return !diff[RING_PTR_W-1] && (diff != '0);
+  endfunction
+
+  function automatic burst_t clamp(logic [RING_PTR_W:0] value);
+    return (value > (RING_PTR_W + 1)'(FETCH_MAX_CMDS)) ? burst_t'(FETCH_MAX_CMDS) : burst_t'(value);
+  endfunction
+
+  function automatic burst_t min_burst(burst_t a, burst_t b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+  ptr_t                              ptr_r          [ NUM_RINGS];
+  ptr_t                              received_r     [ NUM_RINGS];
+  logic       [       NUM_RINGS-1:0] stopped_r;
+  state_e                            state_r;
+  logic       [          RING_W-1:0] cur_ring_r;
+  ptr_t                              cur_start_r;
+  ptr_t                              cur_end_r;
+  logic       [          RING_W-1:0] last_ring_r;
+  fetch_req_t                        req_r;
+  logic       [          FREE_W-1:0] outstanding_r;
+
+  desc_t                             desc_r         [DESC_DEPTH];
+  desc_ptr_t                         desc_wr_r;
+  desc_ptr_t                         desc_rd_r;
+  logic       [            DESC_W:0] desc_count_r;
+
+  logic       [          BEAT_W-1:0] beat_r;
+  burst_t                            cmd_in_burst_r;
+  logic                              beat_err_r;
+  axi_resp_e                         beat_resp_r;
+  logic       [(BEATS-1)*WORD_W-1:0] asm_r;
+  ptr_t                              rx_end_r;
+
+  logic                              err_valid_r;
+  err_entry_t                        err_entry_r;
+  ptr_t                              err_start_r;
+  logic                              err_started_r;
+
+  // ==========================================================================
+  // Burst sizing per ring
+  // ==========================================================================
+  logic       [       NUM_RINGS-1:0] has_work;
+  burst_t                            ring_burst     [ NUM_RINGS];
+  logic       [      AXI_ADDR_W-1:0] ring_addr      [ NUM_RINGS];
+  logic       [          FREE_W-1:0] credit;
+
+  assign credit = i_buf_free - outstanding_r;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      ptr_t                  mask;
+      ptr_t                  slot;
+      logic   [RING_PTR_W:0] to_end;
+      logic   [    PAGE_W:0] to_page;
+      logic   [RING_PTR_W:0] limit;
+      burst_t                n;
+
+      mask = ptr_t'((17'd1 << i_ring_cfg[r].size_log2) - 17'd1);
+      slot = ptr_r[r] & mask;
+      to_end = (RING_PTR_W + 1)'(mask) + 1'b1 - (RING_PTR_W + 1)'(slot);
+      ring_addr[r] = i_ring_cfg[r].base + (AXI_ADDR_W'(slot) << SLOT_SH);
+      to_page = (PAGE_W + 1)'(PAGE_CMDS) - (PAGE_W + 1)'(ring_addr[r][SLOT_SH+:PAGE_W]);
+      has_work[r] = ahead(i_ring_cfg[r].tail, ptr_r[r]);
+      limit = (RING_PTR_W + 1)'(i_ring_cfg[r].tail - ptr_r[r]);
+      if ((state_r == ST_BODY) && (RING_W'(r) == cur_ring_r)) begin
+        limit = (RING_PTR_W + 1)'(cur_end_r - ptr_r[r]);
+        if (!has_work[r]) begin
+          limit = '0;
+        end else if (ahead(cur_end_r, i_ring_cfg[r].tail)) begin
+          limit = (RING_PTR_W + 1)'(i_ring_cfg[r].tail - ptr_r[r]);
+        end
+      end else if (!has_work[r]) begin
+        limit = '0;
+      end
+      n = min_burst(clamp(limit), clamp(to_end));
+      n = min_burst(n, clamp((RING_PTR_W + 1)'(to_page)));
+      n = min_burst(n, clamp((RING_PTR_W + 1)'(credit)));
+      ring_burst[r] = n;
+    end
+  end
+
+  // ==========================================================================
+  // Request decision
+  // ==========================================================================
+  logic              flush;
+  logic              hdr_valid;
+  ptr_t              hdr_end;
+  logic              can_request;
+  logic              select_valid;
+  logic [RING_W-1:0] select_ring;
+  logic              issue_req;
+  logic [RING_W-1:0] req_ring;
+  logic              skip_cur;
+
+  assign can_request = !req_r.valid && (desc_count_r < (DESC_W + 1)'(DESC_DEPTH)) &&
+                       !err_valid_r && !flush;
+
+  assign skip_cur = i_skip_valid && (state_r != ST_SELECT) && (i_skip_ring == cur_ring_r) &&
+                    (i_skip_start == cur_start_r);
+
+  // Round robin from the ring after the last one served
+  always_comb begin
+    select_valid = 1'b0;
+    select_ring  = '0;
+    for (int i = NUM_RINGS; i >= 1; i--) begin
+      int unsigned r;
+      r = 32'(last_ring_r) + 32'(i);
+      if (r >= NUM_RINGS) begin
+        r = r - NUM_RINGS;
+      end
+      if (has_work[r] && i_ring_cfg[r].enable && !stopped_r[r]) begin
+        select_valid = 1'b1;
+        select_ring  = RING_W'(r);
+      end
+    end
+  end
+
+  always_comb begin
+    issue_req = 1'b0;
+    req_ring  = cur_ring_r;
+    if (can_request && !skip_cur) begin
+      if (state_r == ST_SELECT && select_valid) begin
+        req_ring  = select_ring;
+        issue_req = ring_burst[select_ring] != '0;
+      end else if (state_r == ST_BODY && cur_end_r != ptr_r[cur_ring_r]) begin
+        issue_req = ring_burst[cur_ring_r] != '0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Receive
+  // ==========================================================================
+  desc_t                      rx_desc;
+  logic                       rx_beat;
+  logic                       rx_cmd_done;
+  logic                       rx_bad_beat;
+  logic                       rx_err;
+  axi_resp_e                  rx_resp;
+  ptr_t                       rx_index;
+  cmd_raw_t                   rx_cmd;
+  logic                       rx_drop;
+  logic                       rx_is_head;
+  logic                       rx_framing;
+  ptr_t                       rx_length;
+  logic      [AXI_ADDR_W-1:0] rx_addr;
+
+  assign rx_desc = desc_r[desc_rd_r];
+  assign rx_beat = i_fetch_rsp.valid;
+  assign rx_cmd_done = rx_beat && (beat_r == BEAT_W'(BEATS - 1));
+  assign rx_bad_beat = (i_fetch_rsp.resp == AXI_RESP_SLVERR) ||
+                       (i_fetch_rsp.resp == AXI_RESP_DECERR);
+  assign rx_err = beat_err_r || rx_bad_beat;
+  assign rx_resp = beat_err_r ? beat_resp_r : i_fetch_rsp.resp;
+  assign rx_index = rx_desc.index + ptr_t'(cmd_in_burst_r);
+  assign rx_is_head = rx_desc.head && (cmd_in_burst_r == '0);
+  assign rx_length = (rx_cmd[47:32] == '0) ? ptr_t'(1) : ptr_t'(rx_cmd[47:32]);
+  assign rx_framing = rx_cmd[7:0] != OP_JOB;
+
+  if (BEATS > 1) begin : g_asm
+    assign rx_cmd = {i_fetch_rsp.data, asm_r};
+  end else begin : g_no_asm
+    assign rx_cmd = i_fetch_rsp.data;
+  end
+
+  assign rx_addr = {
+    rx_desc.addr[AXI_ADDR_W-1:SLOT_SH+PAGE_W],
+    rx_desc.addr[SLOT_SH+:PAGE_W] + PAGE_W'(cmd_in_burst_r),
+    SLOT_SH'(0)
+  };
+
+  // A command is dropped when its burst was cancelled, or when it lies past
+  // the end of the job that the head burst turned out to hold.
+  assign rx_drop = rx_desc.drop ||
+                   (i_skip_valid && (i_skip_ring == rx_desc.ring) &&
+                    (i_skip_start == rx_desc.start)) ||
+                   (rx_desc.head && !rx_is_head && !ahead(
+    rx_end_r, rx_index
+  ));
+
+  always_comb begin
+    flush        = 1'b0;
+    hdr_valid    = 1'b0;
+    hdr_end      = rx_index + rx_length;
+    o_push_valid = 1'b0;
+    o_push_first = 1'b0;
+    o_push_last  = 1'b0;
+    if (rx_cmd_done && !rx_drop) begin
+      if (rx_err || (rx_is_head && rx_framing)) begin
+        flush = 1'b1;
+      end else if (rx_is_head) begin
+        hdr_valid    = 1'b1;
+        o_push_valid = 1'b1;
+        o_push_first = 1'b1;
+        o_push_last  = rx_length == ptr_t'(1);
+      end else begin
+        o_push_valid = 1'b1;
+        o_push_last  = (rx_index + ptr_t'(1)) == rx_end_r;
+      end
+    end
+  end
+
+  assign o_push_cmd   = rx_cmd;
+  assign o_push_ring  = rx_desc.ring;
+  assign o_push_index = rx_index;
+
+  always_ff @(posedge i_clk) begin
+    if (rx_beat && (BEATS > 1)) begin
+      for (int b = 0; b < BEATS - 1; b++) begin
+        if (beat_r == BEAT_W'(b)) begin
+          asm_r[b*WORD_W+:WORD_W] <= i_fetch_rsp.data;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Sequencing
+  // ==========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        ptr_r[r]      <= '0;
+        received_r[r] <= '0;
+      end
+      stopped_r      <= '0;
+      state_r        <= ST_SELECT;
+      cur_ring_r     <= '0;
+      cur_start_r    <= '0;
+      cur_end_r      <= '0;
+      last_ring_r    <= RING_W'(NUM_RINGS - 1);
+      req_r          <= '0;
+      outstanding_r  <= '0;
+      desc_wr_r      <= '0;
+      desc_rd_r      <= '0;
+      desc_count_r   <= '0;
+      beat_r         <= '0;
+      cmd_in_burst_r <= '0;
+      beat_err_r     <= 1'b0;
+      beat_resp_r    <= AXI_RESP_OKAY;
+      rx_end_r       <= '0;
+      err_valid_r    <= 1'b0;
+    end else begin
+      // Request register
+      if (req_r.valid && i_fetch_req_ready) begin
+        req_r.valid <= 1'b0;
+      end
+      if (issue_req) begin
+        req_r.valid <= 1'b1;
+        req_r.addr <= ring_addr[req_ring];
+        req_r.cmds <= ring_burst[req_ring];
+        desc_r[desc_wr_r] <= '{
+          ring: req_ring,
+          start: (state_r == ST_SELECT) ? ptr_r[req_ring] : cur_start_r,
+          index: ptr_r[req_ring],
+          addr: ring_addr[req_ring],
+          head: state_r == ST_SELECT,
+          drop: 1'b0
+        };
+        desc_wr_r <= desc_wr_r + desc_ptr_t'(1);
+        ptr_r[req_ring] <= ptr_r[req_ring] + ptr_t'(ring_burst[req_ring]);
+        if (state_r == ST_SELECT) begin
+          state_r     <= ST_HEAD;
+          cur_ring_r  <= req_ring;
+          cur_start_r <= ptr_r[req_ring];
+          last_ring_r <= req_ring;
+        end
+      end
+
+      // Job end known from the head command
+      if (hdr_valid) begin
+        cur_end_r <= hdr_end;
+        rx_end_r  <= hdr_end;
+        if (ahead(ptr_r[cur_ring_r], hdr_end) || ptr_r[cur_ring_r] == hdr_end) begin
+          ptr_r[cur_ring_r] <= hdr_end;
+          state_r           <= ST_SELECT;
+        end else begin
+          state_r <= ST_BODY;
+        end
+      end else if (state_r == ST_BODY && ptr_r[cur_ring_r] == cur_end_r) begin
+        state_r <= ST_SELECT;
+      end
+
+      // Receive counters
+      if (rx_beat) begin
+        beat_r <= rx_cmd_done ? '0 : beat_r + BEAT_W'(1);
+        if (rx_cmd_done) begin
+          beat_err_r <= 1'b0;
+          cmd_in_burst_r <= i_fetch_rsp.last ? '0 : cmd_in_burst_r + burst_t'(1);
+        end else if (rx_bad_beat && !beat_err_r) begin
+          beat_err_r  <= 1'b1;
+          beat_resp_r <= i_fetch_rsp.resp;
+        end
+      end
+
+      // Descriptor count and outstanding commands
+      desc_count_r  <= desc_count_r + (DESC_W + 1)'(issue_req) -
+                       (DESC_W + 1)'(rx_beat && i_fetch_rsp.last);
+      outstanding_r <= outstanding_r + (issue_req ? FREE_W'(ring_burst[req_ring]) : '0) -
+                       FREE_W'(rx_cmd_done);
+      if (rx_beat && i_fetch_rsp.last) begin
+        desc_rd_r <= desc_rd_r + desc_ptr_t'(1);
+      end
+
+      if (o_push_valid) begin
+        received_r[rx_desc.ring] <= rx_index + ptr_t'(1);
+      end
+
+      // Cancel the aborted job's reads and move past it
+      if (i_skip_valid) begin
+        for (int d = 0; d < DESC_DEPTH; d++) begin
+          if (desc_r[d].ring == i_skip_ring && desc_r[d].start == i_skip_start) begin
+            desc_r[d].drop <= 1'b1;
+          end
+        end
+        if (ahead(i_skip_end, ptr_r[i_skip_ring])) begin
+          ptr_r[i_skip_ring] <= i_skip_end;
+        end
+        if (ahead(i_skip_end, received_r[i_skip_ring])) begin
+          received_r[i_skip_ring] <= i_skip_end;
+        end
+        if (skip_cur) begin
+          state_r <= ST_SELECT;
+        end
+      end
+
+      // Fetch or framing error: drop every read in flight and rewind
+      if (flush) begin
+        for (int d = 0; d < DESC_DEPTH; d++) begin
+          desc_r[d].drop <= 1'b1;
+        end
+        if (state_r != ST_SELECT) begin
+          ptr_r[cur_ring_r]      <= cur_start_r;
+          received_r[cur_ring_r] <= cur_start_r;
+        end
+        ptr_r[rx_desc.ring]      <= rx_desc.start;
+        received_r[rx_desc.ring] <= rx_desc.start;
+        stopped_r[rx_desc.ring]  <= 1'b1;
+        state_r                  <= ST_SELECT;
+        err_valid_r              <= 1'b1;
+        err_entry_r.cause        <= rx_err ? ERR_AXI_FETCH : ERR_FRAMING;
+        err_entry_r.ring         <= rx_desc.ring;
+        err_entry_r.cmd_index    <= rx_index;
+        err_entry_r.addr         <= rx_err ? rx_addr : '0;
+        err_entry_r.resp         <= rx_err ? rx_resp : AXI_RESP_OKAY;
+        err_start_r              <= rx_desc.start;
+        err_started_r            <= !rx_is_head;
+      end else if (err_valid_r && i_err_ready) begin
+        err_valid_r <= 1'b0;
+      end
+
+      // A stopped ring stays out of selection until its enable is seen low
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        if (!i_ring_cfg[r].enable && !(flush && rx_desc.ring == RING_W'(r))) begin
+          stopped_r[r] <= 1'b0;
+        end
+      end
+
+      // Host pointer write
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        if (i_ring_ptr_load[r]) begin
+          ptr_r[r]      <= i_ring_ptr_value;
+          received_r[r] <= i_ring_ptr_value;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  assign o_fetch_req     = req_r;
+  assign o_stopped       = stopped_r;
+  assign o_err_valid     = err_valid_r;
+  assign o_err_entry     = err_entry_r;
+  assign o_err_job_start = err_start_r;
+  assign o_err_started   = err_started_r;
+  assign o_busy          = (state_r != ST_SELECT) || (desc_count_r != '0) || req_r.valid;
+
+  // The host sees the pointer of commands already read, so that it never
+  // reuses a slot whose read is still in flight
+  for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ptr
+    assign o_fetch_ptr[r] = received_r[r];
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  a_req_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_fetch_req.valid && !i_fetch_req_ready |=> o_fetch_req.valid && $stable(
+    o_fetch_req
+  ));
+
+  a_req_shape :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_fetch_req.valid |-> o_fetch_req.cmds != '0 && o_fetch_req.cmds <= burst_t'(FETCH_MAX_CMDS) &&
+                          o_fetch_req.addr[SLOT_SH-1:0] == '0);
+
+  a_req_in_page :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_fetch_req.valid |-> 32'(o_fetch_req.addr[SLOT_SH+:PAGE_W]) + 32'(o_fetch_req.cmds) <=
+                          PAGE_CMDS);
+
+  a_req_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue_req |-> 32'(ring_burst[req_ring]) <= 32'(credit));
+
+  a_no_overfill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(outstanding_r) <= 32'(i_buf_free) + 32'(o_push_valid));
+
+  a_rsp_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fetch_rsp.valid |-> desc_count_r != '0);
+
+  a_hdr_in_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hdr_valid |-> state_r == ST_HEAD);
+
+  a_one_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush |-> !err_valid_r);
+
+  a_err_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_err_valid && !i_err_ready |=> o_err_valid && $stable(
+    o_err_entry
+  ));
+
+endmodule
