@@ -565,6 +565,12 @@ raised if its JOB asked for it. An aborted job is not counted and raises the
 error interrupt instead, so the count tells the host how many jobs ran to
 their end.
 
+The fetch pointer that RING_r_FETCH reports counts the commands whose data
+has arrived, so a slot below it can be reused by the host at once. Once the
+running job is fully requested, the fetcher picks the next job by round robin,
+which may be on the same ring. Commands fetched past the end of a job are
+dropped and fetched again for the next job.
+
 A first command of a job that is not a JOB command is a framing error. It is
 logged, and the ring is disabled with its fetch pointer at that command. A
 JOB command inside a job is malformed.
@@ -574,7 +580,9 @@ JOB command inside a job is malformed.
 
 Commands issue in order, at most one a cycle. A command issues when its
 engine can take it. The engine queues hold four DMA commands, two commands
-for each core and two for the tensor unit. Each issued command takes one of
+for each core and two for the tensor unit, not yet taken by their engine. An
+engine takes a command when it starts it, and the DMA tracks its started
+commands itself. Each issued command takes one of
 16 tags, which is freed by the engine's completion event. Every engine
 reports two events per tag. Release means that the command's last gbuf access
 has been performed in its bank. Completion means that the command has no
@@ -671,8 +679,13 @@ ring stays empty until the host posts past it (6.1), so commands of an older
 lap are never run.
 
 An error on a command fetch read belongs to the job whose command was being
-fetched. If that job has not started its fetched commands are discarded. In
-every case the ring is disabled until the host enables it again.
+fetched. A job has started once its JOB command has reached issue. A fetch
+error in a running job aborts it as above. If the job has not started, it is
+dropped without an abort, the error is logged when its JOB reaches issue (at
+once if the JOB itself failed), and the fetch pointer stays at the job's start
+so that the host can retry it. In every case the ring is disabled until the
+host enables it again, and the ring's stopped state holds until the host has
+seen the enable bit cleared. A running job of another ring is not affected.
 
 Each started TMATMUL ends on its output tile in progress, or on its first
 tile if none was in progress. A core can hold two started commands, so the
