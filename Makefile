@@ -177,6 +177,11 @@ test-reduced: $(addprefix red-case-,$(RED_CASES))
 test-top-sim2: $(addprefix sim2-case-,$(SIM2_CASES)) $(addprefix sim2-red-,$(SIM2_RED))
 
 # ============================================================================
+# Mutants: deliberate test bugs, applied to copies of the tree
+# ============================================================================
+include dv/mutants/mutants.mk
+
+# ============================================================================
 # Line and branch coverage (outside CI for now)
 # ============================================================================
 include dv/coverage/coverage.mk

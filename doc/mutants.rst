@@ -1,0 +1,538 @@
+.. ============================================================================
+.. mutants.rst  Planted test bugs and the tests that catch them
+.. ============================================================================
+
+#####################
+Cupar-NPU Mutants
+#####################
+
+A mutant is a deliberate test bug: one line of RTL changed on purpose to check
+that a unit test notices the change. Mutants are applied to a copy of the
+source tree in the build folder, never to the source itself, and the product
+has no switch, define or parameter that turns one on. A mutant is killed when
+its test fails on the copy, through a checker, an assertion or the
+testbench's own cycle watchdog. A copy that does not build, or a run that
+reaches the wall-clock limit, is not a kill.
+
+.. contents::
+   :depth: 2
+
+1 Flow
+======
+
+The mutant table ``dv/mutants/mutants.tsv`` holds one row per mutant: the
+unit, the file, the line number, the old and the new line exactly as written
+(a tab is written ``\t`` and a backslash ``\\``), the class, the operator,
+the make target that catches the mutant, a status and a note. The table is
+committed before any run. A row is removed only when its mutant does not
+build or its line is gone from the file, and later draws only add rows.
+
+``make mutants`` runs ``dv/mutants/run_mutants.py`` on every row whose status
+is ``ci`` or ``waived``. The script copies ``Makefile``, ``rtl``, ``dv``,
+``include``, ``syn``, ``tools`` and ``model`` into ``$(BUILD)/mutants/src``,
+and gives each row its own copy in ``$(BUILD)/mutants/<id>``. There it checks
+that the old text is still at the row's line, replaces the line, and runs
+``make BUILD=build <target>`` in the copy. Rows run in parallel, half as many
+at a time as the machine has cores by default (``MUTANT_JOBS``). Every target
+in use also runs once on an unmodified copy, and the run fails if one of them
+fails there. The results are written to ``$(BUILD)/mutants/results.tsv`` and
+the logs to ``$(BUILD)/mutants/logs``.
+
+The outcomes are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Outcome
+     - Meaning
+   * - killed
+     - The target failed on the copy
+   * - survived
+     - The target passed on the copy
+   * - no-build
+     - The copy did not build, and the row must leave the table
+   * - timeout
+     - The run reached the wall-clock limit (900 s by default)
+   * - line-gone
+     - The old text is no longer at the row's line, and the row must leave
+       the table
+
+The run prints a ``PASS`` line and exits with zero when every ``ci`` row is
+killed and every ``waived`` row ran. At most two rows may be waived. Other
+statuses are not run by ``make mutants``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Status
+     - Meaning
+   * - pending
+     - Drawn, for a unit whose own tests have not yet passed in a commit
+   * - ci
+     - Run by ``make mutants`` and must be killed
+   * - waived
+     - Run by ``make mutants`` and may survive, for the reason in the note
+   * - equivalent
+     - Proven equivalent to the design, with the proof command in the note
+
+A unit's rows change from ``pending`` to ``ci`` in the commit in which the
+unit's own tests first pass. A surviving row is not waived by default. It
+gets a new or stronger test, or an equivalence proof by eqy or mcy.
+
+2 Drawing Rows
+==============
+
+``dv/mutants/draw_mutants.py`` draws the rows. It reads the unit's RTL files
+as committed (``--rev``, ``HEAD`` by default), lists their candidate lines,
+and shuffles the whole list once with ``shuf``, whose random source is a
+byte stream made from the seed, so that a draw can be repeated. Lines are
+taken in that order until every unit has its share and half of the new rows
+are control lines. A second seeded ``shuf`` picks one operator among those
+that change the line's text. The script prints the new rows, or appends them
+with ``--append``, and skips lines already in the table.
+
+The first draw was made with the command below, on the work tree of the
+time and with an earlier version of the script that had no ``--rev`` and
+also offered a nonblocking ``<=`` to swap-lt-le. It cannot be repeated with
+the present script, and its rows stand as drawn. The later draws can be
+repeated with ``--rev`` set to the commit they were drawn at (3867326 for
+seeds 2 and 3, 01ec16a for seed 4).
+
+.. code-block:: sh
+
+   dv/mutants/draw_mutants.py --seed 1 --count 10 --append \
+     --unit csr test-unit-csr rtl/ctrl/cpr_csr.sv \
+     --unit gbuf test-unit-gbuf rtl/mem/cpr_gbuf.sv rtl/mem/cpr_gbuf_age.sv \
+            rtl/mem/cpr_gbuf_arb.sv rtl/mem/cpr_gbuf_bank.sv \
+     --unit common test-unit-fifo rtl/common/cpr_fifo.sv \
+            rtl/common/cpr_ram_sp.sv=test-unit-ram \
+            rtl/common/cpr_ram_1r1w.sv=test-unit-ram \
+     --unit core test-unit-core rtl/core/cpr_mpa*.sv rtl/core/cpr_core.sv
+
+The second draw added the rows of the command processor and of the
+accumulator with its post-processing array, once their unit tests had passed
+in a commit.
+
+.. code-block:: sh
+
+   dv/mutants/draw_mutants.py --seed 2 --count 12 --append \
+     --unit cmd test-unit-cmd rtl/ctrl/cpr_cmd.sv rtl/ctrl/cpr_cmd_buf.sv \
+            rtl/ctrl/cpr_cmd_decode.sv=test-unit-cmddec rtl/ctrl/cpr_cmd_fetch.sv \
+            rtl/ctrl/cpr_cmd_issue.sv rtl/ctrl/cpr_cmd_queues.sv \
+            rtl/ctrl/cpr_cmd_sync.sv \
+     --unit acc test-unit-acc rtl/core/cpr_acc.sv rtl/core/cpr_acc_lane.sv \
+            rtl/core/cpr_ppa.sv rtl/core/cpr_ppa_requant.sv rtl/core/cpr_ppa_wrq.sv
+
+The DMA engine's rows were drawn once its unit test had passed in a commit.
+
+.. code-block:: sh
+
+   dv/mutants/draw_mutants.py --seed 4 --count 8 --append \
+     --unit dma test-unit-dma rtl/mem/cpr_dma*.sv
+
+The 30 rows are shared out by the candidate lines counted in the table
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 15 15
+
+   * - Unit
+     - Candidate lines
+     - Control lines
+     - Share
+     - Drawn
+   * - csr
+     - 185
+     - 121
+     - 2
+     - 2
+   * - gbuf
+     - 46
+     - 29
+     - 1
+     - 1
+   * - common (FIFO, RAM wrappers)
+     - 70
+     - 36
+     - 1
+     - 1
+   * - core (MPA, core wrapper)
+     - 424
+     - 204
+     - 6
+     - 6
+   * - cmd
+     - 595
+     - 322
+     - 8
+     - 8
+   * - acc (ACC, PPA)
+     - 356
+     - 155
+     - 4
+     - 4
+   * - dma
+     - 593
+     - 337
+     - 8
+     - 8
+
+2.1 Candidate Lines
+-------------------
+
+A candidate line lies in a module body ahead of its assertion section and is
+one of the following: an assignment, an ``if`` or ``case`` condition, a case
+item, a ``return``, a port connection holding an operator, or the
+continuation of a statement holding an operator. Declarations, ``for``
+headers, generate conditions, comments and checker code are never drawn. The
+number of candidate lines of a unit is its size when the 30 rows are shared
+out, by largest remainder.
+
+A line is a control line when it is a condition or a case item, or when the
+name it assigns or the port it drives (selects removed) names a handshake
+(valid, ready, req, ack, grant), or, unless it names data (data, sum, prod,
+result, value, word, addr, mem), a state, counter, pointer, enable, reset,
+select, flag or similar control signal. Every other line is a datapath line.
+
+2.2 Operators
+-------------
+
+Each operator changes the first place in the line's expression where it
+applies.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Operator
+     - Change
+   * - invert-condition
+     - ``if (c)`` becomes ``if (!(c))``
+   * - swap-and-or
+     - ``&&`` and ``||`` are swapped
+   * - swap-eq-ne
+     - ``==`` and ``!=`` are swapped
+   * - swap-lt-le
+     - ``<`` and ``<=``, or ``>`` and ``>=``, are swapped
+   * - swap-add-sub
+     - A binary ``+`` and ``-`` outside a select are swapped
+   * - off-by-one
+     - A constant outside a select grows by one (or shrinks by one where
+       its width is full)
+   * - drop-term
+     - The operand after the first ``&&`` or ``||`` is removed
+   * - drop-not
+     - The first ``!`` or ``~`` is removed
+   * - bit-index
+     - A constant select ``[n]`` becomes ``[n-1]``, or ``[1]`` for ``[0]``
+   * - stuck-at
+     - The right side of an assignment becomes ``'0``, or ``'1`` where it
+       was zero
+
+3 Targets
+=========
+
+The unit targets of the Makefile are used as they are. The core testbench
+runs one case at a time through ``test-unit-core-<case>`` (for example
+``test-unit-core-k1`` runs ``dv/tests/cases/core_k1``), defined in
+``dv/mutants/mutants.mk``. It builds the core testbench with the Verilator
+options of ``dv/unit/core/run_core.sh`` and the C++ compiled at ``-O0``, only
+for the build the case's ``tb.args`` names. At the default level the largest
+generated file of the full-size build takes over ten minutes to compile, and
+at ``-O0`` about one, while a case simulates in about a second either way.
+``test-unit-core-cases`` runs every case, or those in ``CORE_CASES``, and goes
+on after a failure, which serves to choose a row's case. Each row names the
+fastest target that was seen to kill it.
+
+4 Results
+=========
+
+The table below was printed by ``run_mutants.py --rst`` from the outcomes of
+the runs on the committed tree. Each outcome was measured by the target in
+the same row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Id
+     - Unit
+     - Line
+     - Class
+     - Operator
+     - Target
+     - Status
+     - Outcome
+   * - M01
+     - csr
+     - ``cpr_csr.sv:233``
+     - datapath
+     - stuck-at
+     - ``test-unit-csr``
+     - ci
+     - killed
+   * - M02
+     - core
+     - ``cpr_mpa_stream.sv:105``
+     - control
+     - drop-not
+     - ``test-unit-core-r8_in0s_8x8``
+     - ci
+     - killed
+   * - M03
+     - core
+     - ``cpr_mpa_fetch.sv:126``
+     - control
+     - stuck-at
+     - ``test-unit-core-r8_in0s_8x8``
+     - ci
+     - killed
+   * - M04
+     - core
+     - ``cpr_mpa_stat.sv:62``
+     - control
+     - invert-condition
+     - ``test-unit-core-r8_in0s_8x8``
+     - ci
+     - killed
+   * - M05
+     - core
+     - ``cpr_mpa_seq.sv:56``
+     - control
+     - stuck-at
+     - ``test-unit-core-r8_in0s_8x8``
+     - ci
+     - killed
+   * - M06
+     - csr
+     - ``cpr_csr.sv:184``
+     - datapath
+     - stuck-at
+     - ``test-unit-csr``
+     - ci
+     - killed
+   * - M07
+     - core
+     - ``cpr_mpa.sv:154``
+     - datapath
+     - bit-index
+     - ``test-unit-core-cases``
+     - waived
+     - survived
+   * - M08
+     - gbuf
+     - ``cpr_gbuf.sv:217``
+     - control
+     - invert-condition
+     - ``test-unit-gbuf``
+     - ci
+     - killed
+   * - M09
+     - core
+     - ``cpr_mpa_fetch.sv:258``
+     - datapath
+     - stuck-at
+     - ``test-unit-core-r8_in0s_8x8``
+     - ci
+     - killed
+   * - M10
+     - common
+     - ``cpr_ram_sp.sv:105``
+     - datapath
+     - stuck-at
+     - ``test-unit-ram``
+     - ci
+     - killed
+   * - M11
+     - acc
+     - ``cpr_ppa.sv:305``
+     - datapath
+     - stuck-at
+     - ``test-unit-acc``
+     - ci
+     - killed
+   * - M12
+     - cmd
+     - ``cpr_cmd_issue.sv:310``
+     - datapath
+     - off-by-one
+     - ``test-unit-cmd``
+     - waived
+     - survived
+   * - M13
+     - cmd
+     - ``cpr_cmd_issue.sv:91``
+     - datapath
+     - stuck-at
+     - ``test-unit-cmd``
+     - ci
+     - killed
+   * - M14
+     - cmd
+     - ``cpr_cmd_decode.sv:202``
+     - control
+     - invert-condition
+     - ``test-unit-cmddec``
+     - ci
+     - killed
+   * - M15
+     - acc
+     - ``cpr_acc.sv:185``
+     - control
+     - invert-condition
+     - ``test-unit-acc``
+     - ci
+     - killed
+   * - M17
+     - cmd
+     - ``cpr_cmd_issue.sv:377``
+     - control
+     - invert-condition
+     - ``test-unit-cmd``
+     - ci
+     - killed
+   * - M18
+     - cmd
+     - ``cpr_cmd_decode.sv:472``
+     - datapath
+     - swap-eq-ne
+     - ``test-unit-cmddec``
+     - ci
+     - killed
+   * - M19
+     - acc
+     - ``cpr_acc_lane.sv:181``
+     - datapath
+     - stuck-at
+     - ``test-unit-acc``
+     - ci
+     - killed
+   * - M21
+     - cmd
+     - ``cpr_cmd_buf.sv:64``
+     - control
+     - stuck-at
+     - ``test-unit-cmd``
+     - ci
+     - killed
+   * - M22
+     - cmd
+     - ``cpr_cmd_fetch.sv:271``
+     - control
+     - stuck-at
+     - ``test-unit-cmd``
+     - ci
+     - killed
+   * - M23
+     - cmd
+     - ``cpr_cmd_queues.sv:65``
+     - control
+     - stuck-at
+     - ``test-unit-cmd``
+     - ci
+     - killed
+   * - M24
+     - acc
+     - ``cpr_acc_lane.sv:96``
+     - datapath
+     - stuck-at
+     - ``test-unit-acc``
+     - ci
+     - killed
+   * - M25
+     - dma
+     - ``cpr_dma_track.sv:81``
+     - datapath
+     - stuck-at
+     - ``test-unit-dma``
+     - pending
+     - survived
+   * - M26
+     - dma
+     - ``cpr_dma_split.sv:86``
+     - datapath
+     - swap-add-sub
+     - ``test-unit-dma``
+     - pending
+     - killed
+   * - M27
+     - dma
+     - ``cpr_dma_rd.sv:401``
+     - datapath
+     - stuck-at
+     - ``test-unit-dma``
+     - pending
+     - killed
+   * - M28
+     - dma
+     - ``cpr_dma_rd.sv:385``
+     - datapath
+     - stuck-at
+     - ``test-unit-dma``
+     - pending
+     - not run
+   * - M29
+     - dma
+     - ``cpr_dma_rows.sv:72``
+     - control
+     - stuck-at
+     - ``test-unit-dma``
+     - pending
+     - not run
+   * - M30
+     - dma
+     - ``cpr_dma.sv:425``
+     - control
+     - drop-not
+     - ``test-unit-dma``
+     - pending
+     - not run
+   * - M31
+     - dma
+     - ``cpr_dma_st.sv:83``
+     - control
+     - drop-term
+     - ``test-unit-dma``
+     - pending
+     - not run
+   * - M32
+     - dma
+     - ``cpr_dma.sv:386``
+     - control
+     - stuck-at
+     - ``test-unit-dma``
+     - pending
+     - not run
+
+The DMA rows were drawn last. Their status stays ``pending`` until M25 is
+settled, and rows shown as not run had not finished when this page was
+written.
+
+Two rows of the second draw were removed because their copies did not build:
+``cpr_ppa.sv:106`` (``mode_r <= '0``) and ``cpr_cmd_issue.sv:282``
+(``abort_entry.cause = '0``) assign a plain zero to an enumerated type, which
+the simulator refuses. They were replaced by the command of the second draw
+with ``--seed 3 --count 2``, which gave M23 and M24.
+
+4.1 Survivors
+-------------
+
+M07 (``cpr_mpa.sv:154``, ``is_stat[1]`` read as ``is_stat[0]``) changes only
+timing. A stationary word that follows a streamed word in the same cycle
+waits one cycle, and data is unchanged. It is seen as a lower MAC rate where
+the stationary load limits the rate. ``core_rate_k2`` reports 0.919 rows a
+cycle with the mutant against 0.945 without it, but that case is a known
+issue that fails at the specification's 0.99 without the mutant, and every
+case that passes keeps its rate. The row is waived until ``core_rate_k2``
+passes, when its target becomes ``test-unit-core-rate_k2`` and its status
+``ci``.
+
+M12 (``cpr_cmd_issue.sv:310``, reset value of ``job_ending_r`` set to one) is
+believed equivalent. ``job_ending_r`` is read only in ``job_end`` together
+with ``job_active_r``, which is cleared by reset and set only at the start of
+a job, in the same cycle that writes ``job_ending_r``. eqy with partitions at
+the registers proves 179 of 180 partitions equal and fails only on
+``job_ending_r`` itself, whose reset value differs. An equivalence proof at
+the ports has not been run, so the row is waived and not marked equivalent.

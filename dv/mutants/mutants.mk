@@ -1,0 +1,55 @@
+# ============================================================================
+# mutants.mk  Mutant runs on copies of the tree
+# ============================================================================
+# Included by the Makefile, and named again with -f by run_mutants.py inside
+# each copy, so it guards against a second inclusion.
+ifndef MUTANTS_MK
+MUTANTS_MK := 1
+
+MUTANT_JOBS ?= $(shell echo $$(( $$(nproc) / 2 > 0 ? $$(nproc) / 2 : 1 )))
+
+.PHONY: mutants test-unit-core-cases
+
+# Rows whose status is ci
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py --build $(abspath $(BUILD))/mutants -j $(MUTANT_JOBS)
+
+# ============================================================================
+# Core cases one at a time
+# ============================================================================
+# The core testbench with the Verilator options of dv/unit/core/run_core.sh,
+# but its C++ compiled without optimization. The largest generated file takes
+# over ten minutes at the default level and about one at -O0, while each case
+# simulates in about a second either way.
+CORE_CASE_DIR     := dv/tests/cases
+CORE_CASES        ?= $(filter-out $(KNOWN_FAIL),$(notdir $(wildcard $(CORE_CASE_DIR)/core_*)))
+CORE_DEFINE_full    :=
+CORE_DEFINE_reduced := +define+CPR_REDUCED
+
+core_field = $(shell awk '$$1 == "$(2)" { $$1 = ""; print }' $(CORE_CASE_DIR)/core_$(1)/tb.args)
+
+$(BUILD)/unit/core-case/%/tb: $(wildcard rtl/*/*.sv dv/unit/core/*)
+	@mkdir -p $(@D)
+	$(VERILATOR) --binary --timing --assert -Wall -j $(NPROC) --top-module tb_core \
+	  -f dv/unit/core/core.f $(CORE_DEFINE_$*) --Mdir $(@D)/obj -o ../tb \
+	  -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
+	  > $(@D)/build.log 2>&1 || (tail -20 $(@D)/build.log; exit 1)
+
+# test-unit-core-k1 runs the case core_k1 on the build its tb.args names
+.SECONDEXPANSION:
+test-unit-core-%: $$(BUILD)/unit/core-case/$$(strip $$(call core_field,$$*,build))/tb
+	@dv/bin/run_test core_$* $(BUILD)/logs/core-case-$*.log pass \
+	  $< +case=$(CORE_CASE_DIR)/core_$* $(call core_field,$*,args)
+
+# Every case of CORE_CASES but the known issues, going on after a failure
+test-unit-core-cases: $(BUILD)/unit/core-case/full/tb $(BUILD)/unit/core-case/reduced/tb
+	@status=0; \
+	for name in $(CORE_CASES); do \
+	  variant=$$(awk '$$1 == "build" { print $$2 }' $(CORE_CASE_DIR)/$$name/tb.args); \
+	  args=$$(awk '$$1 == "args" { $$1 = ""; print }' $(CORE_CASE_DIR)/$$name/tb.args); \
+	  dv/bin/run_test $$name $(BUILD)/logs/core-case-$${name#core_}.log pass \
+	    $(BUILD)/unit/core-case/$$variant/tb +case=$(CORE_CASE_DIR)/$$name $$args || status=1; \
+	done; \
+	exit $$status
+
+endif
