@@ -133,8 +133,11 @@ TOP_MODES   := mm_i8i8_in1stat--reset_mid mm_i8i4_in0stat--quiesce_reset \
                mm_partial--random_init rand_s1--backpressure rand_s2--backpressure \
                mm_i8i8_in1stat--regs
 RED_CASES   := reduced_mm reduced_mm_in0stat
-SIM2_CASES  := mm_i8i8_in1stat mm_i8i4_in0stat mm_partial err_malformed
-SIM2_RED    := reduced_mm
+SIM2_CASES  := $(TOP_CASES)
+SIM2_RED    := $(RED_CASES)
+SIM2_MODES  := mm_i8i8_in1stat--reset_mid mm_i8i4_in0stat--quiesce_reset \
+               rand_s1--backpressure mm_i8i8_in1stat--regs
+SIM2_RANDOM := mm_partial
 
 TOP_BIN     := $(BUILD)/top/Vtb_top
 TOP_RED_BIN := $(BUILD)/top-reduced/Vtb_top
@@ -174,7 +177,19 @@ sim2-red-%:
 
 test-top: $(addprefix top-case-,$(TOP_CASES)) $(addprefix top-mode-,$(TOP_MODES))
 test-reduced: $(addprefix red-case-,$(RED_CASES))
-test-top-sim2: $(addprefix sim2-case-,$(SIM2_CASES)) $(addprefix sim2-red-,$(SIM2_RED))
+sim2-mode-%:
+	@mkdir -p $(SIM2_CACHE)
+	@$(RUN) sim2-$* $(BUILD)/logs/sim2-mode-$*.log $(call expect,sim2-$*) \
+	  $(call sim2_run,$(TB_F),tb_top,7,+case=$(CASES_DIR)/$(word 1,$(subst --, ,$*)) \
+	  +mode=$(word 2,$(subst --, ,$*)))
+
+sim2-random-%:
+	@mkdir -p $(SIM2_CACHE)
+	@$(RUN) sim2-random-$* $(BUILD)/logs/sim2-random-$*.log $(call expect,sim2-random-$*) \
+	  $(call sim2_run_random,$(TB_F),tb_top,3,+case=$(CASES_DIR)/$* +mode=random_init)
+
+test-top-sim2: $(addprefix sim2-case-,$(SIM2_CASES)) $(addprefix sim2-red-,$(SIM2_RED)) \
+               $(addprefix sim2-mode-,$(SIM2_MODES)) $(addprefix sim2-random-,$(SIM2_RANDOM))
 
 # ============================================================================
 # Mutants: deliberate test bugs, applied to copies of the tree

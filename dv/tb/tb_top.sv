@@ -245,6 +245,15 @@ module tb_top;
   bit              watchdog_on = 1'b0;
   int unsigned     fail_count = 0;
 
+  // The design registers its reset input once, so its flops hold their
+  // power-up values until the first clock edge has passed. Assertions start
+  // after that edge, when the reset has reached every unit.
+  initial begin
+    $assertoff;
+    repeat (2) @(posedge i_clk);
+    $asserton;
+  end
+
   initial begin
     i_clk = 1'b0;
     forever #5 i_clk = ~i_clk;
