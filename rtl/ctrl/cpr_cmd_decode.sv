@@ -40,6 +40,8 @@ module cpr_cmd_decode
   localparam int unsigned PROD_W = 32;
   localparam int unsigned END_W = PROD_W + 2;
   localparam int unsigned TOP_W = 17;
+  localparam int unsigned HALF_W = 8;
+  localparam int unsigned PART_W = 16 + HALF_W;
 
   localparam int unsigned SPAN_IN0 = 0;
   localparam int unsigned SPAN_OUT0 = 1;
@@ -75,8 +77,10 @@ module cpr_cmd_decode
     logic              wr;
     logic [15:0]       base;
     logic [TOP_W-1:0]  top;
-    logic [PROD_W-1:0] prod_a;
-    logic [PROD_W-1:0] prod_b;
+    logic [PART_W-1:0] part_a_lo;
+    logic [PART_W-1:0] part_a_hi;
+    logic [PART_W-1:0] part_b_lo;
+    logic [PART_W-1:0] part_b_hi;
   } span_a_t;
 
   typedef struct packed {
@@ -172,35 +176,44 @@ module cpr_cmd_decode
   // Pipeline control
   // ==========================================================================
   logic a_valid_r;
+  logic p_valid_r;
   logic b_valid_r;
   logic c_valid_r;
   logic a_ready;
+  logic p_ready;
   logic b_ready;
   logic c_ready;
   logic a_load;
+  logic p_load;
   logic b_load;
   logic c_load;
 
   assign c_ready = !c_valid_r || i_ready;
   assign b_ready = !b_valid_r || c_ready;
-  assign a_ready = !a_valid_r || b_ready;
+  assign p_ready = !p_valid_r || b_ready;
+  assign a_ready = !a_valid_r || p_ready;
   assign o_ready = a_ready;
 
   assign a_load  = i_valid && a_ready;
-  assign b_load  = a_valid_r && b_ready;
+  assign p_load  = a_valid_r && p_ready;
+  assign b_load  = p_valid_r && b_ready;
   assign c_load  = b_valid_r && c_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       a_valid_r <= 1'b0;
+      p_valid_r <= 1'b0;
       b_valid_r <= 1'b0;
       c_valid_r <= 1'b0;
     end else begin
       if (a_ready) begin
         a_valid_r <= i_valid;
       end
+      if (p_ready) begin
+        p_valid_r <= a_valid_r;
+      end
       if (b_ready) begin
-        b_valid_r <= a_valid_r;
+        b_valid_r <= p_valid_r;
       end
       if (c_ready) begin
         c_valid_r <= b_valid_r;
@@ -209,7 +222,7 @@ module cpr_cmd_decode
   end
 
   // ==========================================================================
-  // Stage A: fields, codes and products
+  // Stage A: fields and codes
   // ==========================================================================
   // Each class view leaves the opcode and the fields that need no check unread
   /* verilator lint_off UNUSEDSIGNAL */
@@ -564,6 +577,8 @@ module cpr_cmd_decode
   end
 
   // Stage A registers
+  // The command arrives straight from the buffer macro read, so the span
+  // products wait for stage P.
   cmd_raw_t              a_cmd_r;
   logic                  a_first_r;
   logic     [META_W-1:0] a_meta_r;
@@ -571,7 +586,7 @@ module cpr_cmd_decode
   logic                  a_unsup_r;
   logic                  a_table_rd_r;
   logic                  a_table_wr_r;
-  span_a_t               a_span_r     [NUM_SPANS];
+  span_t                 a_span_r     [NUM_SPANS];
 
   always_ff @(posedge i_clk) begin
     if (a_load) begin
@@ -582,13 +597,45 @@ module cpr_cmd_decode
       a_unsup_r    <= unsupported;
       a_table_rd_r <= table_rd;
       a_table_wr_r <= table_wr;
+      a_span_r     <= span;
+    end
+  end
+
+  // ==========================================================================
+  // Stage P: span products
+  // ==========================================================================
+  // Each 16x16 product is formed as two 16x8 halves, which stage B adds
+  cmd_raw_t              p_cmd_r;
+  logic                  p_first_r;
+  logic     [META_W-1:0] p_meta_r;
+  logic                  p_bad_r;
+  logic                  p_unsup_r;
+  logic                  p_table_rd_r;
+  logic                  p_table_wr_r;
+  span_a_t               p_span_r     [NUM_SPANS];
+
+  always_ff @(posedge i_clk) begin
+    if (p_load) begin
+      p_cmd_r      <= a_cmd_r;
+      p_first_r    <= a_first_r;
+      p_meta_r     <= a_meta_r;
+      p_bad_r      <= a_bad_r;
+      p_unsup_r    <= a_unsup_r;
+      p_table_rd_r <= a_table_rd_r;
+      p_table_wr_r <= a_table_wr_r;
       for (int i = 0; i < NUM_SPANS; i++) begin
-        a_span_r[i].rd     <= span[i].rd;
-        a_span_r[i].wr     <= span[i].wr;
-        a_span_r[i].base   <= span[i].base;
-        a_span_r[i].top    <= TOP_W'(span[i].base) + TOP_W'(span[i].size) - TOP_W'(1);
-        a_span_r[i].prod_a <= PROD_W'(span[i].count_a_m1) * PROD_W'(span[i].pitch_a);
-        a_span_r[i].prod_b <= PROD_W'(span[i].count_b_m1) * PROD_W'(span[i].pitch_b);
+        p_span_r[i].rd     <= a_span_r[i].rd;
+        p_span_r[i].wr     <= a_span_r[i].wr;
+        p_span_r[i].base   <= a_span_r[i].base;
+        p_span_r[i].top    <= TOP_W'(a_span_r[i].base) + TOP_W'(a_span_r[i].size) - TOP_W'(1);
+        p_span_r[i].part_a_lo <= PART_W'(a_span_r[i].count_a_m1) *
+                                 PART_W'(a_span_r[i].pitch_a[HALF_W-1:0]);
+        p_span_r[i].part_a_hi <= PART_W'(a_span_r[i].count_a_m1) *
+                                 PART_W'(a_span_r[i].pitch_a[15:HALF_W]);
+        p_span_r[i].part_b_lo <= PART_W'(a_span_r[i].count_b_m1) *
+                                 PART_W'(a_span_r[i].pitch_b[HALF_W-1:0]);
+        p_span_r[i].part_b_hi <= PART_W'(a_span_r[i].count_b_m1) *
+                                 PART_W'(a_span_r[i].pitch_b[15:HALF_W]);
       end
     end
   end
@@ -607,21 +654,22 @@ module cpr_cmd_decode
 
   always_ff @(posedge i_clk) begin
     if (b_load) begin
-      b_cmd_r      <= a_cmd_r;
-      b_first_r    <= a_first_r;
-      b_meta_r     <= a_meta_r;
-      b_bad_r      <= a_bad_r;
-      b_unsup_r    <= a_unsup_r;
-      b_table_rd_r <= a_table_rd_r;
-      b_table_wr_r <= a_table_wr_r;
+      b_cmd_r      <= p_cmd_r;
+      b_first_r    <= p_first_r;
+      b_meta_r     <= p_meta_r;
+      b_bad_r      <= p_bad_r;
+      b_unsup_r    <= p_unsup_r;
+      b_table_rd_r <= p_table_rd_r;
+      b_table_wr_r <= p_table_wr_r;
       for (int i = 0; i < NUM_SPANS; i++) begin
         logic [END_W-1:0] span_end;
-        span_end = END_W'(a_span_r[i].top) + END_W'(a_span_r[i].prod_a) +
-                   END_W'(a_span_r[i].prod_b);
-        b_span_r[i].rd   <= a_span_r[i].rd;
-        b_span_r[i].wr   <= a_span_r[i].wr;
+        span_end = END_W'(p_span_r[i].top) +
+                   END_W'(p_span_r[i].part_a_lo) + (END_W'(p_span_r[i].part_a_hi) << HALF_W) +
+                   END_W'(p_span_r[i].part_b_lo) + (END_W'(p_span_r[i].part_b_hi) << HALF_W);
+        b_span_r[i].rd   <= p_span_r[i].rd;
+        b_span_r[i].wr   <= p_span_r[i].wr;
         b_span_r[i].over <= span_end >= END_W'(GBUF_WORDS);
-        b_span_r[i].lo   <= a_span_r[i].base[GADDR_W-1-:REGION_W];
+        b_span_r[i].lo   <= p_span_r[i].base[GADDR_W-1-:REGION_W];
         b_span_r[i].hi   <= span_end[GADDR_W-1-:REGION_W];
       end
     end

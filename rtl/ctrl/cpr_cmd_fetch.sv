@@ -116,6 +116,10 @@ module cpr_cmd_fetch
   axi_resp_e                         beat_resp_r;
   logic       [(BEATS-1)*WORD_W-1:0] asm_r;
   ptr_t                              rx_end_r;
+  ptr_t                              rx_index_r;
+
+  logic                              hdr_valid_r;
+  ptr_t                              hdr_end_r;
 
   logic                              err_valid_r;
   err_entry_t                        err_entry_r;
@@ -128,6 +132,9 @@ module cpr_cmd_fetch
   logic       [       NUM_RINGS-1:0] has_work;
   burst_t                            ring_burst     [ NUM_RINGS];
   logic       [      AXI_ADDR_W-1:0] ring_addr      [ NUM_RINGS];
+  burst_t                            ring_burst_r   [ NUM_RINGS];
+  logic       [      AXI_ADDR_W-1:0] ring_addr_r    [ NUM_RINGS];
+  logic                              burst_fresh_r;
   logic       [          FREE_W-1:0] credit;
 
   assign credit = i_buf_free - outstanding_r;
@@ -136,14 +143,22 @@ module cpr_cmd_fetch
     for (int r = 0; r < NUM_RINGS; r++) begin
       ptr_t                  mask;
       ptr_t                  slot;
-      logic   [RING_PTR_W:0] to_end;
+      ptr_t                  to_end_m1;
+      burst_t                to_end;
       logic   [    PAGE_W:0] to_page;
       logic   [RING_PTR_W:0] limit;
-      burst_t                n;
 
       mask = ptr_t'((17'd1 << i_ring_cfg[r].size_log2) - 17'd1);
       slot = ptr_r[r] & mask;
-      to_end = (RING_PTR_W + 1)'(mask) + 1'b1 - (RING_PTR_W + 1)'(slot);
+
+      // Slots to the ring end less one is mask - slot, which needs no borrow
+      to_end_m1 = mask & ~ptr_r[r];
+      if (to_end_m1 >= ptr_t'(FETCH_MAX_CMDS)) begin
+        to_end = burst_t'(FETCH_MAX_CMDS);
+      end else begin
+        to_end = burst_t'(to_end_m1) + burst_t'(1);
+      end
+
       ring_addr[r] = i_ring_cfg[r].base + (AXI_ADDR_W'(slot) << SLOT_SH);
       to_page = (PAGE_W + 1)'(PAGE_CMDS) - (PAGE_W + 1)'(ring_addr[r][SLOT_SH+:PAGE_W]);
       has_work[r] = ahead(i_ring_cfg[r].tail, ptr_r[r]);
@@ -158,11 +173,21 @@ module cpr_cmd_fetch
       end else if (!has_work[r]) begin
         limit = '0;
       end
-      n = min_burst(clamp(limit), clamp(to_end));
-      n = min_burst(n, clamp((RING_PTR_W + 1)'(to_page)));
-      n = min_burst(n, clamp((RING_PTR_W + 1)'(credit)));
-      ring_burst[r] = n;
+
+      // Pairwise minimum
+      ring_burst[r] = min_burst(min_burst(clamp(limit), to_end),
+                                min_burst(clamp((RING_PTR_W + 1)'(to_page)),
+                                          clamp((RING_PTR_W + 1)'(credit))));
     end
+  end
+
+  // The burst sizes are used one cycle after they are computed. A request
+  // waits for req_r to empty, and the credit only grows without a request,
+  // so a stale size is never too large. The events that move a pointer or
+  // the job end otherwise hold requests off for one cycle.
+  always_ff @(posedge i_clk) begin
+    ring_burst_r <= ring_burst;
+    ring_addr_r  <= ring_addr;
   end
 
   // ==========================================================================
@@ -178,23 +203,41 @@ module cpr_cmd_fetch
   logic [RING_W-1:0] req_ring;
   logic              skip_cur;
 
-  assign can_request = !req_r.valid && (desc_count_r < (DESC_W + 1)'(DESC_DEPTH)) &&
-                       !err_valid_r && !flush;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      burst_fresh_r <= 1'b0;
+    end else begin
+      burst_fresh_r <= !(hdr_valid_r || flush || i_skip_valid || (i_ring_ptr_load != '0));
+    end
+  end
+
+  assign can_request = !req_r.valid && burst_fresh_r &&
+                       (desc_count_r < (DESC_W + 1)'(DESC_DEPTH)) && !err_valid_r && !flush;
 
   assign skip_cur = i_skip_valid && (state_r != ST_SELECT) && (i_skip_ring == cur_ring_r) &&
                     (i_skip_start == cur_start_r);
 
-  // Round robin from the ring after the last one served
+  // Round robin from the ring after the last one served: the lowest ready
+  // ring above last_ring_r, else the lowest ready ring
+  logic [NUM_RINGS-1:0] ring_ready;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      ring_ready[r] = (ring_burst_r[r] != '0) && i_ring_cfg[r].enable && !stopped_r[r];
+    end
+  end
+
   always_comb begin
     select_valid = 1'b0;
     select_ring  = '0;
-    for (int i = NUM_RINGS; i >= 1; i--) begin
-      int unsigned r;
-      r = 32'(last_ring_r) + 32'(i);
-      if (r >= NUM_RINGS) begin
-        r = r - NUM_RINGS;
+    for (int r = NUM_RINGS - 1; r >= 0; r--) begin
+      if (ring_ready[r] && (RING_W'(r) <= last_ring_r)) begin
+        select_valid = 1'b1;
+        select_ring  = RING_W'(r);
       end
-      if (has_work[r] && i_ring_cfg[r].enable && !stopped_r[r]) begin
+    end
+    for (int r = NUM_RINGS - 1; r >= 0; r--) begin
+      if (ring_ready[r] && (RING_W'(r) > last_ring_r)) begin
         select_valid = 1'b1;
         select_ring  = RING_W'(r);
       end
@@ -207,9 +250,9 @@ module cpr_cmd_fetch
     if (can_request && !skip_cur) begin
       if (state_r == ST_SELECT && select_valid) begin
         req_ring  = select_ring;
-        issue_req = ring_burst[select_ring] != '0;
+        issue_req = 1'b1;
       end else if (state_r == ST_BODY && cur_end_r != ptr_r[cur_ring_r]) begin
-        issue_req = ring_burst[cur_ring_r] != '0;
+        issue_req = ring_burst_r[cur_ring_r] != '0;
       end
     end
   end
@@ -238,7 +281,7 @@ module cpr_cmd_fetch
                        (i_fetch_rsp.resp == AXI_RESP_DECERR);
   assign rx_err = beat_err_r || rx_bad_beat;
   assign rx_resp = beat_err_r ? beat_resp_r : i_fetch_rsp.resp;
-  assign rx_index = rx_desc.index + ptr_t'(cmd_in_burst_r);
+  assign rx_index = rx_index_r;
   assign rx_is_head = rx_desc.head && (cmd_in_burst_r == '0);
   assign rx_length = (rx_cmd[47:32] == '0) ? ptr_t'(1) : ptr_t'(rx_cmd[47:32]);
   assign rx_framing = rx_cmd[7:0] != OP_JOB;
@@ -290,6 +333,30 @@ module cpr_cmd_fetch
   assign o_push_ring  = rx_desc.ring;
   assign o_push_index = rx_index;
 
+  // Index of the command being received, kept one cycle ahead. A descriptor
+  // written for an empty queue is taken from the request itself.
+  desc_ptr_t desc_rd_nxt;
+  burst_t    cmd_in_burst_nxt;
+
+  always_comb begin
+    desc_rd_nxt      = desc_rd_r;
+    cmd_in_burst_nxt = cmd_in_burst_r;
+    if (rx_beat && i_fetch_rsp.last) begin
+      desc_rd_nxt = desc_rd_r + desc_ptr_t'(1);
+    end
+    if (rx_cmd_done) begin
+      cmd_in_burst_nxt = i_fetch_rsp.last ? '0 : cmd_in_burst_r + burst_t'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue_req && (desc_wr_r == desc_rd_nxt)) begin
+      rx_index_r <= ptr_r[req_ring];
+    end else begin
+      rx_index_r <= desc_r[desc_rd_nxt].index + ptr_t'(cmd_in_burst_nxt);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (rx_beat && (BEATS > 1)) begin
       for (int b = 0; b < BEATS - 1; b++) begin
@@ -325,6 +392,7 @@ module cpr_cmd_fetch
       beat_err_r     <= 1'b0;
       beat_resp_r    <= AXI_RESP_OKAY;
       rx_end_r       <= '0;
+      hdr_valid_r    <= 1'b0;
       err_valid_r    <= 1'b0;
     end else begin
       // Request register
@@ -333,18 +401,18 @@ module cpr_cmd_fetch
       end
       if (issue_req) begin
         req_r.valid <= 1'b1;
-        req_r.addr <= ring_addr[req_ring];
-        req_r.cmds <= ring_burst[req_ring];
+        req_r.addr <= ring_addr_r[req_ring];
+        req_r.cmds <= ring_burst_r[req_ring];
         desc_r[desc_wr_r] <= '{
           ring: req_ring,
           start: (state_r == ST_SELECT) ? ptr_r[req_ring] : cur_start_r,
           index: ptr_r[req_ring],
-          addr: ring_addr[req_ring],
+          addr: ring_addr_r[req_ring],
           head: state_r == ST_SELECT,
           drop: 1'b0
         };
         desc_wr_r <= desc_wr_r + desc_ptr_t'(1);
-        ptr_r[req_ring] <= ptr_r[req_ring] + ptr_t'(ring_burst[req_ring]);
+        ptr_r[req_ring] <= ptr_r[req_ring] + ptr_t'(ring_burst_r[req_ring]);
         if (state_r == ST_SELECT) begin
           state_r     <= ST_HEAD;
           cur_ring_r  <= req_ring;
@@ -353,12 +421,18 @@ module cpr_cmd_fetch
         end
       end
 
-      // Job end known from the head command
+      // Job end known from the head command. The receive side drops by
+      // rx_end_r at once, and the fetch side takes the job end one cycle
+      // later, still in ST_HEAD, so that the pointer jump starts at a flop.
       if (hdr_valid) begin
-        cur_end_r <= hdr_end;
         rx_end_r  <= hdr_end;
-        if (ahead(ptr_r[cur_ring_r], hdr_end) || ptr_r[cur_ring_r] == hdr_end) begin
-          ptr_r[cur_ring_r] <= hdr_end;
+        hdr_end_r <= hdr_end;
+      end
+      hdr_valid_r <= hdr_valid && !skip_cur;
+      if (hdr_valid_r) begin
+        cur_end_r <= hdr_end_r;
+        if (ahead(ptr_r[cur_ring_r], hdr_end_r) || ptr_r[cur_ring_r] == hdr_end_r) begin
+          ptr_r[cur_ring_r] <= hdr_end_r;
           state_r           <= ST_SELECT;
         end else begin
           state_r <= ST_BODY;
@@ -382,7 +456,7 @@ module cpr_cmd_fetch
       // Descriptor count and outstanding commands
       desc_count_r  <= desc_count_r + (DESC_W + 1)'(issue_req) -
                        (DESC_W + 1)'(rx_beat && i_fetch_rsp.last);
-      outstanding_r <= outstanding_r + (issue_req ? FREE_W'(ring_burst[req_ring]) : '0) -
+      outstanding_r <= outstanding_r + (issue_req ? FREE_W'(ring_burst_r[req_ring]) : '0) -
                        FREE_W'(rx_cmd_done);
       if (rx_beat && i_fetch_rsp.last) begin
         desc_rd_r <= desc_rd_r + desc_ptr_t'(1);
@@ -423,6 +497,7 @@ module cpr_cmd_fetch
         received_r[rx_desc.ring] <= rx_desc.start;
         stopped_r[rx_desc.ring]  <= 1'b1;
         state_r                  <= ST_SELECT;
+        hdr_valid_r              <= 1'b0;
         err_valid_r              <= 1'b1;
         err_entry_r.cause        <= rx_err ? ERR_AXI_FETCH : ERR_FRAMING;
         err_entry_r.ring         <= rx_desc.ring;
@@ -490,11 +565,15 @@ module cpr_cmd_fetch
 
   a_req_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    issue_req |-> 32'(ring_burst[req_ring]) <= 32'(credit));
+    issue_req |-> 32'(ring_burst_r[req_ring]) <= 32'(credit));
 
   a_no_overfill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'(outstanding_r) <= 32'(i_buf_free) + 32'(o_push_valid));
+
+  a_rx_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rx_beat |-> rx_index_r == rx_desc.index + ptr_t'(cmd_in_burst_r));
 
   a_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -502,6 +581,9 @@ module cpr_cmd_fetch
 
   a_hdr_in_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hdr_valid |-> state_r == ST_HEAD);
+
+  a_hdr_applied_in_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hdr_valid_r |-> state_r == ST_HEAD);
 
   a_one_error :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flush |-> !err_valid_r);
