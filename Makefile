@@ -25,10 +25,13 @@ TB_RED_F    := dv/tb/tb_reduced.f
 # ============================================================================
 # Simulator options
 # ============================================================================
-# Optimised C with no host-specific tuning.
+# The generated C++ of a full-size build is large, and at the compiler's
+# default optimization it takes over ten minutes to build. The test cases are
+# short, so the testbenches are compiled without optimization and with no
+# host-specific tuning.
+VL_OPT      := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 VL_TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-               --x-assign unique --x-initial unique \
-               -j $(NPROC) -CFLAGS -O2 -CFLAGS -fno-strict-aliasing
+               --x-assign unique --x-initial unique -j $(NPROC) $(VL_OPT)
 VL_LINT     := --lint-only -Wall
 
 # ============================================================================
@@ -116,11 +119,28 @@ test-unit-$(1): $(BUILD)/unit/$(1)/V$(UNIT_TOP_$(1))
 endef
 $(foreach u,$(UNITS),$(eval $(call unit_rules,$(u))))
 
+# Reduced builds of the units whose logic changes with the build size
+UNITS_RED   := gbuf dma cmd cmddec acc
+
+define unit_red_rules
+$(BUILD)/unit-reduced/$(1)/V$(UNIT_TOP_$(1)): $$(wildcard rtl/*/*.sv $$(dir $(UNIT_F_$(1)))*) $(UNIT_F_$(1))
+	@mkdir -p $$(@D)
+	$(VERILATOR) $(VL_TB_FLAGS) +define+CPR_REDUCED -f $(UNIT_F_$(1)) $(UNIT_EXTRA_$(1)) \
+	  --top-module $(UNIT_TOP_$(1)) -Mdir $$(@D)/obj -o ../V$(UNIT_TOP_$(1)) > $$(@D)/build.log 2>&1 \
+	  || (tail -40 $$(@D)/build.log; exit 1)
+
+test-unit-reduced-$(1): $(BUILD)/unit-reduced/$(1)/V$(UNIT_TOP_$(1))
+	@$(RUN) unit-reduced-$(1) $(BUILD)/logs/unit-reduced-$(1).log $$(call expect,unit-reduced-$(1)) \
+	  $(BUILD)/unit-reduced/$(1)/V$(UNIT_TOP_$(1)) +verilator+seed+2
+endef
+$(foreach u,$(UNITS_RED),$(eval $(call unit_red_rules,$(u))))
+
 # The core cases each name their build and plusargs in their tb.args
 test-unit-core:
 	@KNOWN_FAIL="$(KNOWN_FAIL)" dv/unit/core/run_core.sh $(abspath $(BUILD))/unit/core
 
-test-units: $(foreach u,$(UNITS),test-unit-$(u)) test-unit-core
+test-units: $(foreach u,$(UNITS),test-unit-$(u)) $(foreach u,$(UNITS_RED),test-unit-reduced-$(u)) \
+            test-unit-core
 
 # ----------------------------------------------------------------------------
 # Top level

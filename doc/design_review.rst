@@ -35,8 +35,8 @@ The findings of the first review are listed below.
      - high
      - Quiesce handshake (stop request, idle acknowledge). Reset with the
        AXI port busy is legal only with the interconnect reset as well.
-     - Top-level modes reset_mid and quiesce_reset, each with an APB access
-       and a doorbell in the first cycle after reset.
+     - Top-level modes reset_mid and quiesce_reset in both simulators, each
+       with an APB access and a doorbell in the first cycle after reset.
    * - R2
      - After SLVERR the scoreboard is cleared when the last R beat arrives,
        while the aborted load's last word still waits for its gbuf write.
@@ -45,8 +45,10 @@ The findings of the first review are listed below.
      - Nothing is cleared by force. Tags are freed by their own release and
        completion events, and the job ends only when no tag is in use. The
        DMA realignment state and ID rotation are reset at that point.
-     - DMA unit test of abort with error injection. The error-then-clean-job
-       top-level test is not written yet (known issues).
+     - DMA unit test of abort with error injection. Top-level case
+       err_axi_then_clean (SLVERR in the middle of a weight load, then a
+       clean job on the same gbuf words). The scoreboard assertion is not
+       written, because the scoreboard is not built.
    * - R3
      - A fetch error on a prefetched command of another ring aborted the
        running job, and a host abort of a job whose last command was not
@@ -55,8 +57,10 @@ The findings of the first review are listed below.
      - Jobs start with a JOB command that carries their length. A fetch
        error belongs to the job whose command was fetched and stops that
        ring only. Only the running job and the next are prefetched.
-     - Command processor unit tests of fetch errors and of aborting a partly
-       posted job.
+     - Command processor unit tests (test-unit-cmd) of fetch errors on a
+       running and on a waiting job, and of aborting a partly posted job.
+       The fetch error on a second ring while a job runs is not a top-level
+       case yet.
    * - R4
      - The mask value times a rescale became an ordinary number, and a block
        of -128 at exponent 127 saturated onto the mask code.
@@ -64,7 +68,9 @@ The findings of the first review are listed below.
      - Symmetric saturation. The mask code is reserved, passes every stage
        unchanged, is left out of the block maximum and requantizes to -128.
      - Reference-model tests of saturation next to the mask code. ACC unit
-       test corner cases. Rescale is not built yet.
+       test corner cases (test-unit-acc). Top-level case mm_corner with -128
+       blocks at exponent 127. Rescale and the mask generator are not built
+       yet.
    * - R5
      - A late peer signal after a host abort let a retried WAIT pass on
        stale data. A SIGNAL to a peer in reset kept the abort from ending.
@@ -87,8 +93,8 @@ The findings of the first review are listed below.
      - high
      - Per-command burst counters in the DMA. Two events per tag, release
        and completion. FENCE and job end wait for completion.
-     - DMA unit test with reordering across IDs. Top-level random cases with
-       reordering.
+     - DMA unit test with reordering across IDs (test-unit-dma). Top-level
+       random cases in backpressure mode, with reordering across IDs.
    * - R8
      - Both cores running a fused exponential share a 16-lane table engine,
        so each drains at eight values a cycle.
@@ -101,7 +107,8 @@ The findings of the first review are listed below.
      - medium
      - Every tensor operand carries its own tile pitches. A pitch below its
        tile size is a malformed command.
-     - Decoder unit test of short pitches. Top-level partial-tile cases.
+     - Decoder unit test of short pitches (test-unit-cmddec). Top-level
+       partial-tile cases mm_partial and mm_m1.
    * - R10
      - Sixteen-lane lookups with large tables put the table engine and
        reduction unit near 11 % of the area against a 6 % limit.
@@ -114,8 +121,8 @@ The findings of the first review are listed below.
      - medium
      - The two read ports of a core form one fetch engine for both operands.
        The schedule slices N and starts after the first tiles land.
-     - Core unit test of the streamed row rate. The 85 % utilization run is
-       not built yet.
+     - Core case core_rate: one streamed row a cycle with MXINT4 weights
+       (test-unit-core). The 85 % utilization run is not written yet.
    * - R12
      - The long target runs may not fit the CI time aim.
      - medium
@@ -147,7 +154,9 @@ Each was settled in the specification, and the last column gives its state.
      - Ring pointers run freely modulo 2^16 and the ring is empty while
        tail minus fetch, as a signed number, is not positive. After the skip
        the ring stays empty until the host posts past the end of the job.
-     - Command processor unit test of a partly posted job with an error.
+     - Command processor unit test of a partly posted job with an error,
+       ring of 64 slots, job of 20 posted to slot 8 (test-unit-cmd).
+       Passed as built.
    * - S2
      - A masked score requantized to MXINT8 is stored as -128, which reads
        back as a real -2.0 in a later softmax.
@@ -155,8 +164,9 @@ Each was settled in the specification, and the last column gives its state.
      - A masked-tensor flag on requantization limits real values to -127 and
        keeps -128 for the mask. The same flag on an MXINT8 input decodes
        -128 as the mask. Without it, -128 is a number.
-     - Reference-model tests of masked requantization. The input stage is
-       not built yet.
+     - Reference-model tests of masked requantization, core cases with a
+       masked MXINT8 output, and the random top-level cases. The input stage
+       is not built yet.
    * - S3
      - Two clients that exchange sync signals over two NPUs deadlock when
        round robin starts different clients' jobs on the two NPUs.
@@ -180,4 +190,5 @@ Each was settled in the specification, and the last column gives its state.
      - Any two overlapping system-memory transfers of which one is a store
        are separated by a FENCE. The memory model commits writes out of
        order across IDs.
-     - Top-level backpressure mode with write reordering.
+     - Top-level case store_order in backpressure mode, whose memory model
+       commits writes out of order across IDs.

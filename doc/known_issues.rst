@@ -125,6 +125,3 @@ helpers' probes, and are open.
    * - Protocol-model run time
      - The abort configuration of the issue model ran for up to 221 s of
        its 300 s limit on a loaded machine (make model).
-   * - Reduced builds of the unit testbenches
-     - make test runs the unit testbenches at full size only. Their reduced
-       builds were run by hand during design.
