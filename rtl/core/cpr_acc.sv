@@ -19,9 +19,9 @@ module cpr_acc
   // ==========================================================================
   // Constants and types
   // ==========================================================================
-  // Lane stages S1 to S4. The row is read in the cycle it enters and written
-  // from S4, so a second update of the row may enter one cycle later.
-  localparam int unsigned LANE_STAGES = 4;
+  // Lane stages S1 to S6. The row is read in the cycle it enters and written
+  // from S6, so a second update of the row may enter one cycle later.
+  localparam int unsigned LANE_STAGES = 6;
   localparam int unsigned ROW_W = BLOCK * FI32_W;
   localparam int unsigned BEAT_W = DRAIN_LANES * FI32_W;
 
@@ -105,23 +105,44 @@ module cpr_acc
   logic                 rmw_re;
   logic                 drain_re;
   logic                 drain_buf;
-  row_idx_t             drain_row;
+  logic                 cur_active;
+  logic                 cur_buf;
+  row_idx_t             cur_row;
+  logic                 out_valid_r;
+  logic                 out_buf_r;
+  row_idx_t             out_row_r;
+  logic                 hold;
   logic     [      1:0] buf_re;
   row_idx_t [      1:0] buf_raddr;
   logic     [      1:0] buf_we;
-  logic     [ROW_W-1:0] buf_rdata [2];
+  logic     [ROW_W-1:0] buf_rdata   [2];
   logic     [ROW_W-1:0] wr_data;
 
   // Gated with reset so that no RAM access takes place before the control
   // state is known
   assign rmw_re = i_rst_n && i_row.valid && !i_row.first;
 
+  // The drain ready arrives late and the read address drives every macro of
+  // the buffer, so both outcomes of the hold are formed first and the hold
+  // selects between them last.
   for (genvar b = 0; b < 2; b++) begin : g_buf
-    logic drain_here;
+    logic     rmw_here;
+    logic     hold_here;
+    logic     issue_here;
+    logic     hold_re;
+    logic     issue_re;
+    row_idx_t hold_raddr;
+    row_idx_t issue_raddr;
 
-    assign drain_here   = drain_re && (drain_buf == 1'(b));
-    assign buf_re[b]    = drain_here || (rmw_re && (i_row.buf_sel == 1'(b)));
-    assign buf_raddr[b] = drain_here ? drain_row : i_row.row;
+    assign rmw_here     = rmw_re && (i_row.buf_sel == 1'(b));
+    assign hold_here    = out_valid_r && (out_buf_r == 1'(b));
+    assign issue_here   = cur_active && (cur_buf == 1'(b));
+    assign hold_re      = i_rst_n && hold_here;
+    assign issue_re     = i_rst_n && issue_here;
+    assign hold_raddr   = hold_here ? out_row_r : i_row.row;
+    assign issue_raddr  = issue_here ? cur_row : i_row.row;
+    assign buf_re[b]    = rmw_here || (hold ? hold_re : issue_re);
+    assign buf_raddr[b] = hold ? hold_raddr : issue_raddr;
     assign buf_we[b]    = i_rst_n && stage_valid_r[LANE_STAGES] && (write_stage.buf_sel == 1'(b));
 
     cpr_ram_1r1w #(
@@ -232,19 +253,12 @@ module cpr_acc
   logic      issue_buf_r;
   row_idx_t  issue_row_r;
   beat_idx_t issue_beat_r;
-  logic      cur_active;
-  logic      cur_buf;
-  row_idx_t  cur_row;
   beat_idx_t cur_beat;
   logic      issue_last;
   logic      issue;
 
-  logic      out_valid_r;
-  logic      out_buf_r;
-  row_idx_t  out_row_r;
   beat_idx_t out_beat_r;
   logic      out_last_r;
-  logic      hold;
 
   assign last_row[0] = row_idx_t'(drain_desc_r[0].rows - row_cnt_t'(1));
   assign last_row[1] = row_idx_t'(drain_desc_r[1].rows - row_cnt_t'(1));
@@ -260,7 +274,6 @@ module cpr_acc
 
   assign drain_re    = i_rst_n && (hold || issue);
   assign drain_buf   = hold ? out_buf_r : cur_buf;
-  assign drain_row   = hold ? out_row_r : cur_row;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

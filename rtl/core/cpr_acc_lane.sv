@@ -23,7 +23,7 @@ module cpr_acc_lane
   localparam int unsigned ALIGN_W = FRAC_W + GUARD_W;
   localparam int unsigned SUM_W = ALIGN_W + 2;
   localparam int unsigned SHIFT_W = 5;
-  localparam int unsigned FRAC_IN = FRAC_W + 1;
+  localparam int unsigned SEARCH_W = 2 ** SHIFT_W;
 
   typedef logic signed [XEXP_W-1:0] xexp_t;
   typedef logic signed [FRAC_W-1:0] frac_t;
@@ -38,7 +38,6 @@ module cpr_acc_lane
   localparam frac_t FRAC_MIN = {1'b1, {(FRAC_W - 1) {1'b0}}};
   localparam frac_t FRAC_HALF_N = {2'b11, {(FRAC_W - 2) {1'b0}}};
   localparam frac_t FRAC_HALF_P = {2'b01, {(FRAC_W - 2) {1'b0}}};
-  localparam logic signed [FRAC_IN-1:0] FRAC_CARRY = {2'b01, {(FRAC_IN - 2) {1'b0}}};
 
   // Redundant sign bits: leading zeros of the bitwise difference of
   // neighbouring bits
@@ -58,20 +57,21 @@ module cpr_acc_lane
     return count;
   endfunction
 
-  function automatic shift_t sign_bits_sum(sum_t value);
-    logic   [SUM_W-2:0] diff;
-    shift_t             count;
-    logic               found;
-    diff  = value[SUM_W-1:1] ^ value[SUM_W-2:0];
-    count = shift_t'(SUM_W - 1);
-    found = 1'b0;
-    for (int i = SUM_W - 2; i >= 0; i--) begin
-      if (!found && diff[i]) begin
-        count = shift_t'(SUM_W - 2 - i);
-        found = 1'b1;
+  // Leading zeros by a tree of halves, for a value with a bit set
+  function automatic shift_t lead_zeros(logic [SEARCH_W-1:0] value);
+    logic   [SEARCH_W-1:0] found;
+    shift_t                count [SEARCH_W];
+    for (int j = 0; j < SEARCH_W; j++) begin
+      found[j] = value[SEARCH_W-1-j];
+      count[j] = '0;
+    end
+    for (int level = 0; level < SHIFT_W; level++) begin
+      for (int j = 0; j < (SEARCH_W >> (level + 1)); j++) begin
+        count[j] = found[2*j] ? count[2*j] : (count[2*j+1] | shift_t'(1 << level));
+        found[j] = found[2*j] || found[2*j+1];
       end
     end
-    return count;
+    return count[0];
   endfunction
 
   // ==========================================================================
@@ -98,25 +98,29 @@ module cpr_acc_lane
   end
 
   // ==========================================================================
-  // S2: swap and align with guard and sticky bits
+  // S2: compare exponents and swap
   // ==========================================================================
   // The running value arrives here from the buffer read issued with the row.
+  // Both exponent differences are formed, so that the gap needs no negation
+  // after the compare.
   frac_t                  a_frac;
   xexp_t                  a_exp;
   logic                   a_mask;
-  logic signed [XEXP_W:0] exp_diff;
+  logic signed [XEXP_W:0] a_minus_b;
+  logic signed [XEXP_W:0] b_minus_a;
   logic                   a_larger;
   frac_t                  big_frac;
   frac_t                  small_frac;
   xexp_t                  big_exp;
   logic        [XEXP_W:0] gap;
-  shift_t                 gap_sat;
-  align_t                 small_ext;
-  logic        [XEXP_W:0] floor_gap;
+  logic        [XEXP_W:0] a_floor_gap;
+  logic        [XEXP_W:0] b_floor_gap;
+  shift_t                 a_norm_max;
+  shift_t                 b_norm_max;
 
   frac_t                  x_frac_r;
-  align_t                 y_align_r;
-  logic                   sticky_r;
+  frac_t                  y_frac_r;
+  shift_t                 gap_r;
   xexp_t                  x_exp_r;
   shift_t                 norm_max_r;
   logic                   mask2_r;
@@ -130,97 +134,155 @@ module cpr_acc_lane
       a_exp  = EXP_FLOOR;
     end
 
-    exp_diff = (XEXP_W + 1)'(a_exp) - (XEXP_W + 1)'(b_exp_r);
-    a_larger = !exp_diff[XEXP_W];
+    a_minus_b = (XEXP_W + 1)'(a_exp) - (XEXP_W + 1)'(b_exp_r);
+    b_minus_a = (XEXP_W + 1)'(b_exp_r) - (XEXP_W + 1)'(a_exp);
+    a_larger  = !a_minus_b[XEXP_W];
     if (a_larger) begin
       big_frac   = a_frac;
       small_frac = b_frac_r;
       big_exp    = a_exp;
-      gap        = exp_diff;
+      gap        = a_minus_b;
     end else begin
       big_frac   = b_frac_r;
       small_frac = a_frac;
       big_exp    = b_exp_r;
-      gap        = -exp_diff;
+      gap        = b_minus_a;
     end
-    gap_sat   = (gap > (XEXP_W + 1)'(SHIFT_MAX)) ? SHIFT_MAX : shift_t'(gap);
-    small_ext = {small_frac, {GUARD_W{1'b0}}};
 
-    // Largest left shift that keeps the result exponent at or above -128
-    floor_gap = (XEXP_W + 1)'(big_exp) - (XEXP_W + 1)'(EXP_FLOOR) + (XEXP_W + 1)'(1);
+    // Largest left shift that keeps the result exponent at or above -128,
+    // formed for both operands ahead of the swap
+    a_floor_gap = (XEXP_W + 1)'(a_exp) - (XEXP_W + 1)'(EXP_FLOOR) + (XEXP_W + 1)'(1);
+    b_floor_gap = (XEXP_W + 1)'(b_exp_r) - (XEXP_W + 1)'(EXP_FLOOR) + (XEXP_W + 1)'(1);
+    a_norm_max  = (a_floor_gap > (XEXP_W + 1)'(SHIFT_MAX)) ? SHIFT_MAX : shift_t'(a_floor_gap);
+    b_norm_max  = (b_floor_gap > (XEXP_W + 1)'(SHIFT_MAX)) ? SHIFT_MAX : shift_t'(b_floor_gap);
   end
 
   always_ff @(posedge i_clk) begin
     x_frac_r   <= big_frac;
-    y_align_r  <= small_ext >>> gap_sat;
-    sticky_r   <= |(small_ext & ~({ALIGN_W{1'b1}} << gap_sat));
+    y_frac_r   <= small_frac;
+    gap_r      <= (gap > (XEXP_W + 1)'(SHIFT_MAX)) ? SHIFT_MAX : shift_t'(gap);
     x_exp_r    <= big_exp;
-    norm_max_r <= (floor_gap > (XEXP_W + 1)'(SHIFT_MAX)) ? SHIFT_MAX : shift_t'(floor_gap);
+    norm_max_r <= a_larger ? a_norm_max : b_norm_max;
     mask2_r    <= a_mask;
   end
 
   // ==========================================================================
-  // S3: add and count leading sign bits
+  // S3: align with guard and sticky bits
+  // ==========================================================================
+  align_t y_ext;
+
+  frac_t  x_frac3_r;
+  align_t y_align_r;
+  logic   sticky_r;
+  xexp_t  x_exp3_r;
+  shift_t norm_max3_r;
+  logic   mask3_r;
+
+  assign y_ext = {y_frac_r, {GUARD_W{1'b0}}};
+
+  always_ff @(posedge i_clk) begin
+    x_frac3_r   <= x_frac_r;
+    y_align_r   <= y_ext >>> gap_r;
+    sticky_r    <= |(y_ext & ~({ALIGN_W{1'b1}} << gap_r));
+    x_exp3_r    <= x_exp_r;
+    norm_max3_r <= norm_max_r;
+    mask3_r     <= mask2_r;
+  end
+
+  // ==========================================================================
+  // S4: add
   // ==========================================================================
   // The sticky bit sits below the sum. Whenever it can be set the sum keeps
   // at least 26 significant bits, so the normalizing shift never moves it
   // into the guard position.
   align_t x_align;
-  sum_t   sum;
-  shift_t sum_lz;
-  shift_t norm_shift;
 
   sum_t   sum_r;
-  shift_t norm_shift_r;
-  logic   lowered_r;
-  xexp_t  x_exp3_r;
-  logic   mask3_r;
+  xexp_t  x_exp4_r;
+  shift_t norm_max4_r;
+  logic   mask4_r;
 
-  assign x_align    = {x_frac_r, {GUARD_W{1'b0}}};
-  assign sum        = {add_t'(x_align) + add_t'(y_align_r), sticky_r};
-  assign sum_lz     = sign_bits_sum(sum);
-  assign norm_shift = (sum_lz < norm_max_r) ? sum_lz : norm_max_r;
+  assign x_align = {x_frac3_r, {GUARD_W{1'b0}}};
 
   always_ff @(posedge i_clk) begin
-    sum_r        <= sum;
-    norm_shift_r <= norm_shift;
-    lowered_r    <= (norm_shift < norm_max_r);
-    x_exp3_r     <= x_exp_r;
-    mask3_r      <= mask2_r;
+    sum_r       <= {add_t'(x_align) + add_t'(y_align_r), sticky_r};
+    x_exp4_r    <= x_exp3_r;
+    norm_max4_r <= norm_max3_r;
+    mask4_r     <= mask3_r;
   end
 
   // ==========================================================================
-  // S4: normalize and round to nearest even
+  // S5: count leading sign bits and normalize
   // ==========================================================================
-  sum_t                      shifted;
-  frac_t                     trunc;
-  logic                      guard;
-  logic                      rest;
-  logic signed [FRAC_IN-1:0] rounded;
-  xexp_t                     norm_exp;
-  frac_t                     frac_fix;
-  xexp_t                     exp_fix;
+  // A stop bit placed at norm_max limits the count, so that no compare
+  // follows it. The bit below the difference ends an all-zero search at
+  // SUM_W - 1.
+  logic   [   SUM_W-2:0] sign_diff;
+  logic   [   SUM_W-2:0] stop;
+  logic   [SEARCH_W-1:0] search;
+  shift_t                norm_shift;
+  sum_t                  shifted;
 
-  frac_t                     res_frac_r;
-  xexp_t                     res_exp_r;
-  logic                      mask4_r;
+  frac_t                 trunc_r;
+  logic                  guard_r;
+  logic                  rest_r;
+  logic                  lowered_r;
+  shift_t                norm_shift_r;
+  xexp_t                 exp_base_r;
+  logic                  mask5_r;
 
   always_comb begin
-    shifted  = sum_r <<< norm_shift_r;
-    trunc    = shifted[SUM_W-1-:FRAC_W];
-    guard    = shifted[SUM_W-1-FRAC_W];
-    rest     = |shifted[SUM_W-2-FRAC_W:0];
-    rounded  = FRAC_IN'(trunc) + FRAC_IN'(guard && (rest || trunc[0]));
-    norm_exp = x_exp3_r + xexp_t'(1) - xexp_t'(norm_shift_r);
+    sign_diff = sum_r[SUM_W-1:1] ^ sum_r[SUM_W-2:0];
+    for (int k = 0; k < SUM_W - 1; k++) begin
+      stop[k] = (32'(norm_max4_r) == SUM_W - 2 - k);
+    end
+    search     = {sign_diff | stop, 1'b1, {(SEARCH_W - SUM_W) {1'b0}}};
+    norm_shift = lead_zeros(search);
+    shifted    = sum_r <<< norm_shift;
+  end
 
-    frac_fix = frac_t'(rounded);
-    exp_fix  = norm_exp;
+  always_ff @(posedge i_clk) begin
+    trunc_r      <= shifted[SUM_W-1-:FRAC_W];
+    guard_r      <= shifted[SUM_W-1-FRAC_W];
+    rest_r       <= |shifted[SUM_W-2-FRAC_W:0];
+    lowered_r    <= (norm_shift < norm_max4_r);
+    norm_shift_r <= norm_shift;
+    exp_base_r   <= x_exp4_r + xexp_t'(1);
+    mask5_r      <= mask4_r;
+  end
+
+  // ==========================================================================
+  // S6: round to nearest even
+  // ==========================================================================
+  // The carry and the -2^22 cases are found from the truncated value, in
+  // parallel with the increment and the exponent.
+  logic  round_up;
+  frac_t rounded;
+  logic  carry_out;
+  logic  half_neg;
+  xexp_t norm_exp;
+  frac_t frac_fix;
+  xexp_t exp_fix;
+
+  frac_t res_frac_r;
+  xexp_t res_exp_r;
+  logic  mask6_r;
+
+  always_comb begin
+    round_up  = guard_r && (rest_r || trunc_r[0]);
+    rounded   = trunc_r + frac_t'(round_up);
+    norm_exp  = exp_base_r - xexp_t'(norm_shift_r);
+    carry_out = round_up && (trunc_r == ~FRAC_MIN);
+    half_neg  = round_up ? (trunc_r == FRAC_HALF_N - frac_t'(1)) : (trunc_r == FRAC_HALF_N);
+
+    frac_fix  = rounded;
+    exp_fix   = norm_exp;
     // Carry out of the fraction: one exponent up
-    if (rounded == FRAC_CARRY) begin
+    if (carry_out) begin
       frac_fix = FRAC_HALF_P;
       exp_fix  = norm_exp + xexp_t'(1);
       // -2^22 is kept as -2^23 one exponent lower
-    end else if (frac_t'(rounded) == FRAC_HALF_N && lowered_r) begin
+    end else if (half_neg && lowered_r) begin
       frac_fix = FRAC_MIN;
       exp_fix  = norm_exp - xexp_t'(1);
     end
@@ -229,15 +291,15 @@ module cpr_acc_lane
   always_ff @(posedge i_clk) begin
     res_frac_r <= frac_fix;
     res_exp_r  <= exp_fix;
-    mask4_r    <= mask3_r;
+    mask6_r    <= mask5_r;
   end
 
   // ==========================================================================
   // Saturate and pack
   // ==========================================================================
-  // Left unregistered, so that the buffer write follows S4 directly.
+  // Left unregistered, so that the buffer write follows S6 directly.
   always_comb begin
-    if (mask4_r) begin
+    if (mask6_r) begin
       o_result = FI32_MASK;
     end else if (res_frac_r == '0) begin
       o_result = FI32_ZERO;

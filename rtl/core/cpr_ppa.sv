@@ -92,8 +92,21 @@ module cpr_ppa
     need_event = i_drain.last && i_drain.desc.last_tile;
   end
 
-  assign accept_ok = (reserved_r + credit_t'(need_writes) <= credit_t'(WRQ_DEPTH)) &&
-                     (ev_reserved_r + ev_credit_t'(need_event) <= ev_credit_t'(EVQ_DEPTH)) &&
+  // Room for each possible need is compared against constants, so that the
+  // late beat fields only select among the results
+  logic [2**PUSH_W-1:0] wr_room;
+  logic [          1:0] ev_room;
+
+  always_comb begin
+    for (int n = 0; n < 2 ** PUSH_W; n++) begin
+      wr_room[n] = (n <= WRQ_DEPTH) && (reserved_r <= credit_t'(WRQ_DEPTH - n));
+    end
+    for (int n = 0; n < 2; n++) begin
+      ev_room[n] = (ev_reserved_r <= ev_credit_t'(EVQ_DEPTH - n));
+    end
+  end
+
+  assign accept_ok = wr_room[need_writes] && ev_room[need_event] &&
                      ((i_drain.desc.fmt == mode_r) || !(in_valid_r || requant_busy));
 
   assign o_drain_ready = i_rst_n && (!i_drain.valid || accept_ok);

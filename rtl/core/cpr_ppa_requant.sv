@@ -38,6 +38,8 @@ module cpr_ppa_requant
   localparam int unsigned EXT_W = 32;
   localparam int unsigned LAST_BEAT = DRAIN_BEATS - 1;
   localparam int unsigned BYTES_W = LANES * ELEM_W;
+  localparam int unsigned ZERO_W = $clog2(FRAC_W + 1);
+  localparam int unsigned ZERO_SEARCH_W = 2 ** ZERO_W;
 
   if (DRAIN_BEATS > 2 || LANES < 4) begin : g_size_check
     $error("the requantizer takes rows of one or two beats of at least four lanes");
@@ -45,6 +47,8 @@ module cpr_ppa_requant
 
   typedef logic [KEY_W-1:0] key_t;
   typedef logic [SHIFT_W-1:0] shift_t;
+  typedef logic [ZERO_W-1:0] zeros_t;
+  typedef logic signed [FRAC_W-1:0] frac_t;
   typedef logic signed [EXT_W-1:0] ext_t;
   typedef logic [DRAIN_BEAT_W-1:0] beat_idx_t;
   typedef fi32_t [LANES-1:0] beat_values_t;
@@ -78,6 +82,24 @@ module cpr_ppa_requant
     logic live;
     live = (value != FI32_MASK) && (value.frac != '0);
     return {live, ~value.exp[EXP_W-1], value.exp[EXP_W-2:0]};
+  endfunction
+
+  // Trailing zeros of a fraction by a tree of halves. Zero gives a count
+  // beyond every shift.
+  function automatic zeros_t trail_zeros(frac_t value);
+    logic   [ZERO_SEARCH_W-1:0] found;
+    zeros_t                     count [ZERO_SEARCH_W];
+    for (int j = 0; j < ZERO_SEARCH_W; j++) begin
+      found[j] = (j < FRAC_W) ? value[j%FRAC_W] : (j == ZERO_SEARCH_W - 1);
+      count[j] = '0;
+    end
+    for (int level = 0; level < ZERO_W; level++) begin
+      for (int j = 0; j < (ZERO_SEARCH_W >> (level + 1)); j++) begin
+        count[j] = found[2*j] ? count[2*j] : (count[2*j+1] | zeros_t'(1 << level));
+        found[j] = found[2*j] || found[2*j+1];
+      end
+    end
+    return count[0];
   endfunction
 
   function automatic key_t key_max(key_t a, key_t b);
@@ -207,9 +229,10 @@ module cpr_ppa_requant
   // The last beat of a row is shifted two cycles after it arrives and the
   // first beat one cycle later, so a row word leaves four cycles after its
   // last beat (three in a one-beat build). Beats of a row may arrive with
-  // gaps, since only the last one starts the schedule.
-  beat_values_t last_source;
-  beat_values_t first_source;
+  // gaps, since only the last one starts the schedule. The beat to be
+  // shifted is loaded into a register of its own one cycle ahead, so that
+  // stage S starts from flops and not from a wide select.
+  beat_values_t s_values_r;
   logic         first_valid_r;
 
   if (DRAIN_BEATS > 1) begin : g_two_beats
@@ -224,6 +247,14 @@ module cpr_ppa_requant
     end
 
     always_ff @(posedge i_clk) begin
+      if (a_valid_r && a_last_beat_r) begin
+        s_values_r <= last_values_r;
+      end else if (b_valid_r) begin
+        s_values_r <= first_values_r[b_parity_r];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         first_valid_r <= 1'b0;
       end else begin
@@ -231,61 +262,58 @@ module cpr_ppa_requant
       end
     end
 
-    assign last_source  = last_values_r;
-    assign first_source = first_values_r[b_parity_r];
+    // The last beat of the next row comes two cycles after the first at
+    // the earliest
+    a_one_load :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(a_valid_r && a_last_beat_r && b_valid_r));
   end else begin : g_one_beat
-    beat_values_t delay_values_r;
-
     always_ff @(posedge i_clk) begin
-      delay_values_r <= last_values_r;
+      s_values_r <= last_values_r;
     end
 
     assign first_valid_r = 1'b0;
-    assign last_source   = delay_values_r;
-    assign first_source  = delay_values_r;
   end
 
   // ==========================================================================
   // Stage S: shift to the block exponent
   // ==========================================================================
-  logic         s_valid;
-  logic         s_first;
-  beat_values_t s_values;
-  part_t        part      [LANES];
+  logic     s_valid;
+  logic     s_first;
+  part_t    part      [LANES];
 
-  part_t        part_r    [LANES];
-  logic         r_valid_r;
+  part_t    part_r    [LANES];
+  logic     r_valid_r;
   // Read by the two-beat build only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic         r_first_r;
+  logic     r_first_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  row_ctl_t     r_ctl_r;
-  bexp_t        r_exp_r;
+  row_ctl_t r_ctl_r;
+  bexp_t    r_exp_r;
 
-  assign s_valid  = b_valid_r || first_valid_r;
-  assign s_first  = !b_valid_r;
-  assign s_values = b_valid_r ? last_source : first_source;
+  assign s_valid = b_valid_r || first_valid_r;
+  assign s_first = !b_valid_r;
 
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
-      logic signed [  EXP_W:0] gap;
-      shift_t                  shift;
-      ext_t                    value;
-      ext_t                    shifted;
-      logic        [EXT_W-1:0] below;
+      logic signed [    EXP_W:0] gap;
+      shift_t                    shift;
+      logic signed [2*EXT_W-1:0] wide;
 
-      gap = (EXP_W + 1)'(block_exp_r) - (EXP_W + 1)'(s_values[i].exp);
+      gap = (EXP_W + 1)'(block_exp_r) - (EXP_W + 1)'(s_values_r[i].exp);
       shift = gap[EXP_W] ? '0 : (gap > (EXP_W + 1)'(2 ** SHIFT_W - 1)) ? '1 : shift_t'(gap);
-      value = ext_t'(s_values[i].frac);
-      shifted = value >>> shift;
-      below = (shift > shift_t'(1)) ? ((EXT_W'(1) << (shift - shift_t'(1))) - EXT_W'(1)) : '0;
+      wide = {ext_t'(s_values_r[i].frac), {EXT_W{1'b0}}};
+      wide = wide >>> shift;
 
-      part[i].low = shifted[ELEM_W-1:0];
-      part[i].fits = (shifted[EXT_W-1:ELEM_W-1] == '0) || (&shifted[EXT_W-1:ELEM_W-1]);
-      part[i].negative = s_values[i].frac[FRAC_W-1];
-      part[i].guard = (shift != '0) && value[shift-shift_t'(1)];
-      part[i].sticky = |(value & below);
-      part[i].mask = (s_values[i] == FI32_MASK);
+      // Integer part and guard bit. The bits below the guard are found
+      // from the trailing zeros, in parallel with the shift.
+      part[i].low = wide[EXT_W+:ELEM_W];
+      part[i].fits = (wide[2*EXT_W-1:EXT_W+ELEM_W-1] == '0) || (&wide[2*EXT_W-1:EXT_W+ELEM_W-1]);
+      part[i].negative = s_values_r[i].frac[FRAC_W-1];
+      part[i].guard = wide[EXT_W-1];
+      part[i].sticky = (ZERO_W + 1)'(trail_zeros(s_values_r[i].frac)) + (ZERO_W + 1)'(2) <=
+          (ZERO_W + 1)'(shift);
+      part[i].mask = (s_values_r[i] == FI32_MASK);
     end
   end
 
@@ -389,7 +417,7 @@ module cpr_ppa_requant
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(b_valid_r && first_valid_r));
 
   a_values_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s_valid |-> !$isunknown(s_values));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s_valid |-> !$isunknown(s_values_r));
 
   a_row_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) row_done |-> !$isunknown(

@@ -14,7 +14,7 @@ package cpr_core_pkg;
   // Cycles from a row update entering the ACC until a second update of the
   // same row may enter and read the first one's result. The MPA sequencer
   // inserts bubbles when a K step has fewer streamed rows than this.
-  localparam int unsigned ACC_RMW_LATENCY = 5;
+  localparam int unsigned ACC_RMW_LATENCY = 7;
 
   // Values a cycle on the drain from ACC to PPA
   localparam int unsigned DRAIN_LANES = (BLOCK >= 16) ? 16 : BLOCK;
