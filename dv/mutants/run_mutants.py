@@ -16,7 +16,8 @@ Outcomes:
   survived   the test passed
   no-build   the copy did not build, which is no kill
   timeout    the wall-clock limit ran out, which is no kill
-  line-gone  the old text is no longer at that line
+  line-gone  the old text is no longer at that line, nor once elsewhere
+             in the file
 
 The run passes when every ci row is killed. Waived rows are not run by
 default, and at most two rows may be waived.
@@ -78,7 +79,12 @@ def apply(row, tree):
         lines = handle.read().split("\n")
     index = row["line"] - 1
     if index >= len(lines) or lines[index] != row["old"]:
-        return False
+        # Edits above the line move it without removing it. A moved line is
+        # used only when its text occurs exactly once in the file.
+        matches = [n for n, text in enumerate(lines) if text == row["old"]]
+        if len(matches) != 1:
+            return False
+        index = matches[0]
     lines[index] = row["new"]
     with open(path, "w", encoding="utf-8", newline="") as handle:
         handle.write("\n".join(lines))

@@ -181,10 +181,16 @@ module cpr_npu
   // APB access needs a setup cycle first, so one in the first cycle after
   // reset still completes normally.
   logic rst_n_q;
+  logic csr_rst_n;
 
   always_ff @(posedge i_clk) begin
     rst_n_q <= i_rst_n;
   end
+
+  // The register block also sees the input at once, so that an APB access
+  // that its master abandons at reset is never taken. Its reset fan-out is
+  // small enough for the input delay.
+  assign csr_rst_n = rst_n_q && i_rst_n;
 
   // ==========================================================================
   // Handshake outputs
@@ -209,7 +215,7 @@ module cpr_npu
     .NUM_ENGINES (NUM_ENGINES)
   ) u_csr (
     .i_clk            (i_clk),
-    .i_rst_n          (rst_n_q),
+    .i_rst_n          (csr_rst_n),
     .i_psel           (i_apb_psel),
     .i_penable        (i_apb_penable),
     .i_pwrite         (i_apb_pwrite),
