@@ -132,6 +132,18 @@ The DMA engine's rows were drawn once its unit test had passed in a commit.
    dv/mutants/draw_mutants.py --seed 4 --count 8 --append \
      --unit dma test-unit-dma rtl/mem/cpr_dma*.sv
 
+Row M19 (``cpr_acc_lane.sv``, ``assign sum_lz = sign_bits_sum(sum);``) left
+the table when the accumulator lane was pipelined into six stages and that
+line was gone. Row M33 replaced it with a draw of one accumulator row:
+
+.. code-block:: sh
+
+   dv/mutants/draw_mutants.py --seed 5 --count 1 --status ci --append \
+     --unit acc test-unit-acc rtl/core/cpr_acc_lane.sv
+
+Rows whose line has moved are applied at the one place where their old text
+now stands.
+
 The 30 rows are shared out by the candidate lines counted in the table
 below.
 
@@ -399,14 +411,6 @@ the same row.
      - datapath
      - swap-eq-ne
      - ``test-unit-cmddec``
-     - ci
-     - killed
-   * - M19
-     - acc
-     - ``cpr_acc_lane.sv:181``
-     - datapath
-     - stuck-at
-     - ``test-unit-acc``
      - ci
      - killed
    * - M21
