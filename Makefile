@@ -211,6 +211,32 @@ sim2-random-%:
 test-top-sim2: $(addprefix sim2-case-,$(SIM2_CASES)) $(addprefix sim2-red-,$(SIM2_RED)) \
                $(addprefix sim2-mode-,$(SIM2_MODES)) $(addprefix sim2-random-,$(SIM2_RANDOM))
 
+# ----------------------------------------------------------------------------
+# Simulator rate at full size
+# ----------------------------------------------------------------------------
+# Wall time of one top-level case in each simulator, against the cycles the
+# testbench counts from doorbell to completion. The second simulator's time
+# includes its compile step.
+RATE_CASE   := mm_k32
+
+define rate_line
+cycles=$$(sed -n 's/^PASS .* cycles=\([0-9]*\).*/\1/p' $(2)); \
+[ -n "$$cycles" ] || { echo "FAIL rate: no PASS line in $(2)"; exit 1; }; \
+awk -v c=$$cycles -v t=$$(( $$(date +%s%N) - start )) \
+  'BEGIN { printf "RATE $(1) case=$(RATE_CASE) cycles=%d seconds=%.2f cycles_per_second=%.0f\n", c, t / 1e9, c / (t / 1e9) }'
+endef
+
+.PHONY: rate
+rate: $(TOP_BIN)
+	@mkdir -p $(BUILD)/logs $(SIM2_CACHE)
+	@start=$$(date +%s%N); \
+	$(TOP_BIN) +case=$(CASES_DIR)/$(RATE_CASE) +mode=normal > $(BUILD)/logs/rate-verilator.log 2>&1 || exit 1; \
+	$(call rate_line,verilator,$(BUILD)/logs/rate-verilator.log)
+	@start=$$(date +%s%N); \
+	$(call sim2_run,$(TB_F),tb_top,1,+case=$(CASES_DIR)/$(RATE_CASE) +mode=normal) \
+	  > $(BUILD)/logs/rate-sim2.log 2>&1 || exit 1; \
+	$(call rate_line,second-simulator,$(BUILD)/logs/rate-sim2.log)
+
 # ============================================================================
 # Mutants: deliberate test bugs, applied to copies of the tree
 # ============================================================================
