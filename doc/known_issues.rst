@@ -72,7 +72,13 @@ The targets of the specification below are missed or have not been measured.
    * - Target
      - State
    * - 450 MHz at the ASAP7 slow corner
-     - TIMING_PLACEHOLDER
+     - Not shown. make synth meets 2,220 ps by its layout estimate (+67 ps)
+       but misses by 364 ps in its path report before repair: DMA read
+       issue paths from the AR ready and quiesce inputs, the MPA operand
+       fan-out (-161 ps) and the DMA row address add (-54 ps). Two rounds of
+       RTL fixes closed the accumulator, requantizer, register-block and
+       command-processor paths. Place and route has not been run, so no
+       sign-off figure exists (doc/synthesis.rst).
    * - MAC utilization of at least 85 % (128x1024 by 1024x1024, both cores)
      - Not measured. The run is not written.
    * - Read-bus occupancy of at least 90 % (1x2048 by 2048x2048)
@@ -91,7 +97,9 @@ The targets of the specification below are missed or have not been measured.
    * - Formal proofs, place and route, equivalence, gate-level simulation
      - Not run.
    * - CI time aim of ten minutes
-     - CI_TIME_PLACEHOLDER
+     - Met: .ci/run took 6 min 8 s on a clean clone with 8 cores, mutants
+       included. On a machine with two cores it will take about four times
+       as long.
 
 4 Weaknesses
 ============
@@ -122,6 +130,17 @@ helpers' probes, and are open.
      - A job that only signals a waiting job on a peer must follow the same
        designated-ring rule as jobs with WAIT. Found by reasoning, not
        model-checked.
+   * - DMA mutant rows
+     - The eight DMA rows (M25 to M32) are not in CI. Six are killed by
+       test-unit-dma. M25 (default of the completion slot) and M29 (in the
+       row walker) survive, and the two waivers that the specification
+       allows are taken by M07 and M12. M25 changes the tag on a cycle
+       without a completion and is probably equivalent at the ports; no
+       proof has been run. M29 needs analysis and a test.
+   * - Command-processor line coverage
+     - 87.8 % of lines in an early measurement (make coverage), below the
+       specification's 90 %. doc/coverage.rst lists the holes and the tests
+       that would reach them.
    * - Protocol-model run time
      - The abort configuration of the issue model ran for up to 221 s of
        its 300 s limit on a loaded machine (make model).

@@ -476,7 +476,7 @@ the same row.
      - stuck-at
      - ``test-unit-dma``
      - pending
-     - not run
+     - killed
    * - M29
      - dma
      - ``cpr_dma_rows.sv:72``
@@ -484,7 +484,7 @@ the same row.
      - stuck-at
      - ``test-unit-dma``
      - pending
-     - not run
+     - survived
    * - M30
      - dma
      - ``cpr_dma.sv:425``
@@ -492,7 +492,7 @@ the same row.
      - drop-not
      - ``test-unit-dma``
      - pending
-     - not run
+     - killed
    * - M31
      - dma
      - ``cpr_dma_st.sv:83``
@@ -500,7 +500,7 @@ the same row.
      - drop-term
      - ``test-unit-dma``
      - pending
-     - not run
+     - killed
    * - M32
      - dma
      - ``cpr_dma.sv:386``
@@ -508,11 +508,15 @@ the same row.
      - stuck-at
      - ``test-unit-dma``
      - pending
-     - not run
+     - killed
 
-The DMA rows were drawn last. Their status stays ``pending`` until M25 is
-settled, and rows shown as not run had not finished when this page was
-written.
+The DMA rows were drawn last and were run with
+``run_mutants.py --ids M25,...,M32``. Their status stays ``pending`` while
+M25 and M29 survive, because the two waivers allowed are taken by M07 and
+M12. M29 (``o_active`` of the row walker held low) is not yet analysed.
+
+Row M33 (``cpr_acc_lane.sv:148``, ``big_exp`` held at zero) replaced M19 and
+is killed by ``test-unit-acc`` (make mutants).
 
 Two rows of the second draw were removed because their copies did not build:
 ``cpr_ppa.sv:106`` (``mode_r <= '0``) and ``cpr_cmd_issue.sv:282``

@@ -108,27 +108,24 @@ and their adder trees) is part of ``u_mpa``, and ``u_mpa``, ``u_acc`` and
    ==============================  =============  ======  ===========  ============  ========
    Instance                        Module         Places  Cells (um2)  Macros (um2)  Share
    ==============================  =============  ======  ===========  ============  ========
-   u_cmd                           cpr_cmd        1           3,218.5         989.0    2.67 %
-   u_csr                           cpr_csr        1             515.1           0.0    0.43 %
-   u_dma                           cpr_dma        1           7,650.9           0.0    6.36 %
-   u_gbuf                          cpr_gbuf       1           5,520.0     176,120.5    4.59 %
-   g_core[*].u_core                cpr_core       2         103,255.9       7,582.0   85.80 %
-   g_core[*].u_core.u_mpa          cpr_mpa        2          85,796.0           0.0   71.29 %
-   g_core[*].u_core.u_mpa.u_array  cpr_mpa_array  2          56,224.6           0.0   46.72 %
-   g_core[*].u_core.u_acc          cpr_acc        2          11,316.2       7,582.0    9.40 %
-   g_core[*].u_core.u_ppa          cpr_ppa        2           5,879.9           0.0    4.89 %
-   Top-level logic                 cpr_npu        1             180.9           0.0    0.15 %
-   Total                                                    120,341.3     184,691.5  100.00 %
+   u_cmd                           cpr_cmd        1           3,642.9         989.0    2.95 %
+   u_csr                           cpr_csr        1             522.9           0.0    0.42 %
+   u_dma                           cpr_dma        1           7,681.9           0.0    6.23 %
+   u_gbuf                          cpr_gbuf       1           5,455.0     176,120.5    4.42 %
+   g_core[*].u_core                cpr_core       2         105,827.0       7,582.0   85.83 %
+   g_core[*].u_core.u_mpa          cpr_mpa        2          85,824.2           0.0   69.60 %
+   g_core[*].u_core.u_mpa.u_array  cpr_mpa_array  2          56,225.3           0.0   45.60 %
+   g_core[*].u_core.u_acc          cpr_acc        2          13,542.9       7,582.0   10.98 %
+   g_core[*].u_core.u_ppa          cpr_ppa        2           6,196.8           0.0    5.03 %
+   Top-level logic                 cpr_npu        1             174.9           0.0    0.14 %
+   Total                                                    123,304.6     184,691.5  100.00 %
    ==============================  =============  ======  ===========  ============  ========
 
-The design has 845,593 cells, of which 148,814 are flip-flops, and 168
+The design has 859,347 cells, of which 158,254 are flip-flops, and 168
 macros. The specification's units ``cpr_lut``, ``cpr_red`` and ``cpr_tmu``
-are not yet in the RTL, so their area is missing from the table.
-
-Outside the array, most of ``cpr_mpa`` (29,571 um2 for both cores) is the
-operand staging, chiefly the multiplexers that read the shadow tile of
-``cpr_mpa_stat``. The synthesis log estimates that these reads make 31 % of
-all gates before optimization.
+are not yet in the RTL, so their area is missing from the table. Outside the
+array, most of ``cpr_mpa`` is operand staging, chiefly the multiplexers that
+read the shadow tile of ``cpr_mpa_stat``.
 
 3.2 Share of the MAC Arrays and Accumulators
 --------------------------------------------
@@ -141,11 +138,11 @@ The specification requires the MAC arrays and accumulators to be at least
    ======================================  ============  =======  ======
    Counted units                           Cells (um2)   Share    Target
    ======================================  ============  =======  ======
-   cpr_mpa_array and cpr_acc               67,540.8      56.12 %  met
-   cpr_mpa and cpr_acc                     97,112.2      80.70 %  met
+   cpr_mpa_array and cpr_acc               69,768.2      56.58 %  met
+   cpr_mpa and cpr_acc                     99,367.1      80.59 %  met
    ======================================  ============  =======  ======
 
-The narrow reading has 1.12 points of margin. It will fall as ``cpr_lut``,
+The narrow reading has 1.58 points of margin. It will fall as ``cpr_lut``,
 ``cpr_red`` and ``cpr_tmu`` are added, so the target is not yet shown to
 hold for the complete design. The specification's limit of 6 % for
 ``cpr_lut`` with ``cpr_red`` cannot be measured until those units exist.
@@ -153,10 +150,10 @@ hold for the complete design. The specification's limit of 6 % for
 3.3 Reduced Build
 -----------------
 
-``make synth-reduced`` gives 17,042.0 um2 of standard cells and 23,004.0 um2
-of macros (114,442 cells). The array and accumulator share is 32.63 % there,
-because the control units do not shrink with the array. The reduced build
-serves layout only, and the area target applies to the full size.
+An earlier run of ``make synth-reduced`` gave 17,042.0 um2 of standard cells
+and 23,004.0 um2 of macros. It was not repeated after the last changes. The
+reduced build serves layout only, and the area target applies to the full
+size.
 
 4 Timing
 ========
@@ -164,171 +161,83 @@ serves layout only, and the area target applies to the full size.
 4.1 Worst Slack
 ---------------
 
-The full-size design misses the clock. Two figures are reported because the
-synthesis times the netlist in two ways. The layout estimate counts the
-buffers and sizing that layout repair will add. The path report times the
-netlist as written, with wires by fan-out and no repair, so it is the more
-pessimistic of the two.
+Two figures are reported, because the synthesis times the netlist in two
+ways. The layout estimate counts the buffers and sizing that layout repair
+will add. The path report times the netlist as written, with wires by
+fan-out and no repair, so it is the more pessimistic of the two. Neither is
+a sign-off figure, because place and route has not been run.
 
 .. table:: Setup timing at the slow corner (make synth)
 
-   ==========================================  ==============
+   ==========================================  ==================
    Figure                                      Value
-   ==========================================  ==============
-   Worst slack, layout estimate                -82 ps (3.7 %)
-   Worst slack, path report before repair      -305.2 ps
-   Total negative slack, path report           -433.4 ns
-   Failing endpoints, path report              5,019
-   ==========================================  ==============
+   ==========================================  ==================
+   Worst slack, layout estimate                +67 ps (met)
+   Worst slack, path report before repair      -364.4 ps (missed)
+   Total negative slack, path report           -305.5 ns
+   Failing endpoints, path report              1,799
+   ==========================================  ==================
 
-The failing endpoints lie in the units below.
+The failing endpoints of the path report lie in the units below.
 
 .. table:: Failing endpoints per unit (make synth)
 
    ======================  ============  =========
    Unit                    Worst slack   Endpoints
    ======================  ============  =========
-   g_core[*].u_core.u_acc  -305.2 ps     2,488
-   u_csr                   -280.8 ps     248
-   u_dma                   -279.4 ps     1,395
-   u_cmd                   -270.3 ps     464
-   g_core[*].u_core.u_ppa  -170.1 ps     40
+   u_dma                   -364.4 ps     1,414
    g_core[*].u_core.u_mpa  -160.8 ps     384
+   u_cmd                   -0.7 ps       1
    ======================  ============  =========
-
-Synthesis sizes every path only as fast as the clock needs, so many paths end
-close to zero slack and the order of the failing ones can change with any
-edit of the RTL. The reduced build meets the clock by the layout estimate
-with 4 ps to spare and fails by 290.9 ps in the path report (402 endpoints),
-mostly in ``cpr_cmd_decode`` and ``cpr_cmd_fetch`` (make synth-reduced).
 
 4.2 Critical Paths
 ------------------
 
-The failing endpoints were grouped by start and end register, and the ten
-groups with the worst slack are listed below with the stage that is too long
-and the change that would shorten it. Slacks are from the path report before
-repair.
+The failing endpoints were grouped by start and end register. The groups of
+the path report, each with the stage that is too long and the change that
+would shorten it, are listed below.
 
-.. list-table:: Ten worst path groups (make synth)
+.. list-table:: Failing path groups (make synth)
    :header-rows: 1
-   :widths: 4 9 22 30 35
+   :widths: 8 10 40 42
 
    * - Rank
      - Slack
-     - Start and end
-     - Logic on the path
-     - Proposed change
-   * - 1
-     - -305.2 ps
-     - ``u_acc.g_lane[*].u_lane.y_align_r`` to ``norm_shift_r``
-       (``cpr_acc_lane``, stage S3)
-     - 28-bit add of the aligned operands, count of leading sign bits over
-       the 29-bit sum, then the minimum with ``norm_max_r``.
-     - Register the sum and count the sign bits in the next stage, or count
-       them in parallel with the add by leading-zero anticipation. The
-       accumulator pipeline gains one stage, so the read-to-write distance
-       of the running-value buffer must be rechecked.
-   * - 2
-     - -280.8 ps
-     - ``i_rst_n`` to the stall counters ``stall_cnt_r`` of ``cpr_csr``
-     - The reset arrives at 666 ps and is used in combinational terms of
-       the engines (for example ``can_load`` in ``cpr_dma_rd``), from which
-       it reaches the stall signals and the 48-bit counter increment.
-     - Keep a registered reset state in each unit and use it in such terms,
-       so that these paths start at a flip-flop.
-   * - 3
-     - -279.4 ps
-     - ``i_rst_n`` to ``u_dma.u_rd.order_r`` (``cpr_dma_rd``)
-     - The reset term of ``can_load`` drives the load decision and the
-       write of the read-order table (fan-out over 100 before repair).
-     - As rank 2.
+     - Path
+     - Cause and fix
+   * - 1, 3, 7
+     - -364.4 ps
+     - ``i_axi_arready`` to ``u_dma/u_rd`` descriptor, order and free
+       registers
+     - The AR ready input, after its 666 ps input delay, selects the next
+       read slot through several levels of high fan-out logic. A register
+       slice on the AR channel would let the ready only advance one output
+       register.
+   * - 2, 5, 6, 9
+     - -205.6 ps
+     - ``i_stop_req`` to the same registers
+     - The quiesce input feeds the same issue decision. Registering it costs
+       one cycle of quiesce latency and removes the path.
    * - 4
-     - -274.6 ps
-     - ``x_frac_r`` to ``norm_shift_r`` (``cpr_acc_lane``, stage S3)
-     - As rank 1, started from the larger operand.
-     - As rank 1.
-   * - 5
-     - -270.3 ps
-     - Command buffer macro read in ``u_cmd.u_buf`` to
-       ``u_decode.a_span_r`` (``cpr_cmd_decode``, stage A)
-     - Read of the register-file macro (218 ps), opcode decode and selection
-       of the span fields of each command type, then the 16x16 products
-       ``count_a_m1 * pitch_a`` and ``count_b_m1 * pitch_b``.
-     - Register the selected span fields in stage A and form the two
-       products in a new stage before stage B, or register the macro read
-       data before the decode.
-   * - 6
-     - -264.1 ps
-     - ``y_align_r`` to ``lowered_r`` (``cpr_acc_lane``, stage S3)
-     - Add, sign-bit count and compare with ``norm_max_r``.
-     - As rank 1.
-   * - 7
-     - -243.5 ps
-     - ``norm_shift_r`` to ``res_exp_r`` (``cpr_acc_lane``, stage S4)
-     - 29-bit left shift by ``norm_shift_r``, round to nearest even with a
-       25-bit increment, compare of the rounded value with the carry and
-       half patterns, and the exponent fix-up.
-     - Register the shifted fraction with its guard and rest bits, and round
-       and fix the exponent in the next stage. The exponent
-       ``x_exp3_r + 1 - norm_shift_r`` can be computed in S3 beside the
-       count.
-   * - 8
-     - -232.2 ps
-     - ``u_fetch.desc_rd_r`` to ``u_fetch.ptr_r`` (``cpr_cmd_fetch``,
-       receive)
-     - Read of ``desc_r[desc_rd_r]``, ``rx_index`` add, compare with
-       ``rx_end_r`` for the drop decision, ``hdr_end`` add, compare with the
-       ring pointer, then the pointer update.
-     - Keep the descriptor of the burst being received in a register that is
-       loaded when ``desc_rd_r`` advances, count ``rx_index`` in a register,
-       and register ``hdr_valid`` and ``hdr_end`` so that the pointer jump
-       happens one cycle later.
-   * - 9
-     - -224.0 ps
-     - ``u_csr`` ring configuration (``ring_size_r``) to ``u_fetch.desc_r``
-       (``cpr_cmd_fetch``, request decision)
-     - Ring mask, slot, distance to the ring end and to the page, four
-       minimum operations, the burst test and the descriptor write enable,
-       all in one cycle.
-     - Compute the burst length of each ring into a register. A new request
-       waits for ``req_r`` to empty, so the registered value is never stale
-       when it is used.
-   * - 10
-     - -210.3 ps
-     - ``u_fetch.ptr_r`` to ``u_fetch.ptr_r`` (``cpr_cmd_fetch``, request
-       decision)
-     - The same burst computation as rank 9, from the ring pointer, and the
-       pointer add ``ptr_r + ring_burst``.
-     - As rank 9.
+     - -160.8 ps
+     - ``u_mpa/u_array/fan_elem_r`` to ``prod_r``
+     - Each operand flop drives 128 multiplier inputs. The RTL keeps four
+       copies, but synthesis merges equal registers, so the copies must be
+       kept by the synthesis script.
+   * - 8, 10
+     - -53.7 ps
+     - ``u_dma/u_rows/row_sys_r`` to itself
+     - The 40-bit row address add. Split the add over two cycles.
+   * - 11
+     - -0.7 ps
+     - ``u_cmd/u_decode/a_span_r`` to ``p_span_r``
+     - The decoder's partial products. Within the noise of the estimate.
 
-Further failing groups come from the same stages and from these:
-
-- ``i_rst_n`` to the read enables of the accumulator buffer macros
-  (``cpr_acc`` with ``cpr_ram_1r1w``, -202.7 ps). The last gate drives the
-  read enables of the 23 register-file macros of one buffer unbuffered
-  (856 ps before repair). Drive ``ren_in`` from a register, one copy per
-  group of macros, and keep the raw reset out of the macro enables
-  (``buf_we`` also gates with ``i_rst_n`` directly).
-- ``u_dma.u_st.push_ptr_r`` to the busy counters of ``cpr_csr``
-  (-201.8 ps): the busy term of the DMA passes into the 48-bit counter
-  increment. Register the busy and stall inputs of the counters.
-- ``u_ppa.u_requant.b_valid_r`` to ``part_r`` (``cpr_ppa_requant``,
-  stage S, -170.1 ps): ``b_valid_r`` selects the beat values of 16 lanes
-  (fan-out 384), then gap, clamp, 32-bit shift, guard and sticky. Register
-  the selected values and each lane's clamped shift in a stage of their own.
-- ``fan_elem_r`` to ``prod_r`` in ``cpr_mpa_array`` (-160.8 ps): an 8x8
-  product whose operand bits each drive eight lanes. This is fan-out before
-  repair. More operand copies (``FANOUT_LANES`` of 4) would remove it if
-  layout does not.
-- The accumulator alignment, stage S2 of ``cpr_acc_lane`` (``stage_r`` to
-  ``y_align_r`` and ``sticky_r``, down to -157.9 ps): exponent compare, swap,
-  saturation and the alignment shift. The exponent compare and swap can move
-  into a stage before the shift.
-- ``cpr_dma_rows`` address sums (``row_sys_r``, ``base_sys_r``): two 40-bit
-  stride adds and a multiplexer chosen by the inner count, close to the
-  clock in the reduced build. ``next_base_sys`` can be kept in a register,
-  because the base changes only at the end of an inner loop.
+The paths of the earlier snapshot in the accumulator lane, the requantizer,
+the register block and the fetcher were removed by pipelining the
+accumulator lane into six stages, splitting the requantizer's shift,
+registering the reset, the activity inputs and the fetch burst size, and
+giving the decoder's products a stage of their own.
 
 5 Checks
 ========
@@ -336,13 +245,13 @@ Further failing groups come from the same stages and from these:
 The netlist of ``make synth`` holds no latch, and the run found no
 combinational loop, no net with several drivers, no undriven net and no open
 input. The synthesis checked each of its steps from the RTL as read to the
-netlist (this is no equivalence proof). It warned that four reads by a
+netlist (this is no equivalence proof). It warned that reads by a
 signal index can pass the end of their array, where simulation gives x and
 the netlist any value:
 
-- ``has_work``, ``i_ring_cfg`` and ``stopped_r`` in ``cpr_cmd_fetch``,
-  indexed by the ring number of the round-robin loop;
-- ``mem_r`` (six entries) in ``cpr_ppa_wrq``, indexed by ``rd_ptr_r``.
+- ``mem_r`` (six entries) in ``cpr_ppa_wrq``, indexed by ``rd_ptr_r``;
+- ``i_core_push_ready`` in ``cpr_cmd_issue`` in the reduced build, indexed
+  by the core bit of a command, which the decoder limits to core 0.
 
 785 register bits were found constant and removed. Before repair 27,709 nets
 are over the slew limit and 595 over the capacitance limit, the worst of
@@ -354,7 +263,7 @@ them.
 
 - Timing rests on estimated wires and an ideal clock. Hold, the fast corner
   and layout are not covered here.
-- Synthesis ran at its default effort. A higher effort may close part of
-  the 82 ps, but failing paths are to be fixed in the RTL.
+- Synthesis ran at its default effort. Failing paths are to be fixed in the
+  RTL, not by effort or by relaxing the clock.
 - The area target is measured without ``cpr_lut``, ``cpr_red`` and
   ``cpr_tmu``.
