@@ -1,4 +1,6 @@
-// Cupar-NPU RTL file list, full-size build
+// ============================================================================
+// cpr_npu.f  RTL file list, full-size build
+// ============================================================================
 rtl/pkg/cpr_pkg.sv
 rtl/pkg/cpr_cmd_pkg.sv
 rtl/pkg/cpr_core_pkg.sv

@@ -1,4 +1,6 @@
-// Cupar-NPU RTL file list, reduced build (8x8 array, one core, two banks)
+// ============================================================================
+// cpr_npu_reduced.f  RTL file list, reduced build
+// ============================================================================
 +define+CPR_REDUCED
 rtl/pkg/cpr_pkg.sv
 rtl/pkg/cpr_cmd_pkg.sv
