@@ -151,12 +151,13 @@ TOP_CASES   := mm_i8i8_in1stat mm_i8i8_in0stat mm_i8i4_in1stat mm_i8i4_in0stat \
                rand_s1 rand_s2 rand_s3 rand_s4 err_malformed err_axi_then_clean store_order
 TOP_MODES   := mm_i8i8_in1stat--reset_mid mm_i8i4_in0stat--quiesce_reset \
                mm_partial--random_init rand_s1--backpressure rand_s2--backpressure \
-               mm_i8i8_in1stat--regs
+               rand_s3--backpressure store_order--backpressure \
+               err_axi_then_clean--backpressure mm_i8i8_in1stat--regs
 RED_CASES   := reduced_mm reduced_mm_in0stat
 SIM2_CASES  := $(TOP_CASES)
 SIM2_RED    := $(RED_CASES)
 SIM2_MODES  := mm_i8i8_in1stat--reset_mid mm_i8i4_in0stat--quiesce_reset \
-               rand_s1--backpressure mm_i8i8_in1stat--regs
+               rand_s1--backpressure store_order--backpressure mm_i8i8_in1stat--regs
 SIM2_RANDOM := mm_partial
 
 TOP_BIN     := $(BUILD)/top/Vtb_top
