@@ -262,7 +262,7 @@ job. The opcodes are listed below.
    0x03    TMATMUL    core           yes, zero init, MXINT8/FI32/no output
    0x04    POST       core (PPA)     no, rejected as unsupported
    0x05    REDUCE     core (PPA)     no, rejected as unsupported
-   0x06    TMU        tensor unit    no, rejected as unsupported
+   0x06    TMU        tensor unit    yes
    0x07    SYNC       command        no, rejected as unsupported
    0x08    FENCE      command        yes
    ======  =========  =============  ===========================================
@@ -513,13 +513,8 @@ REDUCE is not built yet.
 5.9 TMU
 -------
 
-TMU moves MXINT8 tile rows with their exponent bytes. Copy moves rows rows
-from (src_base, src_row) to (dst_base, dst_row), repeated count1 x count2
-times with the strides given in words. Zero fill writes rows of zero with the
-exponent -128 at the destination. V append inserts element BLOCK-wise: for
-each of count1 blocks, the source row (a block along channels) is merged into
-position dst_row of every row of the destination tile, and each merged block
-is the requantization of its exact merged values.
+TMU moves MXINT8 tile rows with their exponent bytes. Its fields are listed
+below.
 
 .. table:: TMU fields
 
@@ -530,15 +525,56 @@ is the requantization of its exact merged values.
    kind             dw0[9:8]     0 copy, 1 zero fill, 2 V append
    src_base         dw1[15:0]    Source tile
    src_row          dw1[20:16]   First source row
-   rows             dw1[26:21]   Rows per move, 1 to 32
+   rows             dw1[26:21]   Rows per move, 1 to BLOCK
    dst_base         dw2[15:0]    Destination tile
    dst_row          dw2[20:16]   First destination row, or append position
-   count1, count2   dw3          Repeats, at least 1 each
-   src_stride1, 2   dw4          Words
-   dst_stride1, 2   dw5          Words
+   count1, count2   dw3          Repeats, 1 or more each (bits 15:0, 31:16)
+   src_stride1, 2   dw4          Words (bits 15:0, 31:16)
+   dst_stride1, 2   dw5          Words (bits 15:0, 31:16)
    ===============  ===========  =============================================
 
-TMU is not built yet.
+A TMU command runs count2 x count1 moves, count1 innermost. Move (c1, c2)
+takes the source tile at src_base + c1 x src_stride1 + c2 x src_stride2 and
+the destination tile at dst_base + c1 x dst_stride1 + c2 x dst_stride2.
+
+**Copy** (kind 0) writes source rows src_row to src_row + rows - 1 into
+destination rows dst_row to dst_row + rows - 1. Each row word is copied, and
+the row's exponent byte is copied from byte src_row + r of the source tile's
+word 0 into byte dst_row + r of the destination tile's word 0. The other bytes
+of the destination exponent word keep their value. Head split and merge,
+reshape and concatenation are copies with suitable strides. Appending a K
+row to a K cache tile is a copy of one row to row dst_row.
+
+**Zero fill** (kind 1) writes destination rows dst_row to dst_row + rows - 1
+as zero and their exponent bytes as -128 (0x80). The source fields are not
+used and must be zero.
+
+**V append** (kind 2) merges one token into a V tile, whose rows are channels
+and whose blocks run along tokens. Source row src_row of the source tile holds
+the token's values for BLOCK channels with one exponent. For each destination
+row c from 0 to rows - 1, element dst_row of that row is replaced by element
+c of the source row, and the row is requantized: the merged block is the FI32
+to MXINT8 requantization (3.3, not masked) of the FI32 conversions (3.3) of
+its BLOCK exact values, the older ones at the row's old exponent and the new
+one at the source exponent. A new value beyond the block's range therefore
+raises the block exponent and rounds the older elements again, and a row
+whose older elements are all zero takes the exponent that requantization
+gives the new value alone. The requantized row and its exponent byte are
+written back. Rows at and beyond rows are not changed.
+
+The checks below make a TMU command malformed: a reserved kind (3), rows of 0
+or above BLOCK, src_row + rows or dst_row + rows above BLOCK for copy, rows
+above BLOCK for V append, a count of 0, a non-zero source field for zero fill,
+a tile reaching beyond the gbuf, or a source word range that meets the
+destination word range (both taken as the bounding ranges of the decoder's
+region sets). Source and destination may lie in one region, which is no
+hazard for the command itself.
+
+The tensor unit reads and writes one word a cycle on its own gbuf ports when
+no other port competes for the bank. Its release and completion events are
+both given when its last gbuf write has been performed. On an abort it
+issues no new read, writes back every word it has read, and then completes,
+so the command ends on a whole word.
 
 6 Command Processing
 ====================
