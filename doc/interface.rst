@@ -378,7 +378,8 @@ is OUT^T blocked along M.
 
 The tiles are run with the streamed operand's row groups outermost, the
 stationary operand's row groups in the middle and K blocks innermost. The
-accumulator is initialized to zero for the first K block. A batched TMATMUL
+accumulator starts as zero, as the causal mask or as a partial sum (init,
+below), and the first K block is added to it. A batched TMATMUL
 has up to three N segments that share IN0, M, K, the formats and all pitches.
 Each segment has its own N, IN1 base, output base, stationary choice and
 rotary enable, and runs in segment order. The fields are listed below.
@@ -413,8 +414,10 @@ rotary enable, and runs in segment order. The fields are listed below.
    out_pitch_k      dw4[31:16]   Shared by all segments
    out_pitch_g      dw5[15:0]
    init_base        dw5[31:16]   Partial-sum FI32 tensor base
-   init_a           dw6[15:0]    Partial-sum pitch_k, or query position
-   init_b           dw6[31:16]   Partial-sum pitch_g, or key position
+   init_a           dw6[15:0]    Partial-sum pitch_k, query position, or
+                                 rotary position of the first row
+   init_b           dw6[31:16]   Partial-sum pitch_g, key position, or
+                                 rotary cos and sin pitch_g
    seg s: n         dw(7+2s)     N of the segment, 1 to 4,096, bits 12:0
    seg s: in0_stat  dw(7+2s)     Bit 13, 1 when IN0 is stationary
    seg s: rotary    dw(7+2s)     Bit 14, rotary enable
@@ -440,13 +443,78 @@ the output's N coordinate, counted across the segments in order, and a vector
 along M by its M coordinate. The hardware picks lane or row indexing from
 each segment's stationary choice. Rotary and combine may not both be enabled.
 
+**Causal init** (init 1). Output element (m, n), for row m of IN0 and row n
+of the segment's IN1, starts as the mask code where the key position
+init_b + n is above the query position init_a + m, and as zero elsewhere. The
+rule is the same whichever operand is stationary. A row whose every key is
+masked stays the mask code through the accumulation (3.2) and through every
+post-processing stage, requantizes to -128 in a masked output, is the mask
+code in an FI32 output, and gives -- as the later stages of a softmax -- a
+row maximum equal to the mask code, an exponential of exactly zero and a row
+sum of zero.
+
+**Partial-sum init** (init 2). Output tile (i, j) starts as the FI32 tile at
+init_base + i x init_b + j x init_a, on the output's grid and orientation,
+with the FI32 tile layout (4.1). Its values must be normalized (3.2), or
+the mask code, which stays the mask code. The first K block is added to it
+by the add rule.
+
 The checks below make a TMATMUL malformed: a field out of range, a core not
 present, a reserved code (init 3, out_fmt 3, function above 4, combine 3), a
-pitch below the tile size it holds, or any tile of an operand, the output or
-the partial sum reaching beyond the gbuf. Init modes other than zero, the
-post-processing stages (bias, rescale, rotary, function, combine) and more
-than one segment are not built yet, and a TMATMUL that uses them is rejected
-as unsupported.
+pitch below the tile size it holds, any tile of an operand, the output, the
+partial sum, a vector or a post-processing tensor reaching beyond the gbuf,
+init 1 or 2 with more than one segment, rotary on a segment with IN0
+stationary or with init other than 0, and rotary together with combine.
+Features that are specified but not built yet are rejected as unsupported;
+the table of 5.1 and the known-issues list say which.
+
+5.6.1 Post-Processing Stages
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every value of a TMATMUL output tile, or of a POST input tensor, passes the
+stages below in this order. Each stage is enabled by the command and is
+computed exactly and rounded once by the rules of 3.2. The mask code passes
+every stage unchanged and requantizes to -128.
+
+1. **Input.** The accumulator value, or for POST the gbuf tensor converted
+   to FI32 (3.3, with the masked decode of -128 when in_masked is set).
+2. **Bias.** v + b, or v - b when bias_negate is set (the negation of b is
+   exact; the negated mask code is the mask code).
+3. **Rescale.** v x s.
+4. **Rotary.** On each pair of output columns (2i, 2i + 1) of a row, with
+   values x and y: x' = x c - y s and y' = x s + y c, each rounded once,
+   where c and s are the cos and sin elements at column 2i (the elements at
+   odd columns are not used). If x or y is the mask code, both pass
+   unchanged.
+5. **Function.** exp, reciprocal, inverse square root or SiLU through the
+   table engine (cpr_lut).
+6. **Combine.** v x t (multiply, for gating) or v + t (add, for a residual),
+   where t is the element of the combine tensor at the same output
+   position, converted to FI32 (3.3, not masked).
+7. **Output.** Requantization to MXINT8 (3.3, masked when out_masked is
+   set), the FI32 value, or nothing.
+
+**Operands.** b and s come from bias_arg and scale_arg by their mode: an
+FI32 immediate (mode 3), or an FI32 vector (4.2) at bits 15:0 of the field,
+indexed by the output's N coordinate (mode 1) or its M coordinate (mode 2).
+For a TMATMUL, N counts across the segments in order, so segment s's column
+n has index n plus the N of the segments before it. For POST, a tensor of
+rows x blocks, the N coordinate of element i of block k is k x BLOCK + i and
+the M coordinate is the row.
+
+The combine tensor is an MXINT8 tensor at aux_a with the output's tile grid,
+orientation and pitches (out_pitch_k, out_pitch_g), so tile (i, j) of it is
+at aux_a + i x out_pitch_g + j x out_pitch_k.
+
+The cos and sin tensors of rotary are MXINT8 tensors at aux_a and aux_b
+with one row per token position and the segment's N columns, stored as full
+tiles: tile (g, k) at base + g x init_b + k x (BLOCK + 1), so init_b is
+their pitch_g. Output row m of the command uses row init_a + m, so init_a is
+the position of the command's first token. Rotary is allowed only with IN1
+stationary, where the output is blocked along N, and with init 0.
+
+**Rates.** The PPA takes 16 values a cycle through bias, rescale, function,
+combine and MXINT8 output, and eight a cycle with rotary or FI32 output.
 
 5.7 POST
 --------
@@ -481,8 +549,17 @@ a function table. Its fields are listed below.
    aux_a, aux_b     dw15         As TMATMUL
    ===============  ===========  =============================================
 
+POST reads tile (g, k) of its input, for row group g and block k, at
+in_base + g x in_pitch_g + k x in_pitch_k, as an MXINT8 tile or, with
+in_fi32, an FI32 tile of the same rows. It runs the stages of 5.6.1 except
+rotary (dw1 bit 31 is reserved) and writes tile (g, k) of the output at
+out_base + g x out_pitch_g + k x out_pitch_k. out_fmt none is malformed for
+POST unless table_load is set. A POST whose output is its input, with the
+same base, pitches and format, runs in place; any other overlap of input and
+output gives results that are not specified.
+
 A table load is issued to core 0 only. It reads the table's words from
-in_base (the count of words is fixed per function). POST is not built yet.
+in_base (the count of words is fixed per function).
 
 5.8 REDUCE
 ----------
