@@ -30,6 +30,7 @@ rtl/ctrl/cpr_cmd_decode.sv
 rtl/ctrl/cpr_cmd_fetch.sv
 rtl/ctrl/cpr_cmd_issue.sv
 rtl/ctrl/cpr_cmd_queues.sv
+rtl/ctrl/cpr_cmd_sb.sv
 rtl/ctrl/cpr_cmd_sync.sv
 rtl/ctrl/cpr_csr.sv
 rtl/mem/cpr_dma.sv

@@ -167,12 +167,8 @@ module cpr_cmd
   logic        [RING_PTR_W-1:0] dec_index;
   logic                         dec_last;
   logic                         dec_meta_first;
-
-  // The region sets wait for the scoreboard, which is not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   region_set_t                  dec_rd_regions;
   region_set_t                  dec_wr_regions;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   cpr_cmd_decode #(
     .META_W(META_W)
@@ -198,7 +194,7 @@ module cpr_cmd
   assign {dec_ring, dec_index, dec_meta_first, dec_last} = dec_meta;
 
   // ==========================================================================
-  // Issue, tags and jobs
+  // Issue, scoreboard, tags and jobs
   // ==========================================================================
   logic                       dma_push_valid;
   logic                       dma_push_ready;
@@ -227,6 +223,8 @@ module cpr_cmd
     .i_index          (dec_index),
     .i_malformed      (dec_malformed),
     .i_unsupported    (dec_unsupported),
+    .i_rd_regions     (dec_rd_regions),
+    .i_wr_regions     (dec_wr_regions),
     .o_dma_push_valid (dma_push_valid),
     .i_dma_push_ready (dma_push_ready),
     .o_core_push_valid(core_push_valid),

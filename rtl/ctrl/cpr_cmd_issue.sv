@@ -1,5 +1,5 @@
 // ============================================================================
-// cpr_cmd_issue.sv  In-order issue, tags, jobs and abort
+// cpr_cmd_issue.sv  In-order issue, scoreboard, tags, jobs and abort
 // ============================================================================
 module cpr_cmd_issue
   import cpr_pkg::*;
@@ -22,6 +22,8 @@ module cpr_cmd_issue
   input  logic     [RING_PTR_W-1:0] i_index,
   input  logic                      i_malformed,
   input  logic                      i_unsupported,
+  input  region_set_t               i_rd_regions,
+  input  region_set_t               i_wr_regions,
 
   // Engine queues
   output logic       o_dma_push_valid,
@@ -107,6 +109,7 @@ module cpr_cmd_issue
   logic       [NUM_TAGS-1:0] release_hit;
   logic       [NUM_TAGS-1:0] complete_hit;
   logic       [NUM_TAGS-1:0] started_hit;
+  logic       [NUM_TAGS-1:0] flush_hit;
 
   assign release_ev[0]  = i_dma_release;
   assign complete_ev[0] = i_dma_complete;
@@ -136,6 +139,9 @@ module cpr_cmd_issue
       end
     end
   end
+
+  // Queued commands leave in the abort flush, started ones release normally
+  assign flush_hit = o_flush ? (queued_r & ~started_hit) : '0;
 
   // ==========================================================================
   // Job state
@@ -179,6 +185,7 @@ module cpr_cmd_issue
   logic                    start_job;
   logic                    push;
   logic                    fence_pass;
+  logic                    hazard;
   logic                    poison_hit;
   logic                    poison_log;
   logic                    decode_abort;
@@ -199,7 +206,12 @@ module cpr_cmd_issue
     end else if (to_tmu) begin
       engine_ready = i_tmu_push_ready;
     end else if (to_core) begin
-      engine_ready = i_core_push_ready[core_sel];
+      // A core bit past the last core selects none, and the decoder rejects it
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (core_sel == CORE_W'(c)) begin
+          engine_ready = i_core_push_ready[c];
+        end
+      end
     end
   end
 
@@ -231,7 +243,7 @@ module cpr_cmd_issue
         consume    = tags_idle;
         fence_pass = tags_idle;
       end else begin
-        consume = tag_free && engine_ready && !abort_event;
+        consume = tag_free && engine_ready && !hazard && !abort_event;
         push    = consume;
       end
     end
@@ -244,6 +256,25 @@ module cpr_cmd_issue
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core_push
     assign o_core_push_valid[c] = push && to_core && (core_sel == CORE_W'(c));
   end
+
+  // ==========================================================================
+  // Region scoreboard
+  // ==========================================================================
+  logic [NUM_TAGS-1:0] sb_held;
+  logic                sb_empty;
+
+  cpr_cmd_sb u_sb (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_rd_regions(i_rd_regions),
+    .i_wr_regions(i_wr_regions),
+    .o_hazard    (hazard),
+    .i_alloc     (push),
+    .i_alloc_tag (free_tag),
+    .i_clear     (release_hit | flush_hit),
+    .o_held      (sb_held),
+    .o_empty     (sb_empty)
+  );
 
   // ==========================================================================
   // Abort
@@ -332,7 +363,7 @@ module cpr_cmd_issue
         if (release_hit[t]) begin
           released_r[t] <= 1'b1;
         end
-        if (complete_hit[t] || (o_flush && queued_r[t] && !started_hit[t])) begin
+        if (complete_hit[t] || flush_hit[t]) begin
           busy_r[t]     <= 1'b0;
           queued_r[t]   <= 1'b0;
           released_r[t] <= 1'b0;
@@ -487,5 +518,19 @@ module cpr_cmd_issue
   a_queued_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (queued_r & ~busy_r) == '0 && (released_r & ~busy_r) == '0);
+
+  // Regions are held from issue to release only
+  a_held_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (sb_held & ~busy_r) == '0 && (sb_held & released_r) == '0);
+
+  a_abort_leaves_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_done |-> sb_empty);
+
+  a_job_end_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_end |-> sb_empty);
+
+  a_idle_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tags_idle |-> sb_empty);
 
 endmodule

@@ -8,6 +8,7 @@ rtl/ctrl/cpr_cmd_buf.sv
 rtl/ctrl/cpr_cmd_decode.sv
 rtl/ctrl/cpr_cmd_fetch.sv
 rtl/ctrl/cpr_cmd_queues.sv
+rtl/ctrl/cpr_cmd_sb.sv
 rtl/ctrl/cpr_cmd_issue.sv
 rtl/ctrl/cpr_cmd.sv
 dv/unit/cmd/cmd_ref_pkg.sv
