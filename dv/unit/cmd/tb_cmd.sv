@@ -123,7 +123,7 @@ module tb_cmd;
   endtask
 
   // Every engine command carries a unique id (DMA sys_addr_lo, TMATMUL
-  // bias_arg with bias off)
+  // bias_arg with bias off, TMU source strides with counts of one)
   typedef struct {
     int ring;
     int job;        // global job number
@@ -207,7 +207,64 @@ module tb_cmd;
 
   function automatic int unsigned cmd_id(cmd_t c);
     if (c[7:0] == 8'h02) return int'(fld(c, 1, 0, 32));
+    if (c[7:0] == 8'h06) return int'(fld(c, 4, 0, 32));
     return int'(fld(c, 13, 0, 32));
+  endfunction
+
+  // One-word DMA transfer at a gbuf word, or one word in each of count
+  // regions from there
+  function automatic cmd_t build_dma_at(int unsigned id, bit store, int unsigned addr,
+                                        int unsigned count = 1);
+    cmd_t c;
+    c = '0;
+    put(c, 0, 0, 8, 8'h02);
+    put(c, 0, 8, 1, store);
+    put(c, 1, 0, 32, id);
+    put(c, 3, 0, 16, addr);
+    put(c, 4, 0, 16, WORD_BYTES);
+    put(c, 5, 0, 16, count);
+    put(c, 5, 16, 16, 1);
+    put(c, 8, 0, 16, REGION_WORDS);
+    return c;
+  endfunction
+
+  // TMATMUL with M = N = K = 1: both inputs at in_addr, the output at out_addr
+  function automatic cmd_t build_mm_at(int unsigned id, int core, int unsigned in_addr,
+                                       int unsigned out_addr);
+    cmd_t c;
+    c = '0;
+    put(c, 0, 0, 8, 8'h03);
+    put(c, 0, 8, 1, core);
+    put(c, 1, 0, 13, 1);
+    put(c, 1, 16, 8, 1);
+    put(c, 2, 0, 16, in_addr);
+    put(c, 7, 0, 13, 1);
+    put(c, 7, 16, 16, in_addr + 2);
+    put(c, 8, 0, 16, out_addr);
+    put(c, 13, 0, 32, id);
+    return c;
+  endfunction
+
+  // TMU copy (kind 0) or append (kind 2) of one row
+  function automatic cmd_t build_tmu_at(int unsigned id, int kind, int unsigned src_addr,
+                                        int unsigned dst_addr);
+    cmd_t c;
+    c = '0;
+    put(c, 0, 0, 8, 8'h06);
+    put(c, 0, 8, 2, kind);
+    put(c, 1, 0, 16, src_addr);
+    put(c, 1, 21, 6, 1);
+    put(c, 2, 0, 16, dst_addr);
+    put(c, 3, 0, 16, 1);
+    put(c, 3, 16, 16, 1);
+    put(c, 4, 0, 32, id);
+    return c;
+  endfunction
+
+  // TMU copy between random gbuf words
+  function automatic cmd_t build_tmu(int unsigned id);
+    return build_tmu_at(id, chance(70) ? 0 : 2, pick(0, GBUF_WORDS - 64),
+                        pick(0, GBUF_WORDS - 64));
   endfunction
 
   // Build a job of body commands (not counting the JOB) for a ring. The
@@ -243,7 +300,9 @@ module tb_cmd;
         cmd_info_t   ci;
         int unsigned id;
         id = next_id++;
-        c = chance(50) ? build_dma(id, chance(50)) : build_tmatmul(id);
+        if (chance(50)) c = build_dma(id, chance(50));
+        else if (chance(75)) c = build_tmatmul(id);
+        else c = build_tmu(id);
         ci.ring = r;
         ci.job = jn;
         ci.pos = p;
@@ -417,6 +476,8 @@ module tb_cmd;
   bit          dma_err_sent;
   int unsigned slow;  // extra engine delay
   int unsigned capacity                                         [NUM_ENG];
+  bit          stall_engine                                     [NUM_ENG];
+  bit          hold_release;  // no release until cleared, then one per engine
 
   function automatic int unsigned work_delay(int unsigned base);
     return base + pick(0, 6 + slow);
@@ -460,7 +521,7 @@ module tb_cmd;
       // Take commands
       if (dma_valid && dma_ready)
         accept(0, dma_issue.tag, cmd_id(cmd_t'(dma_issue.cmd)), dma_issue.cmd.store);
-      if (tmu_valid && tmu_ready) fail("the tensor unit received a command");
+      if (tmu_valid && tmu_ready) accept(1, tmu_issue.tag, cmd_id(cmd_t'(tmu_issue.cmd)), 0);
       for (int c = 0; c < NUM_CORES; c++) begin
         if (core_valid[c] && core_ready[c]) begin
           if (core_issue[c].cmd[8] != 1'(c)) fail("TMATMUL sent to the wrong core");
@@ -494,7 +555,7 @@ module tb_cmd;
           end
         end
         for (int i = 0; i < work[e].size(); i++) begin
-          if (!work[e][i].released && work[e][i].release_at <= cycle) begin
+          if (!work[e][i].released && work[e][i].release_at <= cycle && !hold_release) begin
             if (work[e][i].fail && !dma_err_sent) begin
               dma_err <= '{
                 valid: 1'b1,
@@ -520,10 +581,10 @@ module tb_cmd;
         core_complete[c] <= cpl[2+c];
       end
 
-      dma_ready <= chance(70) && work[0].size() < capacity[0];
-      tmu_ready <= chance(50);
+      dma_ready <= chance(70) && work[0].size() < capacity[0] && !stall_engine[0];
+      tmu_ready <= chance(50) && work[1].size() < capacity[1] && !stall_engine[1];
       for (int c = 0; c < NUM_CORES; c++) begin
-        core_ready[c] <= chance(70) && work[2+c].size() < capacity[2+c];
+        core_ready[c] <= chance(70) && work[2+c].size() < capacity[2+c] && !stall_engine[2+c];
       end
     end
   end
@@ -542,7 +603,7 @@ module tb_cmd;
       abort_q <= 1'b0;
     end else begin
       bit pushed;
-      pushed = dut.dma_push_valid;
+      pushed = dut.dma_push_valid || dut.tmu_push_valid;
       for (int c = 0; c < NUM_CORES; c++) pushed |= dut.core_push_valid[c];
       abort_q <= abort;
       // Commands still queued at the end of an abort were removed
@@ -595,6 +656,203 @@ module tb_cmd;
     end
   end
 
+  // ==========================================================================
+  // Scoreboard reference: hazards against commands not yet released
+  // ==========================================================================
+  // A command must not issue while an earlier command that has not released
+  // writes a region it reads or writes, or reads a region it writes. An event
+  // counts from the cycle after it, and a command that reads and writes one
+  // region does not wait for itself. A command with no such hazard, a free
+  // tag and room in its queue must issue at once.
+  typedef enum int {
+    HZ_RAW = 0,
+    HZ_WAR = 1,
+    HZ_WAW = 2
+  } hazard_e;
+
+  localparam int unsigned NUM_CLASSES = 3;  // DMA, core, TMU
+
+  bit          ref_busy     [NUM_TAGS];
+  bit          ref_queued   [NUM_TAGS];
+  bit          ref_holds    [NUM_TAGS];
+  region_set_t ref_rd       [NUM_TAGS];
+  region_set_t ref_wr       [NUM_TAGS];
+  int          ref_class    [NUM_TAGS];
+  int unsigned wait_cycles  [3][NUM_CLASSES][NUM_CLASSES];  // type, holder, waiter
+  int unsigned multi_release_cycles;
+  int unsigned self_rw_issued;
+  int unsigned last_release_cycle;
+  int unsigned last_push_cycle;
+  int unsigned all_release_cycle;
+  int unsigned push_cycle        [int unsigned];
+
+  function automatic int class_of(logic [7:0] opcode);
+    case (opcode)
+      8'h02:   return 0;
+      8'h06:   return 2;
+      default: return 1;
+    endcase
+  endfunction
+
+  // Hazard types of a command against one holder
+  function automatic bit [2:0] hazards_with(region_set_t rd, region_set_t wr, int t);
+    bit [2:0] h;
+    h[HZ_RAW] = (rd & ref_wr[t]) != '0;
+    h[HZ_WAR] = (wr & ref_rd[t]) != '0;
+    h[HZ_WAW] = (wr & ref_wr[t]) != '0;
+    return h;
+  endfunction
+
+  function automatic bit ref_hazard(region_set_t rd, region_set_t wr);
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (ref_holds[t] && hazards_with(rd, wr, t) != '0) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic int unsigned total_waits(hazard_e h);
+    int unsigned n;
+    n = 0;
+    for (int a = 0; a < int'(NUM_CLASSES); a++) begin
+      for (int b = 0; b < int'(NUM_CLASSES); b++) n += wait_cycles[h][a][b];
+    end
+    return n;
+  endfunction
+
+  task automatic ref_counters_init();
+    foreach (wait_cycles[h, a, b]) wait_cycles[h][a][b] = 0;
+    multi_release_cycles = 0;
+    self_rw_issued = 0;
+    last_release_cycle = 0;
+    last_push_cycle = 0;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        ref_busy[t]   = 0;
+        ref_queued[t] = 0;
+        ref_holds[t]  = 0;
+      end
+    end else begin
+      bit         pushed;
+      bit         engine_cmd;
+      bit         room;
+      bit         tag_free;
+      logic [7:0] opcode;
+      int         cls;
+      verdict_t   v;
+      tag_event_t rel[NUM_ENG];
+      tag_event_t cpl[NUM_ENG];
+      tag_event_t st [NUM_ENG];
+      int         releases;
+
+      pushed = dut.dma_push_valid || dut.tmu_push_valid;
+      for (int c = 0; c < NUM_CORES; c++) pushed |= dut.core_push_valid[c];
+      opcode     = dut.dec_cmd[7:0];
+      cls        = class_of(opcode);
+      engine_cmd = opcode == 8'h02 || opcode == 8'h03 || opcode == 8'h06;
+      v          = check(dut.dec_cmd, 0);
+
+      // Issue in this cycle
+      if (pushed) begin
+        for (int t = 0; t < NUM_TAGS; t++) begin
+          if (ref_holds[t] && hazards_with(v.rd, v.wr, t) != '0) begin
+            fail($sformatf("command %0d issued with hazards %b against tag %0d",
+                           cmd_id(dut.dec_cmd), hazards_with(v.rd, v.wr, t), t));
+          end
+        end
+        if (ref_busy[dut.push_tag]) fail($sformatf("tag %0d allocated while in use", dut.push_tag));
+        if ((v.rd & v.wr) != '0) self_rw_issued++;
+        last_push_cycle = cycle;
+        push_cycle[cmd_id(dut.dec_cmd)] = cycle;
+      end else if (dut.dec_valid && !dut.dec_first && !dut.u_issue.discard_r && !abort &&
+                   engine_cmd && !v.malformed && !dut.u_issue.i_malformed &&
+                   !dut.u_issue.i_unsupported && !host_abort && !dma_err.valid &&
+                   !dut.ferr_valid) begin
+        room = 1'b0;
+        case (cls)
+          0: room = dut.dma_push_ready;
+          2: room = dut.tmu_push_ready;
+          default: begin
+            for (int c = 0; c < NUM_CORES; c++) begin
+              if (dut.dec_cmd[8] == 1'(c)) room = dut.core_push_ready[c];
+            end
+          end
+        endcase
+        tag_free = 1'b0;
+        for (int t = 0; t < NUM_TAGS; t++) tag_free |= !ref_busy[t];
+        if (!ref_hazard(v.rd, v.wr)) begin
+          if (room && tag_free) begin
+            fail($sformatf("command %0d held at issue with no hazard", cmd_id(dut.dec_cmd)));
+          end
+        end else begin
+          for (int t = 0; t < NUM_TAGS; t++) begin
+            if (ref_holds[t]) begin
+              bit [2:0] h;
+              h = hazards_with(v.rd, v.wr, t);
+              for (int k = 0; k < 3; k++) if (h[k]) wait_cycles[k][ref_class[t]][cls]++;
+            end
+          end
+        end
+      end
+
+      // Engine events of this cycle
+      rel[0] = dma_release;
+      cpl[0] = dma_complete;
+      st[0]  = '{valid: dma_valid && dma_ready, tag: dma_issue.tag};
+      rel[1] = tmu_release;
+      cpl[1] = tmu_complete;
+      st[1]  = '{valid: tmu_valid && tmu_ready, tag: tmu_issue.tag};
+      for (int c = 0; c < NUM_CORES; c++) begin
+        rel[2+c] = core_release[c];
+        cpl[2+c] = core_complete[c];
+        st[2+c]  = '{valid: core_valid[c] && core_ready[c], tag: core_issue[c].tag};
+      end
+      releases = 0;
+      for (int e = 0; e < NUM_ENG; e++) begin
+        if (st[e].valid) ref_queued[st[e].tag] = 0;
+        if (rel[e].valid) begin
+          if (!ref_holds[rel[e].tag]) fail($sformatf("release of tag %0d not held", rel[e].tag));
+          ref_holds[rel[e].tag] = 0;
+          releases++;
+        end
+        if (cpl[e].valid) begin
+          ref_busy[cpl[e].tag]  = 0;
+          ref_holds[cpl[e].tag] = 0;
+        end
+      end
+      if (releases >= 2) multi_release_cycles++;
+      if (releases == NUM_ENG) all_release_cycle = cycle;
+      if (releases != 0) last_release_cycle = cycle;
+
+      // Abort: commands not started leave with their regions
+      if (abort) begin
+        for (int t = 0; t < NUM_TAGS; t++) begin
+          if (ref_queued[t]) begin
+            ref_busy[t]   = 0;
+            ref_queued[t] = 0;
+            ref_holds[t]  = 0;
+          end
+        end
+      end
+
+      if (pushed) begin
+        ref_busy[dut.push_tag]   = 1;
+        ref_queued[dut.push_tag] = 1;
+        ref_holds[dut.push_tag]  = 1;
+        ref_rd[dut.push_tag]     = v.rd;
+        ref_wr[dut.push_tag]     = v.wr;
+        ref_class[dut.push_tag]  = cls;
+      end
+
+      // With no tag in use, nothing holds a region
+      if (abort_done || (!busy && !abort)) begin
+        if (!dut.u_issue.u_sb.o_empty) fail("scoreboard not empty with no tag in use");
+      end
+    end
+  end
+
   // Interrupts and error log
   always @(posedge clk) begin
     if (rst_n) begin
@@ -642,6 +900,8 @@ module tb_cmd;
     capacity[0] = 6;
     capacity[1] = 1;
     for (int c = 0; c < NUM_CORES; c++) capacity[2+c] = 1;
+    for (int e = 0; e < NUM_ENG; e++) stall_engine[e] = 0;
+    hold_release = 0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -999,6 +1259,237 @@ module tb_cmd;
     check_counts(unsupported ? "unsupported" : "malformed");
   endtask
 
+  // ==========================================================================
+  // Scoreboard scenarios
+  // ==========================================================================
+  function automatic int unsigned raddr(int region, int offset = 0);
+    return region * REGION_WORDS + offset;
+  endfunction
+
+  // Post a job of the given commands on a ring, without interrupts
+  task automatic post_body(int r, cmd_t body[$], output int jn);
+    job_t j;
+    cmd_t head;
+    cmd_t cmds[$];
+    int   fence_pos;
+    jn = jobs.size();
+    j.ring = r;
+    j.start = int'(host_tail[r]);
+    j.length = body.size() + 1;
+    j.irq = 0;
+    j.fence_irqs = 0;
+    head = '0;
+    put(head, 0, 0, 8, 8'h01);
+    put(head, 1, 0, 16, body.size() + 1);
+    cmds.push_back(head);
+    fence_pos = -1;
+    foreach (body[i]) begin
+      if (body[i][7:0] == 8'h08) begin
+        fence_pos = i + 1;
+      end else begin
+        cmd_info_t ci;
+        ci.ring = r;
+        ci.job = jn;
+        ci.pos = i + 1;
+        ci.fence_pos = fence_pos;
+        ci.index = (j.start + i + 1) % 65536;
+        ci.stale = 0;
+        ci.pushed = 0;
+        ci.started = 0;
+        ci.completed = 0;
+        info[cmd_id(body[i])] = ci;
+        j.ids.push_back(cmd_id(body[i]));
+      end
+      cmds.push_back(body[i]);
+    end
+    jobs.push_back(j);
+    write_ring(r, cmds);
+    expect_jobs_done[r]++;
+    set_tail(r, host_tail[r] + cmds.size());
+  endtask
+
+  // A command of one class (0 DMA, 1 core, 2 TMU) that reads region rd and
+  // writes region wr. A core or TMU command given only one of them uses the
+  // spare region, and a DMA command is a store if it only reads.
+  function automatic cmd_t build_access(int cls, int rd, int wr, int spare);
+    int unsigned id;
+    id = next_id++;
+    case (cls)
+      0: return (wr >= 0) ? build_dma_at(id, 0, raddr(wr, 8)) : build_dma_at(id, 1, raddr(rd, 8));
+      1:
+      return build_mm_at(id, pick(0, NUM_CORES - 1), raddr((rd >= 0) ? rd : spare),
+                         raddr((wr >= 0) ? wr : spare, 16));
+      default:
+      return build_tmu_at(id, 0, raddr((rd >= 0) ? rd : spare, 32),
+                          raddr((wr >= 0) ? wr : spare, 40));
+    endcase
+  endfunction
+
+  // Every hazard type between every pair of queues: the later command waits
+  // at issue until the earlier one releases
+  task automatic test_hazard_pairs();
+    string names[3] = '{"RAW", "WAR", "WAW"};
+    reset_all(6, 6);
+    slow = 20;
+    for (int h = 0; h < 3; h++) begin
+      for (int a = 0; a < int'(NUM_CLASSES); a++) begin
+        for (int b = 0; b < int'(NUM_CLASSES); b++) begin
+          cmd_t        body[$];
+          int          x;
+          int          jn;
+          int unsigned prior;
+          x = pick(0, 15);
+          case (h)
+            HZ_RAW: begin
+              body.push_back(build_access(a, -1, x, 20));
+              body.push_back(build_access(b, x, -1, 24));
+            end
+            HZ_WAR: begin
+              body.push_back(build_access(a, x, -1, 21));
+              body.push_back(build_access(b, -1, x, 25));
+            end
+            default: begin
+              body.push_back(build_access(a, -1, x, 22));
+              body.push_back(build_access(b, -1, x, 26));
+            end
+          endcase
+          prior = wait_cycles[h][a][b];
+          // Releases are held until the later command has reached issue
+          hold_release = 1;
+          post_body(0, body, jn);
+          do @(posedge clk);
+          while (!(dut.dec_valid && cmd_id(dut.dec_cmd) == cmd_id(body[1])) && cycle < WATCHDOG);
+          repeat (4) @(posedge clk);
+          hold_release = 0;
+          wait_jobs(5000);
+          check_all_issued(jn);
+          if (wait_cycles[h][a][b] == prior) begin
+            fail($sformatf("no %s wait of class %0d behind class %0d", names[h], b, a));
+          end
+        end
+      end
+    end
+    check_counts("hazard pairs");
+  endtask
+
+  // Writers on every engine release in one cycle, and a store that reads all
+  // their regions issues in the next
+  task automatic test_multi_release();
+    cmd_t        body[$];
+    int          jn;
+    int unsigned store_id;
+    int unsigned prior;
+    bit          ready;
+    reset_all(6, 6);
+    hold_release = 1;
+    body.push_back(build_dma_at(next_id++, 0, raddr(1)));
+    for (int c = 0; c < NUM_CORES; c++) begin
+      body.push_back(build_mm_at(next_id++, c, raddr(20), raddr(2 + c)));
+    end
+    body.push_back(build_tmu_at(next_id++, 0, raddr(21), raddr(2 + NUM_CORES)));
+    store_id = next_id++;
+    body.push_back(build_dma_at(store_id, 1, raddr(1), NUM_ENG));
+    prior = multi_release_cycles;
+    post_body(0, body, jn);
+    // Wait until every engine holds its writer and the store waits at issue
+    do begin
+      @(posedge clk);
+      ready = dut.dec_valid && cmd_id(dut.dec_cmd) == store_id;
+      for (int e = 0; e < NUM_ENG; e++) begin
+        ready &= work[e].size() == 1 && work[e][0].release_at <= cycle;
+      end
+    end while (!ready && cycle < WATCHDOG);
+    repeat (5) @(posedge clk);
+    if (info[store_id].pushed) fail("store issued before its regions were released");
+    hold_release = 0;
+    wait_jobs(5000);
+    check_all_issued(jn);
+    if (multi_release_cycles == prior) fail("no cycle with several releases");
+    if (push_cycle[store_id] != all_release_cycle + 1) begin
+      fail($sformatf("store issued in cycle %0d, releases in cycle %0d", push_cycle[store_id],
+                     all_release_cycle));
+    end
+    check_counts("multi release");
+  endtask
+
+  // Commands that read and write one region issue against the state before
+  // their own allocation, and later commands wait for them
+  task automatic test_read_write_region();
+    cmd_t        body[$];
+    int          jn;
+    int unsigned prior_self;
+    int unsigned prior_waw;
+    int unsigned prior_raw;
+    reset_all(6, 6);
+    slow = 20;
+    body.push_back(build_mm_at(next_id++, 0, raddr(6), raddr(6, 32)));
+    body.push_back(build_dma_at(next_id++, 0, raddr(6, 48)));
+    body.push_back(build_tmu_at(next_id++, 2, raddr(21), raddr(6, 56)));
+    body.push_back(build_dma_at(next_id++, 1, raddr(6, 56)));
+    body.push_back(build_tmu_at(next_id++, 2, raddr(21), raddr(6, 56)));
+    prior_self = self_rw_issued;
+    prior_waw  = wait_cycles[HZ_WAW][1][0];
+    prior_raw  = wait_cycles[HZ_RAW][2][0];
+    post_body(0, body, jn);
+    wait_jobs(5000);
+    check_all_issued(jn);
+    if (self_rw_issued != prior_self + 3) begin
+      fail($sformatf("%0d read-and-write commands issued, expected 3",
+                     self_rw_issued - prior_self));
+    end
+    if (wait_cycles[HZ_WAW][1][0] == prior_waw) fail("load did not wait for the core");
+    if (wait_cycles[HZ_RAW][2][0] == prior_raw) fail("store did not wait for the TMU");
+    check_counts("read and write one region");
+  endtask
+
+  // Host abort with queued commands holding regions: they leave with their
+  // regions, and the next job uses the same regions at once
+  task automatic test_abort_held();
+    cmd_t body[$];
+    int   jn;
+    int   jn2;
+    int   waiting_id;
+    int   load_ids[$];
+    reset_all(6, 6);
+    slow = 40;
+    stall_engine[0] = 1;
+    body.push_back(build_mm_at(next_id++, 0, raddr(22), raddr(9)));
+    for (int r = 5; r <= 8; r++) begin
+      load_ids.push_back(next_id);
+      body.push_back(build_dma_at(next_id++, 0, raddr(r)));
+    end
+    waiting_id = next_id;
+    body.push_back(build_mm_at(next_id++, 0, raddr(5), raddr(10)));
+    body.push_back(build_dma_at(next_id++, 1, raddr(10)));
+    post_body(0, body, jn);
+    expect_jobs_done[0]--;
+    do @(posedge clk);
+    while (!(dut.dec_valid && cmd_id(dut.dec_cmd) == waiting_id && info[load_ids[3]].pushed) &&
+           cycle < WATCHDOG);
+    repeat (5) @(posedge clk);
+    host_abort <= 1'b1;
+    @(posedge clk);
+    host_abort <= 1'b0;
+    @(posedge clk);
+    expect_errs.push_back(entry(ERR_HOST_ABORT, 0, host_abort_index, '0, AXI_RESP_OKAY));
+    if (!abort) fail("host abort did not abort");
+    wait (abort_done);
+    @(posedge clk);
+    stall_engine[0] = 0;
+    foreach (load_ids[i]) if (info[load_ids[i]].started) fail("a queued load started");
+    if (info[waiting_id].pushed) fail("the waiting TMATMUL issued before the abort");
+
+    body.delete();
+    body.push_back(build_dma_at(next_id++, 0, raddr(5)));
+    body.push_back(build_dma_at(next_id++, 0, raddr(9)));
+    body.push_back(build_mm_at(next_id++, 0, raddr(5), raddr(10)));
+    body.push_back(build_dma_at(next_id++, 1, raddr(10)));
+    post_body(0, body, jn2);
+    wait_jobs(20000);
+    check_all_issued(jn2);
+    check_counts("abort with held regions");
+  endtask
+
   // Sync counters are plain registers
   task automatic test_sync_counters();
     reset_all(6, 6);
@@ -1036,6 +1527,7 @@ module tb_cmd;
     sync_wr_id = '0;
     sync_wr_data = '0;
     for (int r = 0; r < NUM_RINGS; r++) ring_cfg[r] = '0;
+    ref_counters_init();
 
     test_sync_counters();
     $display("tb_cmd: sync counters done, %0d errors", errors);
@@ -1056,9 +1548,21 @@ module tb_cmd;
     test_bad_command(0);
     test_bad_command(1);
     $display("tb_cmd: bad commands done, %0d errors", errors);
+    test_hazard_pairs();
+    $display("tb_cmd: hazard pairs done, %0d errors", errors);
+    test_multi_release();
+    $display("tb_cmd: multi release done, %0d errors", errors);
+    test_read_write_region();
+    $display("tb_cmd: read and write one region done, %0d errors", errors);
+    test_abort_held();
+    $display("tb_cmd: abort with held regions done, %0d errors", errors);
     test_random(20);
     $display("tb_cmd: random jobs done, %0d errors", errors);
 
+    $display({"tb_cmd: hazard waits RAW %0d WAR %0d WAW %0d, %0d multi-release cycles, ",
+              "%0d read-and-write commands"},
+             total_waits(HZ_RAW), total_waits(HZ_WAR), total_waits(HZ_WAW), multi_release_cycles,
+             self_rw_issued);
     if (errors == 0) begin
       $display("PASS tb_cmd: %0d cycles, %0d commands issued, %0d fetch requests, %0d fetch errors",
                cycle, issued_total, fetch_requests, fetch_errors_sent);
@@ -1068,6 +1572,10 @@ module tb_cmd;
       $fatal(1, "tb_cmd failed");
     end
   end
+
+  // The decoder rejects TMU commands as unsupported until the tensor unit is
+  // built, so that verdict is lifted here for them to reach their queue
+  initial force dut.u_issue.i_unsupported = dut.dec_unsupported && (dut.dec_cmd[7:0] != 8'h06);
 
   initial begin
     wait (cycle >= WATCHDOG);
