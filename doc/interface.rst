@@ -614,25 +614,27 @@ JOB command inside a job is malformed.
 6.2 Issue
 ---------
 
-Commands issue in order, at most one a cycle. A command issues when its
-engine can take it. The engine queues hold four DMA commands, two commands
-for each core and two for the tensor unit, not yet taken by their engine. An
-engine takes a command when it starts it, and the DMA tracks its started
-commands itself. Each issued command takes one of
-16 tags, which is freed by the engine's completion event. Every engine
-reports two events per tag. Release means that the command's last gbuf access
-has been performed in its bank. Completion means that the command has no
-effect left outside the NPU. For a store that is its last write response.
-FENCE, SIGNAL and job end wait for completion of every earlier command of the
-job.
+Commands issue in order, at most one a cycle. A command issues when a tag is
+free, its engine can take it and the region scoreboard (6.3) finds no hazard
+for it. Later commands wait behind a command that cannot issue.
+The engine queues hold four DMA commands, two commands for each core and two
+for the tensor unit, not yet taken by their engine. An engine takes a command
+when it starts it, and the DMA tracks its started commands itself. Each
+issued command takes one of 16 tags, which is freed by the engine's
+completion event. Every engine reports two events per tag. Release means
+that the command's last gbuf access has been performed in its bank.
+Completion means that the command has no effect left outside the NPU. For a
+store that is its last write response. FENCE, SIGNAL and job end wait for
+completion of every earlier command of the job.
 
 The decoder derives from each command the set of gbuf regions that it reads
 and the set that it writes, as the bounding word range of each operand
 divided into regions of 512 words. A 33rd pseudo-region stands for the
-function tables. The region scoreboard that will use these sets is not built
-yet. Until then software separates every gbuf hazard between engines with a
-FENCE: a load and a later TMATMUL on its data, a TMATMUL and a later store of
-its output, and any two commands that write or read the same region.
+function tables. The scoreboard orders every gbuf hazard between commands,
+whether they run on one engine or on different ones. A program therefore
+needs no FENCE between a load and a TMATMUL on its data, between a TMATMUL
+and a store of its output, or between any two commands that read or write
+the same region.
 
 Hazards in system memory are not tracked. Any two system-memory transfers
 that overlap and of which at least one is a store must be separated by a
@@ -641,8 +643,29 @@ FENCE, because writes on different AXI IDs are not ordered.
 6.3 Scoreboard and Sync Rules
 -----------------------------
 
+The scoreboard holds, for each of the 33 regions, a writer valid bit with the
+tag of its writer and one reader bit per tag. A command that issues becomes
+the writer of every region it writes and sets its reader bit in every region
+it reads. It holds these entries until its release. A command waits at issue
+while one of its regions conflicts with an earlier command that has not yet
+released, as in the table below. Readers share a region. Because release
+follows the last gbuf access, a store frees its region once its data has been
+read, before its write responses return.
+
+.. table:: Hazards checked at issue
+
+   =====================  =========================  ==========  ============
+   New command            Earlier command            Hazard      Outcome
+   =====================  =========================  ==========  ============
+   Reads a region         Writes it                  RAW         Waits
+   Writes a region        Writes it                  WAW         Waits
+   Writes a region        Reads it                   WAR         Waits
+   Reads a region         Reads it                   none        Issues
+   =====================  =========================  ==========  ============
+
 The rules below were settled with the protocol models (Protocol Models,
-section 5) and bind the scoreboard and sync logic when they are built.
+section 5). The scoreboard follows them as built, and they bind the sync
+logic when it is built.
 
 * The hazard check and the tag allocation of a command take place in one
   issue cycle against the registered scoreboard. A command that reads and
@@ -654,7 +677,9 @@ section 5) and bind the scoreboard and sync logic when they are built.
 * FENCE and job end take no tag and wait until no tag of the job is in use.
 * In the cycle an abort is taken, issue stops and every command not yet
   started is removed with its regions cleared and its tag freed. A command
-  that starts in that cycle counts as started.
+  that starts in that cycle counts as started. Started commands keep their
+  regions until they release, so the scoreboard is empty when the aborted
+  job ends.
 * WAIT reads the registered counter, so a signal that arrives in one cycle
   satisfies a WAIT from the next. The counter's next value is the count plus
   the increment minus the decrement, so a signal and a WAIT in one cycle lose
