@@ -28,6 +28,13 @@ module cpr_dma_rows
   output logic        o_active
 );
 
+  // Split of the system address between its two adds
+  localparam int unsigned SYS_LO_W = 20;
+  localparam int unsigned SYS_HI_W = AXI_ADDR_W - SYS_LO_W;
+
+  typedef logic [SYS_LO_W-1:0] sys_lo_t;
+  typedef logic [SYS_HI_W-1:0] sys_hi_t;
+
   // ==========================================================================
   // Command state
   // ==========================================================================
@@ -43,8 +50,12 @@ module cpr_dma_rows
   logic [31:0]           sys_stride2_r;
   gaddr_t                gbuf_stride1_r;
   gaddr_t                gbuf_stride2_r;
-  logic [AXI_ADDR_W-1:0] row_sys_r;
-  logic [AXI_ADDR_W-1:0] base_sys_r;
+  sys_lo_t               row_lo_r;
+  sys_hi_t               row_hi_r;
+  logic                  row_carry_r;
+  sys_lo_t               base_lo_r;
+  sys_hi_t               base_hi_r;
+  logic                  base_carry_r;
   gaddr_t                row_gaddr_r;
   gaddr_t                base_gaddr_r;
 
@@ -52,8 +63,11 @@ module cpr_dma_rows
   logic                  emit;
   logic                  last_row;
   logic                  stage_ready;
-  logic [AXI_ADDR_W-1:0] next_sys;
-  logic [AXI_ADDR_W-1:0] next_base_sys;
+  logic [SYS_LO_W:0]     next_lo;
+  sys_hi_t               next_hi;
+  logic [SYS_LO_W:0]     next_base_lo;
+  sys_hi_t               next_base_hi;
+  logic [AXI_ADDR_W-1:0] row_sys;
   gaddr_t                next_gaddr;
   gaddr_t                next_base_gaddr;
 
@@ -75,10 +89,19 @@ module cpr_dma_rows
   // Row addresses
   // ==========================================================================
   // Both candidates are summed in parallel so that one add sits in the path.
-  assign next_base_sys   = base_sys_r + AXI_ADDR_W'(sys_stride2_r);
+  // The 40-bit system address is held as two halves and the carry out of the
+  // last low add, which reaches the high half one row later. The address of
+  // the current row is the high half plus that carry, beside the low half.
+  assign next_base_lo    = {1'b0, base_lo_r} + {1'b0, sys_stride2_r[SYS_LO_W-1:0]};
+  assign next_base_hi    = base_hi_r + sys_hi_t'(sys_stride2_r[31:SYS_LO_W]) +
+                           sys_hi_t'(base_carry_r);
   assign next_base_gaddr = base_gaddr_r + gbuf_stride2_r;
-  assign next_sys   = (inner_r == '0) ? next_base_sys : row_sys_r + AXI_ADDR_W'(sys_stride1_r);
+  assign next_lo    = (inner_r == '0) ? next_base_lo :
+                      {1'b0, row_lo_r} + {1'b0, sys_stride1_r[SYS_LO_W-1:0]};
+  assign next_hi    = (inner_r == '0) ? next_base_hi :
+                      row_hi_r + sys_hi_t'(sys_stride1_r[31:SYS_LO_W]) + sys_hi_t'(row_carry_r);
   assign next_gaddr = (inner_r == '0) ? next_base_gaddr : row_gaddr_r + gbuf_stride1_r;
+  assign row_sys    = {row_hi_r + sys_hi_t'(row_carry_r), row_lo_r};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -103,17 +126,23 @@ module cpr_dma_rows
       sys_stride2_r  <= i_issue.cmd.sys_stride2;
       gbuf_stride1_r <= gaddr_t'(i_issue.cmd.gbuf_stride1);
       gbuf_stride2_r <= gaddr_t'(i_issue.cmd.gbuf_stride2);
-      row_sys_r      <= {i_issue.cmd.sys_addr_hi, i_issue.cmd.sys_addr_lo};
-      base_sys_r     <= {i_issue.cmd.sys_addr_hi, i_issue.cmd.sys_addr_lo};
+      {row_hi_r, row_lo_r}   <= {i_issue.cmd.sys_addr_hi, i_issue.cmd.sys_addr_lo};
+      {base_hi_r, base_lo_r} <= {i_issue.cmd.sys_addr_hi, i_issue.cmd.sys_addr_lo};
+      row_carry_r    <= 1'b0;
+      base_carry_r   <= 1'b0;
       row_gaddr_r    <= gaddr_t'(i_issue.cmd.gbuf_addr);
       base_gaddr_r   <= gaddr_t'(i_issue.cmd.gbuf_addr);
     end else if (emit) begin
-      row_sys_r   <= next_sys;
+      row_lo_r    <= next_lo[SYS_LO_W-1:0];
+      row_carry_r <= next_lo[SYS_LO_W];
+      row_hi_r    <= next_hi;
       row_gaddr_r <= next_gaddr;
       if (inner_r == '0) begin
         inner_r      <= count1_r;
         outer_r      <= outer_r - 16'd1;
-        base_sys_r   <= next_base_sys;
+        base_lo_r    <= next_base_lo[SYS_LO_W-1:0];
+        base_carry_r <= next_base_lo[SYS_LO_W];
+        base_hi_r    <= next_base_hi;
         base_gaddr_r <= next_base_gaddr;
       end else begin
         inner_r <= inner_r - 16'd1;
@@ -135,16 +164,16 @@ module cpr_dma_rows
 
   always_comb begin
     bytes_m1  = bytes_r - 16'd1;
-    last_lane = {1'b0, row_sys_r[WORD_OFS_W-1:0]} + {1'b0, bytes_m1[WORD_OFS_W-1:0]};
-    end_lane  = {1'b0, row_sys_r[WORD_OFS_W-1:0]} + {1'b0, bytes_r[WORD_OFS_W-1:0]};
+    last_lane = {1'b0, row_sys[WORD_OFS_W-1:0]} + {1'b0, bytes_m1[WORD_OFS_W-1:0]};
+    end_lane  = {1'b0, row_sys[WORD_OFS_W-1:0]} + {1'b0, bytes_r[WORD_OFS_W-1:0]};
 
     geo_nxt            = '0;
-    geo_nxt.beat       = row_sys_r[AXI_ADDR_W-1:WORD_OFS_W];
-    geo_nxt.ofs        = row_sys_r[WORD_OFS_W-1:0];
+    geo_nxt.beat       = row_sys[AXI_ADDR_W-1:WORD_OFS_W];
+    geo_nxt.ofs        = row_sys[WORD_OFS_W-1:0];
     geo_nxt.tail       = bytes_r[WORD_OFS_W-1:0];
     geo_nxt.end_ofs    = end_lane[WORD_OFS_W-1:0];
     geo_nxt.extra_beat = last_lane[WORD_OFS_W];
-    geo_nxt.extra_word = (row_sys_r[WORD_OFS_W-1:0] != '0) && !last_lane[WORD_OFS_W];
+    geo_nxt.extra_word = (row_sys[WORD_OFS_W-1:0] != '0) && !last_lane[WORD_OFS_W];
     geo_nxt.beats      = beats_t'(bytes_m1[15:WORD_OFS_W]) +
                          (last_lane[WORD_OFS_W] ? beats_t'(2) : beats_t'(1));
     geo_nxt.gaddr      = row_gaddr_r;
