@@ -36,8 +36,10 @@ module cpr_mpa_array
   // ==========================================================================
   // Operand fan-out
   // ==========================================================================
-  elem_t [FANOUT_COPIES-1:0][BLOCK-1:0] fan_elem_r;
-  bexp_t [FANOUT_COPIES-1:0]            fan_exp_r;
+  // Each copy feeds FANOUT_LANES lanes. The copies are equal, so they carry
+  // keep to stop synthesis from joining them back into one register.
+  (* keep *) elem_t [FANOUT_COPIES-1:0][BLOCK-1:0] fan_elem_r;
+  (* keep *) bexp_t [FANOUT_COPIES-1:0]            fan_exp_r;
   logic  [    LANE_STAGES:0]            side_valid_r;
   side_t                                side_r       [LANE_STAGES+1];
 
