@@ -824,3 +824,9 @@ AW, finishes the W beats of accepted writes and drives ``o_idle_ack`` high
 once every read and write has retired. Commands keep issuing to the engines,
 whose gbuf work goes on. When ``i_stop_req`` falls, work resumes where it
 stopped.
+
+The stop request is registered inside, so it takes effect one cycle after it
+is sampled. Counting from the first edge that samples ``i_stop_req`` high as
+edge 0, an AR or AW can still be raised at edge 0 but at no later edge, and
+``o_idle_ack`` rises at edge 1 at the earliest. ``o_idle_ack`` falls at the
+first edge that samples ``i_stop_req`` low.

@@ -148,6 +148,20 @@ module cpr_dma
   logic             st_stall;
   logic             gbwr_stall;
   logic             live;
+  logic             stop_r;
+
+  // ==========================================================================
+  // Stop request
+  // ==========================================================================
+  // The port is registered before it reaches the issue logic, so the quiesce
+  // takes effect one cycle after the input rises.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stop_r <= 1'b0;
+    end else begin
+      stop_r <= i_stop_req;
+    end
+  end
 
   // ==========================================================================
   // Command intake and rows
@@ -235,7 +249,7 @@ module cpr_dma
     .i_fetch_valid  (fetch_valid),
     .i_fetch        (fetch_burst),
     .o_fetch_ready  (fetch_ready),
-    .i_stop         (i_stop_req),
+    .i_stop         (stop_r),
     .o_axi_arid     (o_axi_arid),
     .o_axi_araddr   (o_axi_araddr),
     .o_axi_arlen    (o_axi_arlen),
@@ -298,7 +312,7 @@ module cpr_dma
     .i_store_valid  (burst_valid && burst.store),
     .i_store        (burst),
     .o_store_ready  (store_ready),
-    .i_stop         (i_stop_req),
+    .i_stop         (stop_r),
     .o_axi_awid     (o_axi_awid),
     .o_axi_awaddr   (o_axi_awaddr),
     .o_axi_awlen    (o_axi_awlen),
@@ -417,19 +431,21 @@ module cpr_dma
   logic idle_r;
   logic quiet;
 
-  // A fetch request held back by the stop request has no burst in flight and
-  // does not keep the engine from going idle.
+  // A fetch request or read address held back by the stop request has no
+  // burst in flight and does not keep the engine from going idle. A held read
+  // address goes out as soon as the stop request falls, so the acknowledge
+  // drops in that cycle.
   assign quiet = rd_idle && wr_idle && st_idle && gbwr_idle;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       idle_r <= 1'b0;
     end else begin
-      idle_r <= i_stop_req && quiet;
+      idle_r <= stop_r && quiet;
     end
   end
 
-  assign o_idle  = idle_r;
+  assign o_idle  = idle_r && stop_r;
   assign o_busy  = live || rows_active || split_active || fetch_active || !quiet ||
                    row_valid || (row_count != '0);
   assign o_stall = rd_stall || wr_stall || st_stall || gbwr_stall ||

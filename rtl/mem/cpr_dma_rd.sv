@@ -87,6 +87,7 @@ module cpr_dma_rd
   logic                     load;
   axi_id_t                  load_id;
   dma_rd_desc_t             load_desc;
+  logic                     skid_valid_r;
 
   always_comb begin
     alloc = '0;
@@ -97,9 +98,10 @@ module cpr_dma_rd
     end
   end
 
-  // Command fetch goes ahead of data reads.
-  assign can_load      = !i_stop && (free_r != '0) &&
-                         (!o_axi_arvalid || i_axi_arready);
+  // Command fetch goes ahead of data reads. A burst is taken while the
+  // second entry of the AR slice is empty, so the AR ready input only moves
+  // the slice and never reaches the slot selection.
+  assign can_load      = !i_stop && (free_r != '0) && !skid_valid_r;
   assign o_fetch_ready = can_load;
   assign o_load_ready  = can_load && !i_fetch_valid;
   assign load_fetch    = i_fetch_valid && can_load;
@@ -125,33 +127,72 @@ module cpr_dma_rd
   // ==========================================================================
   // AR channel
   // ==========================================================================
+  // Two-entry register slice. While the stop request is high an entry that
+  // has not yet been shown on the port is held back, and it does not count
+  // as outstanding.
+  typedef struct packed {
+    axi_id_t    id;
+    beat_addr_t beat;
+    len_t       len;
+    rslot_t     slot;
+  } ar_entry_t;
+
   logic                   ar_valid_r;
-  axi_id_t                ar_id_r;
-  beat_addr_t             ar_beat_r;
-  len_t                   ar_len_r;
+  logic                   ar_shown_r;
+  ar_entry_t              ar_r;
+  ar_entry_t              skid_r;
+  ar_entry_t              ar_load;
+  logic                   ar_accept;
+  logic                   ar_open;
+  logic [AXI_MAX_RD-1:0]  ar_held;
+
+  assign ar_load.id   = load_id;
+  assign ar_load.beat = load_desc.beat;
+  assign ar_load.len  = load_fetch ? i_fetch.len : i_load.len;
+  assign ar_load.slot = alloc;
+
+  assign o_axi_arvalid = ar_valid_r && (ar_shown_r || !i_stop);
+  assign ar_accept     = o_axi_arvalid && i_axi_arready;
+  assign ar_open       = !ar_valid_r || ar_accept;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ar_valid_r <= 1'b0;
-    end else if (load) begin
-      ar_valid_r <= 1'b1;
-    end else if (i_axi_arready) begin
-      ar_valid_r <= 1'b0;
+      ar_valid_r   <= 1'b0;
+      ar_shown_r   <= 1'b0;
+      skid_valid_r <= 1'b0;
+    end else begin
+      if (ar_open) begin
+        ar_valid_r   <= skid_valid_r || load;
+        skid_valid_r <= 1'b0;
+      end else if (load) begin
+        skid_valid_r <= 1'b1;
+      end
+      ar_shown_r <= o_axi_arvalid && !i_axi_arready;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (load) begin
-      ar_id_r   <= load_id;
-      ar_beat_r <= load_desc.beat;
-      ar_len_r  <= load_fetch ? i_fetch.len : i_load.len;
+    if (ar_open) begin
+      ar_r <= skid_valid_r ? skid_r : ar_load;
+    end
+    if (!skid_valid_r) begin
+      skid_r <= ar_load;
     end
   end
 
-  assign o_axi_arvalid = ar_valid_r;
-  assign o_axi_arid    = ar_id_r;
-  assign o_axi_araddr  = {ar_beat_r, WORD_OFS_W'(0)};
-  assign o_axi_arlen   = 8'(ar_len_r);
+  always_comb begin
+    ar_held = '0;
+    if (ar_valid_r && !o_axi_arvalid) begin
+      ar_held[ar_r.slot] = 1'b1;
+    end
+    if (skid_valid_r) begin
+      ar_held[skid_r.slot] = 1'b1;
+    end
+  end
+
+  assign o_axi_arid    = ar_r.id;
+  assign o_axi_araddr  = {ar_r.beat, WORD_OFS_W'(0)};
+  assign o_axi_arlen   = 8'(ar_r.len);
   assign o_issue       = load_data;
   assign o_issue_slot  = i_load.cslot;
 
@@ -187,6 +228,42 @@ module cpr_dma_rd
   end
 
   // ==========================================================================
+  // Descriptor stage
+  // ==========================================================================
+  // The read slot of a beat is found in stage A and its descriptor is
+  // registered beside the beat in stage D, so that the row state below starts
+  // from a register rather than from the slot and descriptor selects.
+  rslot_t                 a_slot;
+  logic                   a_retire_burst;
+  logic                   d_valid_r;
+  axi_id_t                d_id_r;
+  word_t                  d_data_r;
+  axi_resp_e              d_resp_r;
+  logic                   d_last_r;
+  dma_rd_desc_t           d_desc_r;
+
+  assign a_slot         = head_r[a_id_r];
+  assign a_retire_burst = a_valid_r && a_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      d_valid_r <= 1'b0;
+    end else begin
+      d_valid_r <= a_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (a_valid_r) begin
+      d_id_r   <= a_id_r;
+      d_data_r <= a_data_r;
+      d_resp_r <= a_resp_r;
+      d_last_r <= a_last_r;
+      d_desc_r <= desc_r[a_slot];
+    end
+  end
+
+  // ==========================================================================
   // Beat decode
   // ==========================================================================
   // All bursts of a row share an ID, so the per-ID carry holds the previous
@@ -196,39 +273,35 @@ module cpr_dma_rd
   gaddr_t                 gnext_r [AXI_NUM_IDS];
   word_t                  carry_r [AXI_NUM_IDS];
 
-  rslot_t                 a_slot;
-  dma_rd_desc_t           a_desc;
-  logic                   a_row_first;
-  logic                   a_row_last;
-  logic                   a_main;
-  logic                   a_extra;
-  gaddr_t                 a_base;
-  gaddr_t                 a_base_inc;
-  logic [WORD_BYTES-1:0]  a_keep;
-  logic                   a_error;
-  axi_resp_e              a_err_resp;
-  logic                   a_err_push;
-  logic                   a_retire_burst;
+  logic                   d_row_first;
+  logic                   d_row_last;
+  logic                   d_main;
+  logic                   d_extra;
+  gaddr_t                 d_base;
+  gaddr_t                 d_base_inc;
+  logic [WORD_BYTES-1:0]  d_keep;
+  logic                   d_error;
+  axi_resp_e              d_err_resp;
+  logic                   d_err_push;
+  logic                   d_retire_burst;
 
-  assign a_slot         = head_r[a_id_r];
-  assign a_desc         = desc_r[a_slot];
-  assign a_row_first    = start_r[a_id_r] && a_desc.first;
-  assign a_row_last     = a_last_r && a_desc.last;
-  assign a_main         = (a_desc.ofs == '0) || !a_row_first;
-  assign a_extra        = (a_desc.ofs != '0) && a_row_last && a_desc.extra_word;
-  assign a_base         = a_row_first ? a_desc.gaddr : gnext_r[a_id_r];
-  assign a_base_inc     = a_base + 1'b1;
-  assign a_retire_burst = a_valid_r && a_last_r;
+  assign d_row_first    = start_r[d_id_r] && d_desc_r.first;
+  assign d_row_last     = d_last_r && d_desc_r.last;
+  assign d_main         = (d_desc_r.ofs == '0) || !d_row_first;
+  assign d_extra        = (d_desc_r.ofs != '0) && d_row_last && d_desc_r.extra_word;
+  assign d_base         = d_row_first ? d_desc_r.gaddr : gnext_r[d_id_r];
+  assign d_base_inc     = d_base + 1'b1;
+  assign d_retire_burst = d_valid_r && d_last_r;
 
   always_comb begin
     for (int i = 0; i < WORD_BYTES; i++) begin
-      a_keep[i] = (a_desc.tail == '0) || (ofs_t'(i) < a_desc.tail);
+      d_keep[i] = (d_desc_r.tail == '0) || (ofs_t'(i) < d_desc_r.tail);
     end
   end
 
-  assign a_error    = (err_r[a_id_r] != AXI_RESP_OKAY) || a_resp_r[1];
-  assign a_err_resp = (err_r[a_id_r] != AXI_RESP_OKAY) ? err_r[a_id_r] : a_resp_r;
-  assign a_err_push = a_retire_burst && a_error && !a_desc.fetch;
+  assign d_error    = (err_r[d_id_r] != AXI_RESP_OKAY) || d_resp_r[1];
+  assign d_err_resp = (err_r[d_id_r] != AXI_RESP_OKAY) ? err_r[d_id_r] : d_resp_r;
+  assign d_err_push = d_retire_burst && d_error && !d_desc_r.fetch;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort_done) begin
@@ -236,12 +309,12 @@ module cpr_dma_rd
       for (int i = 0; i < AXI_NUM_IDS; i++) begin
         err_r[i] <= AXI_RESP_OKAY;
       end
-    end else if (a_valid_r) begin
-      start_r[a_id_r] <= a_last_r;
-      if (a_last_r) begin
-        err_r[a_id_r] <= AXI_RESP_OKAY;
-      end else if (err_r[a_id_r] == AXI_RESP_OKAY && a_resp_r[1]) begin
-        err_r[a_id_r] <= a_resp_r;
+    end else if (d_valid_r) begin
+      start_r[d_id_r] <= d_last_r;
+      if (d_last_r) begin
+        err_r[d_id_r] <= AXI_RESP_OKAY;
+      end else if (err_r[d_id_r] == AXI_RESP_OKAY && d_resp_r[1]) begin
+        err_r[d_id_r] <= d_resp_r;
       end
     end
   end
@@ -249,9 +322,9 @@ module cpr_dma_rd
   // A fetch burst can sit between two bursts of a row on the same ID, so its
   // beats leave the row state alone.
   always_ff @(posedge i_clk) begin
-    if (a_valid_r && !a_desc.fetch) begin
-      carry_r[a_id_r] <= a_data_r;
-      gnext_r[a_id_r] <= a_main ? a_base_inc : a_base;
+    if (d_valid_r && !d_desc_r.fetch) begin
+      carry_r[d_id_r] <= d_data_r;
+      gnext_r[d_id_r] <= d_main ? d_base_inc : d_base;
     end
   end
 
@@ -311,17 +384,17 @@ module cpr_dma_rd
     if (!i_rst_n) begin
       o_fetch_rsp.valid <= 1'b0;
     end else begin
-      o_fetch_rsp.valid <= a_valid_r && a_desc.fetch;
+      o_fetch_rsp.valid <= d_valid_r && d_desc_r.fetch;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    o_fetch_rsp.last <= a_last_r && a_desc.fetch_last;
-    o_fetch_rsp.resp <= a_resp_r;
-    o_fetch_rsp.data <= a_data_r;
+    o_fetch_rsp.last <= d_last_r && d_desc_r.fetch_last;
+    o_fetch_rsp.resp <= d_resp_r;
+    o_fetch_rsp.data <= d_data_r;
   end
 
-  assign o_fetch_done = a_retire_burst && a_desc.fetch;
+  assign o_fetch_done = d_retire_burst && d_desc_r.fetch;
 
   // ==========================================================================
   // Realignment pipeline
@@ -362,23 +435,23 @@ module cpr_dma_rd
       b_valid_r <= 1'b0;
       c_valid_r <= 1'b0;
     end else begin
-      b_valid_r <= a_valid_r;
+      b_valid_r <= d_valid_r;
       c_valid_r <= b_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    b_main_r       <= a_main && !a_desc.fetch;
-    b_extra_r      <= a_extra && !a_desc.fetch;
-    b_hi_r         <= a_desc.ofs == '0;
-    b_retire_r     <= a_retire_burst && !a_desc.fetch;
-    b_cslot_r      <= a_desc.cslot;
-    b_main_addr_r  <= a_base;
-    b_extra_addr_r <= a_main ? a_base_inc : a_base;
-    b_main_keep_r  <= (a_row_last && !a_extra) ? a_keep : '1;
-    b_extra_keep_r <= a_keep;
-    b_ofs_r        <= a_desc.ofs;
-    b_pair_r       <= {a_data_r, carry_r[a_id_r]};
+    b_main_r       <= d_main && !d_desc_r.fetch;
+    b_extra_r      <= d_extra && !d_desc_r.fetch;
+    b_hi_r         <= d_desc_r.ofs == '0;
+    b_retire_r     <= d_retire_burst && !d_desc_r.fetch;
+    b_cslot_r      <= d_desc_r.cslot;
+    b_main_addr_r  <= d_base;
+    b_extra_addr_r <= d_main ? d_base_inc : d_base;
+    b_main_keep_r  <= (d_row_last && !d_extra) ? d_keep : '1;
+    b_extra_keep_r <= d_keep;
+    b_ofs_r        <= d_desc_r.ofs;
+    b_pair_r       <= {d_data_r, carry_r[d_id_r]};
   end
 
   always_comb begin
@@ -455,7 +528,7 @@ module cpr_dma_rd
     if (i_word_pop) begin
       resv_nxt = resv_nxt - 1'b1;
     end
-    err_count_nxt = err_count + ($bits(err_count))'(a_err_push) - ($bits(err_count))'(err_pop);
+    err_count_nxt = err_count + ($bits(err_count))'(d_err_push) - ($bits(err_count))'(err_pop);
   end
 
   always_ff @(posedge i_clk) begin
@@ -471,12 +544,12 @@ module cpr_dma_rd
   // ==========================================================================
   // Error reports
   // ==========================================================================
-  dma_err_t a_err;
+  dma_err_t d_err;
 
-  assign a_err.tag  = a_desc.tag;
-  assign a_err.id   = a_id_r;
-  assign a_err.addr = {a_desc.beat, WORD_OFS_W'(0)};
-  assign a_err.resp = a_err_resp;
+  assign d_err.tag  = d_desc_r.tag;
+  assign d_err.id   = d_id_r;
+  assign d_err.addr = {d_desc_r.beat, WORD_OFS_W'(0)};
+  assign d_err.resp = d_err_resp;
   assign err_pop    = o_err_valid && i_err_ready;
 
   cpr_fifo #(
@@ -486,9 +559,9 @@ module cpr_dma_rd
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
     .i_flush      (1'b0),
-    .i_push_valid (a_err_push),
+    .i_push_valid (d_err_push),
     .o_push_ready (err_push_ready),
-    .i_push_data  (a_err),
+    .i_push_data  (d_err),
     .o_pop_valid  (o_err_valid),
     .i_pop_ready  (i_err_ready),
     .o_pop_data   (o_err),
@@ -498,8 +571,8 @@ module cpr_dma_rd
   // ==========================================================================
   // Status
   // ==========================================================================
-  assign o_idle  = (free_r == '1) && !ar_valid_r && !a_valid_r && !b_valid_r &&
-                   !c_valid_r && !o_err_valid;
+  assign o_idle  = ((free_r | ar_held) == '1) && !o_axi_arvalid && !a_valid_r &&
+                   !d_valid_r && !b_valid_r && !c_valid_r && !o_err_valid;
   assign o_stall = (o_axi_arvalid && !i_axi_arready) || (i_axi_rvalid && !rready_r) ||
                    ((i_load_valid || i_fetch_valid) && (free_r == '0));
 
@@ -530,10 +603,19 @@ module cpr_dma_rd
     resv_r <= WQ_CNT_W'(WQ_DEPTH));
 
   a_err_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    a_err_push |-> err_push_ready);
+    d_err_push |-> err_push_ready);
 
   a_no_load_when_stopped : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_stop |-> !load);
+
+  a_no_new_ar_when_stopped : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_axi_arvalid && !ar_shown_r |-> !i_stop);
+
+  a_skid_behind_output : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    skid_valid_r |-> ar_valid_r);
+
+  a_held_slots_taken : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (ar_held & free_r) == '0);
   // verilog_format: on
 
 endmodule

@@ -1021,8 +1021,9 @@ module tb_dma;
         int unsigned n;
         wait_cycles($urandom_range(150, 10));
         stop_req <= 1'b1;
-        @(posedge clk);
-        @(posedge clk);
+        // The engine registers the stop request, so an AR or AW can still
+        // start in the cycle after the first edge that samples it high.
+        repeat (3) @(posedge clk);
         stop_check = 1;
         if (u_mem.wr_out() != 0) stops_with_writes++;
         n = 0;
