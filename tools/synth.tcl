@@ -257,9 +257,21 @@ set unit_rows {
   core   g_core[*].u_core        cpr_core
   mpa    g_core[*].u_core.u_mpa  cpr_mpa
   array  g_core[*].u_core.u_mpa.u_array  cpr_mpa_array
+  stat   g_core[*].u_core.u_mpa.u_stat   cpr_mpa_stat
+  seq    g_core[*].u_core.u_mpa.u_seq    cpr_mpa_seq
+  fetch  g_core[*].u_core.u_mpa.u_fetch  cpr_mpa_fetch
+  stream g_core[*].u_core.u_mpa.u_stream cpr_mpa_stream
+  issue  g_core[*].u_core.u_mpa.u_issue  cpr_mpa_issue
   acc    g_core[*].u_core.u_acc  cpr_acc
   ppa    g_core[*].u_core.u_ppa  cpr_ppa
 }
+
+# Units counted by the specification's area share of the MAC arrays and
+# accumulators: the multiply arrays with their adder trees and the stationary
+# operand registers that feed them, and the accumulators. The narrow figure
+# leaves out the stationary registers.
+set mac_units    {array stat acc}
+set narrow_units {array acc}
 
 lassign [hier_area $top] total_cells total_macros
 set total_std [expr {$total_cells - $total_macros}]
@@ -296,12 +308,23 @@ puts $channel [format $row_format total - - - [format %.1f $total_std] \
   [format %.1f $total_macros] 100.00]
 puts $channel ""
 
-set mpa_acc   [expr {[dict get $unit_std mpa] + [dict get $unit_std acc]}]
-set array_acc [expr {[dict get $unit_std array] + [dict get $unit_std acc]}]
-set mpa_acc_share   [expr {100.0 * $mpa_acc / $total_std}]
-set array_acc_share [expr {100.0 * $array_acc / $total_std}]
-puts $channel [format "share mpa+acc    %6.2f %%" $mpa_acc_share]
-puts $channel [format "share array+acc  %6.2f %%" $array_acc_share]
+proc unit_sum {units} {
+  global unit_std
+  set sum 0.0
+  foreach unit $units {
+    set sum [expr {$sum + [dict get $unit_std $unit]}]
+  }
+  return $sum
+}
+set mac_std      [unit_sum $mac_units]
+set narrow_std   [unit_sum $narrow_units]
+set mac_share    [expr {100.0 * $mac_std / $total_std}]
+set narrow_share [expr {100.0 * $narrow_std / $total_std}]
+set share_format "share %-7s %-16s %13.1f %7.2f"
+puts $channel "=== area share"
+puts $channel [format "%-13s %-16s %13s %7s" figure units std_cell_um2 std_pct]
+puts $channel [format $share_format mac [join $mac_units +] $mac_std $mac_share]
+puts $channel [format $share_format narrow [join $narrow_units +] $narrow_std $narrow_share]
 close $channel
 
 # ============================================================================
@@ -416,8 +439,8 @@ puts $channel [format "%-34s %d" "macros" [llength $macro_cells]]
 puts $channel [format "%-34s %d" "flip-flops" $flops]
 puts $channel [format "%-34s %.1f" "standard-cell area um2" $total_std]
 puts $channel [format "%-34s %.1f" "macro area um2" $total_macros]
-puts $channel [format "%-34s %.2f" "share mpa+acc %" $mpa_acc_share]
-puts $channel [format "%-34s %.2f" "share array+acc %" $array_acc_share]
+puts $channel [format "%-34s %.2f" "share array+stat+acc %" $mac_share]
+puts $channel [format "%-34s %.2f" "share array+acc %" $narrow_share]
 puts $channel [format "%-34s %.1f" "worst slack ps (report_checks)" $worst_slack]
 puts $channel [format "%-34s %.1f" "total negative slack ps" $tns]
 puts $channel [format "%-34s %d" "failing endpoints" $failing]

@@ -35,10 +35,11 @@ SYNTH_TOOL    ?= gatesyn
 
 # $(call synth_run,OUTDIR,FILELIST,TOP): reports and log in OUTDIR
 # Latches, undriven nets and open inputs are only warnings there, so the log
-# is searched for them.
+# is searched for them. The area shares are then read from units.rpt.
 synth_run = mkdir -p $(1) && set -o pipefail && \
             $(SYNTH_TOOL) tools/synth.tcl $(1) $(2) $(3) 2>&1 | tee $(1)/synth.log && \
-            ! grep -E '\[(SV-22[67]|WIR-00[134])\]' $(1)/synth.log
+            ! grep -E '\[(SV-22[67]|WIR-00[134])\]' $(1)/synth.log && \
+            awk -f syn/area_share.awk $(1)/units.rpt
 
 # ============================================================================
 # Presence check
