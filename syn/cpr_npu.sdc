@@ -37,3 +37,10 @@ set_load $port_load [all_outputs]
 # i_rst_n is a synchronous reset and is timed as a data input, with the same
 # port delays as the other inputs. The reset net is buffered in layout, so its
 # delay before placement is an estimate.
+
+# ============================================================================
+# Design rules
+# ============================================================================
+# The slew limit of the standard-cell libraries, set on the design so that
+# synthesis buffers high fan-out nets as layout repair will.
+set_max_transition 320 [current_design]
