@@ -31,12 +31,17 @@ files and the wire resistance and capacitance.
 
 Logic is optimized across module borders, and the cells are grouped back
 into their modules afterwards, so that area can be reported per unit without
-changing the result. The run fails on a latch in the netlist, a combinational
-loop, a net with several drivers, an undriven net or an open input. Two flop
-arrays are larger than the default limit on arrays built from registers and
-are accepted explicitly: the shadow operand tile of ``cpr_mpa_stat``
-(8,192 bits, read whole every cycle) and the write queue of ``cpr_dma_gbwr``
-(4,368 bits, two write ports).
+changing the result. The run fails on a latch in the netlist, a
+combinational loop, a net with several drivers, an undriven net or an open
+input. Two flop arrays are larger than the default limit on arrays built from
+registers and are accepted explicitly: the shadow operand tile of
+``cpr_mpa_stat`` (8,192 bits, read whole every cycle) and the write queue of
+``cpr_dma_gbwr`` (4,368 bits, two write ports).
+
+The streamed operand register of ``cpr_mpa_array`` (``fan_elem_r`` and
+``fan_exp_r``) carries the attribute ``keep`` in the RTL. It holds four equal
+copies, one for every eight lanes, and without the attribute synthesis joins
+them into one register that drives the multipliers of all 32 lanes.
 
 The files below are written by every run.
 
@@ -49,7 +54,7 @@ The files below are written by every run.
    synth.log           Log of the run
    summary.rpt         Cells, areas, area shares, worst slack, latches, run time
    results.rpt         The tool's own totals of cells, area and slack
-   units.rpt           Standard-cell and macro area per unit
+   units.rpt           Standard-cell and macro area per unit, area shares
    paths.rpt           Failing endpoints per unit, failing path groups, and the
                        worst path of the ten worst groups in full
    endpoints.rpt       Every timed endpoint with its slack and start point
@@ -62,8 +67,10 @@ The files below are written by every run.
    self_check.rpt      Checks of the synthesis steps
    ==================  ==========================================================
 
-The full-size run takes 3.6 minutes on 8 threads and 1.4 GB of memory. The
-reduced run takes under one minute.
+After the run, ``make synth`` prints the two area shares of section 3.2 from
+the share section of ``units.rpt``. It fails if that section or one of its
+two lines is missing or cannot be read. The full-size run takes under two
+minutes on 8 threads. The reduced run takes under one minute.
 
 2 Constraints
 =============
@@ -85,10 +92,16 @@ input with the same delays. The file holds no timing exception.
    Output delay, minimum   0 ps                  all outputs
    Driving cell            BUFx2_ASAP7_75t_R     all inputs but ``i_clk``
    Output load             4 fF                  all outputs
+   Maximum transition      320 ps                the design
    ======================  ====================  ==============================
 
 Hold is not timed before layout, so the minimum delays take effect in layout
-only.
+only. The maximum transition is the default limit of the ASAP7 standard-cell
+libraries, which layout repair applies anyway. It is set on the design so
+that synthesis buffers high fan-out nets. Without it the netlist drove about
+a hundred loads from one small gate in places, and the failing paths of the
+path report moved by several hundred picoseconds between runs on RTL changes
+in other units.
 
 3 Area
 ======
@@ -99,61 +112,75 @@ only.
 The table below gives the area of each unit with everything below it. Places
 counts the instances of the unit in the design, and the areas are the sum
 over all of them. The share is of the total standard-cell area, which
-excludes the macros. ``u_mpa.u_array`` (``cpr_mpa_array``, the multipliers
-and their adder trees) is part of ``u_mpa``, and ``u_mpa``, ``u_acc`` and
-``u_ppa`` are part of ``u_core``.
+excludes the macros. The rows below ``u_mpa`` are its parts: the multiply
+array with its adder trees (``u_array``), the stationary operand registers
+with their shadow tile (``u_stat``), the sequencer, the fetch engine, the
+stream buffers and the issue logic. ``u_mpa``, ``u_acc`` and ``u_ppa`` are
+part of ``u_core``.
 
 .. table:: Area per unit (make synth)
 
-   ==============================  =============  ======  ===========  ============  ========
-   Instance                        Module         Places  Cells (um2)  Macros (um2)  Share
-   ==============================  =============  ======  ===========  ============  ========
-   u_cmd                           cpr_cmd        1           3,642.9         989.0    2.95 %
-   u_csr                           cpr_csr        1             522.9           0.0    0.42 %
-   u_dma                           cpr_dma        1           7,681.9           0.0    6.23 %
-   u_gbuf                          cpr_gbuf       1           5,455.0     176,120.5    4.42 %
-   g_core[*].u_core                cpr_core       2         105,827.0       7,582.0   85.83 %
-   g_core[*].u_core.u_mpa          cpr_mpa        2          85,824.2           0.0   69.60 %
-   g_core[*].u_core.u_mpa.u_array  cpr_mpa_array  2          56,225.3           0.0   45.60 %
-   g_core[*].u_core.u_acc          cpr_acc        2          13,542.9       7,582.0   10.98 %
-   g_core[*].u_core.u_ppa          cpr_ppa        2           6,196.8           0.0    5.03 %
-   Top-level logic                 cpr_npu        1             174.9           0.0    0.14 %
-   Total                                                    123,304.6     184,691.5  100.00 %
-   ==============================  =============  ======  ===========  ============  ========
+   ===============================  ==============  ======  ===========  ============  ========
+   Instance                         Module          Places  Cells (um2)  Macros (um2)  Share
+   ===============================  ==============  ======  ===========  ============  ========
+   u_cmd                            cpr_cmd         1           3,643.9         989.0    2.93 %
+   u_csr                            cpr_csr         1             519.9           0.0    0.42 %
+   u_dma                            cpr_dma         1           7,842.9           0.0    6.31 %
+   u_gbuf                           cpr_gbuf        1           5,470.4     176,120.5    4.40 %
+   g_core[*].u_core                 cpr_core        2         106,577.2       7,582.0   85.78 %
+   g_core[*].u_core.u_mpa           cpr_mpa         2          86,566.1           0.0   69.67 %
+   g_core[*].u_core.u_mpa.u_array   cpr_mpa_array   2          56,757.9           0.0   45.68 %
+   g_core[*].u_core.u_mpa.u_stat    cpr_mpa_stat    2          16,349.0           0.0   13.16 %
+   g_core[*].u_core.u_mpa.u_seq     cpr_mpa_seq     2             391.9           0.0    0.32 %
+   g_core[*].u_core.u_mpa.u_fetch   cpr_mpa_fetch   2           4,573.0           0.0    3.68 %
+   g_core[*].u_core.u_mpa.u_stream  cpr_mpa_stream  2           5,171.2           0.0    4.16 %
+   g_core[*].u_core.u_mpa.u_issue   cpr_mpa_issue   2           1,097.0           0.0    0.88 %
+   g_core[*].u_core.u_acc           cpr_acc         2          13,536.5       7,582.0   10.90 %
+   g_core[*].u_core.u_ppa           cpr_ppa         2           6,211.5           0.0    5.00 %
+   Top-level logic                  cpr_npu         1             189.1           0.0    0.15 %
+   Total                                                     124,243.5     184,691.5  100.00 %
+   ===============================  ==============  ======  ===========  ============  ========
 
-The design has 859,347 cells, of which 158,254 are flip-flops, and 168
+The design has 859,292 cells, of which 160,225 are flip-flops, and 168
 macros. The specification's units ``cpr_lut``, ``cpr_red`` and ``cpr_tmu``
-are not yet in the RTL, so their area is missing from the table. Outside the
-array, most of ``cpr_mpa`` is operand staging, chiefly the multiplexers that
-read the shadow tile of ``cpr_mpa_stat``.
+are not yet in the RTL, so their area is missing from the table. The
+remaining 2,226 um2 of ``cpr_mpa`` are its own queues and glue.
 
 3.2 Share of the MAC Arrays and Accumulators
 --------------------------------------------
 
 The specification requires the MAC arrays and accumulators to be at least
-55 % of the standard-cell area. Both readings of "MAC array" are given below.
+55 % of the standard-cell area. The units counted for it are
+``cpr_mpa_array`` and ``cpr_mpa_stat`` (the multiply arrays with their adder
+trees, and the stationary operand registers that feed them) and ``cpr_acc``.
+The sequencer, the fetch engine, the stream buffers and the issue logic of
+``cpr_mpa`` count against the target, as every other unit does. A narrow
+figure without ``cpr_mpa_stat`` is given beside it. ``make synth`` prints
+both.
 
 .. table:: Area share against the specification's 55 % (make synth)
 
-   ======================================  ============  =======  ======
-   Counted units                           Cells (um2)   Share    Target
-   ======================================  ============  =======  ======
-   cpr_mpa_array and cpr_acc               69,768.2      56.58 %  met
-   cpr_mpa and cpr_acc                     99,367.1      80.59 %  met
-   ======================================  ============  =======  ======
+   ============================================  ============  =======  ======
+   Counted units                                 Cells (um2)   Share    Target
+   ============================================  ============  =======  ======
+   cpr_mpa_array, cpr_mpa_stat and cpr_acc       86,643.4      69.74 %  met
+   cpr_mpa_array and cpr_acc (narrow)            70,294.3      56.58 %  met
+   ============================================  ============  =======  ======
 
-The narrow reading has 1.58 points of margin. It will fall as ``cpr_lut``,
-``cpr_red`` and ``cpr_tmu`` are added, so the target is not yet shown to
-hold for the complete design. The specification's limit of 6 % for
+The narrow figure has 1.58 points of margin. Both figures will fall as
+``cpr_lut``, ``cpr_red`` and ``cpr_tmu`` are added, so the target is not yet
+shown to hold for the complete design. The specification's limit of 6 % for
 ``cpr_lut`` with ``cpr_red`` cannot be measured until those units exist.
 
 3.3 Reduced Build
 -----------------
 
-An earlier run of ``make synth-reduced`` gave 17,042.0 um2 of standard cells
-and 23,004.0 um2 of macros. It was not repeated after the last changes. The
-reduced build serves layout only, and the area target applies to the full
-size.
+``make synth-reduced`` gives 18,042.5 um2 of standard cells and 23,004.0 um2
+of macros, in 122,691 cells. The reduced build serves layout only, and the
+area target applies to the full size, so its shares (35.64 % and 32.52 %)
+are not compared with it. Its path report misses by 81.1 ps at four
+endpoints, in the same paths of ``u_cmd`` as the full size and in the stall
+counters of ``u_csr`` (-9.4 ps).
 
 4 Timing
 ========
@@ -164,80 +191,100 @@ size.
 Two figures are reported, because the synthesis times the netlist in two
 ways. The layout estimate counts the buffers and sizing that layout repair
 will add. The path report times the netlist as written, with wires by
-fan-out and no repair, so it is the more pessimistic of the two. Neither is
-a sign-off figure, because place and route has not been run.
+fan-out, so it is the more pessimistic of the two. Neither is a sign-off
+figure, because place and route has not been run.
+
+The table below compares three runs of ``make synth``: the RTL before the
+changes of section 4.2 under the constraints without the slew limit, the
+same RTL with the slew limit, and the current RTL with the slew limit.
 
 .. table:: Setup timing at the slow corner (make synth)
 
-   ==========================================  ==================
-   Figure                                      Value
-   ==========================================  ==================
-   Worst slack, layout estimate                +67 ps (met)
-   Worst slack, path report before repair      -364.4 ps (missed)
-   Total negative slack, path report           -305.5 ns
-   Failing endpoints, path report              1,799
-   ==========================================  ==================
+   ==================================  ==============  ==============  ==============
+   Figure                              Earlier RTL,    Earlier RTL     Current RTL
+                                       no slew limit
+   ==================================  ==============  ==============  ==============
+   Worst slack, layout estimate        +67 ps          +58 ps          +5 ps
+   Worst slack, path report            -364.4 ps       -99.9 ps        -117.7 ps
+   Total negative slack, path report   -305.5 ns       -0.23 ns        -0.41 ns
+   Failing endpoints, path report      1,799           6               7
+   ==================================  ==============  ==============  ==============
 
-The failing endpoints of the path report lie in the units below.
+Most of the earlier failing endpoints were unbuffered high fan-out nets,
+which the slew limit alone removes. The earlier RTL still missed by 99.9 ps
+in the DMA row address add under the slew limit. With the current RTL no
+endpoint of ``u_dma`` or ``u_mpa`` fails. The worst of them have 79 ps and
+188 ps of slack, and the streamed operand path of the array has 519 ps. The layout estimate's latest path runs from the stage
+registers of ``cpr_acc`` to its lane alignment (``stage_r`` to ``gap_r``).
 
-.. table:: Failing endpoints per unit (make synth)
+4.2 Changes to the Critical Paths
+---------------------------------
 
-   ======================  ============  =========
-   Unit                    Worst slack   Endpoints
-   ======================  ============  =========
-   u_dma                   -364.4 ps     1,414
-   g_core[*].u_core.u_mpa  -160.8 ps     384
-   u_cmd                   -0.7 ps       1
-   ======================  ============  =========
+The failing path groups of the earlier path report and the changes made to
+them are listed below. The DMA beat decode path failed at -164.4 ps in a
+run after the first changes, and was fixed as well.
 
-4.2 Critical Paths
-------------------
+.. list-table:: Fixed path groups (make synth)
+   :header-rows: 1
+   :widths: 10 40 50
 
-The failing endpoints were grouped by start and end register. The groups of
-the path report, each with the stage that is too long and the change that
-would shorten it, are listed below.
+   * - Slack
+     - Path
+     - Change
+   * - -364.4 ps
+     - ``i_axi_arready`` to the read slot registers of ``u_dma/u_rd``
+       (descriptor, order, free)
+     - The AR channel has a two-entry register slice. A burst is taken
+       while its second entry is empty, so the AR ready input only moves the
+       slice.
+   * - -205.6 ps
+     - ``i_stop_req`` to the same registers
+     - The stop request is registered in ``cpr_dma``. The quiesce takes
+       effect one cycle later (Cupar-NPU Interface Specification, section 9).
+   * - -160.8 ps
+     - ``u_mpa/u_array/fan_elem_r`` to ``prod_r``
+     - The four copies of the streamed operand carry ``keep`` (section 1),
+       so each drives eight lanes.
+   * - -53.7 ps
+     - ``u_dma/u_rows/row_sys_r`` to itself
+     - The 40-bit row address is held as two 20-bit halves. The carry of the
+       low add reaches the high half one row later.
+   * - -164.4 ps
+     - ``u_dma/u_rd/a_id_r`` to ``gnext_r`` and ``b_extra_addr_r``
+     - The descriptor of a read beat is registered in a stage of its own
+       ahead of the beat decode. Loaded words and fetch responses arrive one
+       cycle later, and the read bandwidth is unchanged.
+
+4.3 Remaining Misses
+--------------------
+
+The failing endpoints of the current path report all lie in the command
+processor, whose RTL these changes did not touch. They are listed below and
+left to that unit.
 
 .. list-table:: Failing path groups (make synth)
    :header-rows: 1
-   :widths: 8 10 40 42
+   :widths: 10 10 40 40
 
-   * - Rank
-     - Slack
+   * - Slack
+     - Endpoints
      - Path
-     - Cause and fix
-   * - 1, 3, 7
-     - -364.4 ps
-     - ``i_axi_arready`` to ``u_dma/u_rd`` descriptor, order and free
-       registers
-     - The AR ready input, after its 666 ps input delay, selects the next
-       read slot through several levels of high fan-out logic. A register
-       slice on the AR channel would let the ready only advance one output
-       register.
-   * - 2, 5, 6, 9
-     - -205.6 ps
-     - ``i_stop_req`` to the same registers
-     - The quiesce input feeds the same issue decision. Registering it costs
-       one cycle of quiesce latency and removes the path.
-   * - 4
-     - -160.8 ps
-     - ``u_mpa/u_array/fan_elem_r`` to ``prod_r``
-     - Each operand flop drives 128 multiplier inputs. The RTL keeps four
-       copies, but synthesis merges equal registers, so the copies must be
-       kept by the synthesis script.
-   * - 8, 10
-     - -53.7 ps
-     - ``u_dma/u_rows/row_sys_r`` to itself
-     - The 40-bit row address add. Split the add over two cycles.
-   * - 11
-     - -0.7 ps
+     - Note
+   * - -117.7 ps
+     - 5
+     - ``u_cmd/u_fetch/rx_index_r`` to ``u_cmd/u_fetch/ptr_r``
+     - A compare of the received index, a wide select and a 16-bit add in
+       one cycle. The same RTL had +45.8 ps in the earlier
+       run and +10.5 ps in the earlier run with the slew limit, so the path
+       sits at the limit and moves with changes elsewhere.
+   * - -17.9 ps
+     - 1
      - ``u_cmd/u_decode/a_span_r`` to ``p_span_r``
-     - The decoder's partial products. Within the noise of the estimate.
-
-The paths of the earlier snapshot in the accumulator lane, the requantizer,
-the register block and the fetcher were removed by pipelining the
-accumulator lane into six stages, splitting the requantizer's shift,
-registering the reset, the activity inputs and the fetch burst size, and
-giving the decoder's products a stage of their own.
+     - The decoder's partial products (-0.7 ps in the earlier run).
+   * - -7.9 ps
+     - 1
+     - ``u_cmd/u_issue/job_ring_r`` to ``u_cmd/u_fetch/ptr_r``
+     - The ring select of the fetch pointer update.
 
 5 Checks
 ========
@@ -253,10 +300,10 @@ the netlist any value:
 - ``i_core_push_ready`` in ``cpr_cmd_issue`` in the reduced build, indexed
   by the core bit of a command, which the decoder limits to core 0.
 
-785 register bits were found constant and removed. Before repair 27,709 nets
-are over the slew limit and 595 over the capacitance limit, the worst of
-them operand nets in ``cpr_mpa_array``. Layout repair is expected to buffer
-them.
+952 register bits were found constant and removed. 5,386 nets are over the
+slew limit and 47 over the capacitance limit of the pins they drive, the
+worst of them a net of the write stage of ``cpr_acc`` that reaches all 32
+lanes. Layout repair is expected to buffer them.
 
 6 Limitations
 =============
@@ -265,5 +312,7 @@ them.
   and layout are not covered here.
 - Synthesis ran at its default effort. Failing paths are to be fixed in the
   RTL, not by effort or by relaxing the clock.
+- Paths near the limit move by up to a few hundred picoseconds between runs
+  on unrelated RTL changes, so a single run shows no margin below that.
 - The area target is measured without ``cpr_lut``, ``cpr_red`` and
   ``cpr_tmu``.
