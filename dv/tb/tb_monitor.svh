@@ -72,8 +72,10 @@
   // ==========================================================================
   // While the stop request has been seen, no new AR or AW may be offered. A
   // request already waiting for ready when the stop came must stay, so only
-  // a rising valid counts.
+  // a rising valid counts. The NPU registers the stop request, so a request
+  // raised at the first edge that samples it high is still allowed.
   logic stop_q    = 1'b0;
+  logic stop_q2   = 1'b0;
   logic arvalid_q = 1'b0;
   logic arready_q = 1'b0;
   logic awvalid_q = 1'b0;
@@ -81,9 +83,11 @@
   logic rst_q     = 1'b1;
 
   always @(posedge i_clk) begin
-    if (i_rst_n && rst_q && stop_q && i_stop_req) begin
+    if (i_rst_n && rst_q && stop_q2 && stop_q && i_stop_req) begin
       if (o_axi_arvalid && !(arvalid_q && !arready_q)) fail("new AR issued while stopped");
       if (o_axi_awvalid && !(awvalid_q && !awready_q)) fail("new AW issued while stopped");
+    end
+    if (i_rst_n && rst_q && stop_q && i_stop_req) begin
       if (o_idle_ack) begin
         if (rd_open != 0 || wr_open != 0 || wdata_open != 0) begin
           fail($sformatf("idle acknowledge with bursts open: %0d reads, %0d writes, %0d write data",
@@ -93,6 +97,7 @@
       end
     end
     stop_q    <= i_stop_req;
+    stop_q2   <= stop_q;
     arvalid_q <= o_axi_arvalid;
     arready_q <= i_axi_arready;
     awvalid_q <= o_axi_awvalid;
