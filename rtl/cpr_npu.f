@@ -6,6 +6,7 @@ rtl/pkg/cpr_cmd_pkg.sv
 rtl/pkg/cpr_core_pkg.sv
 rtl/core/cpr_mpa_pkg.sv
 rtl/mem/cpr_dma_pkg.sv
+rtl/tmu/cpr_tmu_pkg.sv
 rtl/common/cpr_fifo.sv
 rtl/common/cpr_ram_1r1w.sv
 rtl/common/cpr_ram_sp.sv
@@ -44,4 +45,7 @@ rtl/mem/cpr_gbuf.sv
 rtl/mem/cpr_gbuf_age.sv
 rtl/mem/cpr_gbuf_arb.sv
 rtl/mem/cpr_gbuf_bank.sv
+rtl/tmu/cpr_tmu.sv
+rtl/tmu/cpr_tmu_rmw.sv
+rtl/tmu/cpr_tmu_seq.sv
 rtl/top/cpr_npu.sv

@@ -143,14 +143,13 @@ module cpr_npu
   logic         core_busy        [NUM_CORES];
   logic         core_stall       [NUM_CORES];
 
-  // The tensor unit is not built, so nothing reads its issue port
-  /* verilator lint_off UNUSEDSIGNAL */
   logic         tmu_issue_valid;
   tmu_issue_t   tmu_issue;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic         tmu_issue_ready;
   tag_event_t   tmu_release;
   tag_event_t   tmu_complete;
+  logic         tmu_busy;
+  logic         tmu_stall;
 
   logic         abort;
   logic         abort_done;
@@ -408,15 +407,26 @@ module cpr_npu
   end
 
   // ==========================================================================
-  // Tensor unit ports
+  // Tensor unit
   // ==========================================================================
-  // The tensor unit is not built yet. The decoder rejects TMU commands as
-  // unsupported, so its queue stays empty and its gbuf ports stay idle.
-  assign tmu_issue_ready          = 1'b0;
-  assign tmu_release              = '0;
-  assign tmu_complete             = '0;
-  assign gb_rd_req[GB_RD_TMU]     = '0;
-  assign gb_wr_req[GB_WR_TMU]     = '0;
+  cpr_tmu u_tmu (
+    .i_clk         (i_clk),
+    .i_rst_n       (rst_n_q),
+    .i_issue_valid (tmu_issue_valid),
+    .i_issue       (tmu_issue),
+    .o_issue_ready (tmu_issue_ready),
+    .o_gb_rd_req   (gb_rd_req[GB_RD_TMU]),
+    .i_gb_rd_ready (gb_rd_ready[GB_RD_TMU]),
+    .i_gb_rd_rsp   (gb_rd_rsp[GB_RD_TMU]),
+    .o_gb_wr_req   (gb_wr_req[GB_WR_TMU]),
+    .i_gb_wr_ready (gb_wr_ready[GB_WR_TMU]),
+    .i_gb_wr_done  (gb_wr_done[GB_WR_TMU]),
+    .o_release     (tmu_release),
+    .o_complete    (tmu_complete),
+    .i_abort       (abort),
+    .o_busy        (tmu_busy),
+    .o_stall       (tmu_stall)
+  );
 
   // ==========================================================================
   // Activity counters
@@ -425,7 +435,7 @@ module cpr_npu
   assign engine_stall[0] = cmd_stall;
   assign engine_busy[1]  = dma_busy;
   assign engine_stall[1] = dma_stall;
-  assign engine_busy[2]  = 1'b0;
-  assign engine_stall[2] = 1'b0;
+  assign engine_busy[2]  = tmu_busy;
+  assign engine_stall[2] = tmu_stall;
 
 endmodule
