@@ -248,6 +248,7 @@ module cpr_cmd_decode
   span_t        span        [NUM_SPANS];
   logic         field_bad;
   logic         unsupported;
+  logic         tmu_disjoint;
   logic         table_rd;
   logic         table_wr;
 
@@ -279,6 +280,7 @@ module cpr_cmd_decode
     end
     field_bad     = 1'b0;
     unsupported   = 1'b0;
+    tmu_disjoint  = 1'b0;
     table_rd      = 1'b0;
     table_wr      = 1'b0;
     any_rotary    = 1'b0;
@@ -530,6 +532,9 @@ module cpr_cmd_decode
         field_bad = (|tmu.rsvd_hi) || (|tmu.rsvd2) || (|tmu.rsvd1b) || (|tmu.rsvd0) ||
                     (tmu.kind == tmu_kind_e'(2'd3)) || (tmu_rows == '0) ||
                     (tmu_rows > 16'(BLOCK)) || (tmu.count1 == '0) || (tmu.count2 == '0);
+        field_bad = field_bad || ((tmu.kind == TMU_ZERO) &&
+                    ((tmu.src_base != '0) || (tmu.src_row != '0) ||
+                     (tmu.src_stride1 != '0) || (tmu.src_stride2 != '0)));
         case (tmu.kind)
           TMU_APPEND: begin
             field_bad = field_bad || (16'(tmu.src_row) >= 16'(BLOCK)) ||
@@ -566,7 +571,7 @@ module cpr_cmd_decode
           pitch_b: tmu.dst_stride1,
           size: tmu_dst_size
         };
-        unsupported = 1'b1;
+        tmu_disjoint = tmu.kind != TMU_ZERO;
       end
 
       // ------------------------------------------------------------------
@@ -584,6 +589,7 @@ module cpr_cmd_decode
   logic     [META_W-1:0] a_meta_r;
   logic                  a_bad_r;
   logic                  a_unsup_r;
+  logic                  a_disjoint_r;
   logic                  a_table_rd_r;
   logic                  a_table_wr_r;
   span_t                 a_span_r     [NUM_SPANS];
@@ -595,6 +601,7 @@ module cpr_cmd_decode
       a_meta_r     <= i_meta;
       a_bad_r      <= field_bad;
       a_unsup_r    <= unsupported;
+      a_disjoint_r <= tmu_disjoint;
       a_table_rd_r <= table_rd;
       a_table_wr_r <= table_wr;
       a_span_r     <= span;
@@ -610,6 +617,7 @@ module cpr_cmd_decode
   logic     [META_W-1:0] p_meta_r;
   logic                  p_bad_r;
   logic                  p_unsup_r;
+  logic                  p_disjoint_r;
   logic                  p_table_rd_r;
   logic                  p_table_wr_r;
   span_a_t               p_span_r     [NUM_SPANS];
@@ -621,6 +629,7 @@ module cpr_cmd_decode
       p_meta_r     <= a_meta_r;
       p_bad_r      <= a_bad_r;
       p_unsup_r    <= a_unsup_r;
+      p_disjoint_r <= a_disjoint_r;
       p_table_rd_r <= a_table_rd_r;
       p_table_wr_r <= a_table_wr_r;
       for (int i = 0; i < NUM_SPANS; i++) begin
@@ -648,9 +657,14 @@ module cpr_cmd_decode
   logic     [META_W-1:0] b_meta_r;
   logic                  b_bad_r;
   logic                  b_unsup_r;
+  logic                  b_disjoint_r;
   logic                  b_table_rd_r;
   logic                  b_table_wr_r;
   span_b_t               b_span_r     [NUM_SPANS];
+  gaddr_t                b_src_lo_r;
+  gaddr_t                b_src_hi_r;
+  gaddr_t                b_dst_lo_r;
+  gaddr_t                b_dst_hi_r;
 
   always_ff @(posedge i_clk) begin
     if (b_load) begin
@@ -659,6 +673,7 @@ module cpr_cmd_decode
       b_meta_r     <= p_meta_r;
       b_bad_r      <= p_bad_r;
       b_unsup_r    <= p_unsup_r;
+      b_disjoint_r <= p_disjoint_r;
       b_table_rd_r <= p_table_rd_r;
       b_table_wr_r <= p_table_wr_r;
       for (int i = 0; i < NUM_SPANS; i++) begin
@@ -671,6 +686,16 @@ module cpr_cmd_decode
         b_span_r[i].over <= span_end >= END_W'(GBUF_WORDS);
         b_span_r[i].lo   <= p_span_r[i].base[GADDR_W-1-:REGION_W];
         b_span_r[i].hi   <= span_end[GADDR_W-1-:REGION_W];
+        // Word ranges of a TMU source and destination. A range that is
+        // truncated here also lies beyond the gbuf, which is malformed.
+        if (i == SPAN_IN0) begin
+          b_src_lo_r <= gaddr_t'(p_span_r[i].base);
+          b_src_hi_r <= gaddr_t'(span_end);
+        end
+        if (i == SPAN_OUT0) begin
+          b_dst_lo_r <= gaddr_t'(p_span_r[i].base);
+          b_dst_hi_r <= gaddr_t'(span_end);
+        end
       end
     end
   end
@@ -698,6 +723,8 @@ module cpr_cmd_decode
         wr_set[NUM_REGIONS-1:0] = wr_set[NUM_REGIONS-1:0] | mask;
       end
     end
+    range_bad = range_bad || (b_disjoint_r && (b_src_lo_r <= b_dst_hi_r) &&
+                              (b_dst_lo_r <= b_src_hi_r));
     rd_set[REGION_TABLE] = b_table_rd_r;
     wr_set[REGION_TABLE] = b_table_wr_r;
   end

@@ -213,6 +213,11 @@ package cmd_gen_pkg;
     put(c, 3, 16, 16, size_value(3, 65535));
     put(c, 4, 0, 32, {16'(pick(0, 200)), 16'(pick(0, 40))});
     put(c, 5, 0, 32, {16'(pick(0, 200)), 16'(pick(0, 40))});
+    // Zero fill mostly with its unused source fields clear
+    if (fld(c, 0, 8, 2) == 1 && chance(80)) begin
+      put(c, 1, 0, 21, 0);
+      put(c, 4, 0, 32, 0);
+    end
     return c;
   endfunction
 

@@ -98,6 +98,8 @@ package cmd_ref_pkg;
   typedef struct {
     bit          bad;
     region_set_t set;
+    longint      lo;
+    longint      hi;
   } extent_t;
 
   function automatic int tile_size(int kind, int rows);
@@ -151,6 +153,8 @@ package cmd_ref_pkg;
     if (groups > 1 && pitch_g < largest) e.bad = 1;
     if (kcount > 1 && pitch_k < largest) e.bad = 1;
     e.set = e.bad ? '0 : range_set(lo, hi);
+    e.lo  = lo;
+    e.hi  = hi;
     return e;
   endfunction
 
@@ -174,6 +178,8 @@ package cmd_ref_pkg;
     end
     e.bad = hi >= GBUF_WORDS;
     e.set = e.bad ? '0 : range_set(base, hi);
+    e.lo  = base;
+    e.hi  = hi;
     return e;
   endfunction
 
@@ -446,20 +452,22 @@ package cmd_ref_pkg;
         int dst_row;
         longint c1;
         longint c2;
+        extent_t src;
         kind    = int'(fld(c, 0, 8, 2));
         src_row = int'(fld(c, 1, 16, 5));
         rows    = int'(fld(c, 1, 21, 6));
         dst_row = int'(fld(c, 2, 16, 5));
         c1      = fld(c, 3, 0, 16);
         c2      = fld(c, 3, 16, 16);
-        unsup   = 1;
         if (kind == 3 || rows < 1 || rows > BLOCK || c1 == 0 || c2 == 0) bad = 1;
         if (kind == 2 && (src_row >= BLOCK || dst_row >= BLOCK)) bad = 1;
         if (kind == 0 && src_row + rows > BLOCK) bad = 1;
         if (kind != 2 && dst_row + rows > BLOCK) bad = 1;
+        // Zero fill uses no source field
+        if (kind == 1 && (fld(c, 1, 0, 21) != 0 || fld(c, 4, 0, 32) != 0)) bad = 1;
         if (!bad) begin
           if (kind != 1) begin
-            e = rows2d(
+            src = rows2d(
               fld(
                 c, 1, 0, 16
               ),
@@ -473,8 +481,8 @@ package cmd_ref_pkg;
               ),
               kind == 2 ? src_row + 2 : src_row + rows + 1
             );
-            bad |= e.bad;
-            v.rd = e.set;
+            bad |= src.bad;
+            v.rd = src.set;
           end
           e = rows2d(
             fld(
@@ -493,6 +501,8 @@ package cmd_ref_pkg;
           bad |= e.bad;
           v.wr = e.set;
           if (kind == 2) v.rd |= e.set;
+          // Source and destination word ranges must not meet
+          if (kind != 1 && !bad && src.lo <= e.hi && e.lo <= src.hi) bad = 1;
         end
       end
       default: ;  // FENCE
