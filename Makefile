@@ -85,7 +85,7 @@ test-model:
 # ----------------------------------------------------------------------------
 # Unit testbenches
 # ----------------------------------------------------------------------------
-UNITS       := csr gbuf ram fifo dma cmd cmddec acc
+UNITS       := csr gbuf ram fifo dma cmd cmddec acc tmu
 UNIT_TOP_csr  := tb_csr
 UNIT_TOP_gbuf := tb_gbuf
 UNIT_TOP_ram  := tb_ram
@@ -95,6 +95,7 @@ UNIT_TOP_cmd  := tb_cmd
 UNIT_TOP_cmddec := tb_cmd_decode
 UNIT_TOP_acc  := tb_acc
 UNIT_TOP_core := tb_core
+UNIT_TOP_tmu  := tb_tmu
 UNIT_F_csr    := dv/unit/csr/csr.f
 UNIT_F_gbuf   := dv/unit/gbuf/gbuf.f
 UNIT_F_ram    := dv/unit/gbuf/ram.f
@@ -104,6 +105,7 @@ UNIT_F_cmd    := dv/unit/cmd/cmd.f
 UNIT_F_cmddec := dv/unit/cmd/cmd.f
 UNIT_F_acc    := dv/unit/acc/acc.f
 UNIT_F_core   := dv/unit/core/core.f
+UNIT_F_tmu    := dv/unit/tmu/tmu.f
 UNIT_EXTRA_csr := $(CURDIR)/dv/unit/csr/csr_header.c -CFLAGS -I$(CURDIR)/include
 
 define unit_rules
@@ -120,7 +122,7 @@ endef
 $(foreach u,$(UNITS),$(eval $(call unit_rules,$(u))))
 
 # Reduced builds of the units whose logic changes with the build size
-UNITS_RED   := gbuf dma cmd cmddec acc
+UNITS_RED   := gbuf dma cmd cmddec acc tmu
 
 define unit_red_rules
 $(BUILD)/unit-reduced/$(1)/V$(UNIT_TOP_$(1)): $$(wildcard rtl/*/*.sv $$(dir $(UNIT_F_$(1)))*) $(UNIT_F_$(1))
