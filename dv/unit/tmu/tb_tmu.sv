@@ -552,8 +552,11 @@ module tb_tmu;
     apply_moves(shadow, c, 0, cmd_moves(c));
     while (pend_tag.size() != 0) @(posedge clk);
     cycles = cycle - start;
-    // Each move is BLOCK + 3 operations of one cycle, plus the pipeline
-    limit = moves * (BLOCK + 3) + 40;
+    // Each move is BLOCK + 3 operations of one cycle, plus the pipeline.
+    // With two banks the unit's own read and write ports meet on a bank in
+    // most cycles, so there a move may take one cycle per word read and
+    // written.
+    limit = (NUM_BANKS > 2) ? moves * (BLOCK + 3) + 40 : moves * (2 * BLOCK + 3) + 40;
     $display("rate: %0d moves of %0d rows in %0d cycles, limit %0d", moves, BLOCK, cycles, limit);
     if (cycles > limit) fail($sformatf("copy took %0d cycles, limit %0d", cycles, limit));
     wait_idle();
