@@ -402,25 +402,40 @@ def check_reduce(v, build):
 
 
 def check_tmu(v, build):
-    require(v["kind"] != 3, "reserved kind")
-    require(1 <= v["rows"] <= 32, "rows out of range")
+    block = build.block
+    kind, rows = v["kind"], v["rows"]
+    require(kind != 3, "reserved kind")
+    require(1 <= rows <= block, "rows out of range")
     require(v["count1"] >= 1 and v["count2"] >= 1, "count out of range")
+    if kind == 0:
+        require(v["src_row"] + rows <= block, "source rows beyond the tile")
+        require(v["dst_row"] + rows <= block, "destination rows beyond the tile")
+    elif kind == 1:
+        for name in ("src_base", "src_row", "src_stride1", "src_stride2"):
+            require(v[name] == 0, f"{name} set on zero fill")
+        # The rule list names copy alone; rows past the tile have no exponent
+        # byte, so the model treats them as malformed too.
+        require(v["dst_row"] + rows <= block, "destination rows beyond the tile")
+    else:
+        # Only reachable in the reduced build, where the fields are wider
+        # than the tile.
+        require(v["src_row"] < block and v["dst_row"] < block, "row beyond the tile")
 
-    def span(base, row, stride1, stride2, words):
-        last = base + (v["count2"] - 1) * stride2 + (v["count1"] - 1) * stride1 + words
-        return base, last
+    def span(base, stride1, stride2, last_row):
+        moves = (v["count2"] - 1) * stride2 + (v["count1"] - 1) * stride1
+        return base, base + moves + 1 + last_row
 
-    src = span(v["src_base"], v["src_row"], v["src_stride1"], v["src_stride2"],
-               v["src_row"] + v["rows"])
-    if v["kind"] == 0:
-        dst = span(v["dst_base"], v["dst_row"], v["dst_stride1"], v["dst_stride2"],
-                   v["dst_row"] + v["rows"])
-        return [src], [dst]
-    if v["kind"] == 1:
-        dst = span(v["dst_base"], v["dst_row"], v["dst_stride1"], v["dst_stride2"],
-                   v["dst_row"] + v["rows"])
+    if kind == 2:
+        src = span(v["src_base"], v["src_stride1"], v["src_stride2"], v["src_row"])
+        dst = span(v["dst_base"], v["dst_stride1"], v["dst_stride2"], rows - 1)
+    else:
+        src = span(v["src_base"], v["src_stride1"], v["src_stride2"], v["src_row"] + rows - 1)
+        dst = span(v["dst_base"], v["dst_stride1"], v["dst_stride2"], v["dst_row"] + rows - 1)
+    if kind == 1:
         return [], [dst]
-    dst = span(v["dst_base"], 0, v["dst_stride1"], v["dst_stride2"], build.block)
+    require(src[1] < dst[0] or dst[1] < src[0], "source range meets the destination")
+    if kind == 0:
+        return [src], [dst]
     return [src, dst], [dst]
 
 
@@ -450,7 +465,7 @@ UNSUPPORTED_RULES = {
     OP_JOB: lambda v: "", OP_FENCE: lambda v: "", OP_DMA: lambda v: "",
     OP_TMATMUL: tmatmul_unsupported,
     OP_POST: lambda v: "POST not built", OP_REDUCE: lambda v: "REDUCE not built",
-    OP_TMU: lambda v: "TMU not built", OP_SYNC: lambda v: "SYNC not built",
+    OP_TMU: lambda v: "", OP_SYNC: lambda v: "SYNC not built",
 }
 
 

@@ -4,9 +4,10 @@
 
 from dataclasses import dataclass, field
 
-from .commands import (MALFORMED, OK, OP_DMA, OP_FENCE, OP_JOB, OP_TMATMUL, Build,
+from .commands import (MALFORMED, OK, OP_DMA, OP_FENCE, OP_JOB, OP_TMATMUL, OP_TMU, Build,
                        decode, dma_sys_addr, tmatmul_fields)
 from .tmatmul import ceil_div, tmatmul
+from .tmu import tmu
 
 CAUSE_AXI_DATA = 1
 CAUSE_MALFORMED = 3
@@ -162,6 +163,8 @@ class Npu:
             self.dma(decoded.fields)
         elif decoded.opcode == OP_TMATMUL:
             tmatmul(self.gbuf, tmatmul_fields(decoded.fields), self.block)
+        elif decoded.opcode == OP_TMU:
+            tmu(self.gbuf, decoded.fields, self.block)
         elif decoded.opcode != OP_FENCE:
             raise ModelError(f"no model for {decoded.name}")
 

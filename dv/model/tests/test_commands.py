@@ -68,9 +68,9 @@ def test_round_trip(opcode):
 # ----------------------------------------------------------------------------
 
 def test_valid_commands():
-    for opcode in (OP_JOB, OP_FENCE, OP_DMA, OP_TMATMUL):
+    for opcode in (OP_JOB, OP_FENCE, OP_DMA, OP_TMATMUL, OP_TMU):
         assert decode(VALID[opcode]).status == OK, opcode
-    for opcode in (OP_POST, OP_REDUCE, OP_TMU, OP_SYNC):
+    for opcode in (OP_POST, OP_REDUCE, OP_SYNC):
         assert decode(VALID[opcode]).status == UNSUPPORTED, opcode
 
 
