@@ -37,7 +37,13 @@ VL_LINT     := --lint-only -Wall
 # ============================================================================
 # Known issues: tests that run but may fail, see doc/known_issues.rst
 # ============================================================================
-KNOWN_FAIL  ?= core_rate_k2
+KNOWN_FAIL  ?= core_rate_k2 $(TMU_XFAIL) $(SB_XFAIL)
+
+# The TMU cases need the tensor unit and the hazard cases the region
+# scoreboard. Both are listed in doc/known_issues.rst.
+TMU_XFAIL    = $(foreach c,$(TMU_CASES),top-$(c) sim2-$(c)) top-tmu_decode--backpressure \
+               $(foreach c,$(TMU_RED),reduced-$(c) sim2-reduced-$(c))
+SB_XFAIL     = $(foreach c,$(SB_CASES),top-$(c) top-$(c)--backpressure sim2-$(c))
 
 expect = $(if $(filter $(1),$(KNOWN_FAIL)),xfail,pass)
 
@@ -146,14 +152,20 @@ test-units: $(foreach u,$(UNITS),test-unit-$(u)) $(foreach u,$(UNITS_RED),test-u
 # Top level
 # ----------------------------------------------------------------------------
 CASES_DIR   := dv/tests/cases
+TMU_CASES   := tmu_heads tmu_concat tmu_zero_fill tmu_k_append tmu_v_append tmu_decode
+SB_CASES    := sb_chain sb_war sb_waw sb_tmu sb_decode
 TOP_CASES   := mm_i8i8_in1stat mm_i8i8_in0stat mm_i8i4_in1stat mm_i8i4_in0stat \
                mm_fi32_out mm_partial mm_m1 mm_k1 mm_k32 mm_unaligned mm_corner \
-               rand_s1 rand_s2 rand_s3 rand_s4 err_malformed err_axi_then_clean store_order
+               rand_s1 rand_s2 rand_s3 rand_s4 err_malformed err_axi_then_clean store_order \
+               $(TMU_CASES) $(SB_CASES)
 TOP_MODES   := mm_i8i8_in1stat--reset_mid mm_i8i4_in0stat--quiesce_reset \
                mm_partial--random_init rand_s1--backpressure rand_s2--backpressure \
                rand_s3--backpressure store_order--backpressure \
-               err_axi_then_clean--backpressure mm_i8i8_in1stat--regs
-RED_CASES   := reduced_mm reduced_mm_in0stat
+               err_axi_then_clean--backpressure mm_i8i8_in1stat--regs \
+               tmu_decode--backpressure $(addsuffix --backpressure,$(SB_CASES))
+RED_CASES   := reduced_mm reduced_mm_in0stat tmu_reduced_heads tmu_reduced_concat \
+               tmu_reduced_v_append tmu_reduced_decode
+TMU_RED     := $(filter tmu_%,$(RED_CASES))
 SIM2_CASES  := $(TOP_CASES)
 SIM2_RED    := $(RED_CASES)
 SIM2_MODES  := mm_i8i8_in1stat--reset_mid mm_i8i4_in0stat--quiesce_reset \
