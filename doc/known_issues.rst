@@ -58,8 +58,8 @@ The tests below run in ``make test`` and fail.
        backpressure) and tmu_reduced_heads, tmu_reduced_concat,
        tmu_reduced_v_append, tmu_reduced_decode (test-reduced,
        test-top-sim2)
-     - The tensor unit is not built, so their TMU commands abort the job as
-       unsupported.
+     - The tensor unit is not built, so their TMU commands never complete
+       and the testbench's cycle watchdog ends the run.
    * - sb_chain, sb_war, sb_waw, sb_tmu, sb_decode (test-top, also with
        backpressure, and test-top-sim2)
      - Their second job has no FENCE and needs the region scoreboard, which
