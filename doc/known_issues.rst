@@ -54,10 +54,10 @@ The tests below run in ``make test`` and fail.
    * - Test
      - Reason
    * - tmu_heads, tmu_concat, tmu_zero_fill, tmu_k_append, tmu_v_append,
-       tmu_decode (test-top, test-top-sim2, tmu_decode also with
-       backpressure) and tmu_reduced_heads, tmu_reduced_concat,
-       tmu_reduced_v_append, tmu_reduced_decode (test-reduced,
-       test-top-sim2)
+       tmu_decode, tmu_malformed (test-top, test-top-sim2, tmu_decode also
+       with backpressure) and tmu_reduced_heads, tmu_reduced_concat,
+       tmu_reduced_zero_fill, tmu_reduced_k_append, tmu_reduced_v_append,
+       tmu_reduced_decode (test-reduced, test-top-sim2)
      - The tensor unit is not built, so their TMU commands never complete
        and the testbench's cycle watchdog ends the run.
    * - sb_chain, sb_war, sb_waw, sb_tmu, sb_decode (test-top, also with

@@ -435,6 +435,45 @@ def decode_step(name, block, seed):
 
 
 # ----------------------------------------------------------------------------
+# Malformed TMU commands
+# ----------------------------------------------------------------------------
+
+def malformed(name, block, seed):
+    """Six jobs end on a malformed TMU before their store, then a clean job."""
+    def build(out_dir):
+        case = TmuCase(name, block, seed)
+        tw = tile_words(block)
+        t, et = case.operand(block, 2)
+        bad = [
+            # Source rows 2..4 of the tile at 100 end on word 105
+            dict(kind=COPY, rows=3, src_base=100, src_row=2, dst_base=105),
+            dict(kind=ZERO_FILL, rows=2, dst_base=300, src_stride1=1),
+            dict(kind=COPY, rows=2, src_base=100, src_row=block - 1, dst_base=300),
+            dict(kind=V_APPEND, rows=block + 1, src_base=100, dst_base=300),
+            dict(kind=ZERO_FILL, rows=2, dst_base=case.gbuf_words - 2),
+            dict(kind=3, rows=1, src_base=100, dst_base=300),
+        ]
+        for fields in bad:
+            fields = dict(dict(count1=1, count2=1), **fields)
+            commands = [case.load_tensor(100, tw, 0, t, et), encode_fence(),
+                        encode_tmu(**fields), encode_fence(),
+                        case.store_words(100, 2 * tw)]
+            case.add_job(0, commands)
+        commands = [case.load_tensor(100, tw, 0, t, et), encode_fence(),
+                    case.tmu(ZERO_FILL, block, 300, count1=2, dst_stride1=tw),
+                    encode_fence(),
+                    case.tmu(COPY, 3, 300, src_base=100, src_row=2, dst_row=block - 3,
+                             count1=2, src_stride1=tw, dst_stride1=tw),
+                    encode_fence()]
+        commands += case.store_tensor(300, tw, 0, block, 2)
+        case.add_job(0, commands)
+        case.errors, case.error_cause = len(bad), 3
+        case.rings[0]["jobs"] -= len(bad)
+        return case.finish(out_dir, {0: RING0})
+    return build
+
+
+# ----------------------------------------------------------------------------
 # Hazard cases without FENCE
 # ----------------------------------------------------------------------------
 # Each case first runs a fenced job that leaves known, different data in the
@@ -621,8 +660,11 @@ CASES = {
     "tmu_k_append": k_append("tmu_k_append", 32, 104),
     "tmu_v_append": v_append("tmu_v_append", 32, 105),
     "tmu_decode": decode_step("tmu_decode", 32, 106),
+    "tmu_malformed": malformed("tmu_malformed", 32, 107),
     "tmu_reduced_heads": heads("tmu_reduced_heads", 8, 111, 13),
     "tmu_reduced_concat": concat("tmu_reduced_concat", 8, 112),
+    "tmu_reduced_zero_fill": zero_fill("tmu_reduced_zero_fill", 8, 113),
+    "tmu_reduced_k_append": k_append("tmu_reduced_k_append", 8, 114),
     "tmu_reduced_v_append": v_append("tmu_reduced_v_append", 8, 115),
     "tmu_reduced_decode": decode_step("tmu_reduced_decode", 8, 116),
     "sb_chain": sb_chain("sb_chain", 201),

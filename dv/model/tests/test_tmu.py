@@ -338,7 +338,11 @@ def test_generated_cases_replay(cases):
         for _, index, base, log2_size, tail, jobs in [s for s in settings if s[0] == "ring"]:
             npu.set_ring(int(index), int(base, 16), int(log2_size), int(tail))
         npu.run()
-        assert npu.errors == [], name
+        errors = int(next(s[1] for s in settings if s[0] == "errors"))
+        assert len(npu.errors) == errors, name
+        if errors:
+            cause = int(next(s[1] for s in settings if s[0] == "error_cause"))
+            assert {e.cause for e in npu.errors} == {cause}, name
         expect = read_hex(folder / "expect.hex", 3, header)
         for addr in npu.written:
             assert expect[addr - addr % 32][1] >> (addr % 32) & 1, name
