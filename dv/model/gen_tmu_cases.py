@@ -613,6 +613,9 @@ def sb_tmu(name, seed, fenced=False):
                                  src_stride1=tw, src_stride2=2 * tw, dst_stride1=tw,
                                  dst_stride2=head_size))
         commands += fence
+        # The next projection replaces the split's source (WAR on the TMU)
+        x2, ex2 = case.operand(32, 16)
+        commands.append(case.load_tensor(x_base, tw, 0, x2, ex2))
         # Head 5 times the weights, then the output of the TMATMUL is
         # appended as a V token: TMU after TMATMUL after TMU
         commands.append(case.matmul(TmatmulFields(
@@ -629,7 +632,9 @@ def sb_tmu(name, seed, fenced=False):
                                  count1=2, src_stride1=2, dst_stride1=2 * tw))
         commands += fence
         commands += [case.store_words(heads_base + 5 * head_size, head_size),
-                     case.store_words(out_base, 2 * tw)]
+                     case.store_words(heads_base + 7 * head_size, head_size),
+                     case.store_words(out_base, 2 * tw),
+                     case.store_words(x_base + 15 * tw, tw)]
         commands += [case.store_words(v_base + g * 2 * tw, tw) for g in range(2)]
         case.add_job(0, commands)
         return case.finish(out_dir, {0: RING0})
