@@ -544,9 +544,10 @@ def sb_war(name, seed, fenced=False):
         commands.append(case.matmul(TmatmulFields(
             m=32, n=32, k=k, in0_base=a_base, in0_pitch_k=tw, in1_base=b_base,
             in1_pitch_k=tw, out_base=out_base)))
-        commands.append(case.store_words(buf, 200))
         commands += fence
         commands.append(case.load_tensor(a_base, tw, 0, a2, ea2))
+        commands.append(case.store_words(buf, 200))
+        commands += fence
         commands.append(case.load_words(buf, second))
         commands += fence
         commands.append(case.store_words(out_base, tw))
