@@ -118,7 +118,7 @@ def heads(name, block, seed, tokens):
         y_base = h_base + nheads * h_size + 7
         assert y_base + ngroups * x_pitch_g <= case.gbuf_words
 
-        commands = [case.load_tensor(x_base, tw, x_pitch_g, x, ex)]
+        commands = [case.load_tensor(x_base, tw, x_pitch_g, x, ex), encode_fence()]
         # Partial groups copy fewer than BLOCK rows, which keeps the other
         # exponent bytes: the destinations are zero filled first.
         if tokens % block:
@@ -139,6 +139,7 @@ def heads(name, block, seed, tokens):
         for head in (0, 3, 7):
             commands += case.store_tensor(h_base + head * h_size, h_pitch_k, h_pitch_g,
                                           tokens, head_blocks)
+        commands.append(encode_fence())
         # Merge: per head, count1 over its blocks and count2 over the full row
         # groups, then the partial group on its own
         full_groups, last_rows = divmod(tokens, block)
@@ -184,6 +185,7 @@ def concat(name, block, seed):
 
         commands = [case.load_tensor(a_base, tw, 0, a, ea),
                     case.load_tensor(b_base, tw, b_pitch_g, b, eb),
+                    encode_fence(),
                     case.tmu(ZERO_FILL, block, c_base, count1=kblocks, count2=2,
                              dst_stride1=c_pitch_k, dst_stride2=c_pitch_g),
                     encode_fence()]
@@ -256,6 +258,7 @@ def k_append(name, block, seed):
 
         commands = [case.load_tensor(cache, pitch_k, pitch_g, k, ek),
                     case.load_tensor(new_base, new_pitch, 0, new, enew, full=False),
+                    encode_fence(),
                     case.tmu(ZERO_FILL, block, cache + 2 * pitch_g, count1=dims,
                              dst_stride1=pitch_k),
                     encode_fence()]
