@@ -10,7 +10,7 @@ from pathlib import Path
 
 import pytest
 
-from cprmodel.commands import MALFORMED, OK, decode, encode_tmu
+from cprmodel.commands import MALFORMED, OK, OP_FENCE, OP_JOB, decode, encode_tmu
 from cprmodel.npu import ModelError
 from cprmodel.tmatmul import mx_tile, unpack_mx_tile
 from cprmodel.tmu import tmu
@@ -337,6 +337,12 @@ def test_generated_cases_replay(cases):
                 npu.mem[addr + b] = (data >> (8 * b)) & 0xFF
         for _, index, base, log2_size, tail, jobs in [s for s in settings if s[0] == "ring"]:
             npu.set_ring(int(index), int(base, 16), int(log2_size), int(tail))
+        if name.startswith("sb_"):
+            # The last job relies on the scoreboard alone
+            ring = npu.rings[0]
+            slots = [npu.read_bytes(ring.slot_addr(p), 64)[0] for p in range(ring.tail)]
+            last_job = max(p for p, opcode in enumerate(slots) if opcode == OP_JOB)
+            assert OP_FENCE not in slots[last_job:] and len(slots) - last_job > 8, name
         npu.run()
         errors = int(next(s[1] for s in settings if s[0] == "errors"))
         assert len(npu.errors) == errors, name
