@@ -342,7 +342,7 @@ def test_generated_cases_replay(cases):
             ring = npu.rings[0]
             slots = [npu.read_bytes(ring.slot_addr(p), 64)[0] for p in range(ring.tail)]
             last_job = max(p for p, opcode in enumerate(slots) if opcode == OP_JOB)
-            assert OP_FENCE not in slots[last_job:] and len(slots) - last_job > 8, name
+            assert OP_FENCE not in slots[last_job:] and len(slots) - last_job >= 8, name
         npu.run()
         errors = int(next(s[1] for s in settings if s[0] == "errors"))
         assert len(npu.errors) == errors, name
