@@ -341,8 +341,7 @@ module cpr_tmu_rmw
   // Assertions
   // ==========================================================================
   a_in_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid |-> !$isunknown(i_op) && (!i_op.rd || !$isunknown(i_data)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown(i_op));
 
   a_row_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

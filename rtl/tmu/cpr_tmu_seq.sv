@@ -189,9 +189,6 @@ module cpr_tmu_seq
     op.kind     = kind_r;
     op.tag      = tag_r;
     op.pos      = dst_row_r;
-    op.waddr    = wr_ptr_r;
-    op.sbyte    = (kind_r == TMU_APPEND) ? src_row_r : src_row_r + row_r;
-    op.dbyte    = (kind_r == TMU_APPEND) ? row_r : dst_row_r + row_r;
     rd_addr     = rd_ptr_r;
     want        = 1'b0;
 
@@ -200,7 +197,7 @@ module cpr_tmu_seq
       // back the exponent word if it has been read
       op.op       = TOP_END;
       op.wr       = dst_read_r;
-      op.waddr    = cur_dst_r;
+      op.waddr    = move_open_r ? cur_dst_r : '0;
       op.move_end = move_open_r;
       op.cmd_last = last_move_r || i_abort;
       want        = 1'b1;
@@ -223,9 +220,12 @@ module cpr_tmu_seq
           want    = !first_op || start_ok;
         end
         PH_ROWS: begin
-          op.op   = TOP_ROW;
-          op.rd   = kind_r != TMU_ZERO;
-          op.wr   = 1'b1;
+          op.op    = TOP_ROW;
+          op.rd    = kind_r != TMU_ZERO;
+          op.wr    = 1'b1;
+          op.waddr = wr_ptr_r;
+          op.sbyte = (kind_r == TMU_APPEND) ? src_row_r : src_row_r + row_r;
+          op.dbyte = (kind_r == TMU_APPEND) ? row_r : dst_row_r + row_r;
           rd_addr = (kind_r == TMU_APPEND) ? wr_ptr_r : rd_ptr_r;
         end
         default: ;
