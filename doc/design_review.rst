@@ -85,7 +85,8 @@ The findings of the first review are listed below.
      - V append is the requantization of the exact merged values. A block
        whose older elements are all zero takes the new exponent. Zero fill
        writes exponent -128.
-     - Not covered yet. The tensor unit is not built.
+     - test-unit-tmu, case "append into empty blocks", and the top-level
+       tmu_v_append case.
    * - R7
      - A load released its tag when its last-issued burst returned first on
        another ID. A store released at its last gbuf read let the next job

@@ -26,8 +26,6 @@ command that needs them as unsupported (error cause 4), which aborts the job.
    * - POST, REDUCE and table load
      - The PPA stages between input and requantization are pass-through
        placeholders. cpr_lut and cpr_red do not exist.
-   * - Tensor unit (TMU commands)
-     - cpr_tmu does not exist. Its gbuf ports are tied off in cpr_npu.
    * - SYNC commands and sync ports
      - The sync ports stay idle: o_sync_out_req and o_sync_in_ack are low,
        so inbound signals are never acknowledged. The counters are readable
@@ -53,19 +51,11 @@ The tests below run in ``make test`` and fail.
 
    * - Test
      - Reason
-   * - tmu_heads, tmu_concat, tmu_zero_fill, tmu_k_append, tmu_v_append,
-       tmu_decode, tmu_malformed (test-top, test-top-sim2, tmu_decode also
-       with backpressure) and tmu_reduced_heads, tmu_reduced_concat,
-       tmu_reduced_zero_fill, tmu_reduced_k_append, tmu_reduced_v_append,
-       tmu_reduced_decode (test-reduced, test-top-sim2)
-     - The tensor unit is not built, so their TMU commands never complete
-       and the testbench's cycle watchdog ends the run.
    * - sb_chain, sb_war, sb_waw, sb_tmu, sb_decode (test-top, also with
        backpressure, and test-top-sim2)
      - Their second job has no FENCE and needs the region scoreboard, which
        is not built. sb_chain, sb_war and sb_waw give wrong data without
        it, and the same programs with a FENCE at each hazard pass.
-       sb_tmu and sb_decode also need the tensor unit.
    * - core_rate_k2 (test-unit-core)
      - Its MXINT8 x MXINT8 command reaches 0.9446 MAC rows a cycle against
        the test's 0.99. A K step needs 33 + 33 operand words and the two
