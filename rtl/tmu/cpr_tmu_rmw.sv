@@ -24,15 +24,15 @@ module cpr_tmu_rmw
   // ==========================================================================
   // Constants and types
   // ==========================================================================
-  localparam int unsigned GROUP = 4;
-  localparam int unsigned NUM_GROUPS = BLOCK / GROUP;
   localparam int unsigned Q_W = 4;
+  localparam int unsigned Q_MAX = ELEM_W;
   localparam int unsigned D_W = EXP_W + 2;
   localparam int unsigned RIGHT_MAX = ELEM_W + 1;
   localparam int unsigned LEFT_MAX = ELEM_W - 1;
   localparam int unsigned WIDE_W = 2 * ELEM_W + 1;
 
   typedef logic [Q_W-1:0] q_t;
+  typedef logic [Q_MAX-1:0] thermo_t;
   typedef logic signed [D_W-1:0] dexp_t;
 
   // Element after the shift to the block exponent, before rounding
@@ -59,8 +59,25 @@ module cpr_tmu_rmw
     return q;
   endfunction
 
-  function automatic q_t q_max(q_t a, q_t b);
-    return (a > b) ? a : b;
+  // Bit k is set when q is above k, so that the largest q of a set of
+  // elements is the OR of their codes
+  function automatic thermo_t q_thermo(q_t q);
+    thermo_t t;
+    for (int k = 0; k < Q_MAX; k++) begin
+      t[k] = q > q_t'(k);
+    end
+    return t;
+  endfunction
+
+  function automatic q_t thermo_q(thermo_t t);
+    q_t q;
+    q = '0;
+    for (int k = 0; k < Q_MAX; k++) begin
+      if (t[k]) begin
+        q = q_t'(k + 1);
+      end
+    end
+    return q;
   endfunction
 
   function automatic elem_t word_elem(word_t word, int unsigned i);
@@ -107,25 +124,25 @@ module cpr_tmu_rmw
   end
 
   // ==========================================================================
-  // Stage M: merge and first levels of the exponent search
+  // Stage M: merge and the exponent search over the older elements
   // ==========================================================================
   logic    x_append;
   word_t   merged;
-  q_t      group_q  [NUM_GROUPS];
+  thermo_t old_thermo;
+  q_t      new_q;
 
   assign x_append = (x_op_r.op == TOP_ROW) && (x_op_r.kind == TMU_APPEND);
+  assign new_q    = elem_q(x_tok_r);
 
   always_comb begin
-    merged = x_word_r;
+    merged     = x_word_r;
+    old_thermo = '0;
     if (x_append) begin
       merged[x_op_r.pos*ELEM_W+:ELEM_W] = x_tok_r;
     end
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      group_q[g] = '0;
-      for (int k = 0; k < GROUP; k++) begin
-        if (!(x_append && x_op_r.pos == tmu_byte_t'(g * GROUP + k))) begin
-          group_q[g] = q_max(group_q[g], elem_q(word_elem(x_word_r, g * GROUP + k)));
-        end
+    for (int i = 0; i < BLOCK; i++) begin
+      if (!(x_append && x_op_r.pos == tmu_byte_t'(i))) begin
+        old_thermo |= q_thermo(elem_q(word_elem(x_word_r, i)));
       end
     end
   end
@@ -134,19 +151,21 @@ module cpr_tmu_rmw
   logic    m_append_r;
   tmu_op_t m_op_r;
   word_t   m_word_r;
-  q_t      m_group_q_r[NUM_GROUPS];
-  q_t      m_new_q_r;
+  thermo_t m_old_thermo_r;
+  logic    m_new_live_r;
+  dexp_t   m_top_new_r;
   bexp_t   m_esrc_r;
   bexp_t   m_eold_r;
 
   always_ff @(posedge i_clk) begin
-    m_append_r  <= x_append;
-    m_op_r      <= x_op_r;
-    m_word_r    <= merged;
-    m_group_q_r <= group_q;
-    m_new_q_r   <= elem_q(x_tok_r);
-    m_esrc_r    <= x_esrc_r;
-    m_eold_r    <= x_eold_r;
+    m_append_r     <= x_append;
+    m_op_r         <= x_op_r;
+    m_word_r       <= merged;
+    m_old_thermo_r <= old_thermo;
+    m_new_live_r   <= new_q != '0;
+    m_top_new_r    <= dexp_t'(x_esrc_r) + dexp_t'(new_q) - dexp_t'(8);
+    m_esrc_r       <= x_esrc_r;
+    m_eold_r       <= x_eold_r;
   end
 
   // ==========================================================================
@@ -158,7 +177,6 @@ module cpr_tmu_rmw
   // rounding of the element m x 2^(E - Eb) is formed from m directly.
   q_t    old_q;
   dexp_t top_old;
-  dexp_t top_new;
   dexp_t top;
   bexp_t block_exp;
   dexp_t d_old;
@@ -166,20 +184,16 @@ module cpr_tmu_rmw
   bexp_t exp_byte;
 
   always_comb begin
-    old_q = '0;
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      old_q = q_max(old_q, m_group_q_r[g]);
-    end
+    old_q   = thermo_q(m_old_thermo_r);
     top_old = dexp_t'(m_eold_r) + dexp_t'(old_q) - dexp_t'(8);
-    top_new = dexp_t'(m_esrc_r) + dexp_t'(m_new_q_r) - dexp_t'(8);
     if (old_q == '0) begin
-      top = top_new;
-    end else if (m_new_q_r == '0) begin
+      top = m_top_new_r;
+    end else if (!m_new_live_r) begin
       top = top_old;
     end else begin
-      top = (top_old > top_new) ? top_old : top_new;
+      top = (top_old > m_top_new_r) ? top_old : m_top_new_r;
     end
-    if (old_q == '0 && m_new_q_r == '0) begin
+    if (old_q == '0 && !m_new_live_r) begin
       block_exp = BLOCK_EXP_EMPTY;
     end else begin
       block_exp = bexp_t'((top < TOP_MIN) ? TOP_MIN : top);
