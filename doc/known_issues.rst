@@ -150,7 +150,7 @@ helpers' probes, and are open.
    * - V append of blocks near exponent -128
      - Section 3.3 gives a block whose non-zero values all round to zero
        the exponent Emax + 16, not -128, so an append into such a block can
-       write an all-zero row with an exponent of -112 or above. Section 3.1
+       write an all-zero row with the exponent -112. Section 3.1
        says an all-zero block produced by the NPU carries -128. The tensor
        unit and its testbench's reference follow section 3.3. The two
        sections should be reconciled.
