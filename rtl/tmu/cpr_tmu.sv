@@ -39,7 +39,7 @@ module cpr_tmu
   localparam int unsigned DATA_DEPTH   = 8;
   localparam int unsigned OUT_DEPTH    = 8;
   localparam int unsigned RETIRE_DEPTH = 4;
-  localparam int unsigned NUM_TRACK    = 6;
+  localparam int unsigned NUM_TRACK    = 8;
   // verilog_format: on
 
   localparam int unsigned RD_CNT_W = $clog2(DATA_DEPTH + 1);

@@ -313,7 +313,8 @@ module cpr_tmu_rmw
 
   // The destination exponent word passes the datapath unchanged and is
   // loaded here, then each row places its byte, and the end of the move
-  // writes the word once
+  // writes the word once. An end that rides on the next move's exponent
+  // read writes the word before that read loads it.
   word_t exp_word_r;
 
   always_ff @(posedge i_clk) begin
@@ -330,7 +331,7 @@ module cpr_tmu_rmw
   assign o_out.cmd_last = h_op_r.cmd_last;
   assign o_out.tag      = h_op_r.tag;
   assign o_out.addr     = h_op_r.waddr;
-  assign o_out.data     = (h_op_r.op == TOP_END) ? exp_word_r : row_word;
+  assign o_out.data     = (h_op_r.op == TOP_ROW) ? row_word : exp_word_r;
 
   // ==========================================================================
   // Valid pipeline

@@ -6,7 +6,7 @@ module cpr_tmu_seq
   import cpr_cmd_pkg::*;
   import cpr_tmu_pkg::*;
 #(
-  parameter int unsigned NUM_TRACK = 6
+  parameter int unsigned NUM_TRACK = 8
 ) (
   input logic i_clk,
   input logic i_rst_n,
@@ -175,14 +175,24 @@ module cpr_tmu_seq
   // Operation choice
   // ==========================================================================
   tmu_op_t op;
+  phase_e  op_phase;
   logic    want;
   logic    emit;
   logic    first_op;
+  logic    fold;
   logic    rows_end;
   gaddr_t  rd_addr;
+  phase_e  first_phase;
 
-  assign first_op = !move_open_r;
-  assign rows_end = (row_r == rows_m1_r);
+  assign first_op    = !move_open_r;
+  assign rows_end    = (row_r == rows_m1_r);
+  assign first_phase = (kind_r == TMU_ZERO) ? PH_DST_EXP : PH_SRC_EXP;
+
+  // The end of a move rides on the first read of the next move of the
+  // command, so that a move costs one cycle per word read. It goes alone
+  // when the next move has to wait for a hazard, and at the end of the
+  // command.
+  assign fold = (phase_r == PH_END) && !i_abort && !last_move_r && start_ok;
 
   always_comb begin
     op          = '0;
@@ -191,8 +201,9 @@ module cpr_tmu_seq
     op.pos      = dst_row_r;
     rd_addr     = rd_ptr_r;
     want        = 1'b0;
+    op_phase    = fold ? first_phase : phase_r;
 
-    if (phase_r != PH_IDLE && (i_abort || phase_r == PH_END)) begin
+    if (phase_r != PH_IDLE && (i_abort || (phase_r == PH_END && !fold))) begin
       // An abort ends the command after the operation in flight, writing
       // back the exponent word if it has been read
       op.op       = TOP_END;
@@ -202,7 +213,7 @@ module cpr_tmu_seq
       op.cmd_last = last_move_r || i_abort;
       want        = 1'b1;
     end else begin
-      case (phase_r)
+      case (op_phase)
         PH_SRC_EXP: begin
           op.op   = TOP_SRC_EXP;
           op.rd   = 1'b1;
@@ -212,12 +223,13 @@ module cpr_tmu_seq
         PH_SRC_ROW: begin
           op.op = TOP_SRC_ROW;
           op.rd = 1'b1;
+          want  = 1'b1;
         end
         PH_DST_EXP: begin
           op.op   = TOP_DST_EXP;
           op.rd   = 1'b1;
-          rd_addr = first_op ? mv_dst_r : cur_dst_r;
-          want    = !first_op || start_ok;
+          rd_addr = (first_op || fold) ? mv_dst_r : cur_dst_r;
+          want    = (!first_op && !fold) || start_ok;
         end
         PH_ROWS: begin
           op.op    = TOP_ROW;
@@ -226,12 +238,15 @@ module cpr_tmu_seq
           op.waddr = wr_ptr_r;
           op.sbyte = (kind_r == TMU_APPEND) ? src_row_r : src_row_r + row_r;
           op.dbyte = (kind_r == TMU_APPEND) ? row_r : dst_row_r + row_r;
-          rd_addr = (kind_r == TMU_APPEND) ? wr_ptr_r : rd_ptr_r;
+          rd_addr  = (kind_r == TMU_APPEND) ? wr_ptr_r : rd_ptr_r;
+          want     = 1'b1;
         end
         default: ;
       endcase
-      if (phase_r == PH_SRC_ROW || phase_r == PH_ROWS) begin
-        want = 1'b1;
+      if (fold) begin
+        op.wr       = dst_read_r;
+        op.waddr    = cur_dst_r;
+        op.move_end = 1'b1;
       end
       if (op.rd) begin
         want = want && i_rd_credit;
@@ -245,17 +260,13 @@ module cpr_tmu_seq
   assign o_op_valid     = emit;
   assign o_op           = op;
 
-  assign move_start     = emit && first_op && (op.op != TOP_END);
+  assign move_start     = emit && (first_op || fold) && (op.op != TOP_END);
   assign o_issue_ready  = (phase_r == PH_IDLE) && !i_abort;
   assign take           = i_issue_valid && o_issue_ready;
 
   // ==========================================================================
   // Sequence state
   // ==========================================================================
-  phase_e first_phase;
-
-  assign first_phase = (kind_r == TMU_ZERO) ? PH_DST_EXP : PH_SRC_EXP;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       phase_r     <= PH_IDLE;
@@ -270,7 +281,10 @@ module cpr_tmu_seq
         move_open_r <= 1'b1;
       end
       case (op.op)
-        TOP_SRC_EXP: phase_r <= (kind_r == TMU_APPEND) ? PH_SRC_ROW : PH_DST_EXP;
+        TOP_SRC_EXP: begin
+          phase_r    <= (kind_r == TMU_APPEND) ? PH_SRC_ROW : PH_DST_EXP;
+          dst_read_r <= 1'b0;
+        end
         TOP_SRC_ROW: phase_r <= PH_DST_EXP;
         TOP_DST_EXP: begin
           phase_r    <= PH_ROWS;

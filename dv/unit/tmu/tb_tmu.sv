@@ -538,29 +538,36 @@ module tb_tmu;
     run_cmds(q, 0, "dependent commands");
   endtask
 
-  // Rate with no other traffic: a long copy must keep the ports busy
-  task automatic rate_check();
+  // Rate with no other traffic: a move of disjoint tiles costs one cycle
+  // per word read, its end riding on the next move's first read
+  task automatic rate_check(input tmu_kind_e kind, input int rows, input int moves);
     cmd_tmu_t c;
     longint   start;
     longint   cycles;
-    int       moves;
+    int       reads;
     int       limit;
-    moves = 16;
-    c = make_cmd(TMU_COPY, WORK_WORDS / 2, 0, BLOCK, 0, 0, moves, 1, TILE, 0, TILE, 0);
+    int       src;
+    src = (kind == TMU_ZERO) ? 0 : WORK_WORDS / 2;
+    c = make_cmd(kind, src, 0, rows, 0, 0, moves, 1, (kind == TMU_ZERO) ? 0 : TILE, 0, TILE, 0);
+    case (kind)
+      TMU_COPY: reads = rows + 2;
+      TMU_ZERO: reads = rows + 1;
+      default:  reads = rows + 3;
+    endcase
     start = cycle;
     issue_cmd(c, 0);
     apply_moves(shadow, c, 0, cmd_moves(c));
     while (pend_tag.size() != 0) @(posedge clk);
     cycles = cycle - start;
-    // Each move is BLOCK + 3 operations of one cycle, plus the pipeline.
     // With two banks the unit's own read and write ports meet on a bank in
     // most cycles, so there a move may take one cycle per word read and
     // written.
-    limit = (NUM_BANKS > 2) ? moves * (BLOCK + 3) + 40 : moves * (2 * BLOCK + 3) + 40;
-    $display("rate: %0d moves of %0d rows in %0d cycles, limit %0d", moves, BLOCK, cycles, limit);
-    if (cycles > limit) fail($sformatf("copy took %0d cycles, limit %0d", cycles, limit));
+    limit = (NUM_BANKS > 2) ? moves * reads + 30 : moves * (reads + rows + 1) + 30;
+    $display("rate: kind %0d, %0d moves of %0d rows in %0d cycles, limit %0d", kind, moves, rows,
+             cycles, limit);
+    if (cycles > limit) fail($sformatf("moves took %0d cycles, limit %0d", cycles, limit));
     wait_idle();
-    gb_check(shadow, "rate copy");
+    gb_check(shadow, "rate");
   endtask
 
   // Aborts a command part way; the result must be a prefix of its moves
@@ -642,7 +649,10 @@ module tb_tmu;
 
     directed_append();
     directed_copy_zero();
-    rate_check();
+    rate_check(TMU_COPY, BLOCK, 16);
+    rate_check(TMU_COPY, 1, 32);
+    rate_check(TMU_ZERO, 1, 32);
+    rate_check(TMU_APPEND, BLOCK, 8);
 
     // Random commands, one at a time and back to back
     for (int round = 0; round < 6; round++) begin
