@@ -172,6 +172,23 @@ module cpr_tmu_seq
   end
 
   // ==========================================================================
+  // Abort
+  // ==========================================================================
+  // The abort is registered before it reaches the operation choice, whose
+  // result enables the move walk registers. A command in progress therefore
+  // issues one more operation after the abort rises. A new command is
+  // refused at once.
+  logic abort_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abort_r <= 1'b0;
+    end else begin
+      abort_r <= i_abort;
+    end
+  end
+
+  // ==========================================================================
   // Operation choice
   // ==========================================================================
   tmu_op_t op;
@@ -192,7 +209,7 @@ module cpr_tmu_seq
   // command, so that a move costs one cycle per word read. It goes alone
   // when the next move has to wait for a hazard, and at the end of the
   // command.
-  assign fold = (phase_r == PH_END) && !i_abort && !last_move_r && start_ok;
+  assign fold = (phase_r == PH_END) && !abort_r && !last_move_r && start_ok;
 
   always_comb begin
     op          = '0;
@@ -203,14 +220,14 @@ module cpr_tmu_seq
     want        = 1'b0;
     op_phase    = fold ? first_phase : phase_r;
 
-    if (phase_r != PH_IDLE && (i_abort || (phase_r == PH_END && !fold))) begin
+    if (phase_r != PH_IDLE && (abort_r || (phase_r == PH_END && !fold))) begin
       // An abort ends the command after the operation in flight, writing
       // back the exponent word if it has been read
       op.op       = TOP_END;
       op.wr       = dst_read_r;
       op.waddr    = move_open_r ? cur_dst_r : '0;
       op.move_end = move_open_r;
-      op.cmd_last = last_move_r || i_abort;
+      op.cmd_last = last_move_r || abort_r;
       want        = 1'b1;
     end else begin
       case (op_phase)
@@ -376,7 +393,7 @@ module cpr_tmu_seq
   // The hold check is off during an abort, which turns a pending read into
   // the end of the command
   a_rd_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || abort_r)
     o_rd_req.valid && !i_rd_ready |=> o_rd_req.valid && $stable(o_rd_req.addr));
 
   a_rd_known :
