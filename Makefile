@@ -37,7 +37,10 @@ VL_LINT     := --lint-only -Wall
 # ============================================================================
 # Known issues: tests that run but may fail, see doc/known_issues.rst
 # ============================================================================
-KNOWN_FAIL  ?= core_rate_k2
+KNOWN_FAIL  ?= core_rate_k2 $(SB_XFAIL)
+
+# The hazard cases need the region scoreboard, see doc/known_issues.rst
+SB_XFAIL     = $(foreach c,$(SB_CASES),top-$(c) top-$(c)--backpressure sim2-$(c))
 
 expect = $(if $(filter $(1),$(KNOWN_FAIL)),xfail,pass)
 
@@ -85,7 +88,7 @@ test-model:
 # ----------------------------------------------------------------------------
 # Unit testbenches
 # ----------------------------------------------------------------------------
-UNITS       := csr gbuf ram fifo dma cmd cmddec acc
+UNITS       := csr gbuf ram fifo dma cmd cmddec acc tmu
 UNIT_TOP_csr  := tb_csr
 UNIT_TOP_gbuf := tb_gbuf
 UNIT_TOP_ram  := tb_ram
@@ -95,6 +98,7 @@ UNIT_TOP_cmd  := tb_cmd
 UNIT_TOP_cmddec := tb_cmd_decode
 UNIT_TOP_acc  := tb_acc
 UNIT_TOP_core := tb_core
+UNIT_TOP_tmu  := tb_tmu
 UNIT_F_csr    := dv/unit/csr/csr.f
 UNIT_F_gbuf   := dv/unit/gbuf/gbuf.f
 UNIT_F_ram    := dv/unit/gbuf/ram.f
@@ -104,6 +108,7 @@ UNIT_F_cmd    := dv/unit/cmd/cmd.f
 UNIT_F_cmddec := dv/unit/cmd/cmd.f
 UNIT_F_acc    := dv/unit/acc/acc.f
 UNIT_F_core   := dv/unit/core/core.f
+UNIT_F_tmu    := dv/unit/tmu/tmu.f
 UNIT_EXTRA_csr := $(CURDIR)/dv/unit/csr/csr_header.c -CFLAGS -I$(CURDIR)/include
 
 define unit_rules
@@ -120,7 +125,7 @@ endef
 $(foreach u,$(UNITS),$(eval $(call unit_rules,$(u))))
 
 # Reduced builds of the units whose logic changes with the build size
-UNITS_RED   := gbuf dma cmd cmddec acc
+UNITS_RED   := gbuf dma cmd cmddec acc tmu
 
 define unit_red_rules
 $(BUILD)/unit-reduced/$(1)/V$(UNIT_TOP_$(1)): $$(wildcard rtl/*/*.sv $$(dir $(UNIT_F_$(1)))*) $(UNIT_F_$(1))
@@ -146,14 +151,21 @@ test-units: $(foreach u,$(UNITS),test-unit-$(u)) $(foreach u,$(UNITS_RED),test-u
 # Top level
 # ----------------------------------------------------------------------------
 CASES_DIR   := dv/tests/cases
+TMU_CASES   := tmu_heads tmu_concat tmu_zero_fill tmu_k_append tmu_v_append tmu_decode \
+               tmu_malformed
+SB_CASES    := sb_chain sb_war sb_waw sb_tmu sb_decode
 TOP_CASES   := mm_i8i8_in1stat mm_i8i8_in0stat mm_i8i4_in1stat mm_i8i4_in0stat \
                mm_fi32_out mm_partial mm_m1 mm_k1 mm_k32 mm_unaligned mm_corner \
-               rand_s1 rand_s2 rand_s3 rand_s4 err_malformed err_axi_then_clean store_order
+               rand_s1 rand_s2 rand_s3 rand_s4 err_malformed err_axi_then_clean store_order \
+               $(TMU_CASES) $(SB_CASES)
 TOP_MODES   := mm_i8i8_in1stat--reset_mid mm_i8i4_in0stat--quiesce_reset \
                mm_partial--random_init rand_s1--backpressure rand_s2--backpressure \
                rand_s3--backpressure store_order--backpressure \
-               err_axi_then_clean--backpressure mm_i8i8_in1stat--regs
-RED_CASES   := reduced_mm reduced_mm_in0stat
+               err_axi_then_clean--backpressure mm_i8i8_in1stat--regs \
+               tmu_decode--backpressure $(addsuffix --backpressure,$(SB_CASES))
+RED_CASES   := reduced_mm reduced_mm_in0stat tmu_reduced_heads tmu_reduced_concat \
+               tmu_reduced_zero_fill tmu_reduced_k_append tmu_reduced_v_append \
+               tmu_reduced_decode
 SIM2_CASES  := $(TOP_CASES)
 SIM2_RED    := $(RED_CASES)
 SIM2_MODES  := mm_i8i8_in1stat--reset_mid mm_i8i4_in0stat--quiesce_reset \
