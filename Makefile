@@ -37,10 +37,7 @@ VL_LINT     := --lint-only -Wall
 # ============================================================================
 # Known issues: tests that run but may fail, see doc/known_issues.rst
 # ============================================================================
-KNOWN_FAIL  ?= core_rate_k2 $(SB_XFAIL)
-
-# The hazard cases need the region scoreboard, see doc/known_issues.rst
-SB_XFAIL     = $(foreach c,$(SB_CASES),top-$(c) top-$(c)--backpressure sim2-$(c))
+KNOWN_FAIL  ?= core_rate_k2
 
 expect = $(if $(filter $(1),$(KNOWN_FAIL)),xfail,pass)
 

@@ -47,8 +47,9 @@ The findings of the first review are listed below.
        DMA realignment state and ID rotation are reset at that point.
      - DMA unit test of abort with error injection. Top-level case
        err_axi_then_clean (SLVERR in the middle of a weight load, then a
-       clean job on the same gbuf words). The scoreboard assertion is not
-       written, because the scoreboard is not built.
+       clean job on the same gbuf words). The issue stage asserts that the
+       scoreboard is empty when an aborted job ends (tb_cmd abort tests and
+       every top-level run with assertions on).
    * - R3
      - A fetch error on a prefetched command of another ring aborted the
        running job, and a host abort of a job whose last command was not

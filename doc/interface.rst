@@ -116,7 +116,9 @@ exponent E. Element i has the value m x 2^E. Every element value from -128 to
 127 is legal. An MXINT4 block holds BLOCK signed 4-bit elements and one signed
 8-bit exponent, and its elements are sign-extended to eight bits wherever they
 are used. Blocks run along the reduction axis of the operation that consumes
-them. An all-zero block produced by the NPU carries the exponent -128.
+them. A block that the NPU produces from values that are all zero carries the
+exponent -128. A block whose non-zero values all round to zero keeps the
+exponent that requantization (3.3) gives it.
 
 3.2 FI32
 --------

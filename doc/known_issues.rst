@@ -31,14 +31,11 @@ command that needs them as unsupported (error cause 4), which aborts the job.
        so inbound signals are never acknowledged. The counters are readable
        and writable over APB. The outbound-queue-empty status bit is not
        defined yet.
-   * - Region scoreboard
-     - Not built. Programs separate every gbuf hazard with a FENCE. The
-       decoder computes the region sets, and its unit test checks them.
    * - TMATMUL segments 2 and 3, causal-mask and partial-sum init, bias,
        rescale, rotary, function and combine stages
      - Decoded and rejected as unsupported.
    * - Decoder-layer run, MAC-utilization and decode-step performance runs
-     - Not written. They need POST, REDUCE and the scoreboard.
+     - Not written. They need POST, REDUCE and the table engine.
 
 2 Failing Tests
 ===============
@@ -51,11 +48,6 @@ The tests below run in ``make test`` and fail.
 
    * - Test
      - Reason
-   * - sb_chain, sb_war, sb_waw, sb_tmu, sb_decode (test-top, also with
-       backpressure, and test-top-sim2)
-     - Their second job has no FENCE and needs the region scoreboard, which
-       is not built. sb_chain, sb_war and sb_waw give wrong data without
-       it, and the same programs with a FENCE at each hazard pass.
    * - core_rate_k2 (test-unit-core)
      - Its MXINT8 x MXINT8 command reaches 0.9446 MAC rows a cycle against
        the test's 0.99. A K step needs 33 + 33 operand words and the two
@@ -147,13 +139,6 @@ helpers' probes, and are open.
    * - Protocol-model run time
      - The abort configuration of the issue model ran for up to 221 s of
        its 300 s limit on a loaded machine (make model).
-   * - V append of blocks near exponent -128
-     - Section 3.3 gives a block whose non-zero values all round to zero
-       the exponent Emax + 16, not -128, so an append into such a block can
-       write an all-zero row with the exponent -112. Section 3.1
-       says an all-zero block produced by the NPU carries -128. The tensor
-       unit and its testbench's reference follow section 3.3. The two
-       sections should be reconciled.
    * - Tensor unit moves that meet earlier moves
      - A move waits until no earlier move that is still writing has a
        destination tile that meets its source or destination tile. Moves
