@@ -524,18 +524,70 @@ Two rows of the second draw were removed because their copies did not build:
 the simulator refuses. They were replaced by the command of the second draw
 with ``--seed 3 --count 2``, which gave M23 and M24.
 
-4.1 Survivors
--------------
+4.1 Rate Mutant
+---------------
 
-M07 (``cpr_mpa.sv:154``, ``is_stat[1]`` read as ``is_stat[0]``) changes only
-timing. A stationary word that follows a streamed word in the same cycle
-waits one cycle, and data is unchanged. It is seen as a lower MAC rate where
-the stationary load limits the rate. ``core_rate_k2`` reports 0.919 rows a
-cycle with the mutant against 0.945 without it, but that case is a known
-issue that fails at the specification's 0.99 without the mutant, and every
-case that passes keeps its rate. The row is waived until ``core_rate_k2``
-passes, when its target becomes ``test-unit-core-rate_k2`` and its status
-``ci``.
+M07 (``cpr_mpa.sv:154``, ``is_stat[1]`` read as ``is_stat[0]``) changes
+only timing. A stationary word that follows a streamed word in the return
+buffer waits one cycle, and data is unchanged. It is caught by the rate of an
+MXINT8 x MXINT8 command at K = 2 (case ``core_rate_k2_i8``), checked against
+the bound of the fetch schedule derived in section 4.2. The case reaches 0.9446
+rows a cycle without the mutant and 0.919 with it, against the bound of
+0.9411.
+
+4.2 Fetch Schedule Bound
+------------------------
+
+A K step of a core multiplies one stationary tile by one streamed tile and
+gives one MAC row for each streamed row. The fetch of the core reads the step
+as two runs of words through its two read ports, which return one word each
+a cycle: first every word of the stationary tile, then every word of the
+streamed tile. The ports serve one run at a time, so a run of w words takes
+ceil(w / 2) cycles and a run of odd length leaves one port idle in its last
+cycle. The array issues at most one row a cycle. With ports that are always
+ready, a step therefore takes
+
+   max(R, ceil(Ws / 2) + ceil(Wt / 2)) cycles
+
+where R is the number of streamed rows, Ws the words of the stationary tile
+and Wt those of the streamed tile. A command of S steps issues its rows
+within (S - 1) such periods plus R cycles, so its rate from the first row to
+the last is at least R divided by the period.
+
+At BLOCK = 32 an MXINT8 tile of 32 rows has 33 words (the exponent word and
+one word per row) and an MXINT4 tile has 17. The table below gives the
+periods and the rates that follow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stationary x streamed
+     - Words
+     - Fetch cycles a step
+     - Period
+     - Rate, rows a cycle
+   * - MXINT8 x MXINT8
+     - 33 + 33
+     - 17 + 17 = 34
+     - 34
+     - 32 / 34 = 0.9411
+   * - MXINT4 x MXINT8
+     - 17 + 33
+     - 9 + 17 = 26
+     - 32
+     - 1
+
+``gen_core_vectors.py`` computes the figure from these formulas and writes it
+as ``+min_rate=0.9411`` into the case ``core_rate_k2_i8`` (M = 32, N = 256,
+K = 2, both operands MXINT8, IN1 stationary, ports always ready). The
+testbench fails the case when the command's rows over its row window fall
+below it. Even without the loss of the odd run, 66 words on two ports take
+33 cycles a step, so an MXINT8 x MXINT8 command cannot reach 32 / 33 = 0.970,
+and the 0.99 of ``core_rate_k2`` is out of reach of this fetch (see the known
+issues).
+
+4.3 Waived and Equivalent Rows
+------------------------------
 
 M12 (``cpr_cmd_issue.sv:310``, reset value of ``job_ending_r`` set to one) is
 believed equivalent. ``job_ending_r`` is read only in ``job_end`` together

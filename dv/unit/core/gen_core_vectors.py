@@ -21,6 +21,18 @@ FAST_ARGS = "+check_rate +rd_ready_pct=100 +max_grant_delay=0 +wr_ready_pct=100"
 # At K = 2 the drain of each tile hides behind the next tile. Every command
 # and the case as a whole must reach the specification's 0.99 rows a cycle.
 RATE_K2_ARGS = "+min_rate=0.99 +rd_ready_pct=100 +max_grant_delay=0 +wr_ready_pct=100"
+# The fetch reads a step as two runs, the stationary tile and then the
+# streamed tile, two words of one run a cycle. A K step of MXINT8 tiles takes
+# ceil(33 / 2) + ceil(33 / 2) = 34 cycles for its 32 rows (Cupar-NPU Mutants,
+# section 4.2), which bounds the rate from below on ready ports.
+def fetch_rate(block, stat_words, strm_words):
+    cycles = (stat_words + 1) // 2 + (strm_words + 1) // 2
+    return block / max(block, cycles)
+
+
+RATE_FETCH = fetch_rate(32, 33, 33)
+RATE_FETCH_ARGS = (f"+min_rate={int(RATE_FETCH * 10000) / 10000:.4f} +rd_ready_pct=100 "
+                   "+max_grant_delay=0 +wr_ready_pct=100")
 # Short K steps back to back, so that the revisit interlock sets the pace
 QUICK_ARGS = "+rd_ready_pct=100 +max_grant_delay=0"
 # An aborted job leaves its outputs undefined, so that case checks the MAC
@@ -190,6 +202,8 @@ def fixed_cases():
         "rate_k2": (FULL, 27, [dict(m=32, n=256, k=2, in0_fmt=I8, in1_fmt=I4, out_fmt=MX8),
                                dict(m=32, n=256, k=2, in0_fmt=I8, in1_fmt=I8, out_fmt=MX8)],
                     RATE_K2_ARGS),
+        "rate_k2_i8": (FULL, 29, [dict(m=32, n=256, k=2, in0_fmt=I8, in1_fmt=I8, out_fmt=MX8)],
+                       RATE_FETCH_ARGS),
         "rmw": (FULL, 24, [dict(m=2, n=3, k=8, in0_fmt=I4, in1_fmt=I4, in0_stat=1),
                            dict(m=5, n=1, k=6, in0_fmt=I8, in1_fmt=I4)], QUICK_ARGS),
         "abort": (FULL, 23, [dict(m=64, n=96, k=4, in0_fmt=I8, in1_fmt=I4),
