@@ -354,6 +354,7 @@ module tb_cmd;
   int unsigned rsp_cmd;
   int unsigned rsp_beat;
   bit          rsp_bad;
+  int unsigned err_beat;  // beat of a command that carries an injected error
 
   always @(posedge clk) begin
     fetch_rsp_t beat;
@@ -379,7 +380,7 @@ module tb_cmd;
         end
         beat.valid = 1'b1;
         beat.data  = cmd[rsp_beat*WORD_W+:WORD_W];
-        beat.resp  = (rsp_bad && rsp_beat == BEATS - 1) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        beat.resp  = (rsp_bad && rsp_beat == err_beat) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
         beat.last  = (rsp_cmd == rsp_req.cmds - 1) && (rsp_beat == BEATS - 1);
         rsp_gap    = chance(10) ? pick(1, 3) : 0;
         if (rsp_beat == BEATS - 1) begin
@@ -638,6 +639,7 @@ module tb_cmd;
     seen_fence_irqs = 0;
     dma_err_id = '1;
     dma_err_sent = 0;
+    err_beat = BEATS - 1;
     slow = 0;
     capacity[0] = 6;
     capacity[1] = 1;
@@ -1017,6 +1019,167 @@ module tb_cmd;
     if (sync_out_req || sync_in_ack) fail("sync port active");
   endtask
 
+  // Unsupported TMU command in the middle of a job
+  task automatic test_unsupported_tmu();
+    cmd_t     cmds[$];
+    cmd_t     c;
+    verdict_t v;
+    int       jn;
+    int       jn2;
+    reset_all(6, 6);
+    jn = make_job(0, 5, 0, 0, cmds);
+    do begin
+      c = gen_tmu();
+      v = check(c, 0);
+    end while (v.malformed || !v.unsupported);
+    cmds[2] = c;
+    write_ring(0, cmds);
+    set_tail(0, cmds.size());
+    expect_errs.push_back(entry(ERR_UNSUPPORTED, 0, 2, '0, AXI_RESP_OKAY));
+    post_job(0, 3, 0, jn2);
+    wait_jobs(20000);
+    foreach (jobs[jn].ids[i]) begin
+      if (info[jobs[jn].ids[i]].pos > 2 && info[jobs[jn].ids[i]].pushed) begin
+        fail("command after the TMU command issued");
+      end
+    end
+    check_all_issued(jn2);
+    check_counts("unsupported TMU");
+  endtask
+
+  // Malformed JOB: the whole job is skipped by its length
+  task automatic test_bad_job();
+    cmd_t     cmds[$];
+    cmd_t     head;
+    verdict_t v;
+    int       jn;
+    int       jn2;
+    reset_all(6, 6);
+    post_job(1, 2, 0, jn);
+    jn = make_job(1, 4, 0, 0, cmds);
+    head = cmds[0];
+    put(head, 2, 0, 32, 32'h1);
+    cmds[0] = head;
+    v = check(head, 1);
+    if (!v.malformed) fail("bad job: JOB with a reserved field is not malformed in the model");
+    write_ring(1, cmds);
+    expect_errs.push_back(entry(ERR_MALFORMED, 1, jobs[jn].start, '0, AXI_RESP_OKAY));
+    set_tail(1, host_tail[1] + cmds.size());
+    post_job(1, 3, 0, jn2);
+    wait_jobs(20000);
+    foreach (jobs[jn].ids[i]) begin
+      if (info[jobs[jn].ids[i]].pushed) fail("command of a malformed job issued");
+    end
+    if (ring_status[1].fetch_ptr != 16'(jobs[jn2].start + jobs[jn2].length)) begin
+      fail("bad job: fetch pointer not past the next job");
+    end
+    if (ring_status[1].stopped) fail("bad job: ring stopped");
+    check_all_issued(jn2);
+    check_counts("bad job");
+  endtask
+
+  // Fetch error in a job queued behind a running job: logged when its JOB
+  // reaches issue, and the ring stops at the JOB
+  task automatic test_fetch_poison();
+    cmd_t cmds[$];
+    int   jn;
+    int   jn2;
+    reset_all(6, 6);
+    slow = 60;
+    post_job(0, 8, 0, jn);
+    jn2 = make_job(0, 4, 0, 0, cmds);
+    write_ring(0, cmds);
+    err_slot_count[0][jobs[jn2].start+2] = 1;
+    set_tail(0, host_tail[0] + cmds.size());
+    expect_errs.push_back(entry(ERR_AXI_FETCH, 0, jobs[jn2].start + 2,
+                                slot_addr(0, jobs[jn2].start + 2), AXI_RESP_SLVERR));
+    wait (seen_errs.size() != 0);
+    if (ring_status[0].jobs_done != 1) fail("fetch poison: error logged before the first job ended");
+    if (!ring_status[0].stopped) fail("fetch poison: ring not stopped");
+    ring_cfg[0].enable <= 1'b0;
+    wait_jobs(20000);
+    if (ring_status[0].fetch_ptr != 16'(jobs[jn2].start)) fail("fetch pointer not at the job");
+    foreach (jobs[jn2].ids[i]) if (info[jobs[jn2].ids[i]].pushed) fail("poisoned job ran");
+    if (fetch_errors_sent == 0) fail("fetch poison: no error injected");
+
+    // Enabled again, the job runs from its start
+    expect_jobs_done[0]++;
+    expect_job_irqs += jobs[jn2].irq;
+    ring_cfg[0].enable <= 1'b1;
+    wait_jobs(20000);
+    check_all_issued(jn2);
+    check_counts("fetch poison");
+  endtask
+
+  // Fetch error on the first beat of a command in a running job
+  task automatic test_fetch_beat_error();
+    cmd_t cmds[$];
+    int   jn;
+    reset_all(6, 6);
+    err_beat = 0;
+    jn = make_job(0, 14, 0, 0, cmds);
+    write_ring(0, cmds);
+    err_slot_count[0][6] = 1;
+    set_tail(0, cmds.size());
+    expect_errs.push_back(entry(ERR_AXI_FETCH, 0, 6, slot_addr(0, 6), AXI_RESP_SLVERR));
+    wait (ring_status[0].stopped);
+    ring_cfg[0].enable <= 1'b0;
+    wait (abort_done);
+    repeat (50) @(posedge clk);
+    if (ring_status[0].fetch_ptr != 16'd15) fail("fetch pointer after a first-beat error abort");
+    if (ring_status[0].jobs_done != 0) fail("job with a first-beat fetch error counted as done");
+    foreach (jobs[jn].ids[i]) begin
+      if (info[jobs[jn].ids[i]].index >= 6 && info[jobs[jn].ids[i]].pushed) begin
+        fail("command at or after the failed fetch issued");
+      end
+    end
+    check_counts("first-beat fetch error");
+  endtask
+
+  // Fetch pointer loaded while the ring is disabled
+  task automatic test_ptr_load();
+    int          jn;
+    int unsigned requests_before;
+    reset_all(6, 6);
+    ring_cfg[0].enable <= 1'b0;
+    // Stale commands below the loaded pointer
+    for (int s = 0; s < 20; s++) begin
+      cmd_info_t   ci;
+      int unsigned id;
+      id = next_id++;
+      ci.ring = 0;
+      ci.job = -2;
+      ci.pos = 1;
+      ci.fence_pos = -1;
+      ci.index = s;
+      ci.stale = 1;
+      ci.pushed = 0;
+      ci.started = 0;
+      ci.completed = 0;
+      info[id] = ci;
+      ring_mem[0][s] = build_dma(id, 0);
+    end
+    @(posedge clk);
+    ptr_value <= RING_PTR_W'(20);
+    ptr_load  <= NUM_RINGS'(1);
+    @(posedge clk);
+    ptr_load <= '0;
+    repeat (3) @(posedge clk);
+    if (ring_status[0].fetch_ptr != 16'd20) begin
+      fail($sformatf("fetch pointer %0d after the load, expected 20", ring_status[0].fetch_ptr));
+    end
+    host_tail[0] = 20;
+    requests_before = fetch_requests;
+    post_job(0, 5, 0, jn);
+    repeat (40) @(posedge clk);
+    if (fetch_requests != requests_before) fail("disabled ring fetched");
+    ring_cfg[0].enable <= 1'b1;
+    wait_jobs(20000);
+    check_all_issued(jn);
+    if (ring_status[0].fetch_ptr != 16'd26) fail("fetch pointer after the loaded job");
+    check_counts("pointer load");
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -1056,6 +1219,14 @@ module tb_cmd;
     test_bad_command(0);
     test_bad_command(1);
     $display("tb_cmd: bad commands done, %0d errors", errors);
+    test_unsupported_tmu();
+    test_bad_job();
+    $display("tb_cmd: unsupported TMU and malformed JOB done, %0d errors", errors);
+    test_fetch_poison();
+    test_fetch_beat_error();
+    $display("tb_cmd: queued-job and first-beat fetch errors done, %0d errors", errors);
+    test_ptr_load();
+    $display("tb_cmd: pointer load done, %0d errors", errors);
     test_random(20);
     $display("tb_cmd: random jobs done, %0d errors", errors);
 
