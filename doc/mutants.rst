@@ -62,6 +62,16 @@ The run prints a ``PASS`` line and exits with zero when every ``ci`` row is
 killed and every ``waived`` row ran. At most two rows may be waived. Other
 statuses are not run by ``make mutants``.
 
+``make mutants-equiv`` proves the rows whose status is ``equivalent``, or
+those listed in ``EQUIV_IDS``, with ``dv/mutants/equiv/run_equiv.py``. Each
+such row has a proof description ``dv/mutants/equiv/<id>.eqy`` (an
+equivalence check by eqy of the source against a copy with the row applied)
+or ``<id>.sby`` (a property proof by SymbiYosys). The copy is made in
+``$(BUILD)/mutants/equiv/<id>`` as ``run_mutants.py`` makes it, so a row whose
+line is gone fails. The run passes only when every proof reports ``PASS``. A
+failed, undecided or timed-out proof fails it. The proofs are not part of
+``make mutants``, because the DMA check alone takes about ten minutes.
+
 .. list-table::
    :header-rows: 1
    :widths: 15 85
@@ -510,10 +520,10 @@ the same row.
      - pending
      - killed
 
-The DMA rows were drawn last and were run with
-``run_mutants.py --ids M25,...,M32``. Their status stays ``pending`` while
-M25 and M29 survive, because the two waivers allowed are taken by M07 and
-M12. M29 (``o_active`` of the row walker held low) is not yet analysed.
+The DMA rows M26 to M28 and M30 to M32 are killed by ``test-unit-dma`` and
+run in ``make mutants``. M25 and M29 survive that test and are proven
+equivalent at the DMA ports (section 4.3), so ``make mutants`` does not run
+them. The only waived row is M12.
 
 Row M33 (``cpr_acc_lane.sv:148``, ``big_exp`` held at zero) replaced M19 and
 is killed by ``test-unit-acc`` (make mutants).
@@ -596,3 +606,30 @@ a job, in the same cycle that writes ``job_ending_r``. eqy with partitions at
 the registers proves 179 of 180 partitions equal and fails only on
 ``job_ending_r`` itself, whose reset value differs. An equivalence proof at
 the ports has not been run, so the row is waived and not marked equivalent.
+
+M25 (``cpr_dma_track.sv:81``, default of ``cmp_slot`` set to all ones) changes
+the slot whose tag is registered into ``o_complete.tag`` in a cycle in which
+no slot completes. ``cmp_slot`` is read elsewhere only under ``cmp_any``. The
+tag of a cycle without a completion carries no meaning, so the proof compares
+the DMA through the wrapper ``dv/mutants/equiv/dma_ports.sv``, which passes
+every port through and drives ``o_complete.tag`` as the tag AND its valid.
+eqy (``M25.eqy``) matches the two designs at their registers and ports, but
+leaves ``cmp_slot``, ``cmp_any`` and the completion register unmatched and
+keeps the bits of ``o_complete`` in one partition, so that the masked tag is
+proven against the registered valid by induction. Every partition is
+proven equal (``make mutants-equiv EQUIV_IDS=M25``).
+
+M29 (``cpr_dma_rows.sv:72``, ``o_active`` of the row walker held low) changes
+only ``o_busy`` of the DMA, the single reader of ``o_active``, where it is
+ORed with ``live`` (a command slot is held). The walker's registers do not
+depend on ``o_active``, so both designs hold the same state in every cycle,
+and their ports are equal whenever the walker is active only with a live
+slot. ``M29.sby`` proves this for the source by k-induction of depth 3, with
+every DMA input free after one reset cycle (``dv/mutants/equiv/
+dma_rows_live.sv``). The lemmas that make the step inductive are that the
+walker's own slot is live and not yet fully issued, that every row in the
+geometry stage, the row queue and the burst generator belongs to such a slot,
+and that no row follows a last row of its own slot. The proof reports
+``PASS`` (``make mutants-equiv EQUIV_IDS=M29``). As a check of the harness,
+the same proof on a copy whose burst generator reports a command issued on
+any row, instead of on its last row, fails the induction step.

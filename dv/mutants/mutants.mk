@@ -8,11 +8,16 @@ MUTANTS_MK := 1
 
 MUTANT_JOBS ?= $(shell echo $$(( $$(nproc) / 2 > 0 ? $$(nproc) / 2 : 1 )))
 
-.PHONY: mutants test-unit-core-cases
+.PHONY: mutants mutants-equiv test-unit-core-cases
 
 # Rows whose status is ci
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --build $(abspath $(BUILD))/mutants -j $(MUTANT_JOBS)
+
+# Proofs of the rows whose status is equivalent, or of those in EQUIV_IDS
+mutants-equiv:
+	$(PYTHON) dv/mutants/equiv/run_equiv.py --build $(abspath $(BUILD))/mutants/equiv \
+	  $(if $(EQUIV_IDS),--ids $(EQUIV_IDS))
 
 # ============================================================================
 # Core cases one at a time

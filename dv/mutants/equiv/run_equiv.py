@@ -1,0 +1,126 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run_equiv.py  Equivalence proofs of mutant table rows
+# ============================================================================
+"""Prove mutant rows equivalent to the design.
+
+Each row id has a proof description in this folder: <id>.eqy for an
+equivalence check of the unmodified source (gold) against the mutated copy
+(gate), or <id>.sby for a property proof. The mutated copy is made in
+BUILD/<id>/gate with the row applied as run_mutants.py applies it. A proof
+passes only when the tool reports PASS; a failed, undecided or aborted proof
+fails the run.
+"""
+
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.dirname(HERE))
+from draw_mutants import read_table  # noqa: E402
+from run_mutants import apply  # noqa: E402
+
+REPO = os.path.dirname(os.path.dirname(os.path.dirname(HERE)))
+
+
+def file_list(root):
+    with open(os.path.join(HERE, "dma_files.f"), encoding="utf-8") as handle:
+        names = [line.strip() for line in handle if line.strip() and not line.startswith("#")]
+    return " ".join(os.path.join(root, name) for name in names)
+
+
+def prove(row, args):
+    work = os.path.join(args.build, row["id"])
+    if os.path.exists(work):
+        shutil.rmtree(work)
+    gate = os.path.join(work, "gate")
+    os.makedirs(gate)
+    shutil.copytree(os.path.join(args.source, "rtl"), os.path.join(gate, "rtl"))
+    if not apply(row, gate):
+        return "line-gone", 0.0
+
+    kinds = [ext for ext in ("eqy", "sby") if os.path.isfile(os.path.join(HERE, f"{row['id']}.{ext}"))]
+    if len(kinds) != 1:
+        return "no-proof", 0.0
+    kind = kinds[0]
+    with open(os.path.join(HERE, f"{row['id']}.{kind}"), encoding="utf-8") as handle:
+        text = handle.read()
+    text = (text.replace("@GOLD_FILES@", file_list(args.source))
+                .replace("@GATE_FILES@", file_list(gate))
+                .replace("@EQUIV@", HERE))
+    text = "\n".join(line for line in text.split("\n") if not line.startswith("#"))
+    config = os.path.join(work, f"{row['id']}.{kind}")
+    with open(config, "w", encoding="utf-8") as handle:
+        handle.write(text)
+
+    if kind == "eqy":
+        command = ["eqy", "-j", str(args.jobs), "-f", config, "-d", os.path.join(work, "run")]
+    else:
+        command = ["sby", "-f", config, "-d", os.path.join(work, "run")]
+    log_path = os.path.join(work, "proof.log")
+    start = time.monotonic()
+    with open(log_path, "w", encoding="utf-8") as log:
+        log.write(" ".join(command) + "\n")
+        log.flush()
+        try:
+            status = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, cwd=work,
+                                    timeout=args.timeout).returncode
+        except subprocess.TimeoutExpired:
+            return "timeout", time.monotonic() - start
+    seconds = time.monotonic() - start
+    with open(log_path, encoding="utf-8", errors="replace") as log:
+        done = re.findall(r"DONE \((\w+), rc=(\d+)\)", log.read())
+    if status == 0 and done and done[-1] == ("PASS", "0"):
+        return "proven", seconds
+    return (done[-1][0].lower() if done else "error"), seconds
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__,
+                                     formatter_class=argparse.RawDescriptionHelpFormatter)
+    parser.add_argument("--table", default=os.path.join(os.path.dirname(HERE), "mutants.tsv"))
+    parser.add_argument("--source", default=REPO, help="tree holding the unmodified rtl")
+    parser.add_argument("--build", default=os.path.join(REPO, "build", "mutants", "equiv"))
+    parser.add_argument("--ids", default="", help="comma-separated ids, default every row "
+                        "whose status is equivalent")
+    parser.add_argument("-j", "--jobs", type=int, default=2, help="parallel partitions")
+    parser.add_argument("--timeout", type=int, default=3600, help="seconds per proof")
+    args = parser.parse_args()
+    args.build = os.path.abspath(args.build)
+    args.source = os.path.abspath(args.source)
+
+    rows = read_table(args.table)
+    if args.ids:
+        wanted = args.ids.split(",")
+        selected = [row for row in rows if row["id"] in wanted]
+        missing = set(wanted) - {row["id"] for row in selected}
+        if missing:
+            print(f"FAIL equiv: no row {', '.join(sorted(missing))}")
+            return 1
+    else:
+        selected = [row for row in rows if row["status"] == "equivalent"]
+    if not selected:
+        print("FAIL equiv: no row selected")
+        return 1
+
+    failures = []
+    for row in selected:
+        outcome, seconds = prove(row, args)
+        print(f"{row['id']:5s} {outcome:9s} {seconds:6.0f} s  {row['file']}:{row['line']}",
+              flush=True)
+        if outcome != "proven":
+            failures.append(f"{row['id']} {outcome}")
+    if failures:
+        print(f"FAIL equiv: {', '.join(failures)}")
+        return 1
+    print(f"PASS equiv: {len(selected)} rows proven equivalent")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
