@@ -194,6 +194,20 @@ top-level tests (``test-top``, ``test-reduced``) are not in them and
 the percentage and, in parentheses, covered points over points after the
 exclusions.
 
+The rows csr, cmd, dma and gbuf were measured again after the
+command-processor tests for a malformed JOB, an unsupported TMU command,
+fetch errors in a queued job and on a first beat, and a fetch pointer load
+were added, by the partial run below. The partial run fails as a whole,
+because it leaves the other files unmeasured and no cover point exists, but
+its per-unit figures are complete for the testbenches it ran. The other rows
+and the total are from the earlier full run of the unit and core
+testbenches.
+
+.. code-block:: sh
+
+   make coverage COV_UNITS="cmd cmddec csr gbuf dma" COV_CORE= COV_TOP= \
+     COV_MODES= COV_RED=
+
 .. list-table::
    :header-rows: 1
 
@@ -209,13 +223,18 @@ exclusions.
      - ``test-unit-csr``
    * - cmd
      - ``cpr_cmd*``
-     - 87.8 (86/98)
-     - 91.5 (161/176)
+     - 97.2 (103/106)
+     - 99.5 (193/194)
+     - ``test-unit-cmd``, ``test-unit-cmddec``
+   * - cmd, own testbench
+     - ``cpr_cmd*``
+     - 93.4 (99/106)
+     - 95.9 (186/194)
      - ``test-unit-cmd``
    * - dma
      - ``cpr_dma*``
-     - 100.0 (102/102)
-     - 99.5 (197/198)
+     - 100.0 (99/99)
+     - 99.5 (195/196)
      - ``test-unit-dma``
    * - gbuf
      - ``cpr_gbuf*``
@@ -280,32 +299,16 @@ reach them. ``$(BUILD)/coverage/uncovered.txt`` lists every point.
      - Write ``R_BASE_HI`` with byte 0 disabled and expect the register to
        keep its value.
    * - cmd
-     - ``OP_POST`` decode, ``OP_REDUCE`` decode, ``OP_TMU`` decode and its
-       ``default`` arm, ``TILE_MX4`` and ``TILE_FI32`` tile sizes
-     - Feed POST (with and without ``table_load``), REDUCE and TMU commands
-       of every kind, legal and with each reserved field set, and
-       MX4 and FI32 operands. Expect the queue or the malformed error of
-       the specification.
+     - The three arms of ``tile_words`` in ``cpr_cmd_decode``
+     - The function is entered over 190,000 times in ``test-unit-cmddec``
+       with MXINT8, MXINT4 and FI32 operands, yet each ``return`` arm counts
+       zero. The cause in the simulator's counting has not been analysed.
    * - cmd
-     - ``INIT_PSUM`` pitch check, ``addr_bad``
-     - A matrix command with partial-sum initialization whose pitch is too
-       small, and one with a gbuf address past the limit. Expect the
-       malformed error.
-   * - cmd
-     - Abort of a job at its first command (``start_job && decode_abort``),
-       poison of a job that has not started, direct fetch error
-     - A ring whose first command is malformed or unsupported, and a fetch
-       that gets an AXI error before its job starts. Expect the error log
-       entry with the cause and command index, and the ring stopped.
-   * - cmd
-     - Error on a later beat of a fetch burst, host pointer load
-     - A fetch burst whose second beat returns SLVERR. Expect the response
-       of that beat in the log. Write a ring's fetch pointer while it is
-       disabled and expect fetching to resume from it.
-   * - cmd
-     - Issue to a full TMU queue
-     - Hold the TMU queue not ready with a TMU command at the head and
-       expect no issue until it is ready.
+     - ``ERR_UNSUPPORTED`` arm of the cause of an abort at a job's first
+       command (``cpr_cmd_issue.sv``)
+     - Believed unreachable, because a job's first command is a JOB and a
+       JOB is never unsupported. Not excluded, since this was found by
+       reading only.
    * - dma
      - Read and write errors in the same cycle
      - An AXI read error and a write error response in one cycle. Expect
