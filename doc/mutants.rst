@@ -28,7 +28,8 @@ committed before any run. A row is removed only when its mutant does not
 build or its line is gone from the file, and later draws only add rows.
 
 ``make mutants`` runs ``dv/mutants/run_mutants.py`` on every row whose status
-is ``ci`` or ``waived``. The script copies ``Makefile``, ``rtl``, ``dv``,
+is ``ci``. Waived rows run only when asked for (``--status ci,waived`` or
+``--ids``). The script copies ``Makefile``, ``rtl``, ``dv``,
 ``include``, ``syn``, ``tools`` and ``model`` into ``$(BUILD)/mutants/src``,
 and gives each row its own copy in ``$(BUILD)/mutants/<id>``. There it checks
 that the old text is still at the row's line, replaces the line, and runs
@@ -59,8 +60,8 @@ The outcomes are listed in the table below.
        the table
 
 The run prints a ``PASS`` line and exits with zero when every ``ci`` row is
-killed and every ``waived`` row ran. At most two rows may be waived. Other
-statuses are not run by ``make mutants``.
+killed, a ``waived`` row that was asked for ran, and at most two rows are
+waived. Other statuses are not run by ``make mutants``.
 
 ``make mutants-equiv`` proves the rows whose status is ``equivalent``, or
 those listed in ``EQUIV_IDS``, with ``dv/mutants/equiv/run_equiv.py``. Each

@@ -151,10 +151,10 @@ def run_baseline(target, args, source_tree):
 # ============================================================================
 # Main
 # ============================================================================
-def print_rst(rows, results_path):
-    """The table as an RST list-table, with outcomes from a results file."""
+def print_rst(rows, results_paths):
+    """The table as an RST list-table, with outcomes from results files."""
     outcomes = {}
-    if os.path.exists(results_path):
+    for results_path in results_paths:
         with open(results_path, encoding="utf-8") as handle:
             for line in handle.read().split("\n")[1:]:
                 if line:
@@ -190,8 +190,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=900, help="seconds per run")
     parser.add_argument("--no-baseline", action="store_true")
     parser.add_argument("--keep", action="store_true", help="keep the copies")
-    parser.add_argument("--rst", metavar="RESULTS",
-                        help="print the table with the outcomes of a results.tsv and stop")
+    parser.add_argument("--rst", metavar="RESULTS", nargs="+",
+                        help="print the table with the outcomes of results.tsv files and stop")
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
     args.make_jobs = max(1, (os.cpu_count() or 2) // args.jobs)

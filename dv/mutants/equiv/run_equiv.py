@@ -29,8 +29,9 @@ REPO = os.path.dirname(os.path.dirname(os.path.dirname(HERE)))
 
 
 def file_list(root):
-    with open(os.path.join(HERE, "dma_files.f"), encoding="utf-8") as handle:
-        names = [line.strip() for line in handle if line.strip() and not line.startswith("#")]
+    """The RTL files of the DMA unit testbench's file list, under root."""
+    with open(os.path.join(REPO, "dv", "unit", "dma", "dma.f"), encoding="utf-8") as handle:
+        names = [line.strip() for line in handle if line.strip().startswith("rtl/")]
     return " ".join(os.path.join(root, name) for name in names)
 
 
@@ -93,6 +94,7 @@ def main():
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
     args.source = os.path.abspath(args.source)
+    os.makedirs(args.build, exist_ok=True)
 
     rows = read_table(args.table)
     if args.ids:
@@ -109,12 +111,18 @@ def main():
         return 1
 
     failures = []
+    results = []
     for row in selected:
         outcome, seconds = prove(row, args)
+        results.append((row, outcome, seconds))
         print(f"{row['id']:5s} {outcome:9s} {seconds:6.0f} s  {row['file']}:{row['line']}",
               flush=True)
         if outcome != "proven":
             failures.append(f"{row['id']} {outcome}")
+    with open(os.path.join(args.build, "results.tsv"), "w", encoding="utf-8") as handle:
+        handle.write("id\tstatus\ttest\toutcome\tseconds\n")
+        for row, outcome, seconds in results:
+            handle.write(f"{row['id']}\t{row['status']}\tmutants-equiv\t{outcome}\t{seconds:.0f}\n")
     if failures:
         print(f"FAIL equiv: {', '.join(failures)}")
         return 1
