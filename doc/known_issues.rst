@@ -130,17 +130,14 @@ helpers' probes, and are open.
      - A job that only signals a waiting job on a peer must follow the same
        designated-ring rule as jobs with WAIT. Found by reasoning, not
        model-checked.
-   * - DMA mutant rows
-     - The eight DMA rows (M25 to M32) are not in CI. Six are killed by
-       test-unit-dma. M25 (default of the completion slot) and M29 (in the
-       row walker) survive, and the two waivers that the specification
-       allows are taken by M07 and M12. M25 changes the tag on a cycle
-       without a completion and is probably equivalent at the ports; no
-       proof has been run. M29 needs analysis and a test.
-   * - Command-processor line coverage
-     - 87.8 % of lines in an early measurement (make coverage), below the
-       specification's 90 %. doc/coverage.rst lists the holes and the tests
-       that would reach them.
+   * - Mutant M12
+     - Waived. Believed equivalent, but no proof at the ports has been run
+       (doc/mutants.rst).
+   * - Command-processor coverage holes
+     - 93.4 % of lines and 95.9 % of branches by test-unit-cmd alone (make
+       coverage, doc/coverage.rst). The arms of the decoder's tile_words
+       function count zero although the function runs, which has not been
+       analysed.
    * - Protocol-model run time
      - The abort configuration of the issue model ran for up to 221 s of
        its 300 s limit on a loaded machine (make model).
