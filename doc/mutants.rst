@@ -588,12 +588,12 @@ periods and the rates that follow.
      - 32
      - 1
 
-``gen_core_vectors.py`` computes the figure from these formulas and writes it
-as ``+min_rate=0.9411`` into the case ``core_rate_k2_i8`` (M = 32, N = 256,
+``gen_core_vectors.py`` computes the figure from these formulas and writes it,
+rounded down to four places, as ``+min_rate=0.9411`` into the case ``core_rate_k2_i8`` (M = 32, N = 256,
 K = 2, both operands MXINT8, IN1 stationary, ports always ready). The
 testbench fails the case when the command's rows over its row window fall
 below it. Even without the loss of the odd run, 66 words on two ports take
-33 cycles a step, so an MXINT8 x MXINT8 command cannot reach 32 / 33 = 0.970,
+33 cycles a step, so an MXINT8 x MXINT8 command cannot pass 32 / 33 = 0.970,
 and the 0.99 of ``core_rate_k2`` is out of reach of this fetch (see the known
 issues).
 

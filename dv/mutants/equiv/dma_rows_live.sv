@@ -75,18 +75,17 @@ module dma_rows_live
   // ==========================================================================
   // Lemmas
   // ==========================================================================
-  // The row walker is active only while no row of its command's last row has
-  // reached the burst generator, so its slot is live and not yet issued. Each
-  // row on its way (geometry stage, row queue, burst generator) belongs to a
-  // live slot whose last row has not been issued. These together are
-  // inductive.
-  localparam int unsigned NUM_SLOTS = NUM_CSLOTS;
-
+  // While the row walker is active, the last row of its command has not
+  // reached the burst generator, so the command's slot is live and not fully
+  // issued. Every row in the geometry stage, the row queue and the burst
+  // generator belongs to such a slot, and no row follows a last row of its
+  // own slot. Together these are inductive. Bit 0 alone means that o_busy
+  // does not depend on o_active of the row walker.
   logic     active;
   cslot_t   cslot;
-  logic     [NUM_SLOTS-1:0] live;
-  logic     [NUM_SLOTS-1:0] issued;
-  logic     [NUM_SLOTS-1:0] released;
+  logic     [NUM_CSLOTS-1:0] live;
+  logic     [NUM_CSLOTS-1:0] issued;
+  logic     [NUM_CSLOTS-1:0] released;
   dma_row_t geo;
   dma_row_t split;
   dma_row_t queued [2];
