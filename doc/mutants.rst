@@ -71,7 +71,8 @@ or ``<id>.sby`` (a property proof by SymbiYosys). The copy is made in
 ``$(BUILD)/mutants/equiv/<id>`` as ``run_mutants.py`` makes it, so a row whose
 line is gone fails. The run passes only when every proof reports ``PASS``. A
 failed, undecided or timed-out proof fails it. The proofs are not part of
-``make mutants``, because the DMA check alone takes about ten minutes.
+``make mutants``, because the eqy check of the DMA alone took between 14 and
+19 minutes on two jobs.
 
 .. list-table::
    :header-rows: 1
@@ -274,8 +275,10 @@ fastest target that was seen to kill it.
 =========
 
 The table below was printed by ``run_mutants.py --rst`` from the outcomes of
-the runs on the committed tree. Each outcome was measured by the target in
-the same row.
+``make mutants`` (every ``ci`` row, 27 of 27 killed, 922 s with
+``MUTANT_JOBS=2``), of ``run_mutants.py --ids M12`` for the waived row, and of
+``make mutants-equiv`` (both ``equivalent`` rows proven, 816 s), each on the
+committed tree. Each outcome was measured by the target in the same row.
 
 .. list-table::
    :header-rows: 1
@@ -341,9 +344,9 @@ the same row.
      - ``cpr_mpa.sv:154``
      - datapath
      - bit-index
-     - ``test-unit-core-cases``
-     - waived
-     - survived
+     - ``test-unit-core-rate_k2_i8``
+     - ci
+     - killed
    * - M08
      - gbuf
      - ``cpr_gbuf.sv:217``
@@ -461,16 +464,16 @@ the same row.
      - ``cpr_dma_track.sv:81``
      - datapath
      - stuck-at
-     - ``test-unit-dma``
-     - pending
-     - survived
+     - ``mutants-equiv``
+     - equivalent
+     - proven
    * - M26
      - dma
      - ``cpr_dma_split.sv:86``
      - datapath
      - swap-add-sub
      - ``test-unit-dma``
-     - pending
+     - ci
      - killed
    * - M27
      - dma
@@ -478,7 +481,7 @@ the same row.
      - datapath
      - stuck-at
      - ``test-unit-dma``
-     - pending
+     - ci
      - killed
    * - M28
      - dma
@@ -486,23 +489,23 @@ the same row.
      - datapath
      - stuck-at
      - ``test-unit-dma``
-     - pending
+     - ci
      - killed
    * - M29
      - dma
      - ``cpr_dma_rows.sv:72``
      - control
      - stuck-at
-     - ``test-unit-dma``
-     - pending
-     - survived
+     - ``mutants-equiv``
+     - equivalent
+     - proven
    * - M30
      - dma
      - ``cpr_dma.sv:425``
      - control
      - drop-not
      - ``test-unit-dma``
-     - pending
+     - ci
      - killed
    * - M31
      - dma
@@ -510,7 +513,7 @@ the same row.
      - control
      - drop-term
      - ``test-unit-dma``
-     - pending
+     - ci
      - killed
    * - M32
      - dma
@@ -518,7 +521,15 @@ the same row.
      - control
      - stuck-at
      - ``test-unit-dma``
-     - pending
+     - ci
+     - killed
+   * - M33
+     - acc
+     - ``cpr_acc_lane.sv:148``
+     - datapath
+     - stuck-at
+     - ``test-unit-acc``
+     - ci
      - killed
 
 The DMA rows M26 to M28 and M30 to M32 are killed by ``test-unit-dma`` and
