@@ -275,7 +275,7 @@ fastest target that was seen to kill it.
 =========
 
 The table below was printed by ``run_mutants.py --rst`` from the outcomes of
-``make mutants`` (every ``ci`` row, 27 of 27 killed, 922 s with
+``make mutants`` (every ``ci`` row, 27 of 27 killed, 532 s with
 ``MUTANT_JOBS=2``), of ``run_mutants.py --ids M12`` for the waived row, and of
 ``make mutants-equiv`` (both ``equivalent`` rows proven, 816 s), each on the
 committed tree. Each outcome was measured by the target in the same row.
