@@ -28,7 +28,8 @@ committed before any run. A row is removed only when its mutant does not
 build or its line is gone from the file, and later draws only add rows.
 
 ``make mutants`` runs ``dv/mutants/run_mutants.py`` on every row whose status
-is ``ci`` or ``waived``. The script copies ``Makefile``, ``rtl``, ``dv``,
+is ``ci``. Waived rows run only when asked for (``--status ci,waived`` or
+``--ids``). The script copies ``Makefile``, ``rtl``, ``dv``,
 ``include``, ``syn``, ``tools`` and ``model`` into ``$(BUILD)/mutants/src``,
 and gives each row its own copy in ``$(BUILD)/mutants/<id>``. There it checks
 that the old text is still at the row's line, replaces the line, and runs
@@ -59,8 +60,19 @@ The outcomes are listed in the table below.
        the table
 
 The run prints a ``PASS`` line and exits with zero when every ``ci`` row is
-killed and every ``waived`` row ran. At most two rows may be waived. Other
-statuses are not run by ``make mutants``.
+killed, a ``waived`` row that was asked for ran, and at most two rows are
+waived. Other statuses are not run by ``make mutants``.
+
+``make mutants-equiv`` proves the rows whose status is ``equivalent``, or
+those listed in ``EQUIV_IDS``, with ``dv/mutants/equiv/run_equiv.py``. Each
+such row has a proof description ``dv/mutants/equiv/<id>.eqy`` (an
+equivalence check by eqy of the source against a copy with the row applied)
+or ``<id>.sby`` (a property proof by SymbiYosys). The copy is made in
+``$(BUILD)/mutants/equiv/<id>`` as ``run_mutants.py`` makes it, so a row whose
+line is gone fails. The run passes only when every proof reports ``PASS``. A
+failed, undecided or timed-out proof fails it. The proofs are not part of
+``make mutants``, because the eqy check of the DMA alone took between 14 and
+19 minutes on two jobs.
 
 .. list-table::
    :header-rows: 1
@@ -263,8 +275,10 @@ fastest target that was seen to kill it.
 =========
 
 The table below was printed by ``run_mutants.py --rst`` from the outcomes of
-the runs on the committed tree. Each outcome was measured by the target in
-the same row.
+``make mutants`` (every ``ci`` row, 27 of 27 killed, 532 s with
+``MUTANT_JOBS=2``), of ``run_mutants.py --ids M12`` for the waived row, and of
+``make mutants-equiv`` (both ``equivalent`` rows proven, 816 s), each on the
+committed tree. Each outcome was measured by the target in the same row.
 
 .. list-table::
    :header-rows: 1
@@ -330,9 +344,9 @@ the same row.
      - ``cpr_mpa.sv:154``
      - datapath
      - bit-index
-     - ``test-unit-core-cases``
-     - waived
-     - survived
+     - ``test-unit-core-rate_k2_i8``
+     - ci
+     - killed
    * - M08
      - gbuf
      - ``cpr_gbuf.sv:217``
@@ -450,16 +464,16 @@ the same row.
      - ``cpr_dma_track.sv:81``
      - datapath
      - stuck-at
-     - ``test-unit-dma``
-     - pending
-     - survived
+     - ``mutants-equiv``
+     - equivalent
+     - proven
    * - M26
      - dma
      - ``cpr_dma_split.sv:86``
      - datapath
      - swap-add-sub
      - ``test-unit-dma``
-     - pending
+     - ci
      - killed
    * - M27
      - dma
@@ -467,7 +481,7 @@ the same row.
      - datapath
      - stuck-at
      - ``test-unit-dma``
-     - pending
+     - ci
      - killed
    * - M28
      - dma
@@ -475,23 +489,23 @@ the same row.
      - datapath
      - stuck-at
      - ``test-unit-dma``
-     - pending
+     - ci
      - killed
    * - M29
      - dma
      - ``cpr_dma_rows.sv:72``
      - control
      - stuck-at
-     - ``test-unit-dma``
-     - pending
-     - survived
+     - ``mutants-equiv``
+     - equivalent
+     - proven
    * - M30
      - dma
      - ``cpr_dma.sv:425``
      - control
      - drop-not
      - ``test-unit-dma``
-     - pending
+     - ci
      - killed
    * - M31
      - dma
@@ -499,7 +513,7 @@ the same row.
      - control
      - drop-term
      - ``test-unit-dma``
-     - pending
+     - ci
      - killed
    * - M32
      - dma
@@ -507,13 +521,21 @@ the same row.
      - control
      - stuck-at
      - ``test-unit-dma``
-     - pending
+     - ci
+     - killed
+   * - M33
+     - acc
+     - ``cpr_acc_lane.sv:148``
+     - datapath
+     - stuck-at
+     - ``test-unit-acc``
+     - ci
      - killed
 
-The DMA rows were drawn last and were run with
-``run_mutants.py --ids M25,...,M32``. Their status stays ``pending`` while
-M25 and M29 survive, because the two waivers allowed are taken by M07 and
-M12. M29 (``o_active`` of the row walker held low) is not yet analysed.
+The DMA rows M26 to M28 and M30 to M32 are killed by ``test-unit-dma`` and
+run in ``make mutants``. M25 and M29 survive that test and are proven
+equivalent at the DMA ports (section 4.3), so ``make mutants`` does not run
+them. The only waived row is M12.
 
 Row M33 (``cpr_acc_lane.sv:148``, ``big_exp`` held at zero) replaced M19 and
 is killed by ``test-unit-acc`` (make mutants).
@@ -524,18 +546,70 @@ Two rows of the second draw were removed because their copies did not build:
 the simulator refuses. They were replaced by the command of the second draw
 with ``--seed 3 --count 2``, which gave M23 and M24.
 
-4.1 Survivors
--------------
+4.1 Rate Mutant
+---------------
 
-M07 (``cpr_mpa.sv:154``, ``is_stat[1]`` read as ``is_stat[0]``) changes only
-timing. A stationary word that follows a streamed word in the same cycle
-waits one cycle, and data is unchanged. It is seen as a lower MAC rate where
-the stationary load limits the rate. ``core_rate_k2`` reports 0.919 rows a
-cycle with the mutant against 0.945 without it, but that case is a known
-issue that fails at the specification's 0.99 without the mutant, and every
-case that passes keeps its rate. The row is waived until ``core_rate_k2``
-passes, when its target becomes ``test-unit-core-rate_k2`` and its status
-``ci``.
+M07 (``cpr_mpa.sv:154``, ``is_stat[1]`` read as ``is_stat[0]``) changes
+only timing. A stationary word that follows a streamed word in the return
+buffer waits one cycle, and data is unchanged. It is caught by the rate of an
+MXINT8 x MXINT8 command at K = 2 (case ``core_rate_k2_i8``), checked against
+the bound of the fetch schedule derived in section 4.2. The case reaches 0.9446
+rows a cycle without the mutant and 0.919 with it, against the bound of
+0.9411.
+
+4.2 Fetch Schedule Bound
+------------------------
+
+A K step of a core multiplies one stationary tile by one streamed tile and
+gives one MAC row for each streamed row. The fetch of the core reads the step
+as two runs of words through its two read ports, which return one word each
+a cycle: first every word of the stationary tile, then every word of the
+streamed tile. The ports serve one run at a time, so a run of w words takes
+ceil(w / 2) cycles and a run of odd length leaves one port idle in its last
+cycle. The array issues at most one row a cycle. With ports that are always
+ready, a step therefore takes
+
+   max(R, ceil(Ws / 2) + ceil(Wt / 2)) cycles
+
+where R is the number of streamed rows, Ws the words of the stationary tile
+and Wt those of the streamed tile. A command of S steps issues its rows
+within (S - 1) such periods plus R cycles, so its rate from the first row to
+the last is at least R divided by the period.
+
+At BLOCK = 32 an MXINT8 tile of 32 rows has 33 words (the exponent word and
+one word per row) and an MXINT4 tile has 17. The table below gives the
+periods and the rates that follow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stationary x streamed
+     - Words
+     - Fetch cycles a step
+     - Period
+     - Rate, rows a cycle
+   * - MXINT8 x MXINT8
+     - 33 + 33
+     - 17 + 17 = 34
+     - 34
+     - 32 / 34 = 0.9411
+   * - MXINT4 x MXINT8
+     - 17 + 33
+     - 9 + 17 = 26
+     - 32
+     - 1
+
+``gen_core_vectors.py`` computes the figure from these formulas and writes it,
+rounded down to four places, as ``+min_rate=0.9411`` into the case ``core_rate_k2_i8`` (M = 32, N = 256,
+K = 2, both operands MXINT8, IN1 stationary, ports always ready). The
+testbench fails the case when the command's rows over its row window fall
+below it. Even without the loss of the odd run, 66 words on two ports take
+33 cycles a step, so an MXINT8 x MXINT8 command cannot pass 32 / 33 = 0.970,
+and the 0.99 of ``core_rate_k2`` is out of reach of this fetch (see the known
+issues).
+
+4.3 Waived and Equivalent Rows
+------------------------------
 
 M12 (``cpr_cmd_issue.sv:310``, reset value of ``job_ending_r`` set to one) is
 believed equivalent. ``job_ending_r`` is read only in ``job_end`` together
@@ -544,3 +618,30 @@ a job, in the same cycle that writes ``job_ending_r``. eqy with partitions at
 the registers proves 179 of 180 partitions equal and fails only on
 ``job_ending_r`` itself, whose reset value differs. An equivalence proof at
 the ports has not been run, so the row is waived and not marked equivalent.
+
+M25 (``cpr_dma_track.sv:81``, default of ``cmp_slot`` set to all ones) changes
+the slot whose tag is registered into ``o_complete.tag`` in a cycle in which
+no slot completes. ``cmp_slot`` is read elsewhere only under ``cmp_any``. The
+tag of a cycle without a completion carries no meaning, so the proof compares
+the DMA through the wrapper ``dv/mutants/equiv/dma_ports.sv``, which passes
+every port through and drives ``o_complete.tag`` as the tag AND its valid.
+eqy (``M25.eqy``) matches the two designs at their registers and ports, but
+leaves ``cmp_slot``, ``cmp_any`` and the completion register unmatched and
+keeps the bits of ``o_complete`` in one partition, so that the masked tag is
+proven against the registered valid by induction. Every partition is
+proven equal (``make mutants-equiv EQUIV_IDS=M25``).
+
+M29 (``cpr_dma_rows.sv:72``, ``o_active`` of the row walker held low) changes
+only ``o_busy`` of the DMA, the single reader of ``o_active``, where it is
+ORed with ``live`` (a command slot is held). The walker's registers do not
+depend on ``o_active``, so both designs hold the same state in every cycle,
+and their ports are equal whenever the walker is active only with a live
+slot. ``M29.sby`` proves this for the source by k-induction of depth 3, with
+every DMA input free after one reset cycle (``dv/mutants/equiv/
+dma_rows_live.sv``). The lemmas that make the step inductive are that the
+walker's own slot is live and not yet fully issued, that every row in the
+geometry stage, the row queue and the burst generator belongs to such a slot,
+and that no row follows a last row of its own slot. The proof reports
+``PASS`` (``make mutants-equiv EQUIV_IDS=M29``). As a check of the harness,
+the same proof on a copy whose burst generator reports a command issued on
+any row, instead of on its last row, fails the induction step.
