@@ -40,8 +40,9 @@ module cpr_cmd_decode
   localparam int unsigned PROD_W = 32;
   localparam int unsigned END_W = PROD_W + 2;
   localparam int unsigned TOP_W = 17;
-  localparam int unsigned HALF_W = 8;
-  localparam int unsigned PART_W = 16 + HALF_W;
+  localparam int unsigned PIECE_W = 4;
+  localparam int unsigned PIECES = 16 / PIECE_W;
+  localparam int unsigned PART_W = 16 + PIECE_W;
 
   localparam int unsigned SPAN_IN0 = 0;
   localparam int unsigned SPAN_OUT0 = 1;
@@ -77,10 +78,8 @@ module cpr_cmd_decode
     logic              wr;
     logic [15:0]       base;
     logic [TOP_W-1:0]  top;
-    logic [PART_W-1:0] part_a_lo;
-    logic [PART_W-1:0] part_a_hi;
-    logic [PART_W-1:0] part_b_lo;
-    logic [PART_W-1:0] part_b_hi;
+    logic [PIECES-1:0][PART_W-1:0] part_a;
+    logic [PIECES-1:0][PART_W-1:0] part_b;
   } span_a_t;
 
   typedef struct packed {
@@ -604,7 +603,8 @@ module cpr_cmd_decode
   // ==========================================================================
   // Stage P: span products
   // ==========================================================================
-  // Each 16x16 product is formed as two 16x8 halves, which stage B adds
+  // Each 16x16 product is formed as four 16x4 pieces, which stage B adds.
+  // Two 16x8 halves left the stage with under 40 ps of slack.
   cmd_raw_t              p_cmd_r;
   logic                  p_first_r;
   logic     [META_W-1:0] p_meta_r;
@@ -628,14 +628,12 @@ module cpr_cmd_decode
         p_span_r[i].wr     <= a_span_r[i].wr;
         p_span_r[i].base   <= a_span_r[i].base;
         p_span_r[i].top    <= TOP_W'(a_span_r[i].base) + TOP_W'(a_span_r[i].size) - TOP_W'(1);
-        p_span_r[i].part_a_lo <= PART_W'(a_span_r[i].count_a_m1) *
-                                 PART_W'(a_span_r[i].pitch_a[HALF_W-1:0]);
-        p_span_r[i].part_a_hi <= PART_W'(a_span_r[i].count_a_m1) *
-                                 PART_W'(a_span_r[i].pitch_a[15:HALF_W]);
-        p_span_r[i].part_b_lo <= PART_W'(a_span_r[i].count_b_m1) *
-                                 PART_W'(a_span_r[i].pitch_b[HALF_W-1:0]);
-        p_span_r[i].part_b_hi <= PART_W'(a_span_r[i].count_b_m1) *
-                                 PART_W'(a_span_r[i].pitch_b[15:HALF_W]);
+        for (int q = 0; q < PIECES; q++) begin
+          p_span_r[i].part_a[q] <= PART_W'(a_span_r[i].count_a_m1) *
+                                   PART_W'(a_span_r[i].pitch_a[q*PIECE_W+:PIECE_W]);
+          p_span_r[i].part_b[q] <= PART_W'(a_span_r[i].count_b_m1) *
+                                   PART_W'(a_span_r[i].pitch_b[q*PIECE_W+:PIECE_W]);
+        end
       end
     end
   end
@@ -663,9 +661,11 @@ module cpr_cmd_decode
       b_table_wr_r <= p_table_wr_r;
       for (int i = 0; i < NUM_SPANS; i++) begin
         logic [END_W-1:0] span_end;
-        span_end = END_W'(p_span_r[i].top) +
-                   END_W'(p_span_r[i].part_a_lo) + (END_W'(p_span_r[i].part_a_hi) << HALF_W) +
-                   END_W'(p_span_r[i].part_b_lo) + (END_W'(p_span_r[i].part_b_hi) << HALF_W);
+        span_end = END_W'(p_span_r[i].top);
+        for (int q = 0; q < PIECES; q++) begin
+          span_end = span_end + (END_W'(p_span_r[i].part_a[q]) << (q * PIECE_W)) +
+                                (END_W'(p_span_r[i].part_b[q]) << (q * PIECE_W));
+        end
         b_span_r[i].rd   <= p_span_r[i].rd;
         b_span_r[i].wr   <= p_span_r[i].wr;
         b_span_r[i].over <= span_end >= END_W'(GBUF_WORDS);
