@@ -120,6 +120,8 @@ module cpr_cmd_fetch
 
   logic                              hdr_valid_r;
   ptr_t                              hdr_end_r;
+  ptr_t                              job_len_r;
+  logic                              past_end_r;
 
   logic                              err_valid_r;
   err_entry_t                        err_entry_r;
@@ -195,6 +197,7 @@ module cpr_cmd_fetch
   // ==========================================================================
   logic              flush;
   logic              hdr_valid;
+  logic              hdr_seen;
   ptr_t              hdr_end;
   logic              can_request;
   logic              select_valid;
@@ -244,16 +247,56 @@ module cpr_cmd_fetch
     end
   end
 
+  // The ring of a request does not wait for the request decision, so that
+  // the pointer add below starts from flops and a flush or skip only gates
+  // its write.
+  assign req_ring = (state_r == ST_SELECT) ? select_ring : cur_ring_r;
+
   always_comb begin
     issue_req = 1'b0;
-    req_ring  = cur_ring_r;
     if (can_request && !skip_cur) begin
       if (state_r == ST_SELECT && select_valid) begin
-        req_ring  = select_ring;
         issue_req = 1'b1;
       end else if (state_r == ST_BODY && cur_end_r != ptr_r[cur_ring_r]) begin
         issue_req = ring_burst_r[cur_ring_r] != '0;
       end
+    end
+  end
+
+  // Descriptor of the request being formed. One that belongs to a job
+  // skipped in the same cycle is dropped at once. Only queued descriptors
+  // are matched against a skip, because a free slot still holds an old
+  // descriptor that may belong to the skipped job.
+  desc_t                 req_desc;
+  ptr_t                  req_start;
+  logic [DESC_DEPTH-1:0] desc_queued;
+
+  assign req_start = (state_r == ST_SELECT) ? ptr_r[req_ring] : cur_start_r;
+
+  always_comb begin
+    req_desc = '{
+      ring: req_ring,
+      start: req_start,
+      index: ptr_r[req_ring],
+      addr: ring_addr_r[req_ring],
+      head: state_r == ST_SELECT,
+      drop: i_skip_valid && (i_skip_ring == req_ring) && (i_skip_start == req_start)
+    };
+    for (int d = 0; d < DESC_DEPTH; d++) begin
+      desc_queued[d] = (DESC_W + 1)'(desc_ptr_t'(DESC_W'(d) - desc_rd_r)) < desc_count_r;
+    end
+  end
+
+  // Pointer moves per ring
+  ptr_t                 ptr_burst_end  [NUM_RINGS];
+  logic [NUM_RINGS-1:0] skip_moves_ptr;
+  logic [NUM_RINGS-1:0] skip_moves_rcv;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      ptr_burst_end[r]  = ptr_r[r] + ptr_t'(ring_burst_r[r]);
+      skip_moves_ptr[r] = (i_skip_ring == RING_W'(r)) && ahead(i_skip_end, ptr_r[r]);
+      skip_moves_rcv[r] = (i_skip_ring == RING_W'(r)) && ahead(i_skip_end, received_r[r]);
     end
   end
 
@@ -303,9 +346,13 @@ module cpr_cmd_fetch
   assign rx_drop = rx_desc.drop ||
                    (i_skip_valid && (i_skip_ring == rx_desc.ring) &&
                     (i_skip_start == rx_desc.start)) ||
-                   (rx_desc.head && !rx_is_head && !ahead(
-    rx_end_r, rx_index
-  ));
+                   (rx_desc.head && !rx_is_head && past_end_r);
+
+  // The job end registers follow every head command, dropped or not, so
+  // that their enables wait for no drop decision. A head that is dropped or
+  // flushed leaves the rest of its burst dropped by the descriptor, and the
+  // next command kept is again a head.
+  assign hdr_seen = rx_cmd_done && rx_is_head;
 
   always_comb begin
     flush        = 1'b0;
@@ -333,10 +380,11 @@ module cpr_cmd_fetch
   assign o_push_ring  = rx_desc.ring;
   assign o_push_index = rx_index;
 
-  // Index of the command being received, kept one cycle ahead. A descriptor
-  // written for an empty queue is taken from the request itself.
+  // Index of the command being received, kept one cycle ahead. While the
+  // queue runs empty it follows the request being formed.
   desc_ptr_t desc_rd_nxt;
   burst_t    cmd_in_burst_nxt;
+  logic      desc_empty_nxt;
 
   always_comb begin
     desc_rd_nxt      = desc_rd_r;
@@ -349,12 +397,30 @@ module cpr_cmd_fetch
     end
   end
 
+  assign desc_empty_nxt = (desc_count_r == '0) ||
+                          ((desc_count_r == (DESC_W + 1)'(1)) && rx_beat && i_fetch_rsp.last);
+
   always_ff @(posedge i_clk) begin
-    if (issue_req && (desc_wr_r == desc_rd_nxt)) begin
+    if (desc_empty_nxt) begin
       rx_index_r <= ptr_r[req_ring];
     end else begin
       rx_index_r <= desc_r[desc_rd_nxt].index + ptr_t'(cmd_in_burst_nxt);
     end
+  end
+
+  // Job end within the head burst, one cycle ahead. Commands past the job
+  // end can only follow the head in its own burst, where rx_end_r less the
+  // index equals the job length less cmd_in_burst_r. That compare is made a
+  // cycle early, so that the drop decision, and the flush and pointer
+  // writes behind it, start at a flop. A head that sets no job end leaves
+  // the rest of its burst dropped by the descriptor.
+  ptr_t job_len_nxt;
+
+  assign job_len_nxt = hdr_seen ? rx_length : job_len_r;
+
+  always_ff @(posedge i_clk) begin
+    job_len_r  <= job_len_nxt;
+    past_end_r <= !ahead(job_len_nxt, ptr_t'(cmd_in_burst_nxt));
   end
 
   always_ff @(posedge i_clk) begin
@@ -399,20 +465,24 @@ module cpr_cmd_fetch
       if (req_r.valid && i_fetch_req_ready) begin
         req_r.valid <= 1'b0;
       end
-      if (issue_req) begin
-        req_r.valid <= 1'b1;
+      // The idle request register and the free descriptor slot take the
+      // request being formed in every cycle, so that issue_req, which comes
+      // late from the receive side, drives only the valid bits and counters.
+      if (!req_r.valid) begin
         req_r.addr <= ring_addr_r[req_ring];
         req_r.cmds <= ring_burst_r[req_ring];
-        desc_r[desc_wr_r] <= '{
-          ring: req_ring,
-          start: (state_r == ST_SELECT) ? ptr_r[req_ring] : cur_start_r,
-          index: ptr_r[req_ring],
-          addr: ring_addr_r[req_ring],
-          head: state_r == ST_SELECT,
-          drop: 1'b0
-        };
-        desc_wr_r <= desc_wr_r + desc_ptr_t'(1);
-        ptr_r[req_ring] <= ptr_r[req_ring] + ptr_t'(ring_burst_r[req_ring]);
+      end
+      if (desc_count_r != (DESC_W + 1)'(DESC_DEPTH)) begin
+        desc_r[desc_wr_r] <= req_desc;
+      end
+      if (issue_req) begin
+        req_r.valid <= 1'b1;
+        desc_wr_r   <= desc_wr_r + desc_ptr_t'(1);
+        for (int r = 0; r < NUM_RINGS; r++) begin
+          if (req_ring == RING_W'(r)) begin
+            ptr_r[r] <= ptr_burst_end[r];
+          end
+        end
         if (state_r == ST_SELECT) begin
           state_r     <= ST_HEAD;
           cur_ring_r  <= req_ring;
@@ -422,9 +492,10 @@ module cpr_cmd_fetch
       end
 
       // Job end known from the head command. The receive side drops by
-      // rx_end_r at once, and the fetch side takes the job end one cycle
-      // later, still in ST_HEAD, so that the pointer jump starts at a flop.
-      if (hdr_valid) begin
+      // past_end_r from the next command, and the fetch side takes the job
+      // end one cycle later, still in ST_HEAD, so that the pointer jump
+      // starts at a flop.
+      if (hdr_seen) begin
         rx_end_r  <= hdr_end;
         hdr_end_r <= hdr_end;
       end
@@ -469,15 +540,17 @@ module cpr_cmd_fetch
       // Cancel the aborted job's reads and move past it
       if (i_skip_valid) begin
         for (int d = 0; d < DESC_DEPTH; d++) begin
-          if (desc_r[d].ring == i_skip_ring && desc_r[d].start == i_skip_start) begin
+          if (desc_queued[d] && desc_r[d].ring == i_skip_ring && desc_r[d].start == i_skip_start) begin
             desc_r[d].drop <= 1'b1;
           end
         end
-        if (ahead(i_skip_end, ptr_r[i_skip_ring])) begin
-          ptr_r[i_skip_ring] <= i_skip_end;
-        end
-        if (ahead(i_skip_end, received_r[i_skip_ring])) begin
-          received_r[i_skip_ring] <= i_skip_end;
+        for (int r = 0; r < NUM_RINGS; r++) begin
+          if (skip_moves_ptr[r]) begin
+            ptr_r[r] <= i_skip_end;
+          end
+          if (skip_moves_rcv[r]) begin
+            received_r[r] <= i_skip_end;
+          end
         end
         if (skip_cur) begin
           state_r <= ST_SELECT;
@@ -574,6 +647,11 @@ module cpr_cmd_fetch
   a_rx_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rx_beat |-> rx_index_r == rx_desc.index + ptr_t'(cmd_in_burst_r));
+
+  a_past_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rx_beat && rx_desc.head && !rx_is_head && !rx_desc.drop |->
+    past_end_r == !ahead(rx_end_r, rx_index_r));
 
   a_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
