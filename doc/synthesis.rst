@@ -69,7 +69,7 @@ The files below are written by every run.
 
 After the run, ``make synth`` prints the two area shares of section 3.2 from
 the share section of ``units.rpt``. It fails if that section or one of its
-two lines is missing or cannot be read. The full-size run takes under two
+two lines is missing or cannot be read. The full-size run takes two to three
 minutes on 8 threads. The reduced run takes under one minute.
 
 2 Constraints
@@ -123,28 +123,31 @@ part of ``u_core``.
    ===============================  ==============  ======  ===========  ============  ========
    Instance                         Module          Places  Cells (um2)  Macros (um2)  Share
    ===============================  ==============  ======  ===========  ============  ========
-   u_cmd                            cpr_cmd         1           3,643.9         989.0    2.93 %
-   u_csr                            cpr_csr         1             519.9           0.0    0.42 %
-   u_dma                            cpr_dma         1           7,842.9           0.0    6.31 %
-   u_gbuf                           cpr_gbuf        1           5,470.4     176,120.5    4.40 %
-   g_core[*].u_core                 cpr_core        2         106,577.2       7,582.0   85.78 %
-   g_core[*].u_core.u_mpa           cpr_mpa         2          86,566.1           0.0   69.67 %
-   g_core[*].u_core.u_mpa.u_array   cpr_mpa_array   2          56,757.9           0.0   45.68 %
-   g_core[*].u_core.u_mpa.u_stat    cpr_mpa_stat    2          16,349.0           0.0   13.16 %
-   g_core[*].u_core.u_mpa.u_seq     cpr_mpa_seq     2             391.9           0.0    0.32 %
-   g_core[*].u_core.u_mpa.u_fetch   cpr_mpa_fetch   2           4,573.0           0.0    3.68 %
-   g_core[*].u_core.u_mpa.u_stream  cpr_mpa_stream  2           5,171.2           0.0    4.16 %
-   g_core[*].u_core.u_mpa.u_issue   cpr_mpa_issue   2           1,097.0           0.0    0.88 %
-   g_core[*].u_core.u_acc           cpr_acc         2          13,536.5       7,582.0   10.90 %
-   g_core[*].u_core.u_ppa           cpr_ppa         2           6,211.5           0.0    5.00 %
-   Top-level logic                  cpr_npu         1             189.1           0.0    0.15 %
-   Total                                                     124,243.5     184,691.5  100.00 %
+   u_cmd                            cpr_cmd         1           4,503.0         989.0    3.60 %
+   u_csr                            cpr_csr         1             520.3           0.0    0.42 %
+   u_dma                            cpr_dma         1           7,857.1           0.0    6.27 %
+   u_gbuf                           cpr_gbuf        1           5,516.3     176,120.5    4.40 %
+   g_core[*].u_core                 cpr_core        2         106,661.7       7,582.0   85.16 %
+   g_core[*].u_core.u_mpa           cpr_mpa         2          86,643.8           0.0   69.18 %
+   g_core[*].u_core.u_mpa.u_array   cpr_mpa_array   2          56,757.9           0.0   45.32 %
+   g_core[*].u_core.u_mpa.u_stat    cpr_mpa_stat    2          16,373.6           0.0   13.07 %
+   g_core[*].u_core.u_mpa.u_seq     cpr_mpa_seq     2             391.5           0.0    0.31 %
+   g_core[*].u_core.u_mpa.u_fetch   cpr_mpa_fetch   2           4,568.5           0.0    3.65 %
+   g_core[*].u_core.u_mpa.u_stream  cpr_mpa_stream  2           5,181.2           0.0    4.14 %
+   g_core[*].u_core.u_mpa.u_issue   cpr_mpa_issue   2           1,105.3           0.0    0.88 %
+   g_core[*].u_core.u_acc           cpr_acc         2          13,537.4       7,582.0   10.81 %
+   g_core[*].u_core.u_ppa           cpr_ppa         2           6,217.1           0.0    4.96 %
+   Top-level logic                  cpr_npu         1             191.4           0.0    0.15 %
+   Total                                                      125,249.9     184,691.5  100.00 %
    ===============================  ==============  ======  ===========  ============  ========
 
-The design has 859,292 cells, of which 160,225 are flip-flops, and 168
+The design has 865,896 cells, of which 161,523 are flip-flops, and 168
 macros. The specification's units ``cpr_lut``, ``cpr_red`` and ``cpr_tmu``
 are not yet in the RTL, so their area is missing from the table. The
-remaining 2,226 um2 of ``cpr_mpa`` are its own queues and glue.
+remaining 2,266 um2 of ``cpr_mpa`` are its own queues and glue. The span
+products of the command decoder (section 4.2) cost 229 um2, mostly in the
+flops of its product stage: ``cpr_cmd_decode`` has 2,418 um2 against
+2,190 um2 before, by ``cells.rpt``.
 
 3.2 Share of the MAC Arrays and Accumulators
 --------------------------------------------
@@ -163,11 +166,11 @@ both.
    ============================================  ============  =======  ======
    Counted units                                 Cells (um2)   Share    Target
    ============================================  ============  =======  ======
-   cpr_mpa_array, cpr_mpa_stat and cpr_acc       86,643.4      69.74 %  met
-   cpr_mpa_array and cpr_acc (narrow)            70,294.3      56.58 %  met
+   cpr_mpa_array, cpr_mpa_stat and cpr_acc       86,668.9      69.20 %  met
+   cpr_mpa_array and cpr_acc (narrow)            70,295.3      56.12 %  met
    ============================================  ============  =======  ======
 
-The narrow figure has 1.58 points of margin. Both figures will fall as
+The narrow figure has 1.12 points of margin. Both figures will fall as
 ``cpr_lut``, ``cpr_red`` and ``cpr_tmu`` are added, so the target is not yet
 shown to hold for the complete design. The specification's limit of 6 % for
 ``cpr_lut`` with ``cpr_red`` cannot be measured until those units exist.
@@ -175,12 +178,14 @@ shown to hold for the complete design. The specification's limit of 6 % for
 3.3 Reduced Build
 -----------------
 
-``make synth-reduced`` gives 18,042.5 um2 of standard cells and 23,004.0 um2
-of macros, in 122,691 cells. The reduced build serves layout only, and the
-area target applies to the full size, so its shares (35.64 % and 32.52 %)
-are not compared with it. Its path report misses by 81.1 ps at four
-endpoints, in the same paths of ``u_cmd`` as the full size and in the stall
-counters of ``u_csr`` (-9.4 ps).
+``make synth-reduced`` gives 18,831.7 um2 of standard cells and 23,004.0 um2
+of macros, in 126,018 cells. The reduced build serves layout only, and the
+area target applies to the full size, so its shares (33.88 % and 30.91 %)
+are not compared with it. Its path report misses by 34.3 ps at 27
+endpoints, in the stall counters of ``u_csr`` (-34.3 ps, one endpoint) and
+from the read pointer of the MPA fetch engine to the row memory of its
+stream buffers (``read_ptr_r`` to ``row_mem_r``, -33.6 ps, 26 endpoints).
+No endpoint of ``u_cmd`` fails there. Its worst has +75.8 ps.
 
 4 Timing
 ========
@@ -194,28 +199,30 @@ will add. The path report times the netlist as written, with wires by
 fan-out, so it is the more pessimistic of the two. Neither is a sign-off
 figure, because place and route has not been run.
 
-The table below compares three runs of ``make synth``: the RTL before the
-changes of section 4.2 under the constraints without the slew limit, the
-same RTL with the slew limit, and the current RTL with the slew limit.
+The table below compares two runs of ``make synth`` on the same tree, before
+and after the command-processor changes of section 4.2.
 
 .. table:: Setup timing at the slow corner (make synth)
 
-   ==================================  ==============  ==============  ==============
-   Figure                              Earlier RTL,    Earlier RTL     Current RTL
-                                       no slew limit
-   ==================================  ==============  ==============  ==============
-   Worst slack, layout estimate        +67 ps          +58 ps          +5 ps
-   Worst slack, path report            -364.4 ps       -99.9 ps        -117.7 ps
-   Total negative slack, path report   -305.5 ns       -0.23 ns        -0.41 ns
-   Failing endpoints, path report      1,799           6               7
-   ==================================  ==============  ==============  ==============
+   ==================================  ==============  ==============
+   Figure                              Before the      Current RTL
+                                       changes
+   ==================================  ==============  ==============
+   Worst slack, layout estimate        +309 ps         +0 ps
+   Worst slack, path report            -21.3 ps        -81.3 ps
+   Total negative slack, path report   -35.7 ps        -121.1 ps
+   Failing endpoints, path report      3               2
+   ==================================  ==============  ==============
 
-Most of the earlier failing endpoints were unbuffered high fan-out nets,
-which the slew limit alone removes. The earlier RTL still missed by 99.9 ps
-in the DMA row address add under the slew limit. With the current RTL no
-endpoint of ``u_dma`` or ``u_mpa`` fails. The worst of them have 79 ps and
-188 ps of slack, and the streamed operand path of the array has 519 ps. The layout estimate's latest path runs from the stage
-registers of ``cpr_acc`` to its lane alignment (``stage_r`` to ``gap_r``).
+The layout estimate's latest path now runs from the stage registers of
+``cpr_acc`` to its lane alignment (``stage_r`` to ``gap_r``), which these
+changes did not touch. A run with part of the changes gave +194 ps by the
+same estimate, so it moves by hundreds of picoseconds between runs. No
+endpoint of ``u_dma``, ``u_mpa`` or ``u_acc`` fails in the path report. The
+closest are the write split registers of ``u_dma`` from the AW ready input
+(``beat_r`` and ``gaddr_r``, +28.6 ps) and the busy counters of ``u_csr``
+(+68.1 ps). In ``u_cmd`` the closest passing endpoints are the received
+pointers of the fetcher (``received_r``, +123.4 ps from ``job_ring_r``).
 
 4.2 Changes to the Critical Paths
 ---------------------------------
@@ -255,12 +262,54 @@ run after the first changes, and was fixed as well.
        ahead of the beat decode. Loaded words and fetch responses arrive one
        cycle later, and the read bandwidth is unchanged.
 
+The command-processor paths were changed as listed below. Before gives
+the slack in the run before the changes on the same tree, with that of an
+earlier run in parentheses, and After gives the current run. The last row
+failed in a first run with the other changes and was fixed before the
+current one.
+
+.. list-table:: Fixed command-processor paths (make synth)
+   :header-rows: 1
+   :widths: 12 28 48 12
+
+   * - Before
+     - Path
+     - Change
+     - After
+   * - -21.3 ps (-117.7 ps)
+     - ``u_cmd/u_fetch/rx_index_r`` to ``u_cmd/u_fetch/ptr_r``
+     - Only the head burst of a job can hold commands past its end, so the
+       drop of those commands compares the job length with the position in
+       the burst. The compare is made one cycle early into ``past_end_r``.
+       The ring of a request no longer waits for the request decision, and
+       the burst is added to the pointer of each ring, so the decision only
+       enables the write.
+     - +321.1 ps
+   * - +36.2 ps (-17.9 ps)
+     - ``u_cmd/u_decode/a_span_r`` to ``p_span_r``
+     - Each 16x16 span product is formed as four 16x4 pieces instead of two
+       16x8 halves, and stage B adds the eight pieces (+367.6 ps there).
+     - +275.9 ps
+   * - (-7.9 ps)
+     - ``u_cmd/u_issue/job_ring_r`` to ``u_cmd/u_fetch/ptr_r``
+     - The skip after an abort compares its end with the pointers of every
+       ring and then selects, instead of selecting the pointer by the skip
+       ring first.
+     - +321.1 ps
+   * - -64.8 ps
+     - ``u_cmd/u_issue/job_ring_r`` to ``past_end_r``, ``rx_end_r`` and
+       ``hdr_end_r`` of ``u_cmd/u_fetch`` (33 endpoints)
+     - The job end registers follow every head command, dropped or not. The
+       free descriptor slot and the idle request register take the request
+       being formed in every cycle, so the request decision drives only
+       valid bits, counters and enables.
+     - +765.6 ps
+
 4.3 Remaining Misses
 --------------------
 
-The failing endpoints of the current path report all lie in the command
-processor, whose RTL these changes did not touch. They are listed below and
-left to that unit.
+One path group of the command processor fails in the current path report.
+It is listed below and left open.
 
 .. list-table:: Failing path groups (make synth)
    :header-rows: 1
@@ -270,21 +319,22 @@ left to that unit.
      - Endpoints
      - Path
      - Note
-   * - -117.7 ps
-     - 5
-     - ``u_cmd/u_fetch/rx_index_r`` to ``u_cmd/u_fetch/ptr_r``
-     - A compare of the received index, a wide select and a 16-bit add in
-       one cycle. The same RTL had +45.8 ps in the earlier
-       run and +10.5 ps in the earlier run with the slew limit, so the path
-       sits at the limit and moves with changes elsewhere.
-   * - -17.9 ps
-     - 1
-     - ``u_cmd/u_decode/a_span_r`` to ``p_span_r``
-     - The decoder's partial products (-0.7 ps in the earlier run).
-   * - -7.9 ps
-     - 1
-     - ``u_cmd/u_issue/job_ring_r`` to ``u_cmd/u_fetch/ptr_r``
-     - The ring select of the fetch pointer update.
+   * - -81.3 ps
+     - 2
+     - ``u_cmd/u_issue/job_ring_r`` to ``u_cmd/u_buf/count_r``
+     - The skip of an aborted job drops a command received in the same
+       cycle. Its valid (``o_skip_valid`` of ``cpr_cmd_issue``) compares
+       ``job_ring_r`` and ``job_start_r`` with the fetch error entry, and
+       reaches the push valid of the command buffer and its count add. On
+       the way, one AND4x1 gate of this netlist drives 20 loads (513 ps at
+       1,032 ps slew). The buffer count had +433.9 ps before the changes
+       and +127.9 ps in the first run after them.
+
+The buffer count misses by 81.3 ps at ``count_r[4]`` and by 39.8 ps at
+``count_r[3]``. The skip can be taken off this path either by registering
+the push into the command buffer in ``cpr_cmd_fetch``, at one more cycle
+from fetch to decode and about 270 flops in the full-size build, or by
+deriving the skip valid in ``cpr_cmd_issue`` from registered compares.
 
 5 Checks
 ========
@@ -292,16 +342,12 @@ left to that unit.
 The netlist of ``make synth`` holds no latch, and the run found no
 combinational loop, no net with several drivers, no undriven net and no open
 input. The synthesis checked each of its steps from the RTL as read to the
-netlist (this is no equivalence proof). It warned that reads by a
-signal index can pass the end of their array, where simulation gives x and
-the netlist any value:
+netlist (this is no equivalence proof). It warned that a read of ``mem_r``
+(six entries) in ``cpr_ppa_wrq``, indexed by ``rd_ptr_r``, can pass the end
+of the array, where simulation gives x and the netlist any value.
 
-- ``mem_r`` (six entries) in ``cpr_ppa_wrq``, indexed by ``rd_ptr_r``;
-- ``i_core_push_ready`` in ``cpr_cmd_issue`` in the reduced build, indexed
-  by the core bit of a command, which the decoder limits to core 0.
-
-952 register bits were found constant and removed. 5,386 nets are over the
-slew limit and 47 over the capacitance limit of the pins they drive, the
+1,042 register bits were found constant and removed. 4,694 nets are over the
+slew limit and 45 over the capacitance limit of the pins they drive, the
 worst of them a net of the write stage of ``cpr_acc`` that reaches all 32
 lanes. Layout repair is expected to buffer them.
 
