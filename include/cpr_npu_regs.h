@@ -25,6 +25,7 @@
 #define CPR_STATUS_BUSY             0x00000001u
 #define CPR_STATUS_IDLE_ACK         0x00000002u
 #define CPR_STATUS_JOB_RUNNING      0x00000004u
+#define CPR_STATUS_SYNC_OUT_EMPTY   0x00000008u
 
 /* ----------------------------------------------------------------------------
  * Interrupts
@@ -78,6 +79,7 @@
  * ------------------------------------------------------------------------- */
 #define CPR_SYNC_IDS            16u
 #define CPR_SYNC_COUNT(i)       (0x200u + 0x4u * (i))
+#define CPR_SYNC_COUNT_MASK     0x000000ffu
 
 /* ----------------------------------------------------------------------------
  * Activity counters
@@ -85,7 +87,11 @@
 #define CPR_ENGINE_CMD          0u
 #define CPR_ENGINE_DMA          1u
 #define CPR_ENGINE_TMU          2u
-#define CPR_ENGINE_CORE(c)      (3u + (c))
+#define CPR_ENGINE_TABLE        3u
+#define CPR_ENGINE_REDUCE       4u
+#define CPR_ENGINE_ARRAY(c)     (5u + 2u * (c))
+#define CPR_ENGINE_PPA(c)       (6u + 2u * (c))
+#define CPR_ENGINES(cores)      (5u + 2u * (cores))
 #define CPR_BUSY_LO(e)          (0x300u + 0x10u * (e))
 #define CPR_BUSY_HI(e)          (0x304u + 0x10u * (e))
 #define CPR_STALL_LO(e)         (0x308u + 0x10u * (e))

@@ -61,6 +61,7 @@ module cpr_cmd
   input  logic [              SYNC_ID_W-1:0] i_sync_in_id,
   output logic                               o_sync_in_ack,
   output logic [NUM_SYNC_IDS*SYNC_CNT_W-1:0] o_sync_count,
+  output logic                               o_sync_out_empty,
   input  logic                               i_sync_wr_valid,
   input  logic [              SYNC_ID_W-1:0] i_sync_wr_id,
   input  logic [             SYNC_CNT_W-1:0] i_sync_wr_data,
@@ -210,6 +211,14 @@ module cpr_cmd
   logic       [         31:0] jobs_done      [NUM_RINGS];
   logic       [NUM_RINGS-1:0] running;
   logic                       issue_busy;
+  logic                       issue_err_valid;
+  err_entry_t                 issue_err_entry;
+  logic                       signal_valid;
+  logic                       signal_ready;
+  logic       [SYNC_ID_W-1:0] sync_id;
+  logic     [SYNC_PEER_W-1:0] sync_peer;
+  logic                       wait_ready;
+  logic                       wait_take;
 
   cpr_cmd_issue u_issue (
     .i_clk            (i_clk),
@@ -243,6 +252,12 @@ module cpr_cmd
     .i_core_complete  (i_core_complete),
     .i_tmu_release    (i_tmu_release),
     .i_tmu_complete   (i_tmu_complete),
+    .o_signal_valid   (signal_valid),
+    .i_signal_ready   (signal_ready),
+    .o_sync_id        (sync_id),
+    .o_sync_peer      (sync_peer),
+    .i_wait_ready     (wait_ready),
+    .o_wait_take      (wait_take),
     .i_ferr_valid     (ferr_valid),
     .o_ferr_ready     (ferr_ready),
     .i_ferr_entry     (ferr_entry),
@@ -257,8 +272,8 @@ module cpr_cmd
     .o_abort_done     (o_abort_done),
     .o_job_done       (o_job_done),
     .o_fence_irq      (o_fence_irq),
-    .o_err_valid      (o_err_valid),
-    .o_err_entry      (o_err_entry),
+    .o_err_valid      (issue_err_valid),
+    .o_err_entry      (issue_err_entry),
     .o_jobs_done      (jobs_done),
     .o_running        (running),
     .o_busy           (issue_busy),
@@ -307,26 +322,44 @@ module cpr_cmd
   // ==========================================================================
   // Sync
   // ==========================================================================
-  // SYNC commands are rejected as unsupported, so both sync ports stay idle.
-  // The counters are kept so that their registers read and write.
+  logic       sync_err_valid;
+  err_entry_t sync_err_entry;
+
   cpr_cmd_sync u_sync (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_wr_valid(i_sync_wr_valid),
-    .i_wr_id   (i_sync_wr_id),
-    .i_wr_data (i_sync_wr_data),
-    .o_count   (o_sync_count)
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_signal_valid(signal_valid),
+    .o_signal_ready(signal_ready),
+    .i_signal_id   (sync_id),
+    .i_signal_peer (sync_peer),
+    .i_wait_id     (sync_id),
+    .o_wait_ready  (wait_ready),
+    .i_wait_take   (wait_take),
+    .o_out_req     (o_sync_out_req),
+    .o_out_id      (o_sync_out_id),
+    .o_out_peer    (o_sync_out_peer),
+    .i_out_ack     (i_sync_out_ack),
+    .i_in_req      (i_sync_in_req),
+    .i_in_id       (i_sync_in_id),
+    .o_in_ack      (o_sync_in_ack),
+    .o_err_valid   (sync_err_valid),
+    .i_err_ready   (!issue_err_valid),
+    .o_err_entry   (sync_err_entry),
+    .i_wr_valid    (i_sync_wr_valid),
+    .i_wr_id       (i_sync_wr_id),
+    .i_wr_data     (i_sync_wr_data),
+    .o_count       (o_sync_count),
+    .o_out_empty   (o_sync_out_empty)
   );
 
-  assign o_sync_out_req  = 1'b0;
-  assign o_sync_out_id   = '0;
-  assign o_sync_out_peer = '0;
-  assign o_sync_in_ack   = 1'b0;
+  // The job's own log entries go first, and an overflow waits a cycle
+  assign o_err_valid = issue_err_valid || sync_err_valid;
+  assign o_err_entry = issue_err_valid ? issue_err_entry : sync_err_entry;
 
-  // The inbound sync port is not served yet
+  // The decoder's copy of the first flag is not needed here
   /* verilator lint_off UNUSEDSIGNAL */
-  logic sync_unused;
-  assign sync_unused = ^{i_sync_out_ack, i_sync_in_req, i_sync_in_id, dec_meta_first};
+  logic meta_unused;
+  assign meta_unused = dec_meta_first;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign o_busy = issue_busy || fetch_busy || buf_valid || dec_valid;

@@ -303,7 +303,6 @@ module cpr_cmd_decode
       OP_SYNC: begin
         field_bad = (|sync.rsvd_hi) || (|sync.rsvd2) || (|sync.rsvd1) || (|sync.rsvd1b) ||
                     (|sync.rsvd0) || (sync.wait_not_signal && (sync.peer != '0));
-        unsupported = 1'b1;
       end
 
       // ------------------------------------------------------------------

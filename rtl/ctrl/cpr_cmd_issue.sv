@@ -49,6 +49,14 @@ module cpr_cmd_issue
   input tag_event_t i_tmu_release,
   input tag_event_t i_tmu_complete,
 
+  // Sync
+  output logic                   o_signal_valid,
+  input  logic                   i_signal_ready,
+  output logic [  SYNC_ID_W-1:0] o_sync_id,
+  output logic [SYNC_PEER_W-1:0] o_sync_peer,
+  input  logic                   i_wait_ready,
+  output logic                   o_wait_take,
+
   // Fetcher
   input  logic                        i_ferr_valid,
   output logic                        o_ferr_ready,
@@ -185,6 +193,10 @@ module cpr_cmd_issue
   logic                    start_job;
   logic                    push;
   logic                    fence_pass;
+  logic                    is_signal;
+  logic                    is_wait;
+  logic                    signal_push;
+  logic                    wait_take;
   logic                    hazard;
   logic                    poison_hit;
   logic                    poison_log;
@@ -196,6 +208,8 @@ module cpr_cmd_issue
   assign to_core    = (opcode == OP_TMATMUL) || (opcode == OP_POST) || (opcode == OP_REDUCE);
   assign to_tmu     = opcode == OP_TMU;
   assign core_sel   = CORE_W'(i_cmd[8]);
+  assign is_signal  = (opcode == OP_SYNC) && !i_cmd[8];
+  assign is_wait    = (opcode == OP_SYNC) && i_cmd[8];
   assign job_length = (i_cmd[47:32] == '0) ? ptr_t'(1) : ptr_t'(i_cmd[47:32]);
   assign poison_hit = poison_r && (poison_ring_r == i_ring) && (poison_start_r == i_index);
 
@@ -220,6 +234,8 @@ module cpr_cmd_issue
     start_job    = 1'b0;
     push         = 1'b0;
     fence_pass   = 1'b0;
+    signal_push  = 1'b0;
+    wait_take    = 1'b0;
     poison_log   = 1'b0;
     decode_abort = 1'b0;
     if (i_valid) begin
@@ -242,6 +258,13 @@ module cpr_cmd_issue
       end else if (opcode == OP_FENCE) begin
         consume    = tags_idle;
         fence_pass = tags_idle;
+      end else if (is_signal) begin
+        // Like FENCE, after every earlier command of the job has completed
+        signal_push = tags_idle && i_signal_ready && !abort_event;
+        consume     = signal_push;
+      end else if (is_wait) begin
+        wait_take = i_wait_ready && !abort_event;
+        consume   = wait_take;
       end else begin
         consume = tag_free && engine_ready && !hazard && !abort_event;
         push    = consume;
@@ -437,6 +460,11 @@ module cpr_cmd_issue
   assign o_skip_end   = job_end_r;
   assign o_fence_irq  = fence_pass && i_cmd[8];
 
+  assign o_signal_valid = signal_push;
+  assign o_wait_take    = wait_take;
+  assign o_sync_id      = i_cmd[32+:SYNC_ID_W];
+  assign o_sync_peer    = i_cmd[40+:SYNC_PEER_W];
+
   always_comb begin
     o_err_valid = 1'b1;
     o_err_entry = abort_entry_r;
@@ -504,6 +532,13 @@ module cpr_cmd_issue
   a_in_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid && !i_first |-> job_active_r || discard_r);
+
+  a_sync_in_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    signal_push || wait_take |-> job_active_r && !abort_r && !discard_r && !i_first);
+
+  a_signal_after_completion :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) signal_push |-> tags_idle);
 
   a_one_log :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

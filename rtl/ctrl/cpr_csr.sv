@@ -5,7 +5,7 @@ module cpr_csr
   import cpr_pkg::*;
   import cpr_cmd_pkg::*;
 #(
-    parameter int unsigned NUM_ENGINES = 5
+    parameter int unsigned NUM_ENGINES = 9
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -43,6 +43,7 @@ module cpr_csr
     output logic                               o_sync_wr_valid,
     output logic [              SYNC_ID_W-1:0] o_sync_wr_id,
     output logic [             SYNC_CNT_W-1:0] o_sync_wr_data,
+    input  logic                               i_sync_out_empty,
 
     // Activity
     input logic [NUM_ENGINES-1:0] i_engine_busy,
@@ -81,6 +82,7 @@ module cpr_csr
   localparam int unsigned ERR_DEPTH = 4;
   localparam int unsigned IRQ_W = 2 + NUM_RINGS;
   localparam int unsigned CNT_W = 48;
+  localparam int unsigned CNT_HI_W = CNT_W - 32;
   localparam int unsigned ENG_IDX_W = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1;
   localparam int unsigned IRQ_ERR = 0;
   localparam int unsigned IRQ_FENCE = 1;
@@ -111,6 +113,8 @@ module cpr_csr
   // Padded to a power of two so that every index reads a defined entry
   logic       [     CNT_W-1:0] busy_cnt_r      [2**ENG_IDX_W];
   logic       [     CNT_W-1:0] stall_cnt_r     [2**ENG_IDX_W];
+  logic       [  CNT_HI_W-1:0] busy_hi_r       [2**ENG_IDX_W];
+  logic       [  CNT_HI_W-1:0] stall_hi_r      [2**ENG_IDX_W];
 
   logic                        host_abort_r;
   logic       [ NUM_RINGS-1:0] ptr_load_r;
@@ -171,8 +175,8 @@ module cpr_csr
     err_ofs = err_rel[3:0];
     sel_sync = (i_paddr[APB_ADDR_W-1:6] == A_SYNC_BASE[APB_ADDR_W-1:6]) && (i_paddr[1:0] == 2'b00);
     sync_idx = i_paddr[5:2];
-    sel_cnt  = (i_paddr[APB_ADDR_W-1:7] == A_CNT_BASE[APB_ADDR_W-1:7]) &&
-               (32'(i_paddr[6:4]) < NUM_ENGINES) && (i_paddr[1:0] == 2'b00);
+    sel_cnt  = (i_paddr[APB_ADDR_W-1:8] == A_CNT_BASE[APB_ADDR_W-1:8]) &&
+               (32'(i_paddr[7:4]) < NUM_ENGINES) && (i_paddr[1:0] == 2'b00);
     cnt_idx = i_paddr[4+:ENG_IDX_W];
     cnt_ofs = i_paddr[3:0];
   end
@@ -204,6 +208,7 @@ module cpr_csr
       (i_paddr == A_STATUS): begin
         read_data[0] = |i_engine_busy;
         read_data[1] = i_idle;
+        read_data[3] = i_sync_out_empty;
         for (int r = 0; r < NUM_RINGS; r++) begin
           read_data[2] = read_data[2] | i_ring_status[r].running;
         end
@@ -282,9 +287,9 @@ module cpr_csr
         read_hit = 1'b1;
         unique case (cnt_ofs)
           4'h0: read_data = busy_cnt_r[cnt_idx][31:0];
-          4'h4: read_data[15:0] = busy_cnt_r[cnt_idx][CNT_W-1:32];
+          4'h4: read_data[CNT_HI_W-1:0] = busy_hi_r[cnt_idx];
           4'h8: read_data = stall_cnt_r[cnt_idx][31:0];
-          4'hc: read_data[15:0] = stall_cnt_r[cnt_idx][CNT_W-1:32];
+          4'hc: read_data[CNT_HI_W-1:0] = stall_hi_r[cnt_idx];
           default: read_hit = 1'b0;
         endcase
       end
@@ -500,6 +505,27 @@ module cpr_csr
       for (int e = 0; e < NUM_ENGINES; e++) begin
         busy_cnt_r[e]  <= busy_cnt_r[e] + CNT_W'(busy_q[e]);
         stall_cnt_r[e] <= stall_cnt_r[e] + CNT_W'(stall_q[e]);
+      end
+    end
+  end
+
+  // A read of the low half keeps the high half of the same count, so that the
+  // two reads of a 48-bit counter form one value.
+  logic rd_cnt;
+  assign rd_cnt = access && !i_pwrite && sel_cnt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int e = 0; e < 2 ** ENG_IDX_W; e++) begin
+        busy_hi_r[e]  <= '0;
+        stall_hi_r[e] <= '0;
+      end
+    end else if (rd_cnt) begin
+      if (cnt_ofs == 4'h0) begin
+        busy_hi_r[cnt_idx] <= busy_cnt_r[cnt_idx][CNT_W-1:32];
+      end
+      if (cnt_ofs == 4'h8) begin
+        stall_hi_r[cnt_idx] <= stall_cnt_r[cnt_idx][CNT_W-1:32];
       end
     end
   end

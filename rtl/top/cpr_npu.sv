@@ -99,7 +99,7 @@ module cpr_npu
     $error("cpr_npu parameters disagree with cpr_pkg");
   end
 
-  localparam int unsigned NUM_ENGINES = 3 + NUM_CORES;
+  localparam int unsigned NUM_ENGINES = 5 + 2 * NUM_CORES;
 
   // ==========================================================================
   // Interconnect
@@ -117,6 +117,7 @@ module cpr_npu
   logic                   sync_wr_valid;
   logic [SYNC_ID_W-1:0]   sync_wr_id;
   logic [SYNC_CNT_W-1:0]  sync_wr_data;
+  logic                   sync_out_empty;
   logic [NUM_ENGINES-1:0] engine_busy;
   logic [NUM_ENGINES-1:0] engine_stall;
   logic                   cmd_busy;
@@ -239,6 +240,7 @@ module cpr_npu
     .o_sync_wr_valid  (sync_wr_valid),
     .o_sync_wr_id     (sync_wr_id),
     .o_sync_wr_data   (sync_wr_data),
+    .i_sync_out_empty (sync_out_empty),
     .i_engine_busy    (engine_busy),
     .i_engine_stall   (engine_stall),
     .i_idle           (o_idle_ack),
@@ -289,6 +291,7 @@ module cpr_npu
     .i_sync_in_id       (i_sync_in_id),
     .o_sync_in_ack      (sync_in_ack),
     .o_sync_count       (sync_count),
+    .o_sync_out_empty   (sync_out_empty),
     .i_sync_wr_valid    (sync_wr_valid),
     .i_sync_wr_id       (sync_wr_id),
     .i_sync_wr_data     (sync_wr_data),
@@ -403,8 +406,12 @@ module cpr_npu
       .o_stall        (core_stall[c])
     );
 
-    assign engine_busy[3+c]  = core_busy[c];
-    assign engine_stall[3+c] = core_stall[c];
+    // The core's flags cover its array and its PPA together until the PPA
+    // reports its own
+    assign engine_busy[5+2*c]  = core_busy[c];
+    assign engine_stall[5+2*c] = core_stall[c];
+    assign engine_busy[6+2*c]  = 1'b0;
+    assign engine_stall[6+2*c] = 1'b0;
   end
 
   // ==========================================================================
@@ -427,5 +434,11 @@ module cpr_npu
   assign engine_stall[1] = dma_stall;
   assign engine_busy[2]  = 1'b0;
   assign engine_stall[2] = 1'b0;
+
+  // Table engine and reduction unit, not built
+  assign engine_busy[3]  = 1'b0;
+  assign engine_stall[3] = 1'b0;
+  assign engine_busy[4]  = 1'b0;
+  assign engine_stall[4] = 1'b0;
 
 endmodule

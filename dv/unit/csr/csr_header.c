@@ -10,7 +10,8 @@ enum {
   H_ERR_ADDR_LO, H_ERR_ADDR_HI, H_RING_BASE_LO, H_RING_BASE_HI, H_RING_SIZE,
   H_RING_TAIL, H_RING_FETCH, H_RING_ENABLE, H_RING_JOBS, H_SYNC_COUNT,
   H_BUSY_LO, H_BUSY_HI, H_STALL_LO, H_STALL_HI, H_ERR_OVERFLOW, H_ERR_CLEAR,
-  H_CONTROL_ABORT, H_STATUS_BUSY, H_STATUS_IDLE, H_STATUS_RUNNING
+  H_CONTROL_ABORT, H_STATUS_BUSY, H_STATUS_IDLE, H_STATUS_RUNNING,
+  H_STATUS_SYNC_EMPTY, H_ENGINES, H_ENGINE_ARRAY, H_ENGINE_PPA
 };
 
 #ifdef __cplusplus
@@ -51,6 +52,10 @@ unsigned cpr_hdr(int which, int index) {
     case H_STATUS_BUSY:   return CPR_STATUS_BUSY;
     case H_STATUS_IDLE:   return CPR_STATUS_IDLE_ACK;
     case H_STATUS_RUNNING: return CPR_STATUS_JOB_RUNNING;
+    case H_STATUS_SYNC_EMPTY: return CPR_STATUS_SYNC_OUT_EMPTY;
+    case H_ENGINES:       return CPR_ENGINES(index);
+    case H_ENGINE_ARRAY:  return CPR_ENGINE_ARRAY(index);
+    case H_ENGINE_PPA:    return CPR_ENGINE_PPA(index);
     default:              return 0xffffffffu;
   }
 }

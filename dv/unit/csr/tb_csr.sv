@@ -8,7 +8,7 @@ module tb_csr;
   import cpr_pkg::*;
   import cpr_cmd_pkg::*;
 
-  localparam int unsigned NUM_ENGINES = 3 + NUM_CORES;
+  localparam int unsigned NUM_ENGINES = 5 + 2 * NUM_CORES;
   localparam int unsigned WATCHDOG = 200000;
 
   // Header names, in the order of csr_header.c
@@ -44,7 +44,11 @@ module tb_csr;
     H_CONTROL_ABORT,
     H_STATUS_BUSY,
     H_STATUS_IDLE,
-    H_STATUS_RUNNING
+    H_STATUS_RUNNING,
+    H_STATUS_SYNC_EMPTY,
+    H_ENGINES,
+    H_ENGINE_ARRAY,
+    H_ENGINE_PPA
   } hdr_e;
 
   import "DPI-C" function int unsigned cpr_hdr(
@@ -86,6 +90,7 @@ module tb_csr;
   logic         [            NUM_ENGINES-1:0] engine_busy;
   logic         [            NUM_ENGINES-1:0] engine_stall;
   logic                                       idle;
+  logic                                       sync_out_empty;
   logic                                       irq;
 
   cpr_csr #(
@@ -116,6 +121,7 @@ module tb_csr;
       .o_sync_wr_valid (sync_wr_valid),
       .o_sync_wr_id    (sync_wr_id),
       .o_sync_wr_data  (sync_wr_data),
+      .i_sync_out_empty(sync_out_empty),
       .i_engine_busy   (engine_busy),
       .i_engine_stall  (engine_stall),
       .i_idle          (idle),
@@ -237,6 +243,98 @@ module tb_csr;
   endtask
 
   // ==========================================================================
+  // Counter snapshot
+  // ==========================================================================
+  // The counters are preset close to a carry into bit 32 and keep counting.
+  // Each LO read must pair with the HI read after it into one value that lies
+  // between two reference counts taken around the LO read. Between the two
+  // reads the counter carries, so a HI read of the live count would be off by
+  // 2^32 for at least one pair.
+  longint unsigned ref_busy [NUM_ENGINES];
+  longint unsigned ref_stall[NUM_ENGINES];
+  logic            busy_q   [NUM_ENGINES];
+  logic            stall_q  [NUM_ENGINES];
+
+  // Reference counts one cycle behind the engine flags, as the spec gives
+  always @(posedge clk) begin
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (!rst_n) begin
+        ref_busy[e]  <= 0;
+        ref_stall[e] <= 0;
+        busy_q[e]    <= 1'b0;
+        stall_q[e]   <= 1'b0;
+      end else begin
+        busy_q[e]    <= engine_busy[e];
+        stall_q[e]   <= engine_stall[e];
+        ref_busy[e]  <= ref_busy[e] + longint'(busy_q[e]);
+        ref_stall[e] <= ref_stall[e] + longint'(stall_q[e]);
+      end
+    end
+  end
+
+  task automatic read_pair(input int e, input bit stall, input int gap, output longint unsigned value,
+                           output longint unsigned low_ref, output longint unsigned high_ref);
+    logic [31:0] lo;
+    logic [31:0] hi;
+    low_ref = stall ? ref_stall[e] : ref_busy[e];
+    rd(reg_at(stall ? H_STALL_LO : H_BUSY_LO, e), lo);
+    high_ref = stall ? ref_stall[e] : ref_busy[e];
+    repeat (gap) @(negedge clk);
+    rd(reg_at(stall ? H_STALL_HI : H_BUSY_HI, e), hi);
+    value = {hi[15:0], lo};
+    check($sformatf("%s %0d HI reserved bits", stall ? "stall" : "busy", e), hi & 32'hffff_0000, 0);
+  endtask
+
+  task automatic test_snapshot();
+    longint unsigned value;
+    longint unsigned low_ref;
+    longint unsigned high_ref;
+    longint unsigned preset;
+    int unsigned     carries;
+    carries = 0;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      // Counters start 40 counts below a carry, with a random upper half
+      @(negedge clk);
+      preset = {16'($urandom), 32'hffff_ffff} - 64'd40;
+      u_dut.busy_cnt_r[e]  = preset[47:0];
+      u_dut.stall_cnt_r[e] = preset[47:0] + 48'd5;
+      ref_busy[e]  = preset;
+      ref_stall[e] = preset + 5;
+      engine_busy[e]  = 1'b1;
+      engine_stall[e] = 1'b1;
+      for (int n = 0; n < 12; n++) begin
+        for (int s = 0; s < 2; s++) begin
+          read_pair(e, s[0], $urandom_range(6), value, low_ref, high_ref);
+          if (value < low_ref || value > high_ref) begin
+            errors++;
+            $error("%s %0d: LO and HI read 0x%012h, reference 0x%012h to 0x%012h",
+                   s ? "stall" : "busy", e, value, low_ref, high_ref);
+          end
+          checks++;
+          if ((value >> 32) != ((s ? ref_stall[e] : ref_busy[e]) >> 32)) carries++;
+        end
+      end
+      engine_busy[e]  = 1'b0;
+      engine_stall[e] = 1'b0;
+    end
+    // Without a carry between the two reads of some pair the test shows nothing
+    check("pairs read across a carry", 32'(carries != 0), 32'd1);
+
+    // A HI read alone returns the half kept by the last LO read of the counter
+    begin
+      logic [31:0] data;
+      @(negedge clk);
+      u_dut.busy_cnt_r[0] = 48'h1234_0000_0010;
+      rd(reg_at(H_BUSY_LO, 0), data);
+      @(negedge clk);
+      u_dut.busy_cnt_r[0] = 48'h5678_0000_0010;
+      rd_check("HI kept from the LO read", reg_at(H_BUSY_HI, 0), 32'h1234);
+      rd(reg_at(H_BUSY_LO, 0), data);
+      rd_check("HI after a new LO read", reg_at(H_BUSY_HI, 0), 32'h5678);
+    end
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
   initial begin
@@ -256,6 +354,7 @@ module tb_csr;
     engine_busy   = '0;
     engine_stall  = '0;
     idle          = 1'b0;
+    sync_out_empty = 1'b0;
     sync_count    = '0;
     abort_seen    = 1'b0;
     sync_wr_seen  = 1'b0;
@@ -298,6 +397,9 @@ module tb_csr;
     wr(reg_at(H_RING_JOBS, 0), 32'h1, 1'b1);
     rd(reg_at(H_RING_BASE_LO, NUM_RINGS), data, NUM_RINGS < 4);
     rd(reg_at(H_BUSY_LO, NUM_ENGINES), data, 1'b1);
+    check("engine count in the header", cpr_hdr(H_ENGINES, NUM_CORES), NUM_ENGINES);
+    check("last PPA counter", cpr_hdr(H_ENGINE_PPA, NUM_CORES - 1), NUM_ENGINES - 1);
+    check("first array counter", cpr_hdr(H_ENGINE_ARRAY, 0), 32'd5);
 
     // Ring configuration
     for (int r = 0; r < NUM_RINGS; r++) begin
@@ -359,6 +461,10 @@ module tb_csr;
     engine_busy            = '0;
     idle                   = 1'b0;
     ring_status[0].running = 1'b0;
+    sync_out_empty         = 1'b1;
+    rd_check("STATUS outbound queue empty", reg_at(H_STATUS), cpr_hdr(H_STATUS_SYNC_EMPTY, 0));
+    sync_out_empty         = 1'b0;
+    rd_check("STATUS outbound queue not empty", reg_at(H_STATUS), 32'd0);
 
     // Interrupts: set, enable, level, write-one-to-clear
     @(negedge clk);
@@ -431,6 +537,8 @@ module tb_csr;
       rd_check("busy counter high", reg_at(H_BUSY_HI, NUM_ENGINES - 1), 32'd0);
       rd_check("stall counter high", reg_at(H_STALL_HI, NUM_ENGINES - 1), 32'd0);
     end
+
+    test_snapshot();
 
     if (errors != 0) begin
       $fatal(1, "FAIL tb_csr: %0d of %0d checks failed", errors, checks);
