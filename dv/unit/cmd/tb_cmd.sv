@@ -51,8 +51,12 @@ module tb_cmd;
   logic                                       sync_out_req;
   logic         [              SYNC_ID_W-1:0] sync_out_id;
   logic         [            SYNC_PEER_W-1:0] sync_out_peer;
+  logic                                       sync_out_ack;
+  logic                                       sync_in_req;
+  logic         [              SYNC_ID_W-1:0] sync_in_id;
   logic                                       sync_in_ack;
   logic         [NUM_SYNC_IDS*SYNC_CNT_W-1:0] sync_count;
+  logic                                       sync_out_empty;
   logic                                       sync_wr_valid;
   logic         [              SYNC_ID_W-1:0] sync_wr_id;
   logic         [             SYNC_CNT_W-1:0] sync_wr_data;
@@ -97,11 +101,12 @@ module tb_cmd;
     .o_sync_out_req    (sync_out_req),
     .o_sync_out_id     (sync_out_id),
     .o_sync_out_peer   (sync_out_peer),
-    .i_sync_out_ack    (1'b0),
-    .i_sync_in_req     (1'b0),
-    .i_sync_in_id      ('0),
+    .i_sync_out_ack    (sync_out_ack),
+    .i_sync_in_req     (sync_in_req),
+    .i_sync_in_id      (sync_in_id),
     .o_sync_in_ack     (sync_in_ack),
     .o_sync_count      (sync_count),
+    .o_sync_out_empty  (sync_out_empty),
     .i_sync_wr_valid   (sync_wr_valid),
     .i_sync_wr_id      (sync_wr_id),
     .i_sync_wr_data    (sync_wr_data),
@@ -1242,8 +1247,12 @@ module tb_cmd;
       cmd_t c;
       c = cmds[4];
       if (unsupported) begin
+        // REDUCE of one row and one block, well formed but not built
         c = '0;
-        put(c, 0, 0, 8, 8'h07);
+        put(c, 0, 0, 8, 8'h05);
+        put(c, 1, 0, 13, 1);
+        put(c, 1, 16, 8, 1);
+        put(c, 3, 16, 16, 64);
       end else begin
         put(c, 0, 0, 8, 8'h00);
       end
@@ -1286,7 +1295,7 @@ module tb_cmd;
     foreach (body[i]) begin
       if (body[i][7:0] == 8'h08) begin
         fence_pos = i + 1;
-      end else begin
+      end else if (body[i][7:0] != 8'h07) begin
         cmd_info_t ci;
         ci.ring = r;
         ci.job = jn;
@@ -1505,7 +1514,385 @@ module tb_cmd;
     for (int i = 0; i < NUM_SYNC_IDS; i++) begin
       if (sync_count[i*SYNC_CNT_W+:SYNC_CNT_W] != SYNC_CNT_W'(i * 7 + 1)) fail("sync counter");
     end
-    if (sync_out_req || sync_in_ack) fail("sync port active");
+    if (sync_out_req || !sync_out_empty) fail("outbound sync request without a SIGNAL");
+  endtask
+
+  // ==========================================================================
+  // Sync ports and counters
+  // ==========================================================================
+  // The peer side: inbound signals are sent from a queue with random gaps and
+  // the outbound acknowledge is random or held low. The reference counters
+  // follow the transfers and WAITs seen, and the rules of the spec are checked
+  // against them every cycle.
+  int unsigned in_queue      [$];
+  int unsigned in_rate;
+  bit          ack_hold;
+  int unsigned ack_rate;
+  logic [7:0]  ref_count     [NUM_SYNC_IDS];
+  int unsigned out_expect    [$];  // {id, peer} of every SIGNAL, in program order
+  int unsigned out_pushed    [$];
+  int unsigned out_seen      [$];
+  int unsigned sync_out_total;
+  int unsigned sync_in_total;
+  int unsigned sync_wait_total;
+  int unsigned signal_wait_cycles;
+  int unsigned sync_collisions;
+  int unsigned wait_hold_cycles;
+
+  function automatic cmd_t build_sync(bit wait_cmd, int id, int peer = 0);
+    cmd_t c;
+    c = '0;
+    put(c, 0, 0, 8, 8'h07);
+    put(c, 0, 8, 1, wait_cmd);
+    put(c, 1, 0, 4, id);
+    put(c, 1, 8, 4, peer);
+    if (!wait_cmd) out_expect.push_back(id * 16 + peer);
+    return c;
+  endfunction
+
+  // Peer model
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sync_in_req  <= 1'b0;
+      sync_out_ack <= 1'b0;
+    end else begin
+      bit sent;
+      sent = sync_in_req && sync_in_ack;
+      if (sent) void'(in_queue.pop_front());
+      if ((sync_in_req && !sent) || (in_queue.size() != 0 && chance(in_rate))) begin
+        sync_in_req <= 1'b1;
+        sync_in_id  <= SYNC_ID_W'(in_queue[0]);
+      end else begin
+        sync_in_req <= 1'b0;
+        sync_in_id  <= SYNC_ID_W'(pick(0, NUM_SYNC_IDS - 1));
+      end
+      sync_out_ack <= !ack_hold && chance(ack_rate);
+    end
+  end
+
+  // Reference counters and rule checks
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < NUM_SYNC_IDS; i++) ref_count[i] = '0;
+    end else begin
+      bit            inc;
+      bit            dec;
+      bit            wait_at_issue;
+      int            in_id;
+      int            wait_id;
+      logic [7:0]    next;
+      inc     = sync_in_req && sync_in_ack;
+      in_id   = int'(sync_in_id);
+      wait_at_issue = dut.dec_valid && !dut.dec_first && dut.dec_cmd[7:0] == 8'h07 &&
+                      dut.dec_cmd[8] && !dut.dec_malformed && !dut.u_issue.discard_r &&
+                      !dut.u_issue.abort_r;
+      wait_id = int'(dut.dec_cmd[35:32]);
+      dec     = wait_at_issue && dut.dec_ready;
+
+      for (int i = 0; i < NUM_SYNC_IDS; i++) begin
+        if (sync_count[i*SYNC_CNT_W+:SYNC_CNT_W] !== ref_count[i]) begin
+          fail($sformatf("sync counter %0d is %0d, reference %0d", i,
+                         sync_count[i*SYNC_CNT_W+:SYNC_CNT_W], ref_count[i]));
+        end
+      end
+
+      // WAIT passes exactly when its registered counter is non-zero, unless
+      // an abort is taken or the host writes that counter in the cycle
+      if (dec && ref_count[wait_id] == 0) fail($sformatf("WAIT passed on counter %0d at zero", wait_id));
+      if (wait_at_issue && !dec && ref_count[wait_id] != 0 && !host_abort && !dma_err.valid &&
+          !(sync_wr_valid && int'(sync_wr_id) == wait_id)) begin
+        fail($sformatf("WAIT on counter %0d at %0d held", wait_id, ref_count[wait_id]));
+      end
+      if (wait_at_issue && !dec) wait_hold_cycles++;
+
+      // SIGNAL enters the queue only after every earlier command completed
+      if (dut.signal_valid) begin
+        out_pushed.push_back(int'(dut.dec_cmd[35:32]) * 16 + int'(dut.dec_cmd[43:40]));
+        foreach (info[k]) begin
+          if (info[k].pushed && !info[k].completed) begin
+            fail($sformatf("SIGNAL queued before command %0d completed", k));
+            break;
+          end
+        end
+      end
+      if (dut.dec_valid && !dut.dec_first && dut.dec_cmd[7:0] == 8'h07 && !dut.dec_cmd[8] &&
+          !dut.dec_ready && !dut.u_issue.tags_idle) begin
+        signal_wait_cycles++;
+      end
+      if (sync_out_req && sync_out_ack) begin
+        out_seen.push_back(int'(sync_out_id) * 16 + int'(sync_out_peer));
+        sync_out_total++;
+      end
+      if (sync_out_empty !== (dut.u_sync.out_count == 0)) fail("outbound empty flag");
+
+      // Next reference value: a host write replaces the count, a full
+      // counter keeps its value and reports an overflow
+      for (int i = 0; i < NUM_SYNC_IDS; i++) begin
+        bit i_inc;
+        bit i_dec;
+        i_inc = inc && in_id == i;
+        i_dec = dec && wait_id == i;
+        if (i_inc && i_dec) sync_collisions++;
+        if (sync_wr_valid && int'(sync_wr_id) == i) begin
+          next = sync_wr_data;
+          if (i_inc && next == 8'hff) expect_errs.push_back(entry(ERR_SYNC_OVF, 0, 0, '0, AXI_RESP_OKAY));
+          else if (i_inc) next++;
+        end else begin
+          next = ref_count[i];
+          if (i_inc && !i_dec) begin
+            if (next == 8'hff) expect_errs.push_back(entry(ERR_SYNC_OVF, 0, 0, '0, AXI_RESP_OKAY));
+            else next++;
+          end else if (i_dec && !i_inc) begin
+            next--;
+          end
+        end
+        ref_count[i] = next;
+      end
+      if (inc) sync_in_total++;
+      if (dec) sync_wait_total++;
+    end
+  end
+
+  task automatic sync_reset(int unsigned in_percent, int unsigned ack_percent);
+    in_queue.delete();
+    out_expect.delete();
+    out_pushed.delete();
+    out_seen.delete();
+    in_rate  = in_percent;
+    ack_rate = ack_percent;
+    ack_hold = 0;
+    reset_all(6, 6);
+  endtask
+
+  task automatic check_out_order(string name);
+    if (out_pushed.size() != out_expect.size()) begin
+      fail($sformatf("%s: %0d SIGNALs queued, %0d in the program", name, out_pushed.size(),
+                     out_expect.size()));
+    end
+    if (out_seen.size() != out_expect.size()) begin
+      fail($sformatf("%s: %0d signals sent, %0d in the program", name, out_seen.size(),
+                     out_expect.size()));
+    end else begin
+      foreach (out_seen[i]) begin
+        if (out_seen[i] != out_expect[i]) begin
+          fail($sformatf("%s: signal %0d sent as id %0d peer %0d, program has id %0d peer %0d",
+                         name, i, out_seen[i] / 16, out_seen[i] % 16, out_expect[i] / 16,
+                         out_expect[i] % 16));
+        end
+      end
+    end
+  endtask
+
+  task automatic wait_out_empty(int unsigned limit);
+    int unsigned start;
+    start = cycle;
+    while ((!sync_out_empty || in_queue.size() != 0) && cycle - start < limit) @(posedge clk);
+    repeat (4) @(posedge clk);
+    if (!sync_out_empty) fail("outbound queue did not drain");
+    if (in_queue.size() != 0) fail("inbound signals not accepted");
+  endtask
+
+  function automatic int count_of(int id);
+    return int'(sync_count[id*SYNC_CNT_W+:SYNC_CNT_W]);
+  endfunction
+
+  // SIGNALs behind slow stores and loads, WAITs on signals that arrive late,
+  // random acknowledge
+  task automatic test_sync_order();
+    cmd_t        body[$];
+    int          jn;
+    int unsigned prior_wait;
+    sync_reset(20, 40);
+    slow = 30;
+    prior_wait = signal_wait_cycles;
+    for (int j = 0; j < 6; j++) begin
+      body.delete();
+      body.push_back(build_dma_at(next_id++, 0, raddr(pick(0, 15))));
+      body.push_back(build_dma_at(next_id++, 1, raddr(pick(16, 31))));
+      body.push_back(build_sync(0, j, j + 1));
+      body.push_back(build_sync(1, 2));
+      body.push_back(build_mm_at(next_id++, pick(0, NUM_CORES - 1), raddr(3), raddr(4)));
+      body.push_back(build_sync(0, 15 - j, 3));
+      body.push_back(build_sync(1, 2 + j % 2));
+      post_body(j % 2, body, jn);
+    end
+    // Signals for the WAITs arrive over time: nine on counter 2, three on 3
+    repeat (200) @(posedge clk);
+    for (int n = 0; n < 12; n++) begin
+      in_queue.push_back((n < 9) ? 2 : 3);
+      repeat (pick(20, 200)) @(posedge clk);
+    end
+    wait_jobs(40000);
+    wait_out_empty(2000);
+    check_out_order("SIGNAL order");
+    if (count_of(2) != 0 || count_of(3) != 0) fail("counters not back at zero");
+    if (signal_wait_cycles == prior_wait) fail("no SIGNAL waited for an earlier command");
+    check_counts("SIGNAL and WAIT order");
+  endtask
+
+  // A full outbound queue holds the next SIGNAL at issue
+  task automatic test_sync_queue_full();
+    cmd_t body[$];
+    int   jn;
+    int   depth;
+    sync_reset(0, 50);
+    ack_hold = 1;
+    depth = dut.u_sync.OUT_DEPTH;
+    for (int n = 0; n < depth + 2; n++) body.push_back(build_sync(0, n, 15 - n));
+    body.push_back(build_dma_at(next_id++, 0, raddr(1)));
+    post_body(0, body, jn);
+    repeat (300) @(posedge clk);
+    if (out_pushed.size() != depth) fail($sformatf("%0d SIGNALs queued with the port held", out_pushed.size()));
+    if (!(dut.dec_valid && dut.dec_cmd[7:0] == 8'h07 && !dut.dec_ready)) fail("SIGNAL not held at issue");
+    if (info[jobs[jn].ids[0]].pushed) fail("a command passed the held SIGNAL");
+    if (ring_status[0].jobs_done != 0) fail("job ended with its SIGNALs not queued");
+    ack_hold = 0;
+    wait_jobs(5000);
+    wait_out_empty(2000);
+    check_out_order("full queue");
+    check_all_issued(jn);
+    check_counts("full queue");
+  endtask
+
+  // Signals arriving while WAITs decrement the same counter
+  task automatic test_sync_same_cycle();
+    cmd_t        body[$];
+    int          jn;
+    int unsigned prior;
+    sync_reset(100, 50);
+    prior = sync_collisions;
+    for (int round = 0; round < 4; round++) begin
+      body.delete();
+      for (int n = 0; n < 12; n++) body.push_back(build_sync(1, 6));
+      post_body(0, body, jn);
+      // The counter starts at one, so every WAIT can meet an arriving signal
+      @(posedge clk);
+      sync_wr_valid <= 1'b1;
+      sync_wr_id <= SYNC_ID_W'(6);
+      sync_wr_data <= 8'd1;
+      @(posedge clk);
+      sync_wr_valid <= 1'b0;
+      // Signals arrive one to three cycles apart once the WAITs are at issue
+      do @(posedge clk);
+      while (!(dut.dec_valid && dut.dec_cmd[7:0] == 8'h07) && cycle < WATCHDOG);
+      for (int n = 0; n < 11; n++) begin
+        in_queue.push_back(6);
+        repeat (pick(1, 3)) @(posedge clk);
+      end
+      wait_jobs(5000);
+      wait_out_empty(1000);
+      if (count_of(6) != 0) fail($sformatf("counter 6 at %0d after 12 WAITs on 12 signals", count_of(6)));
+    end
+    if (sync_collisions == prior) fail("no signal arrived in the cycle of a WAIT on its counter");
+    check_counts("signal and WAIT in one cycle");
+  endtask
+
+  // An increment of a full counter is logged and the counter kept
+  task automatic test_sync_overflow();
+    sync_reset(100, 50);
+    @(posedge clk);
+    sync_wr_valid <= 1'b1;
+    sync_wr_id <= SYNC_ID_W'(9);
+    sync_wr_data <= 8'd254;
+    @(posedge clk);
+    sync_wr_valid <= 1'b0;
+    for (int n = 0; n < 3; n++) in_queue.push_back(9);
+    wait_out_empty(1000);
+    if (count_of(9) != 255) fail($sformatf("full counter reads %0d", count_of(9)));
+    if (expect_errs.size() != 2) fail($sformatf("%0d overflows expected by the reference, 2 sent", expect_errs.size()));
+    check_counts("counter overflow");
+  endtask
+
+  // A host abort ends a job stuck in WAIT and leaves the outbound queue and
+  // the counters as they are. The retried WAIT passes on a late signal.
+  task automatic test_sync_abort();
+    cmd_t        body[$];
+    int          jn;
+    int          jn2;
+    logic [7:0]  held_count [NUM_SYNC_IDS];
+    sync_reset(100, 50);
+    ack_hold = 1;
+    @(posedge clk);
+    sync_wr_valid <= 1'b1;
+    sync_wr_id <= SYNC_ID_W'(12);
+    sync_wr_data <= 8'd3;
+    @(posedge clk);
+    sync_wr_valid <= 1'b0;
+    body.push_back(build_sync(0, 7, 2));
+    body.push_back(build_sync(0, 8, 3));
+    body.push_back(build_sync(1, 1));
+    body.push_back(build_dma_at(next_id++, 0, raddr(2)));
+    post_body(0, body, jn);
+    expect_jobs_done[0]--;
+    do @(posedge clk);
+    while (!(dut.dec_valid && dut.dec_cmd[7:0] == 8'h07 && dut.dec_cmd[8]) && cycle < WATCHDOG);
+    repeat (100) @(posedge clk);
+    if (out_pushed.size() != 2) fail("SIGNALs before the WAIT not queued");
+    if (info[jobs[jn].ids[0]].pushed) fail("a command passed the WAIT at zero");
+    for (int i = 0; i < NUM_SYNC_IDS; i++) held_count[i] = ref_count[i];
+    host_abort <= 1'b1;
+    @(posedge clk);
+    host_abort <= 1'b0;
+    @(posedge clk);
+    expect_errs.push_back(entry(ERR_HOST_ABORT, 0, host_abort_index, '0, AXI_RESP_OKAY));
+    if (!abort) fail("host abort did not abort the WAIT");
+    wait (abort_done);
+    repeat (20) @(posedge clk);
+    if (dut.u_sync.out_count != 2 || !sync_out_req || sync_out_id != SYNC_ID_W'(7)) begin
+      fail("outbound queue changed by the abort");
+    end
+    for (int i = 0; i < NUM_SYNC_IDS; i++) begin
+      if (count_of(i) != int'(held_count[i])) fail($sformatf("counter %0d changed by the abort", i));
+    end
+
+    // Retry: the WAIT holds until a late signal, then the job runs out
+    body.delete();
+    body.push_back(build_sync(1, 1));
+    body.push_back(build_sync(0, 9, 4));
+    body.push_back(build_dma_at(next_id++, 0, raddr(2)));
+    post_body(0, body, jn2);
+    repeat (300) @(posedge clk);
+    if (ring_status[0].jobs_done != 0) fail("retried WAIT passed without a signal");
+    ack_hold = 0;
+    in_queue.push_back(1);
+    wait_jobs(5000);
+    wait_out_empty(1000);
+    check_out_order("abort during WAIT");
+    check_all_issued(jn2);
+    if (count_of(12) != 3) fail("untouched counter changed");
+    check_counts("abort during WAIT");
+  endtask
+
+  // Reset empties the outbound queue, zeroes the counters and never
+  // acknowledges an inbound signal
+  task automatic test_sync_reset();
+    cmd_t body[$];
+    int   jn;
+    sync_reset(0, 0);
+    ack_hold = 1;
+    for (int n = 0; n < 3; n++) body.push_back(build_sync(0, n + 4, 1));
+    post_body(1, body, jn);
+    in_queue.push_back(5);
+    in_queue.push_back(5);
+    in_rate = 100;
+    wait_jobs(5000);
+    repeat (20) @(posedge clk);
+    if (!sync_out_req || count_of(5) != 2) fail("setup for the reset test");
+    rst_n <= 1'b0;
+    sync_in_req <= 1'b1;
+    @(posedge clk);
+    repeat (4) begin
+      @(posedge clk);
+      if (sync_in_ack) fail("inbound acknowledge in reset");
+      if (sync_out_req) fail("outbound request in reset");
+    end
+    if (sync_count != '0) fail("counters not zero in reset");
+    if (!sync_out_empty) fail("outbound queue not empty in reset");
+    in_queue.delete();
+    out_expect.delete();
+    out_pushed.delete();
+    out_seen.delete();
+    reset_all(6, 6);
   endtask
 
   // ==========================================================================
@@ -1526,6 +1913,9 @@ module tb_cmd;
     sync_wr_valid = 1'b0;
     sync_wr_id = '0;
     sync_wr_data = '0;
+    sync_in_req = 1'b0;
+    sync_in_id = '0;
+    sync_out_ack = 1'b0;
     for (int r = 0; r < NUM_RINGS; r++) ring_cfg[r] = '0;
     ref_counters_init();
 
@@ -1558,6 +1948,20 @@ module tb_cmd;
     $display("tb_cmd: abort with held regions done, %0d errors", errors);
     test_random(20);
     $display("tb_cmd: random jobs done, %0d errors", errors);
+    test_sync_order();
+    $display("tb_cmd: SIGNAL and WAIT order done, %0d errors", errors);
+    test_sync_queue_full();
+    $display("tb_cmd: full outbound queue done, %0d errors", errors);
+    test_sync_same_cycle();
+    $display("tb_cmd: signal and WAIT in one cycle done, %0d errors", errors);
+    test_sync_overflow();
+    $display("tb_cmd: counter overflow done, %0d errors", errors);
+    test_sync_abort();
+    $display("tb_cmd: abort during WAIT done, %0d errors", errors);
+    test_sync_reset();
+    $display("tb_cmd: reset with sync state done, %0d errors", errors);
+    $display("tb_cmd: sync: %0d signals out, %0d in, %0d WAITs, %0d SIGNAL waits, %0d collisions",
+             sync_out_total, sync_in_total, sync_wait_total, signal_wait_cycles, sync_collisions);
 
     $display({"tb_cmd: hazard waits RAW %0d WAR %0d WAW %0d, %0d multi-release cycles, ",
               "%0d read-and-write commands"},
