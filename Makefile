@@ -148,16 +148,20 @@ test-units: $(foreach u,$(UNITS),test-unit-$(u)) $(foreach u,$(UNITS_RED),test-u
 CASES_DIR   := dv/tests/cases
 TOP_CASES   := mm_i8i8_in1stat mm_i8i8_in0stat mm_i8i4_in1stat mm_i8i4_in0stat \
                mm_fi32_out mm_partial mm_m1 mm_k1 mm_k32 mm_unaligned mm_corner \
-               rand_s1 rand_s2 rand_s3 rand_s4 err_malformed err_axi_then_clean store_order
+               rand_s1 rand_s2 rand_s3 rand_s4 err_malformed err_axi_then_clean store_order \
+               sync_pair sync_apb sync_peer_reset sync_abort sync_ring_rule
 TOP_MODES   := mm_i8i8_in1stat--reset_mid mm_i8i4_in0stat--quiesce_reset \
                mm_partial--random_init rand_s1--backpressure rand_s2--backpressure \
                rand_s3--backpressure store_order--backpressure \
-               err_axi_then_clean--backpressure mm_i8i8_in1stat--regs
+               err_axi_then_clean--backpressure mm_i8i8_in1stat--regs \
+               sync_pair--reset_mid sync_pair--quiesce_reset sync_abort--backpressure \
+               sync_ring_rule--backpressure
 RED_CASES   := reduced_mm reduced_mm_in0stat
 SIM2_CASES  := $(TOP_CASES)
 SIM2_RED    := $(RED_CASES)
 SIM2_MODES  := mm_i8i8_in1stat--reset_mid mm_i8i4_in0stat--quiesce_reset \
-               rand_s1--backpressure store_order--backpressure mm_i8i8_in1stat--regs
+               rand_s1--backpressure store_order--backpressure mm_i8i8_in1stat--regs \
+               sync_pair--reset_mid sync_pair--quiesce_reset
 SIM2_RANDOM := mm_partial
 
 TOP_BIN     := $(BUILD)/top/Vtb_top

@@ -66,6 +66,7 @@ class Case:
         self.errors = 0
         self.error_cause = None
         self.read_faults = []
+        self.host_aborts = set()
         self.gbuf_words = 16384 if block == 32 else 2048
 
     # Memory helpers
@@ -242,6 +243,7 @@ class Case:
 
         npu.mem = dict(self.mem)
         npu.read_faults = list(self.read_faults)
+        npu.host_aborts = set(self.host_aborts)
         for index, entry in self.rings.items():
             npu.set_ring(index, entry["base"], entry["log2_size"], len(entry["commands"]))
         npu.run()

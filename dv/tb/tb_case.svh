@@ -20,6 +20,22 @@
   bit              seen_cycles = 1'b0;
   bit              seen_errors = 1'b0;
 
+  // Sync cases, see the program writer of the SIGNAL and WAIT cases
+  bit              sync_case = 1'b0;
+  int unsigned     sync_signals = 0;
+  int              peer_reset_start = -1;
+  int unsigned     peer_reset_length = 0;
+  int              abort_signals = -1;
+  int unsigned     abort_delay = 0;
+  int unsigned     apb_sync_ids[$];
+  int              abort_state = 0;
+  longint unsigned abort_mark = 0;
+  int unsigned     apb_sync_next = 0;
+  logic [7:0]      apb_sync_value [NUM_SYNC_IDS];
+  int unsigned     apb_sync_accesses = 0;
+  int unsigned     peer_received_mark = 0;
+  int unsigned     peer_sent_mark = 0;
+
   longint unsigned doorbell_cycle = 0;
   logic [31:0]     poll_jobs = '0;
   logic [31:0]     poll_err = '0;
@@ -101,6 +117,25 @@
         // Error response on every burst touching the byte range
         u_mem.set_error_range(40'(to_num(fields[1], line)), 40'(to_num(fields[2], line)),
                               to_resp(fields[3], line));
+      end else if (fields[0] == "sync_peer" && fields.size() == 2) begin
+        sync_case = 1'b1;
+        u_peer.own_number = int'(to_num(fields[1], line));
+      end else if (fields[0] == "sync_signals" && fields.size() == 2) begin
+        sync_signals = int'(to_num(fields[1], line));
+      end else if (fields[0] == "peer" && fields.size() == 3 && fields[1] == "signal") begin
+        u_peer.add(u_peer.OP_SIGNAL, int'(to_num(fields[2], line)));
+      end else if (fields[0] == "peer" && fields.size() == 3 && fields[1] == "wait") begin
+        u_peer.add(u_peer.OP_WAIT, int'(to_num(fields[2], line)));
+      end else if (fields[0] == "peer" && fields.size() == 2 && fields[1] == "hold") begin
+        u_peer.add(u_peer.OP_HOLD, 0);
+      end else if (fields[0] == "peer_reset" && fields.size() == 3) begin
+        peer_reset_start  = int'(to_num(fields[1], line));
+        peer_reset_length = int'(to_num(fields[2], line));
+      end else if (fields[0] == "host_abort" && fields.size() == 3) begin
+        abort_signals = int'(to_num(fields[1], line));
+        abort_delay   = int'(to_num(fields[2], line));
+      end else if (fields[0] == "apb_sync" && fields.size() >= 2) begin
+        for (int i = 1; i < fields.size(); i++) apb_sync_ids.push_back(int'(to_num(fields[i], line)));
       end else begin
         $fatal(1, "tb_top: unknown line in %s/case.cfg: %s", case_dir, line);
       end
@@ -159,23 +194,50 @@
     u_apb.idle();
     if (npu) i_rst_n <= 1'b0;
     if (memory) mem_rst_n <= 1'b0;
+    peer_rst_n <= 1'b0;
     i_stop_req <= 1'b0;
     repeat (cycles) @(posedge i_clk);
-    i_rst_n   <= 1'b1;
-    mem_rst_n <= 1'b1;
+    i_rst_n    <= 1'b1;
+    mem_rst_n  <= 1'b1;
+    peer_rst_n <= 1'b1;
   endtask
 
   // An access attempt held across the reset: PREADY must stay low (checked
   // by the reset assertion) and the write must not land.
+  // In a sync case the peer is reset with the design and then sends a signal
+  // on an otherwise unused ID while the design is still in reset, so that
+  // its request is high in the first cycle after the reset.
+
   task automatic reset_with_access(input bit memory);
     u_apb.idle();
+    if (sync_case) begin
+      u_peer.send_max = 0;
+      u_peer.paused   = 1'b1;
+    end
     i_rst_n <= 1'b0;
     if (memory) mem_rst_n <= 1'b0;
+    peer_rst_n <= 1'b0;
     i_stop_req <= 1'b0;
     @(posedge i_clk);
+    if (sync_case) begin
+      peer_rst_n <= 1'b1;
+      u_peer.inject(RESET_SIGNAL_ID);
+    end
     u_apb.hold_access(REG_IRQ_ENABLE, 32'h0000_0001, RESET_CYCLES);
-    i_rst_n   <= 1'b1;
-    mem_rst_n <= 1'b1;
+    i_rst_n    <= 1'b1;
+    mem_rst_n  <= 1'b1;
+    peer_rst_n <= 1'b1;
+  endtask
+
+  // The signal held across the reset is counted once, after the reset
+  task automatic check_reset_signal();
+    logic [31:0] data;
+    if (!sync_case) return;
+    if (sync_req_first !== 1'b1) fail("the peer's request was not pending after the reset");
+    for (int i = 0; i < 100 && i_sync_in_req; i++) @(posedge i_clk);
+    reg_expect(REG_SYNC_COUNT + 12'(4 * RESET_SIGNAL_ID), '1, 32'd1, "signal held across the reset");
+    reg_write(REG_SYNC_COUNT + 12'(4 * RESET_SIGNAL_ID), 32'd0);
+    u_peer.send_max = 40;
   endtask
 
   // ==========================================================================
@@ -217,6 +279,10 @@
     if (case_errors > ERR_ENTRIES) err_want |= 32'h100;
     forever begin
       done = 1'b1;
+      if (sync_case) begin
+        sync_poll();
+        done = u_peer.done() && abort_state != 2;
+      end
       for (int r = 0; r < NUM_RINGS; r++) begin
         if (!ring_used[r]) continue;
         reg_read(ring_reg(r, RING_JOBS), data);
@@ -233,6 +299,7 @@
         reg_read(REG_STATUS, data);
         poll_status = data;
         if (data[0] || data[2]) done = 1'b0;
+        if (sync_case && !data[3]) done = 1'b0;
       end
       if (done) break;
     end
@@ -333,6 +400,8 @@
     end
     if (o_axi_arvalid || o_axi_awvalid || o_axi_wvalid) fail("AXI request valid at the end");
 
+    check_sync();
+
     // Memory
     u_mem.compare_hex({case_dir, "/expect.hex"}, mismatches, checked);
     if (checked == 0 && case_errors == 0) fail("expect.hex checks no byte");
@@ -346,9 +415,104 @@
 
   task automatic run_flow();
     flow_done = 1'b0;
+    sync_start();
     start_rings();
     wait_done();
     flow_done = 1'b1;
+  endtask
+
+  // ==========================================================================
+  // Sync cases
+  // ==========================================================================
+
+  // Every run starts with the peer program from its beginning
+  task automatic sync_start();
+    if (!sync_case) return;
+    abort_state = (abort_signals >= 0) ? 1 : 0;
+    peer_received_mark = u_peer.received;
+    peer_sent_mark     = u_peer.sent;
+    u_peer.released = 1'b0;
+    foreach (apb_sync_ids[i]) apb_sync_value[apb_sync_ids[i]] = 8'h00;
+    peer_rst_n <= 1'b0;
+    @(posedge i_clk);
+    u_peer.paused = 1'b0;
+    if (peer_reset_start != 0) peer_rst_n <= 1'b1;
+    if (peer_reset_start >= 0) begin
+      fork
+        begin
+          if (peer_reset_start > 0) begin
+            repeat (peer_reset_start) @(posedge i_clk);
+            peer_rst_n <= 1'b0;
+          end
+          repeat (peer_reset_length) @(posedge i_clk);
+          peer_rst_n <= 1'b1;
+        end
+      join_none
+    end
+  endtask
+
+  // One step of the host's sync activity, between the polls of wait_done
+  task automatic sync_poll();
+    logic [31:0] data;
+    int          id;
+    // Host abort once the peer has the job's signal, then the late signal
+    case (abort_state)
+      1: if (u_peer.received - peer_received_mark >= abort_signals) begin
+        abort_mark  = cycle;
+        abort_state = 2;
+      end
+      2: if (cycle >= abort_mark + abort_delay) begin
+        reg_expect(REG_STATUS, 32'h4, 32'h4, "job running at the host abort");
+        reg_write(REG_CONTROL, 32'h1);
+        abort_mark  = cycle;
+        abort_state = 3;
+      end
+      3: if (cycle >= abort_mark + 400) begin
+        u_peer.release_hold();
+        abort_state = 4;
+      end
+      default: ;
+    endcase
+
+    // Counter traffic: a free counter is written and read back, and one in
+    // use never holds more signals than the peer has sent on it
+    if (apb_sync_ids.size() != 0) begin
+      id = apb_sync_ids[apb_sync_next % apb_sync_ids.size()];
+      apb_sync_value[id] = 8'($urandom);
+      reg_write(REG_SYNC_COUNT + 12'(4 * id), 32'(apb_sync_value[id]));
+      reg_expect(REG_SYNC_COUNT + 12'(4 * id), '1, 32'(apb_sync_value[id]), "free counter");
+      id = int'(apb_sync_next % 8);
+      reg_read(REG_SYNC_COUNT + 12'(4 * id), data);
+      if (data > 32'd1) fail($sformatf("counter %0d holds %0d signals", id, data));
+      apb_sync_next++;
+      apb_sync_accesses++;
+    end
+  endtask
+
+  task automatic check_sync();
+    logic [31:0] data;
+    if (!sync_case) return;
+    if (!u_peer.done()) fail($sformatf("peer program stopped at step %0d", u_peer.pc));
+    if (u_peer.received - peer_received_mark != sync_signals) begin
+      fail($sformatf("peer received %0d signals, expected %0d", u_peer.received - peer_received_mark,
+                     sync_signals));
+    end
+    if (peer_reset_start >= 0 && u_peer.held_in_reset == 0) begin
+      fail("no signal was requested while the peer was in reset");
+    end
+    if (abort_signals >= 0 && abort_state != 4) fail("host abort not made");
+    if (apb_sync_ids.size() != 0 && apb_sync_accesses == 0) fail("no counter access during the run");
+    reg_expect(REG_STATUS, 32'h8, 32'h8, "outbound queue empty at the end");
+    for (int i = 0; i < NUM_SYNC_IDS; i++) begin
+      bit written;
+      written = 1'b0;
+      foreach (apb_sync_ids[k]) written |= apb_sync_ids[k] == i;
+      reg_expect(REG_SYNC_COUNT + 12'(4 * i), '1, written ? 32'(apb_sync_value[i]) : 32'h0,
+                 "counter at the end");
+      if (written) reg_write(REG_SYNC_COUNT + 12'(4 * i), 32'h0);
+    end
+    $display("NOTE sync: %0d signals out, %0d in, %0d counter accesses",
+             u_peer.received - peer_received_mark, u_peer.sent - peer_sent_mark, apb_sync_accesses);
   endtask
 
   task automatic start_watchdog(input longint unsigned extra);
@@ -451,6 +615,7 @@
       watchdog_on = 1'b0;
       reset_with_access(1'b1);
       first_cycle_access();
+      check_reset_signal();
       run_checked(cycles);
     end else if (test_mode == "quiesce_reset" || test_mode == "quiesce") begin
       doorbell_cycle = 0;
@@ -487,6 +652,7 @@
         // The memory keeps running: only the design is reset
         reset_with_access(1'b0);
         first_cycle_access();
+        check_reset_signal();
         run_checked(cycles);
       end
     end

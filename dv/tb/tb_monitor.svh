@@ -113,12 +113,27 @@
   a_reset_quiet: assert property (p_reset_quiet)
     else fail("an AXI valid or ready, PREADY, the interrupt or a sync output is high in reset");
 
-  property p_sync_quiet;
-    @(posedge i_clk) disable iff (!i_rst_n) !o_sync_out_req;
+  // The logic leaves reset one cycle after the input, so no inbound signal may
+  // be taken in the first cycle with the reset input high
+  property p_sync_first_cycle;
+    @(posedge i_clk) (i_rst_n && !rst_q) |-> !o_sync_in_ack && !o_sync_out_req;
   endproperty
-  a_sync_quiet: assert property (p_sync_quiet)
-    else fail($sformatf("outbound sync request (id %0d, peer %0d) although sync is not built",
-                        o_sync_out_id, o_sync_out_peer));
+  a_sync_first_cycle: assert property (p_sync_first_cycle)
+    else fail("sync acknowledge or request in the first cycle after reset");
+
+  // Sync transfers seen at the ports
+  longint unsigned sync_in_count  = 0;
+  longint unsigned sync_out_count = 0;
+
+  // The signal that a peer keeps requesting across a reset of the design
+  localparam int unsigned RESET_SIGNAL_ID = 14;
+  logic                   sync_req_first  = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && !rst_q) sync_req_first <= i_sync_in_req && i_sync_in_id == SYNC_ID_W'(RESET_SIGNAL_ID);
+    if (i_sync_in_req && o_sync_in_ack) sync_in_count <= sync_in_count + 1;
+    if (o_sync_out_req && i_sync_out_ack) sync_out_count <= sync_out_count + 1;
+  end
 
   property p_known_outputs;
     @(posedge i_clk) disable iff (!i_rst_n || !rst_q)

@@ -86,9 +86,9 @@
 
     // Unmapped addresses
     unmapped = '{12'h018, 12'h01C, 12'h024, 12'h028, 12'h02C, 12'h03C, 12'h06C, 12'h070,
-                 12'h0FC, 12'h11C, 12'h1FC, 12'h240, 12'h2FC, 12'h380, 12'hFFC};
+                 12'h0FC, 12'h11C, 12'h1FC, 12'h240, 12'h2FC, 12'h3F0, 12'hFFC};
     for (int r = NUM_RINGS; r < 4; r++) unmapped.push_back(ring_reg(r, RING_BASE_LO));
-    for (int e = NUM_ENGINES; e < 8; e++) unmapped.push_back(REG_BUSY + 12'(16 * e));
+    for (int e = NUM_ENGINES; e < 16; e++) unmapped.push_back(REG_BUSY + 12'(16 * e));
     foreach (unmapped[i]) begin
       reg_expect_err(1'b0, unmapped[i], 32'h0, "unmapped read");
       reg_expect_err(1'b1, unmapped[i], 32'hFFFF_FFFF, "unmapped write");

@@ -35,7 +35,7 @@ module tb_top;
 
   localparam logic [31:0] ID_VALUE        = 32'h4350_5231;
   localparam int unsigned ERR_ENTRIES     = 4;
-  localparam int unsigned NUM_ENGINES     = 3 + NUM_CORES;
+  localparam int unsigned NUM_ENGINES     = 5 + 2 * NUM_CORES;
   localparam int unsigned RESET_CYCLES    = 8;
 
   localparam logic [7:0] OP_JOB           = 8'h01;
@@ -47,6 +47,7 @@ module tb_top;
   logic                    i_clk;
   logic                    i_rst_n;
   logic                    mem_rst_n;
+  logic                    peer_rst_n;
 
   logic                    i_apb_psel;
   logic                    i_apb_penable;
@@ -231,10 +232,21 @@ module tb_top;
     .i_pslverr (o_apb_pslverr)
   );
 
-  // Sync peers: no inbound signal, every outbound request acknowledged
-  assign i_sync_in_req  = 1'b0;
-  assign i_sync_in_id   = '0;
-  assign i_sync_out_ack = o_sync_out_req;
+  cpr_sync_peer #(
+    .ID_W   (SYNC_ID_W),
+    .PEER_W (SYNC_PEER_W)
+  ) u_peer (
+    .i_clk       (i_clk),
+    .i_rst_n     (peer_rst_n),
+    .i_dut_rst_n (i_rst_n),
+    .i_req       (o_sync_out_req),
+    .i_id        (o_sync_out_id),
+    .i_peer      (o_sync_out_peer),
+    .o_ack       (i_sync_out_ack),
+    .o_req       (i_sync_in_req),
+    .o_id        (i_sync_in_id),
+    .i_ack       (o_sync_in_ack)
+  );
 
   // ==========================================================================
   // Clock, cycle count and watchdog
@@ -286,6 +298,7 @@ module tb_top;
   initial begin
     i_rst_n    = 1'b0;
     mem_rst_n  = 1'b0;
+    peer_rst_n = 1'b0;
     i_stop_req = 1'b0;
     if (!$value$plusargs("mode=%s", mode)) mode = "normal";
     if (mode == "regs") begin
@@ -298,7 +311,7 @@ module tb_top;
 
   task automatic finish_test(input string name, input longint unsigned cycles);
     int unsigned total;
-    total = fail_count + u_apb.errors + u_mem.violation_count();
+    total = fail_count + u_apb.errors + u_mem.violation_count() + u_peer.errors;
     if (total != 0) begin
       $fatal(1, "FAIL %s: %0d errors", name, total);
     end

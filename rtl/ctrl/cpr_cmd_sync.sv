@@ -170,7 +170,7 @@ module cpr_cmd_sync
     !$isunknown(i_in_req) && (!i_in_req || !$isunknown(i_in_id)));
 
   a_in_ack_low :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_in_ack |-> ovf_pending_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_in_ack |-> ovf_pending_r || !i_rst_n);
 
   // Counters: a WAIT takes only from a counter that holds a signal
   a_wait_nonzero :

@@ -448,9 +448,9 @@ def tmatmul_unsupported(v):
 
 UNSUPPORTED_RULES = {
     OP_JOB: lambda v: "", OP_FENCE: lambda v: "", OP_DMA: lambda v: "",
-    OP_TMATMUL: tmatmul_unsupported,
+    OP_SYNC: lambda v: "", OP_TMATMUL: tmatmul_unsupported,
     OP_POST: lambda v: "POST not built", OP_REDUCE: lambda v: "REDUCE not built",
-    OP_TMU: lambda v: "TMU not built", OP_SYNC: lambda v: "SYNC not built",
+    OP_TMU: lambda v: "TMU not built",
 }
 
 

@@ -4,7 +4,7 @@
 
 from dataclasses import dataclass, field
 
-from .commands import (MALFORMED, OK, OP_DMA, OP_FENCE, OP_JOB, OP_TMATMUL, Build,
+from .commands import (MALFORMED, OK, OP_DMA, OP_FENCE, OP_JOB, OP_SYNC, OP_TMATMUL, Build,
                        decode, dma_sys_addr, tmatmul_fields)
 from .tmatmul import ceil_div, tmatmul
 
@@ -12,6 +12,7 @@ CAUSE_AXI_DATA = 1
 CAUSE_MALFORMED = 3
 CAUSE_UNSUPPORTED = 4
 CAUSE_FRAMING = 5
+CAUSE_HOST_ABORT = 6
 
 ADDR_MASK = (1 << 40) - 1
 
@@ -66,6 +67,7 @@ class Npu:
     written: set = field(default_factory=set)
     trace: list = field(default_factory=list)
     read_faults: list = field(default_factory=list)
+    host_aborts: set = field(default_factory=set)
 
     def __post_init__(self):
         self.build = Build(self.block)
@@ -141,6 +143,11 @@ class Npu:
                     self.trace.append((index, pointer, decoded.name, decoded.reason))
                     aborted = True
                     break
+                if (index, pointer & 0xFFFF) in self.host_aborts:
+                    # The host aborts the job while this command waits at issue
+                    self.log(CAUSE_HOST_ABORT, index, pointer)
+                    aborted = True
+                    break
                 if self.faulting_load(decoded):
                     # Commands after the failing load do not run. Its own
                     # data lands in the gbuf, but the job's outputs are lost.
@@ -162,7 +169,7 @@ class Npu:
             self.dma(decoded.fields)
         elif decoded.opcode == OP_TMATMUL:
             tmatmul(self.gbuf, tmatmul_fields(decoded.fields), self.block)
-        elif decoded.opcode != OP_FENCE:
+        elif decoded.opcode not in (OP_FENCE, OP_SYNC):
             raise ModelError(f"no model for {decoded.name}")
 
     def faulting_load(self, decoded):

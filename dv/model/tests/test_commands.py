@@ -68,9 +68,9 @@ def test_round_trip(opcode):
 # ----------------------------------------------------------------------------
 
 def test_valid_commands():
-    for opcode in (OP_JOB, OP_FENCE, OP_DMA, OP_TMATMUL):
+    for opcode in (OP_JOB, OP_FENCE, OP_DMA, OP_TMATMUL, OP_SYNC):
         assert decode(VALID[opcode]).status == OK, opcode
-    for opcode in (OP_POST, OP_REDUCE, OP_TMU, OP_SYNC):
+    for opcode in (OP_POST, OP_REDUCE, OP_TMU):
         assert decode(VALID[opcode]).status == UNSUPPORTED, opcode
 
 
@@ -178,7 +178,7 @@ def test_other_classes():
     assert decode(set_bits(VALID[OP_TMU], 1, 21, 6, 33)).status == MALFORMED
     assert decode(set_bits(VALID[OP_TMU], 3, 0, 16, 0)).status == MALFORMED
     assert decode(encode(OP_SYNC, wait=1, sync_id=2, peer=1)).status == MALFORMED
-    assert decode(encode(OP_SYNC, wait=1, sync_id=2)).status == UNSUPPORTED
+    assert decode(encode(OP_SYNC, wait=1, sync_id=2)).status == OK
 
 
 # ----------------------------------------------------------------------------

@@ -230,3 +230,16 @@ def test_case_replays(cases, name):
                 assert npu.mem.get(addr + b, 0) == (data >> (8 * b)) & 0xFF
     changed = {a for a in npu.written if npu.mem[a] != initial.get(a, 0)}
     assert len(changed) > 0.9 * len(npu.written)
+
+
+def test_sync_has_no_data_effect_and_host_abort_stops_at_its_command():
+    npu = Npu(32)
+    npu.mem.update({0x8000 + b: b + 1 for b in range(32)})
+    job = [encode_job(5), encode_dma(0, 0x8000, 0, 32), encode(0x07, wait=0, sync_id=3, peer=1),
+           encode(0x07, wait=1, sync_id=4), encode_dma(1, 0x9000, 0, 32)]
+    post(npu, 0, 0x1000, job + job)
+    npu.host_aborts = {(0, 3)}
+    npu.run()
+    assert [(e.cause, e.ring, e.index) for e in npu.errors] == [(6, 0, 3)]
+    assert [npu.mem[0x9000 + b] for b in range(32)] == list(range(1, 33))
+    assert npu.rings[0].jobs == 1 and npu.rings[0].fetch == 10
