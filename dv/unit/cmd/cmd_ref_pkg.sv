@@ -208,7 +208,6 @@ package cmd_ref_pkg;
       end
       7: begin  // SYNC
         if (fld(c, 0, 8, 1) == 1 && fld(c, 1, 8, 4) != 0) bad = 1;
-        unsup = 1;
       end
       2: begin  // DMA
         longint row_bytes;

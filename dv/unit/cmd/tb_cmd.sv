@@ -1439,7 +1439,21 @@ module tb_cmd;
     prior_self = self_rw_issued;
     prior_waw  = wait_cycles[HZ_WAW][1][0];
     prior_raw  = wait_cycles[HZ_RAW][2][0];
+    // Releases are held until the load, and then the store, has reached
+    // issue, so that both waits happen whatever the engine delays
+    hold_release = 1;
     post_body(0, body, jn);
+    for (int k = 1; k <= 3; k += 2) begin
+      if (k == 3) begin
+        do @(posedge clk);
+        while (!info[cmd_id(body[2])].pushed && cycle < WATCHDOG);
+        hold_release = 1;
+      end
+      do @(posedge clk);
+      while (!(dut.dec_valid && cmd_id(dut.dec_cmd) == cmd_id(body[k])) && cycle < WATCHDOG);
+      repeat (4) @(posedge clk);
+      hold_release = 0;
+    end
     wait_jobs(5000);
     check_all_issued(jn);
     if (self_rw_issued != prior_self + 3) begin
