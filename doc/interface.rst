@@ -263,7 +263,7 @@ job. The opcodes are listed below.
    0x04    POST       core (PPA)     no, rejected as unsupported
    0x05    REDUCE     core (PPA)     no, rejected as unsupported
    0x06    TMU        tensor unit    yes
-   0x07    SYNC       command        no, rejected as unsupported
+   0x07    SYNC       command        yes
    0x08    FENCE      command        yes
    ======  =========  =============  ===========================================
 
@@ -307,7 +307,31 @@ set it then raises the fence interrupt.
 
 SIGNAL waits for every earlier command of its job to complete and then
 places (sync_id, peer) in the outbound queue. WAIT holds issue until the
-counter of its sync ID is non-zero, then decrements it.
+counter of its sync ID is non-zero, then decrements it. Neither takes a tag,
+and neither touches the gbuf or system memory.
+
+The outbound queue holds four signals and is not part of any job. A SIGNAL
+that finds it full waits at issue, and the commands behind it wait too. The
+oldest signal is offered on ``o_sync_out_req`` with its ID on
+``o_sync_out_id`` and the peer number on ``o_sync_out_peer``, and leaves in a
+cycle in which ``i_sync_out_ack`` is high. A request and its ID and peer stay
+unchanged until then. A job may end while its signals are still queued, and
+the queue keeps them across an abort.
+
+The inbound port counts signals. ``o_sync_in_ack`` is high whenever the NPU
+is out of reset and no overflow waits for the error log, so it does not
+depend on ``i_sync_in_req``. A transfer increments the counter of
+``i_sync_in_id``. Each of the 16 counters is eight bits wide. A transfer to a
+counter at 255 leaves it at 255 and logs error cause 7 with ring and command
+index zero, without an abort. While that entry waits for the error log the
+acknowledge is low, so no second overflow is missed. A correct program never
+overflows a counter.
+
+WAIT reads the registered counter, so a signal that arrives in one cycle
+satisfies a WAIT from the next. When a signal and a WAIT meet on one counter
+in one cycle, the counter keeps its value. A host write to a counter
+(section 8) replaces its value, and a signal in the same cycle is added to
+the written value. A WAIT does not pass in the cycle its counter is written.
 
 WAIT holds the issue of its whole ring, and rings are served round robin at
 job boundaries. Two clients whose jobs wait on each other across two NPUs can
@@ -741,8 +765,7 @@ read, before its write responses return.
    =====================  =========================  ==========  ============
 
 The rules below were settled with the protocol models (Protocol Models,
-section 5). The scoreboard follows them as built, and they bind the sync
-logic when it is built.
+section 5). The scoreboard and the sync logic follow them as built.
 
 * The hazard check and the tag allocation of a command take place in one
   issue cycle against the registered scoreboard. A command that reads and
@@ -769,8 +792,8 @@ logic when it is built.
 * A job that only signals a waiting job on a peer follows the same ring rule
   as jobs with WAIT (5.4), or it can be starved behind a waiting job.
 * After an abort on both peers, the host zeroes the counters only when both
-  jobs have ended and both outbound queues are empty. A status bit for an
-  empty outbound queue is to be added with the sync logic.
+  jobs have ended and both outbound queues are empty. STATUS bit 3 (section 8)
+  reports an empty outbound queue.
 
 6.4 Order of Meeting Requests
 -----------------------------
@@ -851,7 +874,8 @@ The register map is given below.
                                      [19:12] NUM_BANKS, [23:20] NUM_RINGS
    0x008    CONTROL          WO      [0] abort the running job (write 1)
    0x00C    STATUS           RO      [0] busy, [1] idle acknowledge,
-                                     [2] job running
+                                     [2] job running, [3] outbound sync
+                                     queue empty
    0x010    IRQ_STATUS       W1C     [0] error, [1] fence, [2 + r] job done r
    0x014    IRQ_ENABLE       RW      As IRQ_STATUS
    0x020    ERR_STATUS       RO/W1C  [2:0] entries held, [8] overflow.
@@ -874,14 +898,15 @@ The register map is given below.
                                      refused while SIZE is 0
    0x118    RING_r_JOBS      RO      Completed jobs, 32 bits, wraps
    0x200    SYNC_COUNT_i     RW      i = 0 to 15 at 0x200 + 4i, [7:0] counter
-   0x300    BUSY_e_LO        RO      e = 0 to 7 at 0x300 + 16e, busy cycles
+   0x300    BUSY_e_LO        RO      e = 0 to 15 at 0x300 + 16e, busy cycles
                                      bits 31:0
-   0x304    BUSY_e_HI        RO      Bits 47:32
+   0x304    BUSY_e_HI        RO      [15:0] bits 47:32, as kept by the last
+                                     read of BUSY_e_LO
    0x308    STALL_e_LO       RO      Stall cycles bits 31:0
-   0x30C    STALL_e_HI       RO      Bits 47:32
+   0x30C    STALL_e_HI       RO      [15:0] bits 47:32, as kept by the last
+                                     read of STALL_e_LO
    =======  ===============  ======  ==============================================
 
-Engines are numbered 0 command processor, 1 DMA, 2 tensor unit, 3 + c core c.
 Registers of rings, engines or log entries that the build does not have are
 unmapped. The error causes are listed below.
 
@@ -903,6 +928,35 @@ The error log holds four entries in arrival order. An error that finds it full
 sets the overflow flag and is dropped. The interrupt output is high while any
 bit of IRQ_STATUS AND IRQ_ENABLE is set.
 
+Each engine has a 48-bit busy counter and a 48-bit stall counter, which count
+the cycles in which the engine is busy or stalled and wrap at 2^48. A read of
+the low half of a counter keeps its high half as it was in that cycle, and
+the high-half register returns the kept value, so that reading LO and then HI
+gives one 48-bit value. The engines are numbered as in the table below,
+which gives 9 engines in the default build and 7 in the reduced build.
+
+.. table:: Activity counters
+
+   ========  ====================  ==========================================  ==========================================
+   e         Engine                Busy                                        Stalled
+   ========  ====================  ==========================================  ==========================================
+   0         Command processor     A job is running, a tag is in use, or the   A decoded command waits at issue for a
+                                   fetcher, command buffer or decoder holds    tag, its engine queue, a hazard, or as
+                                   work                                        FENCE, SIGNAL or WAIT
+   1         DMA                   A command, row, burst or outstanding        A burst or beat waits for AXI ready, or
+                                   transfer is in progress                     a row waits for a gbuf port
+   2         Tensor unit           A TMU command is in progress                A gbuf access waits for its bank
+   3         Table engine          A table load or lookup is in progress       A lookup waits for the table
+   4         Reduction unit        A REDUCE command is in progress             A read waits for its bank
+   5 + 2c    Array of core c       A TMATMUL holds the array, its operand      A K step waits for operand rows, the
+                                   fetch or an accumulator buffer              stationary tile or accumulator room
+   6 + 2c    PPA of core c         An output tile or POST input is in the PPA  A PPA read or write waits for its bank
+   ========  ====================  ==========================================  ==========================================
+
+Engines whose flags are not connected read zero. In this build these are
+engines 2, 3, 4 and 6 + 2c. Until the PPA reports its own flags, the counters
+of engine 5 + 2c count the array and the PPA of core c together.
+
 9 Reset and Quiesce
 ===================
 
@@ -916,8 +970,10 @@ queue is lost. The reset input is registered once inside, so the logic enters
 and leaves reset one cycle after the input changes, while the port outputs
 above follow the input at once. The first cycle with ``i_rst_n`` high accepts
 the setup phase of an APB access, so an access or a doorbell that starts in
-that cycle completes normally. The activity counters count one cycle behind
-their engines.
+that cycle completes normally. The sync acknowledge stays low in that cycle,
+because the logic behind it is still in reset, so an inbound request that is
+held across the reset is taken once, from the second cycle. The activity
+counters count one cycle behind their engines.
 
 AXI4 cannot cancel a burst. Reset may therefore be applied while the AXI port
 is busy only if the interconnect port is reset with the NPU. Otherwise the NPU
