@@ -2,22 +2,6 @@
 # ============================================================================
 # gen_sync_cases.py  Program writer for the SIGNAL and WAIT testbench cases
 # ============================================================================
-#
-# The cases run against the peer model of the top-level testbench. Each case
-# folder holds the files of gen_cases.py, and case.cfg gains the lines below.
-#
-#   sync_peer N            the peer's number, carried by every SIGNAL
-#   sync_signals N         signals the design sends to the peer
-#   peer signal|wait ID    peer program, in order
-#   peer hold              peer waits for the testbench before going on
-#   peer_reset START LEN   peer held in reset from START cycles after the
-#                          doorbell, for LEN cycles
-#   host_abort N DELAY     host abort DELAY cycles after the peer has received
-#                          N signals, then the peer's hold is released
-#   apb_sync ID...         counters the host writes and reads during the run
-#
-# SIGNAL and WAIT have no effect on data, so the expected memory comes from
-# the reference model as for every other case.
 
 import argparse
 import sys

@@ -243,3 +243,16 @@ def test_sync_has_no_data_effect_and_host_abort_stops_at_its_command():
     assert [(e.cause, e.ring, e.index) for e in npu.errors] == [(6, 0, 3)]
     assert [npu.mem[0x9000 + b] for b in range(32)] == list(range(1, 33))
     assert npu.rings[0].jobs == 1 and npu.rings[0].fetch == 10
+
+
+def test_sync_cases_are_their_writers_output(tmp_path):
+    writer = GEN.parent / "gen_sync_cases.py"
+    committed = GEN.parents[1] / "tests" / "cases"
+    subprocess.run([sys.executable, str(writer), "--out", str(tmp_path)], check=True,
+                   capture_output=True)
+    names = sorted(p.name for p in tmp_path.iterdir())
+    assert names == ["sync_abort", "sync_apb", "sync_pair", "sync_peer_reset", "sync_ring_rule"]
+    for name in names:
+        for file in ("case.cfg", "mem.hex", "expect.hex"):
+            assert (tmp_path / name / file).read_text() == \
+                (committed / name / file).read_text(), f"{name}/{file}"
