@@ -4,8 +4,8 @@
 
 from dataclasses import dataclass, field
 
-from .commands import (MALFORMED, OK, OP_DMA, OP_FENCE, OP_JOB, OP_TMATMUL, OP_TMU, Build,
-                       decode, dma_sys_addr, tmatmul_fields)
+from .commands import (MALFORMED, OK, OP_DMA, OP_FENCE, OP_JOB, OP_SYNC, OP_TMATMUL, OP_TMU,
+                       Build, decode, dma_sys_addr, tmatmul_fields)
 from .tmatmul import ceil_div, tmatmul
 from .tmu import tmu
 
@@ -13,6 +13,7 @@ CAUSE_AXI_DATA = 1
 CAUSE_MALFORMED = 3
 CAUSE_UNSUPPORTED = 4
 CAUSE_FRAMING = 5
+CAUSE_HOST_ABORT = 6
 
 ADDR_MASK = (1 << 40) - 1
 
@@ -67,6 +68,7 @@ class Npu:
     written: set = field(default_factory=set)
     trace: list = field(default_factory=list)
     read_faults: list = field(default_factory=list)
+    host_aborts: set = field(default_factory=set)
 
     def __post_init__(self):
         self.build = Build(self.block)
@@ -142,6 +144,11 @@ class Npu:
                     self.trace.append((index, pointer, decoded.name, decoded.reason))
                     aborted = True
                     break
+                if (index, pointer & 0xFFFF) in self.host_aborts:
+                    # The host aborts the job while this command waits at issue
+                    self.log(CAUSE_HOST_ABORT, index, pointer)
+                    aborted = True
+                    break
                 if self.faulting_load(decoded):
                     # Commands after the failing load do not run. Its own
                     # data lands in the gbuf, but the job's outputs are lost.
@@ -165,7 +172,7 @@ class Npu:
             tmatmul(self.gbuf, tmatmul_fields(decoded.fields), self.block)
         elif decoded.opcode == OP_TMU:
             tmu(self.gbuf, decoded.fields, self.block)
-        elif decoded.opcode != OP_FENCE:
+        elif decoded.opcode not in (OP_FENCE, OP_SYNC):
             raise ModelError(f"no model for {decoded.name}")
 
     def faulting_load(self, decoded):
