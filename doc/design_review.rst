@@ -78,7 +78,9 @@ The findings of the first review are listed below.
      - medium
      - Outbound signals sit in a queue outside the job. Abort leaves the
        counters unchanged. Counters are readable and writable over APB.
-     - Murphi model of the sync exchange. Sync is not built yet.
+     - Murphi model of the sync exchange. Top-level cases sync_pair,
+       sync_ring_rule, sync_abort and sync_peer_reset with a peer-NPU model,
+       in both simulators.
    * - R6
      - A V append into an empty block kept exponent 0 and rounded small new
        elements to zero.
@@ -175,7 +177,9 @@ Each was settled in the specification, and the last column gives its state.
      - medium
      - Every job that contains a WAIT runs on one designated ring of each
        NPU, posted in the same order on every peer.
-     - Murphi model of the sync exchange. Sync is not built yet.
+     - Murphi model of the sync exchange. Top-level cases sync_pair,
+       sync_ring_rule, sync_abort and sync_peer_reset with a peer-NPU model,
+       in both simulators.
    * - S4
      - A batched Q/K/V projection applies V's channel bias along tokens,
        because the bias source is shared by segments of opposite

@@ -26,11 +26,11 @@ command that needs them as unsupported (error cause 4), which aborts the job.
    * - POST, REDUCE and table load
      - The PPA stages between input and requantization are pass-through
        placeholders. cpr_lut and cpr_red do not exist.
-   * - SYNC commands and sync ports
-     - The sync ports stay idle: o_sync_out_req and o_sync_in_ack are low,
-       so inbound signals are never acknowledged. The counters are readable
-       and writable over APB. The outbound-queue-empty status bit is not
-       defined yet.
+   * - Activity counters of the table engine, the reduction unit and the
+       PPAs
+     - Engines 3, 4 and 6 + 2c are not connected and read zero. Engine
+       5 + 2c counts the array and the PPA of core c together, because
+       cpr_core reports one busy and stall pair.
    * - TMATMUL segments 2 and 3, causal-mask and partial-sum init, bias,
        rescale, rotary, function and combine stages
      - Decoded and rejected as unsupported.
@@ -67,12 +67,14 @@ The targets of the specification below are missed or have not been measured.
    * - Target
      - State
    * - 450 MHz at the ASAP7 slow corner
-     - Not shown. make synth meets 2,220 ps by its layout estimate (+67 ps)
-       but misses by 364 ps in its path report before repair: DMA read
-       issue paths from the AR ready and quiesce inputs, the MPA operand
-       fan-out (-161 ps) and the DMA row address add (-54 ps). Two rounds of
-       RTL fixes closed the accumulator, requantizer, register-block and
-       command-processor paths. Place and route has not been run, so no
+     - Not shown. make synth meets 2,220 ps by its layout estimate (+0 ps)
+       but misses by 81.3 ps at two endpoints in its path report before
+       repair, from the abort skip of the command processor to the command
+       buffer count (job_ring_r to u_buf/count_r). The DMA read-issue,
+       stop-request, MPA operand fan-out and DMA row-address paths were
+       closed in the RTL, and two further rounds on the command processor
+       closed its fetch-pointer, span and ring-select paths but moved the
+       worst path to the one above. Place and route has not been run, so no
        sign-off figure exists (doc/synthesis.rst).
    * - MAC utilization of at least 85 % (128x1024 by 1024x1024, both cores)
      - Not measured. The run is not written.
@@ -83,9 +85,11 @@ The targets of the specification below are missed or have not been measured.
      - Not measured. The table engine is not built.
    * - MAC arrays and accumulators at least 55 % of cell area, table engine
        and reduction unit at most 6 %
-     - 56.12 % for the MAC arrays and accumulators in one synthesis snapshot
-       (make synth, doc/synthesis.rst). The second figure cannot be measured
-       until cpr_lut and cpr_red exist, and they will lower the first.
+     - 69.20 % for cpr_mpa_array, cpr_mpa_stat and cpr_acc, the cells that
+       the specification counts, and 56.12 % for cpr_mpa_array and cpr_acc
+       alone (make synth, doc/synthesis.rst). The second figure cannot be
+       measured until cpr_lut and cpr_red exist, and they will lower the
+       first.
    * - 90 % line and branch coverage
      - Measured on the unit testbenches by make coverage (doc/coverage.rst).
        Not part of CI yet. The test plan's cover points are not written.
@@ -142,3 +146,17 @@ helpers' probes, and are open.
        that share a tile (a stride below the tile size) therefore run one
        at a time. This costs rate only, and the rate check covers
        disjoint tiles alone (test-unit-tmu).
+   * - Sync with a peer reset in mid-traffic
+     - Not tested. The cases test a peer held in reset from the doorbell with
+       a request of the design pending when it leaves reset, and a reset of
+       the design alone, in mid-traffic and with a request in the first cycle
+       after it. A peer reset in mid-traffic loses that peer's counters and
+       queue, and the host's recovery for it is not specified.
+   * - Sync counter overflow entry
+     - Logged with ring 0 and command index 0, because it belongs to no
+       command.
+   * - Fetch skip of a descriptor being written
+     - A skip could mark a descriptor slot that was being written with a
+       new job's head while it still held an old descriptor of the skipped
+       job, which stalled the fetcher. Fixed by reading the RTL; no test
+       reaches the case (a probe counted none in the command unit tests).
