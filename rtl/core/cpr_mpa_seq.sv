@@ -78,6 +78,7 @@ module cpr_mpa_seq
   row_cnt_t  stat_tail_r;
   row_cnt_t  strm_tail_r;
   kblk_t     k_last_r;
+  logic      in0_stat_r;
 
   // Loop position
   group_t    strm_group_r;
@@ -102,6 +103,7 @@ module cpr_mpa_seq
       out_pitch_k_r <= gaddr_t'(mm.out_pitch_k);
       out_pitch_g_r <= gaddr_t'(mm.out_pitch_g);
       k_last_r      <= kblk_t'(mm.k) - kblk_t'(1);
+      in0_stat_r    <= in0_stat;
       if (in0_stat) begin
         stat_fmt_r     <= mm.in0_fmt;
         strm_fmt_r     <= mm.in1_fmt;
@@ -236,6 +238,15 @@ module cpr_mpa_seq
       step_r.desc.out_addr  <= out_addr_r;
       step_r.desc.rows      <= strm_end ? strm_tail_r : row_cnt_t'(BLOCK);
       step_r.desc.lanes     <= stat_end ? stat_tail_r : row_cnt_t'(BLOCK);
+      step_r.desc.seg       <= '0;
+      step_r.desc.in0_stat  <= in0_stat_r;
+      step_r.desc.rotary    <= 1'b0;
+      step_r.desc.m_tile    <= tile_pos_t'(in0_stat_r ? stat_group_r : strm_group_r);
+      step_r.desc.n_tile    <= tile_pos_t'(in0_stat_r ? strm_group_r : stat_group_r);
+      step_r.desc.n_base    <= '0;
+      step_r.desc.causal    <= 1'b0;
+      step_r.desc.diag      <= '0;
+      step_r.desc.preload   <= 1'b0;
     end
   end
 

@@ -21,20 +21,48 @@ package cpr_core_pkg;
   localparam int unsigned DRAIN_BEATS = BLOCK / DRAIN_LANES;
   localparam int unsigned DRAIN_BEAT_W = (DRAIN_BEATS > 1) ? $clog2(DRAIN_BEATS) : 1;
 
-  typedef logic [BLOCK_W-1:0] row_idx_t;
-  typedef logic [BLOCK_W:0]   row_cnt_t;
+  // Tile coordinates, segments and the causal diagonal
+  localparam int unsigned TILE_POS_W = $clog2(MAX_ROWS / BLOCK);
+  localparam int unsigned N_POS_W    = $clog2(3 * MAX_ROWS);
+  localparam int unsigned SEG_W      = 2;
+  localparam int unsigned DIAG_W     = BLOCK_W + 2;
+
+  typedef logic [BLOCK_W-1:0]           row_idx_t;
+  typedef logic [BLOCK_W:0]             row_cnt_t;
+  typedef logic [TILE_POS_W-1:0]        tile_pos_t;
+  typedef logic [N_POS_W-1:0]           n_pos_t;
+  typedef logic [SEG_W-1:0]             seg_idx_t;
+  typedef logic signed [DIAG_W-1:0]     diag_t;
 
   // ==========================================================================
-  // Tile descriptor: what the PPA does with one finished accumulator tile
+  // Tile descriptor: how the ACC starts a tile and what the PPA does with it
   // ==========================================================================
+  // Rows of the tile run along the streamed operand and lanes along the
+  // stationary one. With IN1 stationary, row r is M row m_tile x BLOCK + r
+  // and lane l is N row n_tile x BLOCK + l of the segment. With in0_stat
+  // the two are exchanged. The N coordinate across segments adds n_base.
+  //
+  // A causal tile starts with lane l of row r at the mask code where
+  // (in0_stat ? r - l : l - r) > diag, and at zero elsewhere. A preload
+  // tile starts from the partial sum that the ACC has loaded into its
+  // buffer. Both apply to the first K step only.
   typedef struct packed {
-    tag_t     tag;
-    logic     last_tile;
-    out_fmt_e fmt;
-    logic     masked;
-    gaddr_t   out_addr;
-    row_cnt_t rows;
-    row_cnt_t lanes;
+    tag_t      tag;
+    logic      last_tile;
+    out_fmt_e  fmt;
+    logic      masked;
+    gaddr_t    out_addr;
+    row_cnt_t  rows;
+    row_cnt_t  lanes;
+    seg_idx_t  seg;
+    logic      in0_stat;
+    logic      rotary;
+    tile_pos_t m_tile;
+    tile_pos_t n_tile;
+    n_pos_t    n_base;
+    logic      causal;
+    diag_t     diag;
+    logic      preload;
   } tile_desc_t;
 
   // ==========================================================================

@@ -309,7 +309,8 @@ module tb_acc;
         masked: t_masked[t],
         out_addr: t_addr[t],
         rows: row_cnt_t'(t_rows[t]),
-        lanes: row_cnt_t'(t_lanes[t])
+        lanes: row_cnt_t'(t_lanes[t]),
+        default: '0
       };
 
       for (int k = 0; k < t_k[t]; k++) begin
