@@ -9,6 +9,8 @@ rtl/mem/cpr_dma_pkg.sv
 rtl/common/cpr_fifo.sv
 rtl/common/cpr_ram_1r1w.sv
 rtl/common/cpr_ram_sp.sv
+rtl/core/cpr_acc_load.sv
+rtl/core/cpr_acc_port.sv
 rtl/core/cpr_acc.sv
 rtl/core/cpr_acc_lane.sv
 rtl/core/cpr_core.sv

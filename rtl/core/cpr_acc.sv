@@ -13,7 +13,16 @@ module cpr_acc
   output logic     [1:0] o_buf_done,
 
   output acc_drain_t o_drain,
-  input  logic       i_drain_ready
+  input  logic       i_drain_ready,
+
+  // Partial-sum preload
+  input  acc_load_t  i_load,
+  output logic       o_load_row,
+  output gb_rd_req_t o_rd_req,
+  input  logic       i_rd_ready,
+  input  gb_rd_rsp_t i_rd_rsp,
+
+  output logic o_busy
 );
 
   // ==========================================================================
@@ -44,9 +53,16 @@ module cpr_acc
   logic     [LANE_STAGES:1] stage_valid_r;
   stage_t                   stage_r       [1:LANE_STAGES];
   stage_t                   write_stage;
-  logic                     first_r;
+  logic                     use_running_r;
+  logic     [    BLOCK-1:0] force_mask_r;
   logic                     tile_end;
   row_cnt_t                 entry_rows;
+  // The lanes read only the init fields of the descriptor
+  /* verilator lint_off UNUSEDSIGNAL */
+  tile_desc_t               entry_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                     entry_reads;
+  logic     [    BLOCK-1:0] causal_mask;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -63,7 +79,8 @@ module cpr_acc
       tile_end: tile_end,
       close: i_row.close
     };
-    first_r <= i_row.first;
+    use_running_r <= entry_reads;
+    force_mask_r  <= causal_mask;
     for (int s = 2; s <= LANE_STAGES; s++) begin
       stage_r[s] <= stage_r[s-1];
     end
@@ -80,7 +97,8 @@ module cpr_acc
   tile_desc_t drain_desc_r [2];
   logic       tile_written;
 
-  assign entry_rows = i_row.desc_valid ? i_row.desc.rows : desc_r[i_row.buf_sel].rows;
+  assign entry_desc = i_row.desc_valid ? i_row.desc : desc_r[i_row.buf_sel];
+  assign entry_rows = entry_desc.rows;
   assign tile_end   = i_row.last && (row_cnt_t'(i_row.row) + row_cnt_t'(1) == entry_rows);
 
   always_ff @(posedge i_clk) begin
@@ -96,6 +114,27 @@ module cpr_acc
       if (write_stage.close) begin
         drain_desc_r[write_stage.buf_sel].last_tile <= 1'b1;
       end
+    end
+  end
+
+  // ==========================================================================
+  // Accumulator init
+  // ==========================================================================
+  // A later K step and the first K step of a preload tile read the running
+  // row. The first K step of a causal tile forces the mask code into the
+  // lanes above its diagonal instead.
+  logic signed [DIAG_W:0] row_ext;
+  logic signed [DIAG_W:0] lane_ext;
+
+  assign entry_reads = !i_row.first || entry_desc.preload;
+
+  always_comb begin
+    row_ext = (DIAG_W + 1)'(signed'({1'b0, i_row.row}));
+    for (int j = 0; j < BLOCK; j++) begin
+      lane_ext = (DIAG_W + 1)'(j);
+      causal_mask[j] = i_row.first && entry_desc.causal &&
+          ((entry_desc.in0_stat ? row_ext - lane_ext : lane_ext - row_ext) >
+           (DIAG_W + 1)'(entry_desc.diag));
     end
   end
 
@@ -117,10 +156,15 @@ module cpr_acc
   logic     [      1:0] buf_we;
   logic     [ROW_W-1:0] buf_rdata   [2];
   logic     [ROW_W-1:0] wr_data;
+  logic     [      1:0] lane_we;
+  logic                 load_wr_valid;
+  logic                 load_wr_buf;
+  row_idx_t             load_wr_row;
+  logic     [ROW_W-1:0] load_wr_data;
 
   // Gated with reset so that no RAM access takes place before the control
   // state is known
-  assign rmw_re = i_rst_n && i_row.valid && !i_row.first;
+  assign rmw_re = i_rst_n && i_row.valid && entry_reads;
 
   // The drain ready arrives late and the read address drives every macro of
   // the buffer, so both outcomes of the hold are formed first and the hold
@@ -143,7 +187,9 @@ module cpr_acc
     assign issue_raddr  = issue_here ? cur_row : i_row.row;
     assign buf_re[b]    = rmw_here || (hold ? hold_re : issue_re);
     assign buf_raddr[b] = hold ? hold_raddr : issue_raddr;
-    assign buf_we[b]    = i_rst_n && stage_valid_r[LANE_STAGES] && (write_stage.buf_sel == 1'(b));
+    // The lanes have the write port, and the preload waits for a free cycle
+    assign lane_we[b]   = stage_valid_r[LANE_STAGES] && (write_stage.buf_sel == 1'(b));
+    assign buf_we[b]    = i_rst_n && (lane_we[b] || (load_wr_valid && load_wr_buf == 1'(b)));
 
     cpr_ram_1r1w #(
       .WIDTH(ROW_W),
@@ -154,8 +200,8 @@ module cpr_acc
       .i_raddr(buf_raddr[b]),
       .o_rdata(buf_rdata[b]),
       .i_we   (buf_we[b]),
-      .i_waddr(write_stage.row),
-      .i_wdata(wr_data)
+      .i_waddr(lane_we[b] ? write_stage.row : load_wr_row),
+      .i_wdata(lane_we[b] ? wr_data : load_wr_data)
     );
   end
 
@@ -173,13 +219,37 @@ module cpr_acc
       .i_clk        (i_clk),
       .i_dot        (i_row.dot[j]),
       .i_exp        (i_row.exp[j]),
-      .i_use_running(!first_r),
+      .i_use_running(use_running_r),
+      .i_force_mask (force_mask_r[j]),
       .i_running    (running_row[j*FI32_W+:FI32_W]),
       .o_result     (result)
     );
 
     assign wr_data[j*FI32_W+:FI32_W] = result;
   end
+
+  // ==========================================================================
+  // Preload
+  // ==========================================================================
+  logic load_busy;
+
+  cpr_acc_load u_load (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_load      (i_load),
+    .o_load_row  (o_load_row),
+    .o_rd_req    (o_rd_req),
+    .i_rd_ready  (i_rd_ready),
+    .i_rd_rsp    (i_rd_rsp),
+    .i_lane_write(lane_we),
+    .o_wr_valid  (load_wr_valid),
+    .o_wr_buf    (load_wr_buf),
+    .o_wr_row    (load_wr_row),
+    .o_wr_data   (load_wr_data),
+    .o_busy      (load_busy)
+  );
+
+  assign o_busy = load_busy;
 
   // ==========================================================================
   // Finished tiles

@@ -10,6 +10,7 @@ module cpr_acc_lane
   input dot_exp_t i_exp,
 
   input logic  i_use_running,
+  input logic  i_force_mask,
   input fi32_t i_running,
 
   output fi32_t o_result
@@ -128,7 +129,7 @@ module cpr_acc_lane
   always_comb begin
     a_frac = i_running.frac;
     a_exp  = xexp_t'(i_running.exp);
-    a_mask = i_use_running && (i_running == FI32_MASK);
+    a_mask = (i_use_running && (i_running == FI32_MASK)) || i_force_mask;
     if (!i_use_running || i_running.frac == '0) begin
       a_frac = '0;
       a_exp  = EXP_FLOOR;

@@ -46,6 +46,8 @@ module cpr_core
   logic     [1:0] buf_done;
   logic           mpa_busy;
   logic           mpa_stall;
+  acc_load_t      load;
+  logic           load_row;
 
   cpr_mpa u_mpa (
     .i_clk        (i_clk),
@@ -60,6 +62,8 @@ module cpr_core
     .o_row        (mac_row),
     .i_row_free   (row_free),
     .i_buf_done   (buf_done),
+    .o_load       (load),
+    .i_load_row   (load_row),
     .o_busy       (mpa_busy),
     .o_stall      (mpa_stall)
   );
@@ -69,6 +73,10 @@ module cpr_core
   // ==========================================================================
   acc_drain_t drain;
   logic       drain_ready;
+  gb_rd_req_t load_rd_req;
+  logic       load_rd_ready;
+  gb_rd_rsp_t load_rd_rsp;
+  logic       acc_busy;
 
   cpr_acc u_acc (
     .i_clk        (i_clk),
@@ -77,13 +85,22 @@ module cpr_core
     .o_row_free   (row_free),
     .o_buf_done   (buf_done),
     .o_drain      (drain),
-    .i_drain_ready(drain_ready)
+    .i_drain_ready(drain_ready),
+    .i_load       (load),
+    .o_load_row   (load_row),
+    .o_rd_req     (load_rd_req),
+    .i_rd_ready   (load_rd_ready),
+    .i_rd_rsp     (load_rd_rsp),
+    .o_busy       (acc_busy)
   );
 
   // ==========================================================================
   // Post-processing
   // ==========================================================================
-  logic ppa_busy;
+  logic       ppa_busy;
+  gb_rd_req_t ppa_rd_req;
+  logic       ppa_rd_ready;
+  gb_rd_rsp_t ppa_rd_rsp;
 
   cpr_ppa u_ppa (
     .i_clk        (i_clk),
@@ -93,17 +110,32 @@ module cpr_core
     .o_wr_req     (o_ppa_wr_req),
     .i_wr_ready   (i_ppa_wr_ready),
     .i_wr_done    (i_ppa_wr_done),
-    .o_rd_req     (o_ppa_rd_req),
-    .i_rd_ready   (i_ppa_rd_ready),
-    .i_rd_rsp     (i_ppa_rd_rsp),
+    .o_rd_req     (ppa_rd_req),
+    .i_rd_ready   (ppa_rd_ready),
+    .i_rd_rsp     (ppa_rd_rsp),
     .o_release    (o_release),
     .o_complete   (o_complete),
     .o_busy       (ppa_busy)
   );
 
+  // The preload shares the PPA's read port
+  cpr_acc_port u_rd_port (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_load_req  (load_rd_req),
+    .o_load_ready(load_rd_ready),
+    .o_load_rsp  (load_rd_rsp),
+    .i_ppa_req   (ppa_rd_req),
+    .o_ppa_ready (ppa_rd_ready),
+    .o_ppa_rsp   (ppa_rd_rsp),
+    .o_rd_req    (o_ppa_rd_req),
+    .i_rd_ready  (i_ppa_rd_ready),
+    .i_rd_rsp    (i_ppa_rd_rsp)
+  );
+
   // The MPA stays busy while an ACC buffer holds a tile, so the two flags
   // cover all three units.
-  assign o_busy  = mpa_busy || ppa_busy;
+  assign o_busy  = mpa_busy || acc_busy || ppa_busy;
   assign o_stall = mpa_stall;
 
 endmodule

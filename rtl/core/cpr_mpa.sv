@@ -25,6 +25,8 @@ module cpr_mpa
   output mac_row_t       o_row,
   input  logic     [1:0] i_row_free,
   input  logic     [1:0] i_buf_done,
+  output acc_load_t      o_load,
+  input  logic           i_load_row,
 
   output logic o_busy,
   output logic o_stall
@@ -39,6 +41,9 @@ module cpr_mpa
   mpa_step_t seq_step;
   logic      seq_step_ready;
   logic      seq_busy;
+  logic      seq_tile_valid;
+  mpa_tile_t seq_tile;
+  logic      seq_tile_ready;
 
   cpr_mpa_seq u_seq (
     .i_clk        (i_clk),
@@ -50,6 +55,9 @@ module cpr_mpa
     .o_step_valid (seq_step_valid),
     .o_step       (seq_step),
     .i_step_ready (seq_step_ready),
+    .o_tile_valid (seq_tile_valid),
+    .o_tile       (seq_tile),
+    .i_tile_ready (seq_tile_ready),
     .o_busy       (seq_busy)
   );
 
@@ -99,6 +107,30 @@ module cpr_mpa
     .i_pop_ready (comp_pop),
     .o_pop_data  (comp_step),
     .o_count     (comp_count)
+  );
+
+  // Tile queue to the issue stage's preload control
+  localparam int unsigned TILE_W = $bits(mpa_tile_t);
+
+  logic                                      tile_valid;
+  mpa_tile_t                                 tile_head;
+  logic                                      tile_pop;
+  logic      [$clog2(TILE_FIFO_DEPTH+1)-1:0] tile_count;
+
+  cpr_fifo #(
+    .WIDTH(TILE_W),
+    .DEPTH(TILE_FIFO_DEPTH)
+  ) u_tile_fifo (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_flush     (1'b0),
+    .i_push_valid(seq_tile_valid),
+    .o_push_ready(seq_tile_ready),
+    .i_push_data (seq_tile),
+    .o_pop_valid (tile_valid),
+    .i_pop_ready (tile_pop),
+    .o_pop_data  (tile_head),
+    .o_count     (tile_count)
   );
 
   // ==========================================================================
@@ -222,6 +254,9 @@ module cpr_mpa
     .i_step_valid (comp_valid),
     .i_step       (comp_step),
     .o_step_pop   (comp_pop),
+    .i_tile_valid (tile_valid),
+    .i_tile       (tile_head),
+    .o_tile_pop   (tile_pop),
     .i_stat_loaded(stat_loaded),
     .o_stat_claim (stat_claim),
     .i_row_valid  (row_valid),
@@ -233,6 +268,8 @@ module cpr_mpa
     .i_row_free   (i_row_free),
     .i_buf_done   (i_buf_done),
     .i_abort      (i_abort),
+    .o_load       (o_load),
+    .i_load_row   (i_load_row),
     .o_operand    (operand),
     .o_stat_swap  (stat_swap),
     .o_stall      (o_stall),
@@ -254,7 +291,8 @@ module cpr_mpa
     .o_busy     (array_busy)
   );
 
-  assign o_busy = seq_busy || walk_valid || comp_valid || fetch_busy || issue_busy || array_busy;
+  assign o_busy = seq_busy || walk_valid || comp_valid || tile_valid || fetch_busy || issue_busy ||
+                  array_busy;
 
   // ==========================================================================
   // Assertions
@@ -331,7 +369,8 @@ module cpr_mpa
 
   a_step_queue_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(walk_count) <= 32'd2 && 32'(comp_count) <= 32'(STEP_FIFO_DEPTH));
+    32'(walk_count) <= 32'd2 && 32'(comp_count) <= 32'(STEP_FIFO_DEPTH) &&
+      32'(tile_count) <= 32'(TILE_FIFO_DEPTH));
 `endif
 
 endmodule

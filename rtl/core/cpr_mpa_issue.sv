@@ -16,6 +16,11 @@ module cpr_mpa_issue
   /* verilator lint_on UNUSEDSIGNAL */
   output logic      o_step_pop,
 
+  // Tiles in order, the head being the next tile to start
+  input  logic      i_tile_valid,
+  input  mpa_tile_t i_tile,
+  output logic      o_tile_pop,
+
   // Operands
   input  logic  i_stat_loaded,
   output logic  o_stat_claim,
@@ -30,6 +35,10 @@ module cpr_mpa_issue
   input logic [1:0] i_row_free,
   input logic [1:0] i_buf_done,
   input logic       i_abort,
+
+  // Partial-sum preload
+  output acc_load_t o_load,
+  input  logic      i_load_row,
 
   output mpa_operand_t o_operand,
   output logic         o_stat_swap,
@@ -67,6 +76,19 @@ module cpr_mpa_issue
   logic     row_close;
   row_cnt_t buf_free_rows;
 
+  // Preload state
+  logic     head_loaded_r;
+  logic     load_busy_r;
+  logic     load_open_r;
+  logic     load_buf_r;
+  row_cnt_t load_rows_r;
+  row_cnt_t loaded_r;
+  logic     load_here;
+  logic     load_start;
+  logic     load_start_r;
+  gaddr_t   load_addr_r;
+  logic     tile_pop;
+
   assign start = (row_r == '0);
   assign last_row = (row_cnt_t'(row_r) == i_step.strm_rows - row_cnt_t'(1));
   assign tile_start = start && i_step.first;
@@ -96,11 +118,28 @@ module cpr_mpa_issue
     if (!discard_r && !i_step.first) begin
       start_ok = start_ok && (rmw_wait_r == '0);
     end
+    if (i_step.first) begin
+      start_ok = start_ok && i_tile_valid;
+    end
   end
 
-  assign row_ok = discard_r || !i_step.first ||
-                  (last_row ? (buf_free_rows == row_cnt_t'(BLOCK))
-                            : (row_cnt_t'(row_r) < buf_free_rows));
+  // A preload tile reads its rows in the first K step, so that step waits
+  // for the whole drain of the buffer and then for each row to be loaded.
+  // Another tile does not start while the preload of an earlier tile, one
+  // that an abort has discarded, still writes the buffer.
+  always_comb begin
+    row_ok = 1'b1;
+    if (!discard_r && i_step.first) begin
+      if (i_step.desc.preload) begin
+        row_ok = (buf_free_rows == row_cnt_t'(BLOCK)) && load_here &&
+                 (row_cnt_t'(row_r) < loaded_r);
+      end else begin
+        row_ok = (last_row ? (buf_free_rows == row_cnt_t'(BLOCK))
+                           : (row_cnt_t'(row_r) < buf_free_rows)) &&
+                 !(tile_start && load_busy_r);
+      end
+    end
+  end
 
   assign issue        = i_step_valid && i_row_valid && (!start || start_ok) && row_ok;
   assign o_step_pop   = issue && last_row;
@@ -109,7 +148,7 @@ module cpr_mpa_issue
   assign o_row_pop    = issue && (i_step.strm_fmt == FMT_MXINT8 || row_r[0] || last_row);
   assign o_stall      = i_step_valid && !issue;
 
-  assign o_busy = tile_open_r || (free_rows_r[0] != row_cnt_t'(BLOCK)) ||
+  assign o_busy = tile_open_r || load_busy_r || (free_rows_r[0] != row_cnt_t'(BLOCK)) ||
                   (free_rows_r[1] != row_cnt_t'(BLOCK));
 
   always_ff @(posedge i_clk) begin
@@ -174,6 +213,64 @@ module cpr_mpa_issue
         free_rows_r[b] <= free_rows_r[b] + row_cnt_t'(1);
       end
     end
+  end
+
+  // ==========================================================================
+  // Preload control
+  // ==========================================================================
+  // The head of the tile queue is the next tile to start, and it goes to
+  // next_buf_r. Its preload starts once the loader is free and the tile in
+  // progress no longer counts loaded rows. The loader writes row r of the
+  // buffer once the drain of the buffer's previous tile has freed it.
+  assign tile_pop   = issue && tile_start;
+  assign o_tile_pop = tile_pop;
+  assign load_here  = tile_start ? head_loaded_r : load_open_r;
+  assign load_start = i_tile_valid && i_tile.preload && !head_loaded_r && !load_busy_r &&
+                      !load_open_r && !tile_pop;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_loaded_r <= 1'b0;
+      load_busy_r   <= 1'b0;
+      load_open_r   <= 1'b0;
+      load_start_r  <= 1'b0;
+    end else begin
+      load_start_r <= load_start;
+      if (tile_pop) begin
+        head_loaded_r <= 1'b0;
+      end else if (load_start) begin
+        head_loaded_r <= 1'b1;
+      end
+      if (load_start) begin
+        load_busy_r <= 1'b1;
+      end else if (i_load_row && (loaded_r + row_cnt_t'(1) == load_rows_r)) begin
+        load_busy_r <= 1'b0;
+      end
+      if (issue && i_step.first && last_row) begin
+        load_open_r <= 1'b0;
+      end else if (tile_pop && head_loaded_r && !discard_r) begin
+        load_open_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load_start) begin
+      load_buf_r     <= next_buf_r;
+      load_rows_r    <= i_tile.rows;
+      loaded_r       <= '0;
+      load_addr_r    <= i_tile.addr;
+    end else if (i_load_row) begin
+      loaded_r <= loaded_r + row_cnt_t'(1);
+    end
+  end
+
+  always_comb begin
+    o_load.start     = load_start_r;
+    o_load.buf_sel   = load_buf_r;
+    o_load.addr      = load_addr_r;
+    o_load.rows      = load_rows_r;
+    o_load.free_rows = free_rows_r[load_buf_r];
   end
 
   // ==========================================================================
@@ -282,6 +379,24 @@ module cpr_mpa_issue
   a_step_in_open_tile :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue && !tile_start && !discard_r |-> tile_open_r);
+
+  a_tile_matches_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tile_pop |-> i_tile_valid && i_tile.preload == i_step.desc.preload &&
+                 i_tile.rows == i_step.strm_rows);
+
+  a_load_row_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_load_row |-> load_busy_r && loaded_r < load_rows_r);
+
+  a_preload_rows_loaded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue && i_step.first && i_step.desc.preload && !discard_r |->
+      row_cnt_t'(row_r) < loaded_r && load_buf_r == row_buf);
+
+  a_load_other_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load_busy_r && !load_open_r && tile_open_r |-> load_buf_r != tile_buf_r);
 
   a_wait_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rmw_wait_r < wait_t'(ACC_RMW_LATENCY));

@@ -16,6 +16,7 @@ package cpr_mpa_pkg;
   localparam int unsigned ROW_FIFO_DEPTH = 16;
   localparam int unsigned EXP_FIFO_DEPTH = 4;
   localparam int unsigned STEP_FIFO_DEPTH = 4;
+  localparam int unsigned TILE_FIFO_DEPTH = 4;
   localparam int unsigned FANOUT_LANES = (BLOCK >= 8) ? 8 : BLOCK;
   localparam int unsigned FANOUT_COPIES = BLOCK / FANOUT_LANES;
   localparam int unsigned GROUP_W = ROWS_W;
@@ -41,6 +42,15 @@ package cpr_mpa_pkg;
     logic       cmd_end;
     tile_desc_t desc;
   } mpa_step_t;
+
+  // ==========================================================================
+  // One output tile, announced ahead of its K steps for the preload
+  // ==========================================================================
+  typedef struct packed {
+    logic     preload;
+    gaddr_t   addr;
+    row_cnt_t rows;
+  } mpa_tile_t;
 
   // ==========================================================================
   // Fetched word tag

@@ -21,27 +21,31 @@ module cpr_mpa_seq
   output mpa_step_t o_step,
   input  logic      i_step_ready,
 
+  // Tiles, one ahead of the K steps of each
+  output logic      o_tile_valid,
+  output mpa_tile_t o_tile,
+  input  logic      i_tile_ready,
+
   output logic o_busy
 );
+
+  localparam int unsigned DIAG_RUN_W = 19;
+  typedef logic signed [DIAG_RUN_W-1:0] diag_run_t;
+  localparam diag_run_t DIAG_STEP = diag_run_t'(BLOCK);
+  localparam diag_run_t DIAG_HIGH = diag_run_t'(BLOCK - 1);
+  localparam diag_run_t DIAG_LOW = -diag_run_t'(BLOCK);
 
   // ==========================================================================
   // Command decode
   // ==========================================================================
-  // The post-process, init and extra segment fields are checked by the
-  // decoder, which rejects every command that uses them
+  // The post-process fields are read by the PPA from the command itself
   /* verilator lint_off UNUSEDSIGNAL */
-  cmd_mm_t  mm;
+  cmd_mm_t mm;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic     take;
-  logic     in0_stat;
-  row_cnt_t in0_tail;
-  row_cnt_t in1_tail;
-  group_t   in0_last_group;
-  group_t   in1_last_group;
+  logic    take;
 
-  assign mm       = cmd_mm_t'(i_issue.cmd);
-  assign in0_stat = mm.seg[0].in0_stationary;
-  assign take     = i_issue_valid && o_issue_ready;
+  assign mm   = cmd_mm_t'(i_issue.cmd);
+  assign take = i_issue_valid && o_issue_ready;
 
   function automatic row_cnt_t group_tail(row_idx_t low);
     return (low == '0) ? row_cnt_t'(BLOCK) : row_cnt_t'(low);
@@ -51,34 +55,157 @@ module cpr_mpa_seq
     return group_t'((rows - 13'd1) >> BLOCK_W);
   endfunction
 
-  assign in0_tail       = group_tail(mm.m[BLOCK_W-1:0]);
-  assign in1_tail       = group_tail(mm.seg[0].n[BLOCK_W-1:0]);
-  assign in0_last_group = last_group(mm.m);
-  assign in1_last_group = last_group(mm.seg[0].n);
-
   // ==========================================================================
   // Command registers
   // ==========================================================================
+  typedef struct packed {
+    group_t   last;
+    row_cnt_t tail;
+    n_pos_t   rows;
+    gaddr_t   in1_base;
+    gaddr_t   out_base;
+    logic     in0_stat;
+    logic     rotary;
+  } seg_cfg_t;
+
   logic      active_r;
+  logic      setup_r;
   logic      abort_seen_r;
   tag_t      tag_r;
-  op_fmt_e   stat_fmt_r;
-  op_fmt_e   strm_fmt_r;
+  op_fmt_e   in0_fmt_r;
+  op_fmt_e   in1_fmt_r;
   out_fmt_e  out_fmt_r;
   logic      masked_r;
+  gaddr_t    in0_base_r;
+  gaddr_t    in0_pitch_k_r;
+  gaddr_t    in0_pitch_g_r;
+  gaddr_t    in1_pitch_k_r;
+  gaddr_t    in1_pitch_g_r;
+  gaddr_t    out_pitch_k_r;
+  gaddr_t    out_pitch_g_r;
+  group_t    m_last_r;
+  row_cnt_t  m_tail_r;
+  kblk_t     k_last_r;
+  logic      causal_r;
+  logic      preload_r;
+  gaddr_t    psum_base_r;
+  gaddr_t    psum_pitch_k_r;
+  gaddr_t    psum_pitch_g_r;
+  diag_run_t diag_base_r;
+  seg_idx_t  seg_last_r;
+  seg_cfg_t  seg_cfg_r    [3];
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      tag_r          <= i_issue.tag;
+      in0_fmt_r      <= mm.in0_fmt;
+      in1_fmt_r      <= mm.in1_fmt;
+      out_fmt_r      <= mm.out_fmt;
+      masked_r       <= mm.out_masked;
+      in0_base_r     <= gaddr_t'(mm.in0_base);
+      in0_pitch_k_r  <= gaddr_t'(mm.in0_pitch_k);
+      in0_pitch_g_r  <= gaddr_t'(mm.in0_pitch_g);
+      in1_pitch_k_r  <= gaddr_t'(mm.in1_pitch_k);
+      in1_pitch_g_r  <= gaddr_t'(mm.in1_pitch_g);
+      out_pitch_k_r  <= gaddr_t'(mm.out_pitch_k);
+      out_pitch_g_r  <= gaddr_t'(mm.out_pitch_g);
+      m_last_r       <= last_group(mm.m);
+      m_tail_r       <= group_tail(mm.m[BLOCK_W-1:0]);
+      k_last_r       <= kblk_t'(mm.k) - kblk_t'(1);
+      causal_r       <= (mm.init == INIT_CAUSAL);
+      preload_r      <= (mm.init == INIT_PSUM);
+      psum_base_r    <= gaddr_t'(mm.init_base);
+      psum_pitch_k_r <= gaddr_t'(mm.init_a);
+      psum_pitch_g_r <= gaddr_t'(mm.init_b);
+      diag_base_r    <= diag_run_t'({1'b0, mm.init_a}) - diag_run_t'({1'b0, mm.init_b});
+      seg_last_r     <= seg_idx_t'(mm.nseg_m1);
+      for (int g = 0; g < 3; g++) begin
+        seg_cfg_r[g] <= '{
+          last: last_group(mm.seg[g].n),
+          tail: group_tail(mm.seg[g].n[BLOCK_W-1:0]),
+          rows: n_pos_t'(mm.seg[g].n),
+          in1_base: gaddr_t'(mm.seg[g].in1_base),
+          out_base: gaddr_t'(mm.seg[g].out_base),
+          in0_stat: mm.seg[g].in0_stationary,
+          rotary: mm.seg[g].rotary
+        };
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Segment setup
+  // ==========================================================================
+  // Each segment takes one setup cycle, in which its operand roles are
+  // chosen from its own stationary bit.
+  seg_idx_t  seg_r;
+  n_pos_t    n_base_r;
+  seg_cfg_t  seg_cur;
+  logic      in0_stat_r;
+  logic      rotary_r;
+  op_fmt_e   stat_fmt_r;
+  op_fmt_e   strm_fmt_r;
   gaddr_t    stat_base_r;
   gaddr_t    stat_pitch_k_r;
   gaddr_t    stat_pitch_g_r;
   gaddr_t    strm_pitch_k_r;
   gaddr_t    strm_pitch_g_r;
-  gaddr_t    out_pitch_k_r;
-  gaddr_t    out_pitch_g_r;
   group_t    stat_last_r;
   group_t    strm_last_r;
   row_cnt_t  stat_tail_r;
   row_cnt_t  strm_tail_r;
-  kblk_t     k_last_r;
-  logic      in0_stat_r;
+  diag_run_t diag_stat_step_r;
+
+  assign seg_cur = seg_cfg_r[seg_r];
+
+  always_ff @(posedge i_clk) begin
+    if (setup_r) begin
+      in0_stat_r <= seg_cur.in0_stat;
+      rotary_r   <= seg_cur.rotary;
+      if (seg_cur.in0_stat) begin
+        stat_fmt_r       <= in0_fmt_r;
+        strm_fmt_r       <= in1_fmt_r;
+        stat_base_r      <= in0_base_r;
+        stat_pitch_k_r   <= in0_pitch_k_r;
+        stat_pitch_g_r   <= in0_pitch_g_r;
+        strm_pitch_k_r   <= in1_pitch_k_r;
+        strm_pitch_g_r   <= in1_pitch_g_r;
+        stat_last_r      <= m_last_r;
+        strm_last_r      <= seg_cur.last;
+        stat_tail_r      <= m_tail_r;
+        strm_tail_r      <= seg_cur.tail;
+        diag_stat_step_r <= DIAG_STEP;
+      end else begin
+        stat_fmt_r       <= in1_fmt_r;
+        strm_fmt_r       <= in0_fmt_r;
+        stat_base_r      <= seg_cur.in1_base;
+        stat_pitch_k_r   <= in1_pitch_k_r;
+        stat_pitch_g_r   <= in1_pitch_g_r;
+        strm_pitch_k_r   <= in0_pitch_k_r;
+        strm_pitch_g_r   <= in0_pitch_g_r;
+        stat_last_r      <= seg_cur.last;
+        strm_last_r      <= m_last_r;
+        stat_tail_r      <= seg_cur.tail;
+        strm_tail_r      <= m_tail_r;
+        diag_stat_step_r <= -DIAG_STEP;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Step generation
+  // ==========================================================================
+  logic      build;
+  logic      k_end;
+  logic      stat_end;
+  logic      strm_end;
+  logic      seg_end;
+  logic      tile_last;
+  logic      cmd_end;
+  logic      step_valid_r;
+  logic      tile_valid_r;
+  mpa_step_t step_r;
+  mpa_tile_t tile_r;
 
   // Loop position
   group_t    strm_group_r;
@@ -90,107 +217,91 @@ module cpr_mpa_seq
   gaddr_t    strm_addr_r;
   gaddr_t    out_row_addr_r;
   gaddr_t    out_addr_r;
+  gaddr_t    psum_row_addr_r;
+  gaddr_t    psum_addr_r;
+  diag_run_t diag_row_r;
+  diag_run_t diag_r;
   logic      tile_last_r;
 
-  logic      step_valid_r;
-  mpa_step_t step_r;
-
-  always_ff @(posedge i_clk) begin
-    if (take) begin
-      tag_r         <= i_issue.tag;
-      out_fmt_r     <= mm.out_fmt;
-      masked_r      <= mm.out_masked;
-      out_pitch_k_r <= gaddr_t'(mm.out_pitch_k);
-      out_pitch_g_r <= gaddr_t'(mm.out_pitch_g);
-      k_last_r      <= kblk_t'(mm.k) - kblk_t'(1);
-      in0_stat_r    <= in0_stat;
-      if (in0_stat) begin
-        stat_fmt_r     <= mm.in0_fmt;
-        strm_fmt_r     <= mm.in1_fmt;
-        stat_base_r    <= gaddr_t'(mm.in0_base);
-        stat_pitch_k_r <= gaddr_t'(mm.in0_pitch_k);
-        stat_pitch_g_r <= gaddr_t'(mm.in0_pitch_g);
-        strm_pitch_k_r <= gaddr_t'(mm.in1_pitch_k);
-        strm_pitch_g_r <= gaddr_t'(mm.in1_pitch_g);
-        stat_last_r    <= in0_last_group;
-        strm_last_r    <= in1_last_group;
-        stat_tail_r    <= in0_tail;
-        strm_tail_r    <= in1_tail;
-      end else begin
-        stat_fmt_r     <= mm.in1_fmt;
-        strm_fmt_r     <= mm.in0_fmt;
-        stat_base_r    <= gaddr_t'(mm.seg[0].in1_base);
-        stat_pitch_k_r <= gaddr_t'(mm.in1_pitch_k);
-        stat_pitch_g_r <= gaddr_t'(mm.in1_pitch_g);
-        strm_pitch_k_r <= gaddr_t'(mm.in0_pitch_k);
-        strm_pitch_g_r <= gaddr_t'(mm.in0_pitch_g);
-        stat_last_r    <= in1_last_group;
-        strm_last_r    <= in0_last_group;
-        stat_tail_r    <= in1_tail;
-        strm_tail_r    <= in0_tail;
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Step generation
-  // ==========================================================================
-  logic build;
-  logic k_end;
-  logic stat_end;
-  logic strm_end;
-  logic tile_last;
-  logic cmd_end;
-
-  assign build = active_r && (!step_valid_r || i_step_ready);
+  assign build = active_r && !setup_r && (!step_valid_r || i_step_ready) &&
+                 ((k_r != '0) || !tile_valid_r || i_tile_ready);
   assign k_end = (k_r == k_last_r);
   assign stat_end = (stat_group_r == stat_last_r);
   assign strm_end = (strm_group_r == strm_last_r);
+  assign seg_end = stat_end && strm_end;
 
   // An abort seen at the start of a tile makes that tile the last one. A tile
   // already begun runs to its end, and the issue stage closes the command
   // on the tile it has in progress.
-  assign tile_last = (k_r == '0) ? ((stat_end && strm_end) || i_abort || abort_seen_r)
-                                 : tile_last_r;
+  assign tile_last = (k_r == '0) ?
+      ((seg_end && (seg_r == seg_last_r)) || i_abort || abort_seen_r) : tile_last_r;
   assign cmd_end = k_end && (tile_last || i_abort || abort_seen_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_r     <= 1'b0;
+      setup_r      <= 1'b0;
       abort_seen_r <= 1'b0;
       step_valid_r <= 1'b0;
+      tile_valid_r <= 1'b0;
     end else begin
       if (i_step_ready) begin
         step_valid_r <= 1'b0;
       end
+      if (i_tile_ready) begin
+        tile_valid_r <= 1'b0;
+      end
       if (take) begin
         active_r     <= 1'b1;
+        setup_r      <= 1'b1;
         abort_seen_r <= 1'b0;
       end else if (build) begin
         step_valid_r <= 1'b1;
+        if (k_r == '0) begin
+          tile_valid_r <= 1'b1;
+        end
         if (cmd_end) begin
           active_r <= 1'b0;
+        end else if (k_end && seg_end) begin
+          setup_r <= 1'b1;
         end
         if (i_abort) begin
           abort_seen_r <= 1'b1;
         end
-      end else if (active_r && i_abort) begin
-        abort_seen_r <= 1'b1;
+      end else begin
+        setup_r <= 1'b0;
+        if (active_r && i_abort) begin
+          abort_seen_r <= 1'b1;
+        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (take) begin
+      seg_r    <= '0;
+      n_base_r <= '0;
+    end else if (build && k_end && seg_end && !tile_last) begin
+      seg_r    <= seg_r + seg_idx_t'(1);
+      n_base_r <= n_base_r + seg_cur.rows;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (setup_r) begin
       strm_group_r      <= '0;
       stat_group_r      <= '0;
       k_r               <= '0;
-      stat_group_addr_r <= gaddr_t'(in0_stat ? mm.in0_base : mm.seg[0].in1_base);
-      stat_addr_r       <= gaddr_t'(in0_stat ? mm.in0_base : mm.seg[0].in1_base);
-      strm_group_addr_r <= gaddr_t'(in0_stat ? mm.seg[0].in1_base : mm.in0_base);
-      strm_addr_r       <= gaddr_t'(in0_stat ? mm.seg[0].in1_base : mm.in0_base);
-      out_row_addr_r    <= gaddr_t'(mm.seg[0].out_base);
-      out_addr_r        <= gaddr_t'(mm.seg[0].out_base);
+      stat_group_addr_r <= seg_cur.in0_stat ? in0_base_r : seg_cur.in1_base;
+      stat_addr_r       <= seg_cur.in0_stat ? in0_base_r : seg_cur.in1_base;
+      strm_group_addr_r <= seg_cur.in0_stat ? seg_cur.in1_base : in0_base_r;
+      strm_addr_r       <= seg_cur.in0_stat ? seg_cur.in1_base : in0_base_r;
+      out_row_addr_r    <= seg_cur.out_base;
+      out_addr_r        <= seg_cur.out_base;
+      psum_row_addr_r   <= psum_base_r;
+      psum_addr_r       <= psum_base_r;
+      diag_row_r        <= diag_base_r;
+      diag_r            <= diag_base_r;
     end else if (build) begin
       tile_last_r <= tile_last;
       if (!k_end) begin
@@ -205,6 +316,8 @@ module cpr_mpa_seq
           stat_addr_r       <= stat_group_addr_r + stat_pitch_g_r;
           strm_addr_r       <= strm_group_addr_r;
           out_addr_r        <= out_addr_r + out_pitch_k_r;
+          psum_addr_r       <= psum_addr_r + psum_pitch_k_r;
+          diag_r            <= diag_r + diag_stat_step_r;
         end else begin
           stat_group_r      <= '0;
           strm_group_r      <= strm_group_r + group_t'(1);
@@ -214,20 +327,41 @@ module cpr_mpa_seq
           strm_addr_r       <= strm_group_addr_r + strm_pitch_g_r;
           out_row_addr_r    <= out_row_addr_r + out_pitch_g_r;
           out_addr_r        <= out_row_addr_r + out_pitch_g_r;
+          psum_row_addr_r   <= psum_row_addr_r + psum_pitch_g_r;
+          psum_addr_r       <= psum_row_addr_r + psum_pitch_g_r;
+          diag_row_r        <= diag_row_r - diag_stat_step_r;
+          diag_r            <= diag_row_r - diag_stat_step_r;
         end
       end
     end
   end
 
-  // Step register
+  // Step and tile registers
+  row_cnt_t strm_rows;
+  row_cnt_t stat_rows;
+  diag_t    diag_clamped;
+
+  assign strm_rows = strm_end ? strm_tail_r : row_cnt_t'(BLOCK);
+  assign stat_rows = stat_end ? stat_tail_r : row_cnt_t'(BLOCK);
+
+  always_comb begin
+    if (diag_r > DIAG_HIGH) begin
+      diag_clamped = diag_t'(DIAG_HIGH);
+    end else if (diag_r < DIAG_LOW) begin
+      diag_clamped = diag_t'(DIAG_LOW);
+    end else begin
+      diag_clamped = diag_t'(diag_r);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (build) begin
       step_r.stat_addr      <= stat_addr_r;
       step_r.stat_fmt       <= stat_fmt_r;
-      step_r.stat_rows      <= stat_end ? stat_tail_r : row_cnt_t'(BLOCK);
+      step_r.stat_rows      <= stat_rows;
       step_r.strm_addr      <= strm_addr_r;
       step_r.strm_fmt       <= strm_fmt_r;
-      step_r.strm_rows      <= strm_end ? strm_tail_r : row_cnt_t'(BLOCK);
+      step_r.strm_rows      <= strm_rows;
       step_r.first          <= (k_r == '0);
       step_r.last           <= k_end;
       step_r.cmd_end        <= cmd_end;
@@ -236,24 +370,31 @@ module cpr_mpa_seq
       step_r.desc.fmt       <= out_fmt_r;
       step_r.desc.masked    <= masked_r;
       step_r.desc.out_addr  <= out_addr_r;
-      step_r.desc.rows      <= strm_end ? strm_tail_r : row_cnt_t'(BLOCK);
-      step_r.desc.lanes     <= stat_end ? stat_tail_r : row_cnt_t'(BLOCK);
-      step_r.desc.seg       <= '0;
+      step_r.desc.rows      <= strm_rows;
+      step_r.desc.lanes     <= stat_rows;
+      step_r.desc.seg       <= seg_r;
       step_r.desc.in0_stat  <= in0_stat_r;
-      step_r.desc.rotary    <= 1'b0;
+      step_r.desc.rotary    <= rotary_r;
       step_r.desc.m_tile    <= tile_pos_t'(in0_stat_r ? stat_group_r : strm_group_r);
       step_r.desc.n_tile    <= tile_pos_t'(in0_stat_r ? strm_group_r : stat_group_r);
-      step_r.desc.n_base    <= '0;
-      step_r.desc.causal    <= 1'b0;
-      step_r.desc.diag      <= '0;
-      step_r.desc.preload   <= 1'b0;
+      step_r.desc.n_base    <= n_base_r;
+      step_r.desc.causal    <= causal_r;
+      step_r.desc.diag      <= diag_clamped;
+      step_r.desc.preload   <= preload_r;
+    end
+    if (build && (k_r == '0)) begin
+      tile_r.preload <= preload_r;
+      tile_r.addr    <= psum_addr_r;
+      tile_r.rows    <= strm_rows;
     end
   end
 
   assign o_step_valid  = step_valid_r;
   assign o_step        = step_r;
+  assign o_tile_valid  = tile_valid_r;
+  assign o_tile        = tile_r;
   assign o_issue_ready = !active_r && !i_abort;
-  assign o_busy        = active_r || step_valid_r;
+  assign o_busy        = active_r || step_valid_r || tile_valid_r;
 
   // ==========================================================================
   // Assertions
@@ -266,11 +407,13 @@ module cpr_mpa_seq
 
   a_issue_opcode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take |-> mm.opcode == OP_TMATMUL && mm.nseg_m1 == 2'd0 && mm.init == INIT_ZERO);
+    take |-> mm.opcode == OP_TMATMUL && mm.nseg_m1 != 2'd3 && mm.init != init_mode_e'(2'd3) &&
+             (mm.nseg_m1 == 2'd0 || mm.init == INIT_ZERO));
 
   a_issue_k_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take |-> mm.k != '0 && mm.m != '0 && mm.seg[0].n != '0);
+    take |-> mm.k != '0 && mm.m != '0 && mm.seg[0].n != '0 &&
+             (mm.nseg_m1 < 2'd1 || mm.seg[1].n != '0) && (mm.nseg_m1 < 2'd2 || mm.seg[2].n != '0));
 
   a_no_take_in_abort :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort |-> !take);
@@ -278,7 +421,17 @@ module cpr_mpa_seq
   // A command ends exactly on the step that carries its last tile
   a_end_on_last_tile :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    build && k_end |-> (tile_last == (stat_end && strm_end)) || i_abort || abort_seen_r);
+    build && k_end |->
+      (tile_last == (seg_end && seg_r == seg_last_r)) || i_abort || abort_seen_r);
+
+  a_tile_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tile_valid && !i_tile_ready |=> o_tile_valid && $stable(
+    o_tile
+  ));
+
+  a_seg_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) active_r |-> seg_r <= seg_last_r);
 
   a_no_x_step_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_step_ready));

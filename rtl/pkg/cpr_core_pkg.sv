@@ -82,6 +82,19 @@ package cpr_core_pkg;
   } mac_row_t;
 
   // ==========================================================================
+  // MPA to ACC: partial-sum preload of the next tile of a buffer
+  // ==========================================================================
+  // The ACC writes row r of the buffer once r is below free_rows, and
+  // reports each row it has written.
+  typedef struct packed {
+    logic     start;
+    logic     buf_sel;
+    gaddr_t   addr;
+    row_cnt_t rows;
+    row_cnt_t free_rows;
+  } acc_load_t;
+
+  // ==========================================================================
   // ACC to PPA drain beat
   // ==========================================================================
   typedef struct packed {

@@ -4,6 +4,8 @@ rtl/common/cpr_fifo.sv
 rtl/common/cpr_ram_1r1w.sv
 dv/macro/fakeregfile_32x46.sv
 rtl/core/cpr_acc_lane.sv
+rtl/core/cpr_acc_load.sv
+rtl/core/cpr_acc_port.sv
 rtl/core/cpr_acc.sv
 rtl/core/cpr_ppa_wrq.sv
 rtl/core/cpr_ppa_requant.sv

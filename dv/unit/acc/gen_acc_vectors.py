@@ -12,14 +12,23 @@ The file holds 32-bit words, one a line, in the layout below.
   per tile:
     header 0   rows [31:24], lanes [23:16], K steps [15:8], out_fmt [7:6],
                masked [5], last_tile [4], tag [3:0]
-    header 1   rate tile [0] (driven without random stalls and timed)
+    header 1   rate tile [0] (driven without random stalls and timed),
+               init [2:1] (0 zero, 1 causal, 2 partial sum), in0_stat [3],
+               causal diagonal [15:8] (signed)
     stimulus   K x rows x BLOCK words, exponent [30:21], dot product [20:0]
+    preload    rows x BLOCK FI32 words, the partial sum (init 2 only)
     FI32       rows x BLOCK words, the final accumulator values
     exponents  BLOCK / 4 words, the MXINT8 exponent word
     elements   rows x BLOCK / 4 words, the MXINT8 row words
 
 Lanes at and above the tile's lane count get random products, and their
 expected value is zero, because the drain clears them.
+
+A causal tile starts lane l of row r at the mask code where
+(in0_stat ? r - l : l - r) > diagonal, the rule of the tile descriptor that
+follows from section 5.6 of the specification, and at zero elsewhere. A
+preload tile starts from its partial sum. Every K step then adds to the
+running value (cprmodel.formats.acc_step).
 """
 
 import argparse
@@ -32,9 +41,11 @@ ROOT = os.path.normpath(os.path.join(HERE, "..", "..", ".."))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
 from cprmodel.formats import (  # noqa: E402
-    FI32_MASK, FI32_ZERO, acc_step, fi32_unpack, requant_block)
+    FI32_MASK, FI32_MAX_NEG, FI32_MAX_POS, FI32_ZERO, acc_step, fi32_is_normalized,
+    fi32_pack, fi32_unpack, requant_block)
 
 OUT_MXINT8, OUT_FI32, OUT_NONE = 0, 1, 2
+INIT_ZERO, INIT_CAUSAL, INIT_PSUM = 0, 1, 2
 EXP_MIN_PRODUCT, EXP_MAX_PRODUCT = -256, 254
 
 
@@ -79,11 +90,25 @@ def rand_exp(rng):
     return rng.randint(EXP_MIN_PRODUCT, EXP_MAX_PRODUCT)
 
 
-def running_after(seq):
-    value = FI32_ZERO
+def running_after(seq, start=None):
+    """Final value of a lane; start is the initial value, None for zero."""
+    value = FI32_ZERO if start is None else start
     for step, (s, e) in enumerate(seq):
-        value = acc_step(value, s, e, step == 0)
+        value = acc_step(value, s, e, step == 0 and start is None)
     return value
+
+
+def causal_masked(tile, r, lane):
+    offset = r - lane if tile.in0_stat else lane - r
+    return offset > tile.diag
+
+
+def start_value(tile, r, lane):
+    if tile.init == INIT_CAUSAL:
+        return FI32_MASK if causal_masked(tile, r, lane) else FI32_ZERO
+    if tile.init == INIT_PSUM:
+        return tile.psum[r][lane]
+    return None
 
 
 def seq_random(rng, b, k):
@@ -190,6 +215,47 @@ def seq_tie(rng, b, k):
     return seq
 
 
+# ----------------------------------------------------------------------------
+# Partial sums
+# ----------------------------------------------------------------------------
+
+def rand_fi32(rng):
+    """A normalized FI32 value, the mask code, or one at the range ends."""
+    pick = rng.random()
+    if pick < 0.06:
+        return FI32_MASK
+    if pick < 0.10:
+        return FI32_ZERO
+    if pick < 0.18:
+        return rng.choice([FI32_MAX_POS, FI32_MAX_NEG, fi32_pack(-(1 << 23), 126),
+                           fi32_pack((1 << 23) - 1, 126), fi32_pack(1 << 22, 127)])
+    if pick < 0.24:
+        return fi32_pack(rng.randint(-(1 << 23), (1 << 23) - 1) or 1, -128)
+    exp = rng.randint(-40, 40) if rng.random() < 0.6 else rng.randint(-127, 126)
+    if rng.random() < 0.1:
+        frac = -(1 << 23)
+    else:
+        frac = rng.randint(1 << 22, (1 << 23) - 1) * rng.choice([1, -1])
+    return fi32_pack(frac, exp)
+
+
+def psum_for(rng, b, seq):
+    """A partial sum for one lane, chosen against its block products so
+    that the corner cases of the add meet the preloaded value."""
+    s0, e0 = seq[0]
+    pick = rng.random()
+    if pick < 0.25:
+        # Exponent gap beyond 24 bits on either side
+        shift = (abs(s0) or 1).bit_length() + rng.randint(25, 60)
+        exp = max(-128, min(126, e0 + shift if rng.random() < 0.5 else e0 - shift))
+        return fi32_pack(rng.randint(1 << 22, (1 << 23) - 1) * rng.choice([1, -1]), exp)
+    if pick < 0.35:
+        # Cancellation against the first product
+        value = running_after([(-s0, e0)]) if s0 != b.dot_min else FI32_ZERO
+        return value if value != FI32_MASK else FI32_ZERO
+    return rand_fi32(rng)
+
+
 SCENARIOS = [seq_random, seq_gap_large_first, seq_gap_small_first, seq_gap_edge,
              seq_cancel, seq_cancel_partial, seq_mask_edge, seq_max_blocks,
              seq_underflow, seq_tie]
@@ -200,11 +266,14 @@ SCENARIOS = [seq_random, seq_gap_large_first, seq_gap_small_first, seq_gap_edge,
 # ----------------------------------------------------------------------------
 
 class Tile:
-    def __init__(self, rows, lanes, k, fmt, masked, last_tile, tag, rate=False):
+    def __init__(self, rows, lanes, k, fmt, masked, last_tile, tag, rate=False,
+                 init=INIT_ZERO, in0_stat=0, diag=0):
         self.rows, self.lanes, self.k = rows, lanes, k
         self.fmt, self.masked, self.last_tile, self.tag = fmt, masked, last_tile, tag
         self.rate = rate
+        self.init, self.in0_stat, self.diag = init, in0_stat, diag
         self.seqs = None
+        self.psum = None
 
 
 def fill_tile(rng, b, tile, scenarios, row_scenario=None):
@@ -217,6 +286,12 @@ def fill_tile(rng, b, tile, scenarios, row_scenario=None):
         for _ in range(b.block):
             row.append(rng.choice(pool)(rng, b, tile.k))
         tile.seqs.append(row)
+    if tile.init == INIT_PSUM:
+        tile.psum = [[psum_for(rng, b, tile.seqs[r][lane]) for lane in range(b.block)]
+                     for r in range(tile.rows)]
+        for row in tile.psum:
+            for value in row:
+                assert value == FI32_MASK or fi32_is_normalized(value)
 
 
 def tile_words(b, tile):
@@ -226,7 +301,11 @@ def tile_words(b, tile):
     words.append((head, f"tile rows {tile.rows} lanes {tile.lanes} k {tile.k} "
                         f"fmt {tile.fmt} masked {int(tile.masked)} "
                         f"last {int(tile.last_tile)} tag {tile.tag}"))
-    words.append((int(tile.rate), "rate" if tile.rate else "random"))
+    assert -128 <= tile.diag <= 127
+    words.append((int(tile.rate) | (tile.init << 1) | (tile.in0_stat << 3)
+                  | ((tile.diag & 0xFF) << 8),
+                  f"{'rate' if tile.rate else 'random'} init {tile.init} "
+                  f"in0_stat {tile.in0_stat} diag {tile.diag}"))
 
     for step in range(tile.k):
         for r in range(tile.rows):
@@ -236,12 +315,18 @@ def tile_words(b, tile):
                 assert EXP_MIN_PRODUCT <= e <= EXP_MAX_PRODUCT
                 words.append((((e & 0x3FF) << 21) | (s & 0x1FFFFF), None))
 
+    if tile.init == INIT_PSUM:
+        for r in range(tile.rows):
+            words.extend((v, None) for v in tile.psum[r])
+
     finals = []
     for r in range(tile.rows):
         row = []
         for lane in range(b.block):
-            value = running_after(tile.seqs[r][lane]) if lane < tile.lanes else FI32_ZERO
-            assert value != FI32_MASK
+            value = FI32_ZERO
+            if lane < tile.lanes:
+                value = running_after(tile.seqs[r][lane], start_value(tile, r, lane))
+            assert tile.init != INIT_ZERO or value != FI32_MASK
             row.append(value)
         finals.append(row)
         words.extend((v, None) for v in row)
@@ -302,13 +387,39 @@ def make_tiles(rng, b, count):
         fill_tile(rng, b, t, SCENARIOS)
         tiles.append(t)
 
+    # Causal tiles in both orientations: the first token (only key 0 is
+    # valid in row 0), rows masked throughout, and tiles across the diagonal
+    causal_diags = [(0, 0), (1, 0), (0, -5), (1, -3), (0, -b.block), (1, b.block - 1),
+                    (0, rng.randint(-b.block + 1, b.block - 2)),
+                    (1, rng.randint(-b.block + 1, b.block - 2))]
+    for n, (in0_stat, diag) in enumerate(causal_diags):
+        scenario = SCENARIOS[n % len(SCENARIOS)]
+        t = Tile(b.block if n % 3 else rng.randint(1, b.block), b.block if n % 2 else
+                 rng.randint(1, b.block), rng.choice([1, 2, 3]),
+                 rng.choice([OUT_MXINT8, OUT_FI32]), rng.random() < 0.5, rng.random() < 0.6,
+                 next_tag(), init=INIT_CAUSAL, in0_stat=in0_stat, diag=diag)
+        fill_tile(rng, b, t, [scenario, seq_random])
+        tiles.append(t)
+
+    # Preload tiles, one per corner scenario, then mixed
+    for n, scenario in enumerate(SCENARIOS + [None, None]):
+        pool = SCENARIOS if scenario is None else [scenario]
+        t = Tile(b.block if n % 3 else rng.randint(1, b.block), b.block if n % 2 else
+                 rng.randint(1, b.block), rng.choice([1, 2, 3, 4]),
+                 rng.choice([OUT_MXINT8, OUT_FI32, OUT_NONE]), rng.random() < 0.5,
+                 rng.random() < 0.6, next_tag(), init=INIT_PSUM)
+        fill_tile(rng, b, t, pool)
+        tiles.append(t)
+
     # Random tiles of a multi-tile command, then single tiles
     while len(tiles) < count:
         rows = b.block if rng.random() < 0.4 else rng.randint(1, b.block)
         lanes = b.block if rng.random() < 0.6 else rng.randint(1, b.block)
         fmt = rng.choice([OUT_MXINT8, OUT_MXINT8, OUT_FI32, OUT_NONE])
+        init = rng.choice([INIT_ZERO, INIT_ZERO, INIT_CAUSAL, INIT_PSUM])
         t = Tile(rows, lanes, rng.randint(1, 4), fmt, rng.random() < 0.3,
-                 rng.random() < 0.4, next_tag())
+                 rng.random() < 0.4, next_tag(), init=init, in0_stat=rng.randint(0, 1),
+                 diag=rng.randint(-b.block, b.block - 1) if init == INIT_CAUSAL else 0)
         fill_tile(rng, b, t, SCENARIOS)
         tiles.append(t)
     tiles[-1].last_tile = True
@@ -336,7 +447,7 @@ def main():
     args = parser.parse_args()
 
     os.makedirs(args.out, exist_ok=True)
-    for block, count in ((32, 30), (8, 80)):
+    for block, count in ((32, 60), (8, 110)):
         rng = random.Random(args.seed * 1000 + block)
         b = Build(block)
         tiles = make_tiles(rng, b, count)

@@ -46,6 +46,12 @@ module tb_acc;
   tag_event_t       complete_event;
   logic             ppa_busy;
   logic             gate_r;
+  acc_load_t        load;
+  logic             load_row;
+  gb_rd_req_t       load_rd_req;
+  logic             load_rd_ready;
+  gb_rd_rsp_t       load_rd_rsp;
+  logic             load_busy;
 
   initial begin
     clk = 1'b0;
@@ -59,7 +65,13 @@ module tb_acc;
     .o_row_free   (row_free),
     .o_buf_done   (buf_done),
     .o_drain      (acc_drain),
-    .i_drain_ready(acc_ready)
+    .i_drain_ready(acc_ready),
+    .i_load       (load),
+    .o_load_row   (load_row),
+    .o_rd_req     (load_rd_req),
+    .i_rd_ready   (load_rd_ready),
+    .i_rd_rsp     (load_rd_rsp),
+    .o_busy       (load_busy)
   );
 
   cpr_ppa u_ppa (
@@ -102,6 +114,10 @@ module tb_acc;
   logic            t_close         [MAX_TILES];
   tag_t            t_tag           [MAX_TILES];
   logic            t_rate          [MAX_TILES];
+  int              t_init          [MAX_TILES];
+  logic            t_in0_stat      [MAX_TILES];
+  int              t_diag          [MAX_TILES];
+  int              t_psum          [MAX_TILES];
   int              t_stim          [MAX_TILES];
   int              t_fi32          [MAX_TILES];
   int              t_exps          [MAX_TILES];
@@ -138,8 +154,12 @@ module tb_acc;
       t_last[t]   = vec[pos][4];
       t_tag[t]    = tag_t'(vec[pos][3:0]);
       t_rate[t]   = vec[pos+1][0];
+      t_init[t]   = int'(vec[pos+1][2:1]);
+      t_in0_stat[t] = vec[pos+1][3];
+      t_diag[t]   = int'(signed'(vec[pos+1][15:8]));
       t_stim[t]   = pos + 2;
-      t_fi32[t]   = t_stim[t] + t_k[t] * t_rows[t] * BLOCK;
+      t_psum[t]   = t_stim[t] + t_k[t] * t_rows[t] * BLOCK;
+      t_fi32[t]   = t_psum[t] + ((t_init[t] == 2) ? t_rows[t] * BLOCK : 0);
       t_exps[t]   = t_fi32[t] + t_rows[t] * BLOCK;
       t_elems[t]  = t_exps[t] + ROW_WORDS;
       pos         = t_elems[t] + t_rows[t] * ROW_WORDS;
@@ -263,6 +283,26 @@ module tb_acc;
   endtask
 
   task automatic run_tiles(int first, int last);
+    // Buffers alternate as in the MPA for the rate tiles and are picked at
+    // random after them. Preload jobs are queued in tile order, each behind
+    // the last row of the tile before it in its buffer.
+    for (int t = first; t < last; t++) begin
+      t_buf[t] = t_rate[t] ? next_buf : 1'($urandom_range(0, 1));
+      next_buf = !t_buf[t];
+      t_final_driven[t] = 1'b0;
+      t_load_started[t] = 1'b0;
+      loaded_rows[t] = 0;
+      prev_same[t] = -1;
+      for (int u = first; u < t; u++) begin
+        if (t_buf[u] == t_buf[t]) begin
+          prev_same[t] = u;
+        end
+      end
+      if (t_init[t] == 2) begin
+        t_psum_addr[t] = gaddr_t'($urandom_range(0, GBUF_WORDS - 1));
+        load_queue.push_back(t);
+      end
+    end
     for (int t = first; t < last; t++) begin
       logic       b;
       tile_desc_t desc;
@@ -278,10 +318,9 @@ module tb_acc;
         random_mode = 1'b1;
       end
 
-      // Buffers alternate as in the MPA, or are picked at random. The first
-      // K step enters a buffer row by row behind its drain.
-      b = random_mode ? 1'($urandom_range(0, 1)) : next_buf;
-      next_buf = !b;
+      // The first K step enters a buffer row by row behind its drain, or
+      // for a preload tile behind the whole drain and the loaded rows
+      b = t_buf[t];
       // Every other non-last tile of the random part is closed by the rows
       // of its last K step
       t_close[t] = 1'b0;
@@ -310,6 +349,10 @@ module tb_acc;
         out_addr: t_addr[t],
         rows: row_cnt_t'(t_rows[t]),
         lanes: row_cnt_t'(t_lanes[t]),
+        in0_stat: t_in0_stat[t],
+        causal: (t_init[t] == 1),
+        diag: diag_t'(t_diag[t]),
+        preload: (t_init[t] == 2),
         default: '0
       };
 
@@ -319,7 +362,10 @@ module tb_acc;
             repeat ($urandom_range(1, 3)) idle_cycle();
           end
           while (drive_cycle < last_entry[b][r] + int'(ACC_RMW_LATENCY) ||
-                 (k == 0 && (r == t_rows[t] - 1 ? free_rows[b] != BLOCK : r >= free_rows[b]))) begin
+                 (k == 0 && t_init[t] != 2 &&
+                  (r == t_rows[t] - 1 ? free_rows[b] != BLOCK : r >= free_rows[b])) ||
+                 (k == 0 && t_init[t] == 2 &&
+                  (free_rows[b] != BLOCK || !t_load_started[t] || loaded_rows[t] <= r))) begin
             if (t_rate[t]) begin
               rate_wait_cycles++;
               waits++;
@@ -344,6 +390,7 @@ module tb_acc;
           last_entry[b][r] = drive_cycle;
           if (k == t_k[t] - 1 && r == t_rows[t] - 1) begin
             free_rows[b] = 0;
+            t_final_driven[t] = 1'b1;
           end
           @(posedge clk);
           drive_cycle++;
@@ -355,6 +402,107 @@ module tb_acc;
     end
     idle_cycle();
   endtask
+
+  // ==========================================================================
+  // Preload jobs and the read port
+  // ==========================================================================
+  // A job starts when the loader is idle and the tile before it in its
+  // buffer has had its last row driven. The read port takes requests at
+  // random and returns them in order after one to six cycles.
+  typedef struct {
+    gaddr_t addr;
+    int     due;
+  } read_t;
+
+  logic   t_buf         [MAX_TILES];
+  logic   t_final_driven[MAX_TILES];
+  logic   t_load_started[MAX_TILES];
+  int     loaded_rows   [MAX_TILES];
+  int     prev_same     [MAX_TILES];
+  gaddr_t t_psum_addr   [MAX_TILES];
+  int     load_queue    [$];
+  int     load_tile;
+  int     load_rows_total;
+  read_t  read_queue    [$];
+  int     last_due;
+
+  function automatic word_t psum_word(int t, int w);
+    word_t word;
+    int    r;
+    r = w / FI32_ROW_WORDS;
+    for (int i = 0; i < FI32_PER_WORD; i++) begin
+      word[i*32+:32] = vec[t_psum[t]+r*BLOCK+(w%FI32_ROW_WORDS)*FI32_PER_WORD+i];
+    end
+    return word;
+  endfunction
+
+  initial begin
+    load      = '0;
+    load_tile = -1;
+    forever begin
+      @(posedge clk);
+      load.start <= 1'b0;
+      if (rst_n) begin
+        if (load_row) begin
+          if (load_tile < 0) begin
+            report("preload row written without a job");
+          end else begin
+            loaded_rows[load_tile]++;
+            load_rows_total++;
+          end
+        end
+        if (load_tile >= 0 && loaded_rows[load_tile] == t_rows[load_tile]) begin
+          load_tile = -1;
+        end
+        if (load_tile < 0 && load_queue.size() != 0 && !load_busy && !load.start) begin
+          int p;
+          p = load_queue[0];
+          if (prev_same[p] < 0 || t_final_driven[prev_same[p]]) begin
+            void'(load_queue.pop_front());
+            load_tile         = p;
+            t_load_started[p] = 1'b1;
+            load.start   <= 1'b1;
+            load.buf_sel <= t_buf[p];
+            load.addr    <= t_psum_addr[p];
+            load.rows    <= row_cnt_t'(t_rows[p]);
+          end
+        end
+        load.free_rows <= row_cnt_t'(free_rows[(load_tile >= 0) ? t_buf[load_tile] : 0]);
+      end
+    end
+  end
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        load_rd_ready <= 1'b0;
+        load_rd_rsp   <= '0;
+      end else begin
+        if (load_rd_req.valid && load_rd_ready) begin
+          int due;
+          due = cycle + int'($urandom_range(1, 6));
+          if (due <= last_due) begin
+            due = last_due + 1;
+          end
+          last_due = due;
+          read_queue.push_back('{addr: load_rd_req.addr, due: due});
+        end
+        load_rd_rsp.valid <= 1'b0;
+        if (read_queue.size() != 0 && read_queue[0].due <= cycle) begin
+          read_t head;
+          head = read_queue.pop_front();
+          if (load_tile < 0) begin
+            report("preload read data without a job");
+          end else begin
+            load_rd_rsp.valid <= 1'b1;
+            load_rd_rsp.data  <= psum_word(load_tile, int'(gaddr_t'(head.addr - t_psum_addr[load_tile])));
+          end
+        end
+        load_rd_ready <= random_mode ? ($urandom_range(0, 99) < 80) : 1'b1;
+      end
+    end
+  end
 
   // ==========================================================================
   // Buffer release
@@ -581,6 +729,9 @@ module tb_acc;
       end
     end
     drain_tiles.delete();
+    load_queue.delete();
+    read_queue.delete();
+    load_tile = -1;
     expect_writes.delete();
     expect_events.delete();
     done_times.delete();
@@ -619,6 +770,8 @@ module tb_acc;
     free_rows[0]      = BLOCK;
     free_rows[1]      = BLOCK;
     row               = '0;
+    load_rows_total   = 0;
+    last_due          = 0;
     rst_n             = 1'b0;
     load_vectors();
 
@@ -634,6 +787,9 @@ module tb_acc;
     end
     split = split + (num_tiles - split) / 2;
     run_tiles(0, split);
+    while (drain_tiles.size() != 0 || expect_writes.size() != 0 || expect_events.size() != 0) begin
+      @(posedge clk);
+    end
     fork
       run_tiles(split, (split + 3 < num_tiles) ? split + 3 : num_tiles);
       repeat ($urandom_range(30, 150)) @(posedge clk);
@@ -661,7 +817,11 @@ module tb_acc;
     if (rate_check && rate_wait_cycles != 0) begin
       report("rate tiles at K = 2 were not hidden behind the drain");
     end
-    $display("tb_acc: %0d tiles closed by their rows", closes_driven);
+    $display("tb_acc: %0d tiles closed by their rows, %0d rows preloaded", closes_driven,
+             load_rows_total);
+    if (load_rows_total == 0) begin
+      report("no row was preloaded");
+    end
     if (values_checked == 0 || writes_checked == 0 || events_checked == 0 || closes_driven == 0) begin
       report("nothing was checked");
     end

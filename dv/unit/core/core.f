@@ -14,6 +14,8 @@ rtl/core/cpr_mpa_lane.sv
 rtl/core/cpr_mpa_array.sv
 rtl/core/cpr_mpa.sv
 rtl/core/cpr_acc_lane.sv
+rtl/core/cpr_acc_load.sv
+rtl/core/cpr_acc_port.sv
 rtl/core/cpr_acc.sv
 rtl/core/cpr_ppa_wrq.sv
 rtl/core/cpr_ppa_requant.sv
