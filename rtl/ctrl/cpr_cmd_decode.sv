@@ -334,6 +334,11 @@ module cpr_cmd_decode
             (mm.out_fmt == out_fmt_e'(2'd3)) || (mm.func > FUNC_SILU) ||
             (mm.pp.combine == combine_e'(2'd3));
         field_bad = field_bad || rows_bad(16'(mm.m)) || blocks_bad(16'(mm.k));
+        field_bad = field_bad || ((mm.init != INIT_ZERO) && (mm.nseg_m1 != 2'd0));
+        for (int s = 0; s < 3; s++) begin
+          field_bad = field_bad || (seg_used[s] && mm.seg[s].rotary &&
+                                    (mm.seg[s].in0_stationary || (mm.init != INIT_ZERO)));
+        end
 
         // Post-processing operands
         field_bad = field_bad || (any_rotary && (mm.pp.combine != COMB_NONE)) ||
@@ -370,9 +375,9 @@ module cpr_cmd_decode
                                              mm.init_b, mm.init_a, TILE_FI32);
         end
 
-        unsupported = (mm.init != INIT_ZERO) || (mm.func != FUNC_NONE) ||
+        unsupported = (mm.func != FUNC_NONE) ||
                       (mm.pp.bias_mode != VEC_OFF) || (mm.pp.scale_mode != VEC_OFF) ||
-                      (mm.pp.combine != COMB_NONE) || any_rotary || (mm.nseg_m1 != 2'd0);
+                      (mm.pp.combine != COMB_NONE) || any_rotary;
         table_rd = mm.func != FUNC_NONE;
 
         span[SPAN_IN0] = tensor_span(

@@ -347,6 +347,11 @@ def check_tmatmul(v, build):
             require(v[f"seg{s}_{name}"] == 0, f"unused segment {s} not zero")
     rotary = any(v[f"seg{s}_rotary"] for s in range(nseg))
     require(not (rotary and v["combine"]), "rotary and combine both enabled")
+    require(not (v["init"] and nseg > 1), "init with more than one segment")
+    for s in range(nseg):
+        if v[f"seg{s}_rotary"]:
+            require(not v[f"seg{s}_in0_stat"], f"rotary on segment {s} with IN0 stationary")
+            require(not v["init"], f"rotary on segment {s} with init")
 
     m, k, block = v["m"], v["k"], build.block
     reads = [tensor_range(v["in0_base"], v["in0_pitch_k"], v["in0_pitch_g"], m, k,
@@ -434,14 +439,10 @@ CHECKS = {OP_JOB: check_job, OP_FENCE: check_fence, OP_SYNC: check_sync, OP_DMA:
 # ----------------------------------------------------------------------------
 
 def tmatmul_unsupported(v):
-    if v["nseg_m1"]:
-        return "more than one segment"
-    if v["init"]:
-        return "init mode other than zero"
     for name in ("bias_mode", "bias_negate", "scale_mode", "func", "combine"):
         if v[name]:
             return f"{name} not built"
-    if v["seg0_rotary"]:
+    if any(v[f"seg{s}_rotary"] for s in range(v["nseg_m1"] + 1)):
         return "rotary not built"
     return ""
 

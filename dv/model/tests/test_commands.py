@@ -138,7 +138,7 @@ def test_tmatmul_ranges():
     for (dword, lsb, width, value), status in [
         ((0, 11, 2, 3), MALFORMED), ((1, 13, 3, 5), MALFORMED), ((1, 29, 2, 3), MALFORMED),
         ((0, 9, 2, 3), MALFORMED), ((9, 0, 13, 5), MALFORMED), ((10, 0, 16, 7), MALFORMED),
-        ((0, 11, 2, 1), UNSUPPORTED), ((0, 11, 2, 2), MALFORMED), ((1, 13, 3, 1), UNSUPPORTED),
+        ((0, 11, 2, 1), OK), ((0, 11, 2, 2), MALFORMED), ((1, 13, 3, 1), UNSUPPORTED),
         ((1, 24, 2, 1), UNSUPPORTED), ((1, 26, 1, 1), UNSUPPORTED), ((1, 27, 2, 3), UNSUPPORTED),
         ((1, 29, 2, 1), UNSUPPORTED), ((7, 14, 1, 1), UNSUPPORTED), ((0, 8, 1, 1), OK),
         ((0, 17, 1, 1), OK),
@@ -148,7 +148,7 @@ def test_tmatmul_ranges():
     # Partial sum: FI32 tiles at init_base with init_a and init_b as pitches
     partial = set_bits(set_bits(set_bits(set_bits(cmd, 0, 11, 2, 2), 5, 16, 16, 3000),
                                 6, 0, 16, 128), 6, 16, 16, 256)
-    assert decode(partial).status == UNSUPPORTED
+    assert decode(partial).status == OK
     assert decode(partial).read_ranges[-1] == (3000, 3000 + 256 + 128 + 4 * 13 - 1)
     assert decode(set_bits(partial, 6, 0, 16, 127)).status == MALFORMED
     assert decode(set_bits(partial, 5, 16, 16, 16000)).status == MALFORMED
@@ -157,7 +157,12 @@ def test_tmatmul_ranges():
     assert decode(both).status == MALFORMED
     two = set_bits(set_bits(set_bits(cmd, 0, 9, 2, 1), 9, 0, 13, 4), 9, 16, 16, 300)
     two = set_bits(two, 10, 0, 16, 1200)
-    assert decode(two).status == UNSUPPORTED
+    assert decode(two).status == OK
+    # Init with segments, rotary with IN0 stationary or with an init
+    assert decode(set_bits(two, 0, 11, 2, 1)).status == MALFORMED
+    assert decode(set_bits(set_bits(cmd, 7, 14, 1, 1), 7, 13, 1, 1)).status == MALFORMED
+    assert decode(set_bits(set_bits(cmd, 7, 14, 1, 1), 0, 11, 2, 1)).status == MALFORMED
+    assert decode(set_bits(two, 9, 14, 1, 1)).status == UNSUPPORTED
 
     small = encode_tmatmul(base_tmatmul(m=12, n=10, in0_pitch_k=9, in0_pitch_g=27,
                                         in1_pitch_k=9, in1_pitch_g=27, out_pitch_k=9,

@@ -272,17 +272,20 @@ package cmd_ref_pkg;
             int n;
             n = int'(fld(c, 7 + 2 * s, 0, 13));
             if (n < 1 || n > 4096) bad = 1;
-            if (fld(c, 7 + 2 * s, 14, 1) == 1) rotary = 1;
+            if (fld(c, 7 + 2 * s, 14, 1) == 1) begin
+              rotary = 1;
+              if (fld(c, 7 + 2 * s, 13, 1) == 1 || init != 0) bad = 1;
+            end
           end else if (fld(c, 7 + 2 * s, 0, 32) != 0 || fld(c, 8 + 2 * s, 0, 32) != 0) begin
             bad = 1;
           end
         end
         if (rotary && combine != 0) bad = 1;
+        if (init != 0 && nseg != 1) bad = 1;
         if (vec_bad(bias, fld(c, 13, 0, 32)) || vec_bad(scale, fld(c, 14, 0, 32))) bad = 1;
         if ((rotary || combine != 0) && fld(c, 15, 0, 16) >= GBUF_WORDS) bad = 1;
         if (rotary && fld(c, 15, 16, 16) >= GBUF_WORDS) bad = 1;
-        unsup = init != 0 || func != 0 || bias != 0 || scale != 0 || combine != 0 || rotary ||
-                nseg != 1;
+        unsup = func != 0 || bias != 0 || scale != 0 || combine != 0 || rotary;
         if (!bad) begin
           e = tensor(fld(c, 2, 0, 16), m, k, fld(c, 3, 0, 16), fld(c, 2, 16, 16), in0_kind);
           bad |= e.bad;
