@@ -321,7 +321,8 @@ def check_dma(v, build):
     return (span, []) if v["store"] else ([], span)
 
 
-def check_pp(v, build, rows_n, rows_m):
+def check_pp(v, build, rows_n, rows_m, outputs):
+    """Vector, table and combine reads; outputs lists (streamed, stationary)."""
     require(v["func"] <= 4, "reserved func")
     require(v["combine"] != 3, "reserved combine")
     reads = []
@@ -331,7 +332,22 @@ def check_pp(v, build, rows_n, rows_m):
                                       build.block))
     if v["func"]:
         reads.append((None, None))
+    if v["combine"]:
+        for streamed, stationary in outputs:
+            reads.append(tensor_range(v["aux_a"], v["out_pitch_k"], v["out_pitch_g"],
+                                      streamed, groups(stationary, build.block),
+                                      mx_words(MXINT8), build.block))
     return reads
+
+
+def rotary_ranges(v, n, m, block):
+    """cos and sin tables: full MXINT8 tiles, init_b their pitch_g."""
+    first, last = v["init_a"] // block, (v["init_a"] + m - 1) // block
+    if last > first:
+        require(v["init_b"] >= block + 1, "rotary pitch_g below the tile size")
+    span = last * v["init_b"] + (groups(n, block) - 1) * (block + 1) + block
+    start = first * v["init_b"]
+    return [(v["aux_a"] + start, v["aux_a"] + span), (v["aux_b"] + start, v["aux_b"] + span)]
 
 
 def check_tmatmul(v, build):
@@ -347,11 +363,17 @@ def check_tmatmul(v, build):
             require(v[f"seg{s}_{name}"] == 0, f"unused segment {s} not zero")
     rotary = any(v[f"seg{s}_rotary"] for s in range(nseg))
     require(not (rotary and v["combine"]), "rotary and combine both enabled")
+    require(nseg == 1 or v["init"] == 0, "init with more than one segment")
+    for s in range(nseg):
+        if v[f"seg{s}_rotary"]:
+            require(not v[f"seg{s}_in0_stat"], "rotary with IN0 stationary")
+            require(v["init"] == 0, "rotary with an init")
 
     m, k, block = v["m"], v["k"], build.block
     reads = [tensor_range(v["in0_base"], v["in0_pitch_k"], v["in0_pitch_g"], m, k,
                           mx_words(v["in0_fmt"]), block)]
     writes = []
+    outputs = []
     total_n = 0
     for s in range(nseg):
         n = v[f"seg{s}_n"]
@@ -360,6 +382,9 @@ def check_tmatmul(v, build):
         reads.append(tensor_range(v[f"seg{s}_in1_base"], v["in1_pitch_k"], v["in1_pitch_g"],
                                   n, k, mx_words(v["in1_fmt"]), block))
         streamed, stationary = (n, m) if v[f"seg{s}_in0_stat"] else (m, n)
+        outputs.append((streamed, stationary))
+        if v[f"seg{s}_rotary"]:
+            reads += rotary_ranges(v, n, m, block)
         if v["out_fmt"] != OUT_NONE:
             writes.append(tensor_range(v[f"seg{s}_out_base"], v["out_pitch_k"],
                                        v["out_pitch_g"], streamed, groups(stationary, block),
@@ -367,7 +392,7 @@ def check_tmatmul(v, build):
         if v["init"] == 2:
             reads.append(tensor_range(v["init_base"], v["init_a"], v["init_b"], streamed,
                                       groups(stationary, block), fi32_tile_words, block))
-    reads += check_pp(v, build, total_n, m)
+    reads += check_pp(v, build, total_n, m, outputs)
     return reads, writes
 
 
@@ -376,7 +401,9 @@ def check_post(v, build):
     require(1 <= v["rows"] <= 4096, "rows out of range")
     require(1 <= v["blocks"] <= 128, "blocks out of range")
     require(v["out_fmt"] != 3, "reserved out_fmt")
-    reads = check_pp(v, build, v["blocks"] * build.block, v["rows"])
+    require(v["out_fmt"] != OUT_NONE or v["table_load"], "POST without an output")
+    reads = check_pp(v, build, v["blocks"] * build.block, v["rows"],
+                     [(v["rows"], v["blocks"] * build.block)])
     if v["table_load"]:
         return reads + [(v["in_base"], v["in_base"])], [(None, None)]
     in_words = fi32_tile_words if v["in_fi32"] else mx_words(MXINT8)
@@ -434,22 +461,23 @@ CHECKS = {OP_JOB: check_job, OP_FENCE: check_fence, OP_SYNC: check_sync, OP_DMA:
 # ----------------------------------------------------------------------------
 
 def tmatmul_unsupported(v):
-    if v["nseg_m1"]:
-        return "more than one segment"
-    if v["init"]:
-        return "init mode other than zero"
-    for name in ("bias_mode", "bias_negate", "scale_mode", "func", "combine"):
-        if v[name]:
-            return f"{name} not built"
-    if v["seg0_rotary"]:
-        return "rotary not built"
+    if v["func"]:
+        return "function stage not built"
+    return ""
+
+
+def post_unsupported(v):
+    if v["table_load"]:
+        return "table load not built"
+    if v["func"]:
+        return "function stage not built"
     return ""
 
 
 UNSUPPORTED_RULES = {
     OP_JOB: lambda v: "", OP_FENCE: lambda v: "", OP_DMA: lambda v: "",
     OP_TMATMUL: tmatmul_unsupported,
-    OP_POST: lambda v: "POST not built", OP_REDUCE: lambda v: "REDUCE not built",
+    OP_POST: post_unsupported, OP_REDUCE: lambda v: "REDUCE not built",
     OP_TMU: lambda v: "TMU not built", OP_SYNC: lambda v: "SYNC not built",
 }
 

@@ -4,9 +4,10 @@
 
 from dataclasses import dataclass, field
 
-from .commands import (MALFORMED, OK, OP_DMA, OP_FENCE, OP_JOB, OP_TMATMUL, Build,
-                       decode, dma_sys_addr, tmatmul_fields)
-from .tmatmul import ceil_div, tmatmul
+from .commands import (MALFORMED, OK, OP_DMA, OP_FENCE, OP_JOB, OP_POST, OP_TMATMUL, Build,
+                       decode, dma_sys_addr)
+from .ppa import post, tmatmul_command
+from .tmatmul import ceil_div
 
 CAUSE_AXI_DATA = 1
 CAUSE_MALFORMED = 3
@@ -161,7 +162,9 @@ class Npu:
         if decoded.opcode == OP_DMA:
             self.dma(decoded.fields)
         elif decoded.opcode == OP_TMATMUL:
-            tmatmul(self.gbuf, tmatmul_fields(decoded.fields), self.block)
+            tmatmul_command(self.gbuf, decoded.fields, self.block)
+        elif decoded.opcode == OP_POST:
+            post(self.gbuf, decoded.fields, self.block)
         elif decoded.opcode != OP_FENCE:
             raise ModelError(f"no model for {decoded.name}")
 

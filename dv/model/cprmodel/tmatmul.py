@@ -170,8 +170,11 @@ def block_dot(a, b):
     return int(np.dot(np.asarray(a, dtype=np.int64), np.asarray(b, dtype=np.int64)))
 
 
-def matmul_fi32(in0_elems, in0_exps, in1_elems, in1_exps):
-    """OUT[m][n] as FI32 words, K blocks accumulated in order."""
+def matmul_fi32(in0_elems, in0_exps, in1_elems, in1_exps, init=None):
+    """OUT[m][n] as FI32 words, K blocks accumulated in order.
+
+    Without init the accumulator starts as zero, else as init[m][n].
+    """
     a = np.asarray(in0_elems, dtype=np.int64)
     b = np.asarray(in1_elems, dtype=np.int64)
     sums = np.einsum("mki,nki->mnk", a, b)
@@ -182,9 +185,10 @@ def matmul_fi32(in0_elems, in0_exps, in1_elems, in1_exps):
     out = [[FI32_ZERO] * nrows_n for _ in range(nrows_m)]
     for m in range(nrows_m):
         for n in range(nrows_n):
-            acc = FI32_ZERO
+            acc = FI32_ZERO if init is None else init[m][n]
             for k in range(kblocks):
-                acc = acc_step(acc, int(sums[m, n, k]), int(ea[m, k] + eb[n, k]), k == 0)
+                acc = acc_step(acc, int(sums[m, n, k]), int(ea[m, k] + eb[n, k]),
+                               init is None and k == 0)
             out[m][n] = acc
     return out
 

@@ -68,9 +68,9 @@ def test_round_trip(opcode):
 # ----------------------------------------------------------------------------
 
 def test_valid_commands():
-    for opcode in (OP_JOB, OP_FENCE, OP_DMA, OP_TMATMUL):
+    for opcode in (OP_JOB, OP_FENCE, OP_DMA, OP_TMATMUL, OP_POST):
         assert decode(VALID[opcode]).status == OK, opcode
-    for opcode in (OP_POST, OP_REDUCE, OP_TMU, OP_SYNC):
+    for opcode in (OP_REDUCE, OP_TMU, OP_SYNC):
         assert decode(VALID[opcode]).status == UNSUPPORTED, opcode
 
 
@@ -138,17 +138,17 @@ def test_tmatmul_ranges():
     for (dword, lsb, width, value), status in [
         ((0, 11, 2, 3), MALFORMED), ((1, 13, 3, 5), MALFORMED), ((1, 29, 2, 3), MALFORMED),
         ((0, 9, 2, 3), MALFORMED), ((9, 0, 13, 5), MALFORMED), ((10, 0, 16, 7), MALFORMED),
-        ((0, 11, 2, 1), UNSUPPORTED), ((0, 11, 2, 2), MALFORMED), ((1, 13, 3, 1), UNSUPPORTED),
-        ((1, 24, 2, 1), UNSUPPORTED), ((1, 26, 1, 1), UNSUPPORTED), ((1, 27, 2, 3), UNSUPPORTED),
-        ((1, 29, 2, 1), UNSUPPORTED), ((7, 14, 1, 1), UNSUPPORTED), ((0, 8, 1, 1), OK),
-        ((0, 17, 1, 1), OK),
+        ((0, 11, 2, 1), OK), ((0, 11, 2, 2), MALFORMED), ((1, 13, 3, 1), UNSUPPORTED),
+        ((1, 24, 2, 3), OK), ((1, 26, 1, 1), OK), ((1, 27, 2, 3), OK),
+        ((1, 29, 2, 2), OK), ((7, 14, 1, 1), MALFORMED), ((0, 8, 1, 1), OK),
+        ((0, 17, 1, 1), OK), ((1, 24, 2, 1), OK),
     ]:
         assert decode(set_bits(cmd, dword, lsb, width, value)).status == status, (dword, lsb)
 
     # Partial sum: FI32 tiles at init_base with init_a and init_b as pitches
     partial = set_bits(set_bits(set_bits(set_bits(cmd, 0, 11, 2, 2), 5, 16, 16, 3000),
                                 6, 0, 16, 128), 6, 16, 16, 256)
-    assert decode(partial).status == UNSUPPORTED
+    assert decode(partial).status == OK
     assert decode(partial).read_ranges[-1] == (3000, 3000 + 256 + 128 + 4 * 13 - 1)
     assert decode(set_bits(partial, 6, 0, 16, 127)).status == MALFORMED
     assert decode(set_bits(partial, 5, 16, 16, 16000)).status == MALFORMED
@@ -157,7 +157,19 @@ def test_tmatmul_ranges():
     assert decode(both).status == MALFORMED
     two = set_bits(set_bits(set_bits(cmd, 0, 9, 2, 1), 9, 0, 13, 4), 9, 16, 16, 300)
     two = set_bits(two, 10, 0, 16, 1200)
-    assert decode(two).status == UNSUPPORTED
+    assert decode(two).status == OK
+    assert decode(set_bits(two, 0, 11, 2, 1)).status == MALFORMED
+    assert decode(set_bits(set_bits(cmd, 7, 14, 1, 1), 7, 13, 1, 1)).status == MALFORMED
+    assert decode(set_bits(set_bits(cmd, 7, 14, 1, 1), 0, 11, 2, 1)).status == MALFORMED
+
+    # Combine tensor on the output's grid, rotary tables of full tiles
+    combine = set_bits(set_bits(cmd, 1, 29, 2, 1), 15, 0, 16, 16384 - 100)
+    assert decode(combine).status == MALFORMED
+    assert decode(set_bits(combine, 15, 0, 16, 8000)).read_ranges[-1] == (8000, 8000 + 66 + 33 + 14 - 1)
+    rotary = set_bits(set_bits(set_bits(cmd, 7, 14, 1, 1), 15, 0, 32, (6000 << 16) | 5000), 6, 0, 32,
+                      (100 << 16) | 20)
+    assert decode(rotary).read_ranges[-2:] == [(5000, 5000 + 200 + 33 + 32), (6000, 6000 + 200 + 33 + 32)]
+    assert decode(set_bits(rotary, 6, 16, 16, 32)).status == MALFORMED
 
     small = encode_tmatmul(base_tmatmul(m=12, n=10, in0_pitch_k=9, in0_pitch_g=27,
                                         in1_pitch_k=9, in1_pitch_g=27, out_pitch_k=9,
@@ -172,6 +184,10 @@ def test_other_classes():
     assert decode(set_bits(post, 1, 16, 8, 129)).status == MALFORMED
     assert decode(set_bits(post, 0, 12, 2, 3)).status == MALFORMED
     assert decode(set_bits(post, 1, 13, 3, 6)).status == MALFORMED
+    assert decode(set_bits(post, 1, 13, 3, 1)).status == UNSUPPORTED
+    assert decode(set_bits(post, 0, 12, 2, 2)).status == MALFORMED
+    assert decode(set_bits(post, 1, 31, 1, 1)).status == MALFORMED
+    assert decode(set_bits(post, 1, 29, 2, 2)).status == OK
     assert decode(set_bits(VALID[OP_REDUCE], 0, 9, 2, 3)).status == MALFORMED
     assert decode(set_bits(VALID[OP_REDUCE], 0, 9, 2, 2)).status == UNSUPPORTED
     assert decode(set_bits(VALID[OP_TMU], 0, 8, 2, 3)).status == MALFORMED
