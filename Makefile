@@ -154,10 +154,30 @@ TOP_MODES   := mm_i8i8_in1stat--reset_mid mm_i8i4_in0stat--quiesce_reset \
                rand_s3--backpressure store_order--backpressure \
                err_axi_then_clean--backpressure mm_i8i8_in1stat--regs
 RED_CASES   := reduced_mm reduced_mm_in0stat
+
+# Inits, batched segments, post-processing stages and POST
+PP_CASES    := pp_causal_first pp_causal_masked_row pp_causal_diagonal init_preload \
+               init_extreme seg_qkv seg_two pp_rotary pp_bias pp_scale pp_combine \
+               pp_fi32_out post_mx8 post_fi32 post_large post_inplace post_extreme \
+               pp_rand_s1 pp_rand_s2 pp_rand_s3 pp_rand_s4
+PP_MODES    := pp_causal_diagonal--backpressure seg_qkv--backpressure \
+               init_preload--backpressure post_large--backpressure post_fi32--backpressure \
+               pp_rand_s1--backpressure pp_rand_s3--backpressure
+TOP_CASES   += $(PP_CASES)
+TOP_MODES   += $(PP_MODES)
+RED_CASES   += pp_reduced
+
+# Cases of the list above that fail on the current design, see doc/known_issues.rst
+PP_XFAIL    := $(PP_CASES) pp_reduced
+KNOWN_FAIL  += $(foreach c,$(filter $(PP_XFAIL),$(PP_CASES)),top-$(c) sim2-$(c)) \
+               $(foreach m,$(PP_MODES),$(if $(filter $(word 1,$(subst --, ,$(m))),$(PP_XFAIL)),top-$(m) sim2-$(m))) \
+               $(if $(filter pp_reduced,$(PP_XFAIL)),reduced-pp_reduced sim2-reduced-pp_reduced)
+
 SIM2_CASES  := $(TOP_CASES)
 SIM2_RED    := $(RED_CASES)
 SIM2_MODES  := mm_i8i8_in1stat--reset_mid mm_i8i4_in0stat--quiesce_reset \
-               rand_s1--backpressure store_order--backpressure mm_i8i8_in1stat--regs
+               rand_s1--backpressure store_order--backpressure mm_i8i8_in1stat--regs \
+               $(PP_MODES)
 SIM2_RANDOM := mm_partial
 
 TOP_BIN     := $(BUILD)/top/Vtb_top

@@ -59,6 +59,13 @@ The tests below run in ``make test`` and fail.
        read ports give 64 words in 32 cycles, so the rate cannot pass 0.97
        with one-word ports. Its MXINT8 x MXINT4 command reaches 1.0000,
        which shows that the drain is hidden at K = 2.
+   * - Init, segment and post-processing cases listed in PP_XFAIL of the
+       Makefile (test-top, test-top-sim2, test-reduced)
+     - The design does not build the causal and partial-sum inits, the
+       second and third segments, the bias, rescale, rotary and combine
+       stages or POST yet. A TMATMUL with the causal init is not rejected
+       as unsupported either: no error is logged and the job does not end,
+       so the case stops at its cycle watchdog.
 
 3 Targets Missed or Not Measured
 ================================
