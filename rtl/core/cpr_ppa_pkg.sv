@@ -1,0 +1,124 @@
+// ============================================================================
+// cpr_ppa_pkg.sv  Post-processing array internal types
+// ============================================================================
+package cpr_ppa_pkg;
+
+  /* verilator lint_off UNUSEDPARAM */
+
+  import cpr_pkg::*;
+  import cpr_cmd_pkg::*;
+  import cpr_core_pkg::*;
+
+  // ==========================================================================
+  // Arithmetic
+  // ==========================================================================
+  // Internal exponents: FI32 exponents, less normalizing shifts, plus the
+  // product exponents, with room for the zero placement below all of them
+  localparam int unsigned XEXP_W = 12;
+  typedef logic signed [XEXP_W-1:0] xexp_t;
+  localparam xexp_t XEXP_ZERO = -12'sd1024;
+
+  // Stage latencies of the lane units
+  localparam int unsigned ROUND_LAT = 4;
+  localparam int unsigned ADD_LAT   = 4 + ROUND_LAT;
+  localparam int unsigned MUL_LAT   = 2 + ROUND_LAT;
+  localparam int unsigned LANE_LAT  = 2 * ADD_LAT + MUL_LAT;
+
+  // Rescale operand of a command without rescale
+  localparam fi32_t FI32_ONE = '{exp: 8'sd0, frac: 24'sd1};
+
+  // ==========================================================================
+  // Operand fetch
+  // ==========================================================================
+  // A tile's vector slice can start inside a word, so it may take one word
+  // more than BLOCK values
+  localparam int unsigned VEC_WORDS   = FI32_ROW_WORDS + 1;
+  localparam int unsigned VEC_VALUES  = VEC_WORDS * FI32_PER_WORD;
+  localparam int unsigned VOFS_W      = (FI32_PER_WORD > 1) ? $clog2(FI32_PER_WORD) : 1;
+  localparam int unsigned HDR_READS   = 2 * VEC_WORDS + 2;
+  localparam int unsigned HDR_IDX_W   = $clog2(HDR_READS);
+  localparam int unsigned HDR_CMB_EXP = 2 * VEC_WORDS;
+  localparam int unsigned HDR_IN_EXP  = 2 * VEC_WORDS + 1;
+  // Words of POST input that one drain beat takes
+  localparam int unsigned IN_BEAT_WORDS = DRAIN_LANES / FI32_PER_WORD;
+  localparam int unsigned IN_FIFO_DEPTH = 2 * FI32_ROW_WORDS + 2;
+  localparam int unsigned CMB_FIFO_DEPTH = 4;
+  localparam int unsigned RD_FLIGHT   = 8;
+  localparam int unsigned CFG_DEPTH   = 4;
+  localparam int unsigned IDX_W       = 16;
+
+  typedef logic [IDX_W-1:0] vidx_t;
+  typedef logic [VOFS_W-1:0] vofs_t;
+
+  // Read destinations
+  typedef enum logic [1:0] {
+    DEST_HDR = 2'd0,
+    DEST_IN  = 2'd1,
+    DEST_CMB = 2'd2
+  } rd_dest_e;
+
+  typedef struct packed {
+    rd_dest_e             dest;
+    logic                 slot;
+    logic [HDR_IDX_W-1:0] index;
+  } rd_tag_t;
+
+  // ==========================================================================
+  // Command held by the PPA until its last tile
+  // ==========================================================================
+  typedef struct packed {
+    tag_t     tag;
+    cmd_raw_t cmd;
+  } ppa_cmd_t;
+
+  // ==========================================================================
+  // Tile record: what the input stage needs for one tile
+  // ==========================================================================
+  typedef struct packed {
+    vec_mode_e mode;
+    logic      by_lane;
+    vofs_t     offset;
+    logic [31:0] imm;
+  } vec_sel_t;
+
+  typedef struct packed {
+    logic       post;
+    logic       last;
+    tile_desc_t desc;
+    logic       in_fi32;
+    logic       in_masked;
+    logic       negate;
+    vec_sel_t   bias;
+    vec_sel_t   scale;
+    combine_e   combine;
+  } tile_rec_t;
+
+  // Row fetch job of one tile
+  typedef struct packed {
+    logic     post;
+    logic     in_fi32;
+    gaddr_t   in_addr;
+    logic     cmb;
+    gaddr_t   cmb_addr;
+    row_cnt_t rows;
+  } row_job_t;
+
+  // ==========================================================================
+  // Beat in the lanes
+  // ==========================================================================
+  typedef struct packed {
+    logic                    valid;
+    row_idx_t                row;
+    logic [DRAIN_BEAT_W-1:0] beat;
+    logic                    last;
+    tile_desc_t              desc;
+  } beat_ctl_t;
+
+  typedef struct packed {
+    logic signed [ELEM_W-1:0] elem;
+    bexp_t                    exp;
+  } mx_value_t;
+
+  /* verilator lint_on UNUSEDPARAM */
+
+endpackage
