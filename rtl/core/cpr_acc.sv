@@ -17,6 +17,7 @@ module cpr_acc
 
   // Partial-sum preload
   input  acc_load_t  i_load,
+  output logic       o_load_ready,
   output logic       o_load_row,
   output gb_rd_req_t o_rd_req,
   input  logic       i_rd_ready,
@@ -125,16 +126,17 @@ module cpr_acc
   // lanes above its diagonal instead.
   logic signed [DIAG_W:0] row_ext;
   logic signed [DIAG_W:0] lane_ext;
+  logic signed [DIAG_W:0] diag_ext;
 
   assign entry_reads = !i_row.first || entry_desc.preload;
 
   always_comb begin
-    row_ext = (DIAG_W + 1)'(signed'({1'b0, i_row.row}));
+    row_ext  = {3'b000, i_row.row};
+    diag_ext = {entry_desc.diag[DIAG_W-1], entry_desc.diag};
     for (int j = 0; j < BLOCK; j++) begin
-      lane_ext = (DIAG_W + 1)'(j);
+      lane_ext = {3'b000, row_idx_t'(j)};
       causal_mask[j] = i_row.first && entry_desc.causal &&
-          ((entry_desc.in0_stat ? row_ext - lane_ext : lane_ext - row_ext) >
-           (DIAG_W + 1)'(entry_desc.diag));
+          ((entry_desc.in0_stat ? row_ext - lane_ext : lane_ext - row_ext) > diag_ext);
     end
   end
 
@@ -237,6 +239,7 @@ module cpr_acc
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
     .i_load      (i_load),
+    .o_load_ready(o_load_ready),
     .o_load_row  (o_load_row),
     .o_rd_req    (o_rd_req),
     .i_rd_ready  (i_rd_ready),

@@ -8,8 +8,9 @@ module cpr_acc_load
   input logic i_clk,
   input logic i_rst_n,
 
-  // Preload job and written rows
+  // Preload jobs and written rows
   input  acc_load_t i_load,
+  output logic      o_load_ready,
   output logic      o_load_row,
 
   // gbuf read port
@@ -18,10 +19,10 @@ module cpr_acc_load
   input  gb_rd_rsp_t i_rd_rsp,
 
   // Buffer row writes, which wait while the lanes write the same buffer
-  input  logic       [            1:0] i_lane_write,
-  output logic                         o_wr_valid,
-  output logic                         o_wr_buf,
-  output row_idx_t                     o_wr_row,
+  input  logic       [             1:0] i_lane_write,
+  output logic                          o_wr_valid,
+  output logic                          o_wr_buf,
+  output row_idx_t                      o_wr_row,
   output logic       [BLOCK*FI32_W-1:0] o_wr_data,
 
   output logic o_busy
@@ -30,156 +31,203 @@ module cpr_acc_load
   // ==========================================================================
   // Constants and types
   // ==========================================================================
-  // Two rows of words are held, so that one row can wait for its drain or
-  // for the write port while the next one arrives.
+  // Three rows of words are held. The port returns a word some five cycles
+  // after its request, and a row frees its slots a cycle after its last
+  // word, so fewer rows would not keep one word a cycle in flight. The
+  // requests of the next job go out while the rows of the current one are
+  // still written, so that the port does not idle between tiles.
   localparam int unsigned ROW_WORDS = FI32_ROW_WORDS;
-  localparam int unsigned SLOTS = 2 * ROW_WORDS;
-  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam int unsigned SLOT_ROWS = 3;
+  localparam int unsigned SLOTS = SLOT_ROWS * ROW_WORDS;
   localparam int unsigned COUNT_W = $clog2(BLOCK * ROW_WORDS + 1);
   localparam int unsigned ROW_SHIFT = $clog2(ROW_WORDS);
+  localparam int unsigned FLIGHT_W = $clog2(SLOTS + 1);
 
   typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [1:0] slot_row_t;
+  typedef logic [FLIGHT_W-1:0] flight_t;
+
+  typedef struct packed {
+    logic     buf_sel;
+    row_cnt_t rows;
+  } job_t;
 
   if (ROW_WORDS != 4) begin : g_row_words_check
     $error("cpr_acc_load expects four words to an FI32 row");
   end
 
   // ==========================================================================
-  // Job
-  // ==========================================================================
-  logic     active_r;
-  logic     buf_r;
-  gaddr_t   base_r;
-  count_t   words_r;
-  row_cnt_t rows_r;
-  count_t   req_cnt_r;
-  count_t   rcv_cnt_r;
-  row_cnt_t wr_row_r;
-  logic     write;
-  logic     job_end;
-
-  assign job_end = write && (wr_row_r + row_cnt_t'(1) == rows_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      active_r <= 1'b0;
-    end else if (i_load.start) begin
-      active_r <= 1'b1;
-    end else if (job_end) begin
-      active_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_load.start) begin
-      buf_r   <= i_load.buf_sel;
-      base_r  <= i_load.addr;
-      rows_r  <= i_load.rows;
-      words_r <= count_t'(i_load.rows) << ROW_SHIFT;
-    end
-  end
-
-  // ==========================================================================
   // Read requests
   // ==========================================================================
-  // A request stays on the port until taken. Words not yet written to the
-  // buffer, requested or held, never exceed the two rows of slots.
-  logic   req_valid_r;
-  gaddr_t req_addr_r;
-  logic   port_free;
-  logic   req_next;
-  count_t written_words;
+  // A request stays on the port until taken. Words requested and not yet
+  // written to a buffer never exceed the slots.
+  logic    req_active_r;
+  gaddr_t  req_base_r;
+  count_t  req_words_r;
+  count_t  req_cnt_r;
+  logic    req_valid_r;
+  gaddr_t  req_addr_r;
+  flight_t flight_r;
+  logic    port_free;
+  logic    req_next;
+  logic    write;
+  logic    jobs_room;
 
-  assign written_words = count_t'(wr_row_r) << ROW_SHIFT;
-  assign port_free     = !req_valid_r || i_rd_ready;
-  assign req_next      = active_r && port_free && (req_cnt_r != words_r) &&
-                         (req_cnt_r - written_words < count_t'(SLOTS));
+  assign port_free = !req_valid_r || i_rd_ready;
+  assign req_next  = req_active_r && port_free && (flight_r < flight_t'(SLOTS));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      req_valid_r <= 1'b0;
-    end else if (req_next) begin
-      req_valid_r <= 1'b1;
-    end else if (i_rd_ready) begin
-      req_valid_r <= 1'b0;
+      req_active_r <= 1'b0;
+      req_valid_r  <= 1'b0;
+      flight_r     <= '0;
+    end else begin
+      if (i_load.start) begin
+        req_active_r <= 1'b1;
+      end else if (req_next && (req_cnt_r + count_t'(1) == req_words_r)) begin
+        req_active_r <= 1'b0;
+      end
+      if (req_next) begin
+        req_valid_r <= 1'b1;
+      end else if (i_rd_ready) begin
+        req_valid_r <= 1'b0;
+      end
+      flight_r <= flight_r + flight_t'(req_next) - (write ? flight_t'(ROW_WORDS) : '0);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_load.start) begin
-      req_cnt_r <= '0;
+      req_base_r  <= i_load.addr;
+      req_words_r <= count_t'(i_load.rows) << ROW_SHIFT;
+      req_cnt_r   <= '0;
     end else if (req_next) begin
       req_cnt_r <= req_cnt_r + count_t'(1);
     end
     if (req_next) begin
-      req_addr_r <= base_r + gaddr_t'(req_cnt_r);
+      req_addr_r <= req_base_r + gaddr_t'(req_cnt_r);
     end
   end
 
+  assign o_load_ready   = !req_active_r && jobs_room;
   assign o_rd_req.valid = req_valid_r;
   assign o_rd_req.addr  = req_addr_r;
 
   // ==========================================================================
   // Word slots
   // ==========================================================================
-  word_t slot_r[SLOTS];
+  // Words arrive in request order, so rows fill the slot rows in turn
+  // across jobs.
+  word_t           slot_r     [SLOT_ROWS] [ROW_WORDS];
+  slot_row_t       rcv_row_r;
+  logic      [1:0] rcv_word_r;
+  slot_row_t       wr_slot_r;
+  logic      [1:0] rows_here_r;
+  logic            row_done;
+
+  function automatic slot_row_t next_slot(slot_row_t slot);
+    return (slot == slot_row_t'(SLOT_ROWS - 1)) ? '0 : slot + slot_row_t'(1);
+  endfunction
+
+  assign row_done = i_rd_rsp.valid && (rcv_word_r == 2'(ROW_WORDS - 1));
 
   always_ff @(posedge i_clk) begin
     if (i_rd_rsp.valid) begin
-      slot_r[SLOT_W'(rcv_cnt_r)] <= i_rd_rsp.data;
+      slot_r[rcv_row_r][rcv_word_r] <= i_rd_rsp.data;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_load.start) begin
-      rcv_cnt_r <= '0;
-    end else if (i_rd_rsp.valid) begin
-      rcv_cnt_r <= rcv_cnt_r + count_t'(1);
+    if (!i_rst_n) begin
+      rcv_row_r   <= '0;
+      rcv_word_r  <= '0;
+      wr_slot_r   <= '0;
+      rows_here_r <= '0;
+    end else begin
+      if (i_rd_rsp.valid) begin
+        rcv_word_r <= rcv_word_r + 2'd1;
+      end
+      if (row_done) begin
+        rcv_row_r <= next_slot(rcv_row_r);
+      end
+      if (write) begin
+        wr_slot_r <= next_slot(wr_slot_r);
+      end
+      rows_here_r <= rows_here_r + 2'(row_done) - 2'(write);
     end
   end
 
   // ==========================================================================
   // Row writes
   // ==========================================================================
-  // Row r goes in once its words are here, the drain of the buffer's
-  // previous tile has freed it, and the lanes leave the write port free.
-  logic row_here;
+  // Row r of the oldest job goes in once its words are here, the drain of
+  // the buffer's previous tile has freed it, and the lanes leave the write
+  // port free.
+  logic     jobs_push;
+  logic     jobs_push_ready;
+  logic     jobs_pop;
+  logic     job_valid;
+  job_t     job;
+  row_cnt_t wr_row_r;
+  logic [1:0] jobs_count;
 
-  assign row_here = (rcv_cnt_r >= written_words + count_t'(ROW_WORDS));
-  assign write = active_r && row_here && (wr_row_r < i_load.free_rows) && !i_lane_write[buf_r];
+  assign jobs_push = i_load.start;
+  assign jobs_pop  = write && (wr_row_r + row_cnt_t'(1) == job.rows);
+  assign jobs_room = (jobs_count < 2'd2);
 
-  always_ff @(posedge i_clk) begin
-    if (i_load.start) begin
-      wr_row_r <= '0;
-    end else if (write) begin
-      wr_row_r <= wr_row_r + row_cnt_t'(1);
-    end
-  end
+  cpr_fifo #(
+    .WIDTH($bits(job_t)),
+    .DEPTH(2)
+  ) u_jobs (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_flush     (1'b0),
+    .i_push_valid(jobs_push),
+    .o_push_ready(jobs_push_ready),
+    .i_push_data ({i_load.buf_sel, i_load.rows}),
+    .o_pop_valid (job_valid),
+    .i_pop_ready (jobs_pop),
+    .o_pop_data  (job),
+    .o_count     (jobs_count)
+  );
+
+  assign write = job_valid && (rows_here_r != '0) && (wr_row_r < i_load.free_rows[job.buf_sel]) &&
+                 !i_lane_write[job.buf_sel];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      wr_row_r   <= '0;
       o_load_row <= 1'b0;
     end else begin
       o_load_row <= write;
+      if (jobs_pop) begin
+        wr_row_r <= '0;
+      end else if (write) begin
+        wr_row_r <= wr_row_r + row_cnt_t'(1);
+      end
     end
   end
 
   always_comb begin
     for (int w = 0; w < ROW_WORDS; w++) begin
-      o_wr_data[w*WORD_W+:WORD_W] = slot_r[{wr_row_r[0], 2'(w)}];
+      case (wr_slot_r)
+        2'd1:    o_wr_data[w*WORD_W+:WORD_W] = slot_r[1][w];
+        2'd2:    o_wr_data[w*WORD_W+:WORD_W] = slot_r[2][w];
+        default: o_wr_data[w*WORD_W+:WORD_W] = slot_r[0][w];
+      endcase
     end
   end
 
   assign o_wr_valid = write;
-  assign o_wr_buf   = buf_r;
+  assign o_wr_buf   = job.buf_sel;
   assign o_wr_row   = row_idx_t'(wr_row_r);
-  assign o_busy     = active_r;
+  assign o_busy     = req_active_r || job_valid;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
-  a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load.start |-> !active_r);
+  a_start_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load.start |-> o_load_ready);
 
   a_start_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -187,11 +235,17 @@ module cpr_acc_load
 
   a_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rd_rsp.valid |-> active_r && rcv_cnt_r < req_cnt_r);
+    i_rd_rsp.valid |-> job_valid && flight_r != '0);
 
-  a_slots_bound :
+  a_flight_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_r <= flight_t'(SLOTS));
+
+  a_rows_here_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    active_r |-> req_cnt_r - written_words <= count_t'(SLOTS) && rcv_cnt_r <= req_cnt_r);
+    !(write && rows_here_r == '0) && !(row_done && !write && rows_here_r == 2'd3));
+
+  a_job_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) jobs_push |-> jobs_push_ready);
 
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -47,6 +47,7 @@ module cpr_core
   logic           mpa_busy;
   logic           mpa_stall;
   acc_load_t      load;
+  logic           load_ready;
   logic           load_row;
 
   cpr_mpa u_mpa (
@@ -63,6 +64,7 @@ module cpr_core
     .i_row_free   (row_free),
     .i_buf_done   (buf_done),
     .o_load       (load),
+    .i_load_ready (load_ready),
     .i_load_row   (load_row),
     .o_busy       (mpa_busy),
     .o_stall      (mpa_stall)
@@ -87,6 +89,7 @@ module cpr_core
     .o_drain      (drain),
     .i_drain_ready(drain_ready),
     .i_load       (load),
+    .o_load_ready (load_ready),
     .o_load_row   (load_row),
     .o_rd_req     (load_rd_req),
     .i_rd_ready   (load_rd_ready),

@@ -26,6 +26,7 @@ module cpr_mpa
   input  logic     [1:0] i_row_free,
   input  logic     [1:0] i_buf_done,
   output acc_load_t      o_load,
+  input  logic           i_load_ready,
   input  logic           i_load_row,
 
   output logic o_busy,
@@ -257,6 +258,7 @@ module cpr_mpa
     .i_tile_valid (tile_valid),
     .i_tile       (tile_head),
     .o_tile_pop   (tile_pop),
+    .i_seq_idle   (!seq_busy),
     .i_stat_loaded(stat_loaded),
     .o_stat_claim (stat_claim),
     .i_row_valid  (row_valid),
@@ -269,6 +271,7 @@ module cpr_mpa
     .i_buf_done   (i_buf_done),
     .i_abort      (i_abort),
     .o_load       (o_load),
+    .i_load_ready (i_load_ready),
     .i_load_row   (i_load_row),
     .o_operand    (operand),
     .o_stat_swap  (stat_swap),

@@ -20,6 +20,7 @@ module cpr_mpa_issue
   input  logic      i_tile_valid,
   input  mpa_tile_t i_tile,
   output logic      o_tile_pop,
+  input  logic      i_seq_idle,
 
   // Operands
   input  logic  i_stat_loaded,
@@ -38,6 +39,7 @@ module cpr_mpa_issue
 
   // Partial-sum preload
   output acc_load_t o_load,
+  input  logic      i_load_ready,
   input  logic      i_load_row,
 
   output mpa_operand_t o_operand,
@@ -48,6 +50,12 @@ module cpr_mpa_issue
 
   localparam int unsigned WAIT_W = $clog2(ACC_RMW_LATENCY + 1);
   typedef logic [WAIT_W-1:0] wait_t;
+
+  // Rows of preload jobs, counted freely. Two jobs of up to BLOCK rows can
+  // be open, and a job's count may trail its start by the rows of the job
+  // before it, so the difference takes a sign bit beyond 2 x BLOCK.
+  localparam int unsigned LOAD_CNT_W = BLOCK_W + 3;
+  typedef logic [LOAD_CNT_W-1:0] load_cnt_t;
 
   // ==========================================================================
   // Issue decision
@@ -77,17 +85,22 @@ module cpr_mpa_issue
   row_cnt_t buf_free_rows;
 
   // Preload state
-  logic     head_loaded_r;
-  logic     load_busy_r;
-  logic     load_open_r;
-  logic     load_buf_r;
-  row_cnt_t load_rows_r;
-  row_cnt_t loaded_r;
-  logic     load_here;
-  logic     load_start;
-  logic     load_start_r;
-  gaddr_t   load_addr_r;
-  logic     tile_pop;
+  logic      head_loaded_r;
+  logic      load_open_r;
+  load_cnt_t jobs_rows_r;
+  load_cnt_t loaded_total_r;
+  load_cnt_t head_base_r;
+  load_cnt_t open_base_r;
+  load_cnt_t load_base;
+  logic      rows_pending;
+  logic      load_buf_r;
+  row_cnt_t  load_rows_r;
+  logic      load_here;
+  logic      load_start;
+  logic      load_start_r;
+  gaddr_t    load_addr_r;
+  logic      tile_pop;
+  logic      tile_drop;
 
   assign start = (row_r == '0);
   assign last_row = (row_cnt_t'(row_r) == i_step.strm_rows - row_cnt_t'(1));
@@ -119,7 +132,7 @@ module cpr_mpa_issue
       start_ok = start_ok && (rmw_wait_r == '0);
     end
     if (i_step.first) begin
-      start_ok = start_ok && i_tile_valid;
+      start_ok = start_ok && i_tile_valid && (i_tile.tag == i_step.desc.tag);
     end
   end
 
@@ -132,11 +145,11 @@ module cpr_mpa_issue
     if (!discard_r && i_step.first) begin
       if (i_step.desc.preload) begin
         row_ok = (buf_free_rows == row_cnt_t'(BLOCK)) && load_here &&
-                 (row_cnt_t'(row_r) < loaded_r);
+                 ($signed(loaded_total_r - load_base) > $signed(load_cnt_t'(row_r)));
       end else begin
         row_ok = (last_row ? (buf_free_rows == row_cnt_t'(BLOCK))
                            : (row_cnt_t'(row_r) < buf_free_rows)) &&
-                 !(tile_start && load_busy_r);
+                 !(tile_start && rows_pending);
       end
     end
   end
@@ -148,7 +161,7 @@ module cpr_mpa_issue
   assign o_row_pop    = issue && (i_step.strm_fmt == FMT_MXINT8 || row_r[0] || last_row);
   assign o_stall      = i_step_valid && !issue;
 
-  assign o_busy = tile_open_r || load_busy_r || (free_rows_r[0] != row_cnt_t'(BLOCK)) ||
+  assign o_busy = tile_open_r || rows_pending || (free_rows_r[0] != row_cnt_t'(BLOCK)) ||
                   (free_rows_r[1] != row_cnt_t'(BLOCK));
 
   always_ff @(posedge i_clk) begin
@@ -219,32 +232,39 @@ module cpr_mpa_issue
   // Preload control
   // ==========================================================================
   // The head of the tile queue is the next tile to start, and it goes to
-  // next_buf_r. Its preload starts once the loader is free and the tile in
-  // progress no longer counts loaded rows. The loader writes row r of the
-  // buffer once the drain of the buffer's previous tile has freed it.
-  assign tile_pop   = issue && tile_start;
-  assign o_tile_pop = tile_pop;
-  assign load_here  = tile_start ? head_loaded_r : load_open_r;
-  assign load_start = i_tile_valid && i_tile.preload && !head_loaded_r && !load_busy_r &&
-                      !load_open_r && !tile_pop;
+  // next_buf_r. Its preload job starts once the ACC can take it, which may
+  // be while rows of the job before it are still written. Rows are reported
+  // in job order, and each job knows the count at which its rows begin.
+  assign tile_pop     = issue && tile_start;
+  assign tile_drop    = i_tile_valid && !tile_pop &&
+                        ((i_step_valid && i_step.first && start && (i_tile.tag != i_step.desc.tag)) ||
+                         (!i_step_valid && i_seq_idle));
+  assign o_tile_pop   = tile_pop || tile_drop;
+  assign load_here    = tile_start ? head_loaded_r : load_open_r;
+  assign load_base    = tile_start ? head_base_r : open_base_r;
+  assign rows_pending = (loaded_total_r != jobs_rows_r);
+  assign load_start   = i_tile_valid && i_tile.preload && !head_loaded_r && !o_tile_pop &&
+                        i_load_ready && !load_start_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_loaded_r <= 1'b0;
-      load_busy_r   <= 1'b0;
-      load_open_r   <= 1'b0;
-      load_start_r  <= 1'b0;
+      head_loaded_r  <= 1'b0;
+      load_open_r    <= 1'b0;
+      load_start_r   <= 1'b0;
+      jobs_rows_r    <= '0;
+      loaded_total_r <= '0;
     end else begin
       load_start_r <= load_start;
-      if (tile_pop) begin
+      if (o_tile_pop) begin
         head_loaded_r <= 1'b0;
       end else if (load_start) begin
         head_loaded_r <= 1'b1;
       end
       if (load_start) begin
-        load_busy_r <= 1'b1;
-      end else if (i_load_row && (loaded_r + row_cnt_t'(1) == load_rows_r)) begin
-        load_busy_r <= 1'b0;
+        jobs_rows_r <= jobs_rows_r + load_cnt_t'(i_tile.rows);
+      end
+      if (i_load_row) begin
+        loaded_total_r <= loaded_total_r + load_cnt_t'(1);
       end
       if (issue && i_step.first && last_row) begin
         load_open_r <= 1'b0;
@@ -256,12 +276,13 @@ module cpr_mpa_issue
 
   always_ff @(posedge i_clk) begin
     if (load_start) begin
-      load_buf_r     <= next_buf_r;
-      load_rows_r    <= i_tile.rows;
-      loaded_r       <= '0;
-      load_addr_r    <= i_tile.addr;
-    end else if (i_load_row) begin
-      loaded_r <= loaded_r + row_cnt_t'(1);
+      head_base_r <= jobs_rows_r;
+      load_buf_r  <= next_buf_r;
+      load_rows_r <= i_tile.rows;
+      load_addr_r <= i_tile.addr;
+    end
+    if (tile_pop) begin
+      open_base_r <= head_base_r;
     end
   end
 
@@ -270,7 +291,7 @@ module cpr_mpa_issue
     o_load.buf_sel   = load_buf_r;
     o_load.addr      = load_addr_r;
     o_load.rows      = load_rows_r;
-    o_load.free_rows = free_rows_r[load_buf_r];
+    o_load.free_rows = {free_rows_r[1], free_rows_r[0]};
   end
 
   // ==========================================================================
@@ -383,20 +404,20 @@ module cpr_mpa_issue
   a_tile_matches_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     tile_pop |-> i_tile_valid && i_tile.preload == i_step.desc.preload &&
-                 i_tile.rows == i_step.strm_rows);
+                 (!i_tile.preload || i_tile.rows == i_step.strm_rows));
 
   a_load_row_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load_row |-> rows_pending);
+
+  a_load_rows_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_load_row |-> load_busy_r && loaded_r < load_rows_r);
+    $signed(jobs_rows_r - loaded_total_r) >= 0 &&
+    $signed(jobs_rows_r - loaded_total_r) <= $signed(load_cnt_t'(2 * BLOCK)));
 
   a_preload_rows_loaded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue && i_step.first && i_step.desc.preload && !discard_r |->
-      row_cnt_t'(row_r) < loaded_r && load_buf_r == row_buf);
-
-  a_load_other_buffer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    load_busy_r && !load_open_r && tile_open_r |-> load_buf_r != tile_buf_r);
+      $signed(loaded_total_r - load_base) > $signed(load_cnt_t'(row_r)));
 
   a_wait_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rmw_wait_r < wait_t'(ACC_RMW_LATENCY));

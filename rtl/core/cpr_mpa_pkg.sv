@@ -47,6 +47,7 @@ package cpr_mpa_pkg;
   // One output tile, announced ahead of its K steps for the preload
   // ==========================================================================
   typedef struct packed {
+    tag_t     tag;
     logic     preload;
     gaddr_t   addr;
     row_cnt_t rows;

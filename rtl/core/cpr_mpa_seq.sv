@@ -156,7 +156,7 @@ module cpr_mpa_seq
   row_cnt_t  strm_tail_r;
   diag_run_t diag_stat_step_r;
 
-  assign seg_cur = seg_cfg_r[seg_r];
+  assign seg_cur = (seg_r == 2'd2) ? seg_cfg_r[2] : ((seg_r == 2'd1) ? seg_cfg_r[1] : seg_cfg_r[0]);
 
   always_ff @(posedge i_clk) begin
     if (setup_r) begin
@@ -225,6 +225,20 @@ module cpr_mpa_seq
 
   assign build = active_r && !setup_r && (!step_valid_r || i_step_ready) &&
                  ((k_r != '0) || !tile_valid_r || i_tile_ready);
+
+  // Tiles are announced one ahead of their first K step, so that the
+  // preload of a tile can start as soon as the tile before it starts. The
+  // first tile of a command is announced in the setup of its first segment.
+  // A command that an abort ends inside a tile leaves the announcement of
+  // the next tile behind, and the issue stage drops it.
+  logic     setup_first;
+  logic     setup_wait;
+  row_cnt_t first_rows;
+
+  assign setup_first = setup_r && (seg_r == '0);
+  assign setup_wait  = setup_first && tile_valid_r && !i_tile_ready;
+  assign first_rows  = seg_cur.in0_stat ? ((seg_cur.last == '0) ? seg_cur.tail : row_cnt_t'(BLOCK))
+                                        : ((m_last_r == '0) ? m_tail_r : row_cnt_t'(BLOCK));
   assign k_end = (k_r == k_last_r);
   assign stat_end = (stat_group_r == stat_last_r);
   assign strm_end = (strm_group_r == strm_last_r);
@@ -257,7 +271,7 @@ module cpr_mpa_seq
         abort_seen_r <= 1'b0;
       end else if (build) begin
         step_valid_r <= 1'b1;
-        if (k_r == '0) begin
+        if ((k_r == '0) && !tile_last) begin
           tile_valid_r <= 1'b1;
         end
         if (cmd_end) begin
@@ -269,7 +283,12 @@ module cpr_mpa_seq
           abort_seen_r <= 1'b1;
         end
       end else begin
-        setup_r <= 1'b0;
+        if (!setup_wait) begin
+          setup_r <= 1'b0;
+        end
+        if (setup_first && !setup_wait) begin
+          tile_valid_r <= 1'b1;
+        end
         if (active_r && i_abort) begin
           abort_seen_r <= 1'b1;
         end
@@ -382,10 +401,23 @@ module cpr_mpa_seq
       step_r.desc.diag      <= diag_clamped;
       step_r.desc.preload   <= preload_r;
     end
-    if (build && (k_r == '0)) begin
+    // The tile after the current one, or the first of the next segment,
+    // whose entry carries no preload because segments exclude the inits
+    if (setup_first && !setup_wait) begin
+      tile_r.tag     <= tag_r;
       tile_r.preload <= preload_r;
-      tile_r.addr    <= psum_addr_r;
-      tile_r.rows    <= strm_rows;
+      tile_r.addr    <= psum_base_r;
+      tile_r.rows    <= first_rows;
+    end else if (build && (k_r == '0)) begin
+      tile_r.tag     <= tag_r;
+      tile_r.preload <= preload_r && !seg_end;
+      if (!stat_end) begin
+        tile_r.addr <= psum_addr_r + psum_pitch_k_r;
+        tile_r.rows <= strm_rows;
+      end else begin
+        tile_r.addr <= psum_row_addr_r + psum_pitch_g_r;
+        tile_r.rows <= (strm_group_r + group_t'(1) == strm_last_r) ? strm_tail_r : row_cnt_t'(BLOCK);
+      end
     end
   end
 

@@ -84,14 +84,15 @@ package cpr_core_pkg;
   // ==========================================================================
   // MPA to ACC: partial-sum preload of the next tile of a buffer
   // ==========================================================================
-  // The ACC writes row r of the buffer once r is below free_rows, and
-  // reports each row it has written.
+  // The ACC takes a job when it is ready, writes row r of the job's buffer
+  // once r is below the buffer's free_rows, and reports each row written,
+  // in job order.
   typedef struct packed {
-    logic     start;
-    logic     buf_sel;
-    gaddr_t   addr;
-    row_cnt_t rows;
-    row_cnt_t free_rows;
+    logic                start;
+    logic                buf_sel;
+    gaddr_t              addr;
+    row_cnt_t            rows;
+    row_cnt_t [1:0]      free_rows;
   } acc_load_t;
 
   // ==========================================================================
