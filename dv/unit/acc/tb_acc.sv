@@ -47,6 +47,7 @@ module tb_acc;
   logic             ppa_busy;
   logic             gate_r;
   acc_load_t        load;
+  logic             load_ready;
   logic             load_row;
   gb_rd_req_t       load_rd_req;
   logic             load_rd_ready;
@@ -67,6 +68,7 @@ module tb_acc;
     .o_drain      (acc_drain),
     .i_drain_ready(acc_ready),
     .i_load       (load),
+    .o_load_ready (load_ready),
     .o_load_row   (load_row),
     .o_rd_req     (load_rd_req),
     .i_rd_ready   (load_rd_ready),
@@ -406,12 +408,13 @@ module tb_acc;
   // ==========================================================================
   // Preload jobs and the read port
   // ==========================================================================
-  // A job starts when the loader is idle and the tile before it in its
-  // buffer has had its last row driven. The read port takes requests at
-  // random and returns them in order after one to six cycles.
+  // A job starts when the loader is ready and the tile before it in its
+  // buffer has had its last row driven. Rows are reported in job order. The
+  // read port takes requests at random and returns them in order after one
+  // to six cycles.
   typedef struct {
-    gaddr_t addr;
-    int     due;
+    word_t data;
+    int    due;
   } read_t;
 
   logic   t_buf         [MAX_TILES];
@@ -421,7 +424,9 @@ module tb_acc;
   int     prev_same     [MAX_TILES];
   gaddr_t t_psum_addr   [MAX_TILES];
   int     load_queue    [$];
-  int     load_tile;
+  int     write_jobs    [$];
+  int     read_jobs     [$];
+  int     read_words_left;
   int     load_rows_total;
   read_t  read_queue    [$];
   int     last_due;
@@ -437,29 +442,29 @@ module tb_acc;
   endfunction
 
   initial begin
-    load      = '0;
-    load_tile = -1;
+    load = '0;
     forever begin
       @(posedge clk);
       load.start <= 1'b0;
       if (rst_n) begin
         if (load_row) begin
-          if (load_tile < 0) begin
+          if (write_jobs.size() == 0) begin
             report("preload row written without a job");
           end else begin
-            loaded_rows[load_tile]++;
+            loaded_rows[write_jobs[0]]++;
             load_rows_total++;
+            if (loaded_rows[write_jobs[0]] == t_rows[write_jobs[0]]) begin
+              void'(write_jobs.pop_front());
+            end
           end
         end
-        if (load_tile >= 0 && loaded_rows[load_tile] == t_rows[load_tile]) begin
-          load_tile = -1;
-        end
-        if (load_tile < 0 && load_queue.size() != 0 && !load_busy && !load.start) begin
+        if (load_queue.size() != 0 && load_ready && !load.start) begin
           int p;
           p = load_queue[0];
           if (prev_same[p] < 0 || t_final_driven[prev_same[p]]) begin
             void'(load_queue.pop_front());
-            load_tile         = p;
+            write_jobs.push_back(p);
+            read_jobs.push_back(p);
             t_load_started[p] = 1'b1;
             load.start   <= 1'b1;
             load.buf_sel <= t_buf[p];
@@ -467,7 +472,8 @@ module tb_acc;
             load.rows    <= row_cnt_t'(t_rows[p]);
           end
         end
-        load.free_rows <= row_cnt_t'(free_rows[(load_tile >= 0) ? t_buf[load_tile] : 0]);
+        load.free_rows[0] <= row_cnt_t'(free_rows[0]);
+        load.free_rows[1] <= row_cnt_t'(free_rows[1]);
       end
     end
   end
@@ -480,24 +486,35 @@ module tb_acc;
         load_rd_rsp   <= '0;
       end else begin
         if (load_rd_req.valid && load_rd_ready) begin
-          int due;
+          int    due;
+          word_t data;
           due = cycle + int'($urandom_range(1, 6));
           if (due <= last_due) begin
             due = last_due + 1;
           end
           last_due = due;
-          read_queue.push_back('{addr: load_rd_req.addr, due: due});
+          data = 'x;
+          if (read_jobs.size() == 0) begin
+            report("preload read without a job");
+          end else begin
+            if (read_words_left == 0) begin
+              read_words_left = t_rows[read_jobs[0]] * FI32_ROW_WORDS;
+            end
+            data = psum_word(read_jobs[0],
+                             int'(gaddr_t'(load_rd_req.addr - t_psum_addr[read_jobs[0]])));
+            read_words_left--;
+            if (read_words_left == 0) begin
+              void'(read_jobs.pop_front());
+            end
+          end
+          read_queue.push_back('{data: data, due: due});
         end
         load_rd_rsp.valid <= 1'b0;
         if (read_queue.size() != 0 && read_queue[0].due <= cycle) begin
           read_t head;
           head = read_queue.pop_front();
-          if (load_tile < 0) begin
-            report("preload read data without a job");
-          end else begin
-            load_rd_rsp.valid <= 1'b1;
-            load_rd_rsp.data  <= psum_word(load_tile, int'(gaddr_t'(head.addr - t_psum_addr[load_tile])));
-          end
+          load_rd_rsp.valid <= 1'b1;
+          load_rd_rsp.data  <= head.data;
         end
         load_rd_ready <= random_mode ? ($urandom_range(0, 99) < 80) : 1'b1;
       end
@@ -731,7 +748,9 @@ module tb_acc;
     drain_tiles.delete();
     load_queue.delete();
     read_queue.delete();
-    load_tile = -1;
+    write_jobs.delete();
+    read_jobs.delete();
+    read_words_left = 0;
     expect_writes.delete();
     expect_events.delete();
     done_times.delete();
@@ -771,6 +790,7 @@ module tb_acc;
     free_rows[1]      = BLOCK;
     row               = '0;
     load_rows_total   = 0;
+    read_words_left   = 0;
     last_due          = 0;
     rst_n             = 1'b0;
     load_vectors();

@@ -250,6 +250,8 @@ module tb_core;
   // Each row leaving the MPA is recomputed here from the gbuf image, in the
   // order the tile loops define.
   int     cur_cmd;
+  int     cur_seg;
+  int     cur_n_base;
   int     cur_i;
   int     cur_j;
   int     cur_k;
@@ -300,8 +302,22 @@ module tb_core;
     return int'(signed'(w[r*8+:8]));
   endfunction
 
+  // Causal diagonal of tile (i, j), clamped as the descriptor carries it
+  function automatic int tile_diag(cmd_mm_t c, bit in0_stat, int ti, int tj);
+    int m0;
+    int n0;
+    int d;
+    m0 = (in0_stat ? tj : ti) * BLOCK;
+    n0 = (in0_stat ? ti : tj) * BLOCK;
+    d  = (int'(c.init_a) + m0) - (int'(c.init_b) + n0);
+    if (d > int'(BLOCK) - 1) d = int'(BLOCK) - 1;
+    if (d < -int'(BLOCK)) d = -int'(BLOCK);
+    return d;
+  endfunction
+
   task automatic check_row(mac_row_t row);
     cmd_mm_t c;
+    mm_seg_t g;
     bit      in0_stat;
     int      stat_rows;
     int      strm_rows;
@@ -317,6 +333,9 @@ module tb_core;
     int      s_exp;
     int      dot;
     bit      bad;
+    bit      last_of_cmd;
+    bit [5:0] fields_bad;
+    diag_t   want_diag;
 
     if (cur_cmd >= num_accepted) begin
       $display("ERROR tb_core: MAC row after the last command");
@@ -324,9 +343,10 @@ module tb_core;
       return;
     end
     c         = cmd_mm_t'(cmds[cur_cmd]);
-    in0_stat  = c.seg[0].in0_stationary;
-    stat_rows = in0_stat ? int'(c.m) : int'(c.seg[0].n);
-    strm_rows = in0_stat ? int'(c.seg[0].n) : int'(c.m);
+    g         = c.seg[cur_seg];
+    in0_stat  = g.in0_stationary;
+    stat_rows = in0_stat ? int'(c.m) : int'(g.n);
+    strm_rows = in0_stat ? int'(g.n) : int'(c.m);
     stat_fmt  = in0_stat ? c.in0_fmt : c.in1_fmt;
     strm_fmt  = in0_stat ? c.in1_fmt : c.in0_fmt;
     ni        = (strm_rows + BLOCK - 1) / BLOCK;
@@ -335,13 +355,14 @@ module tb_core;
     nl        = group_rows(stat_rows, cur_j);
     if (in0_stat) begin
       stat_addr = gaddr_t'(int'(c.in0_base) + cur_j * int'(c.in0_pitch_g) + cur_k * int'(c.in0_pitch_k));
-      strm_addr = gaddr_t'(int'(c.seg[0].in1_base) + cur_i * int'(c.in1_pitch_g) + cur_k * int'(c.in1_pitch_k));
+      strm_addr = gaddr_t'(int'(g.in1_base) + cur_i * int'(c.in1_pitch_g) + cur_k * int'(c.in1_pitch_k));
     end else begin
-      stat_addr = gaddr_t'(int'(c.seg[0].in1_base) + cur_j * int'(c.in1_pitch_g) + cur_k * int'(c.in1_pitch_k));
+      stat_addr = gaddr_t'(int'(g.in1_base) + cur_j * int'(c.in1_pitch_g) + cur_k * int'(c.in1_pitch_k));
       strm_addr = gaddr_t'(int'(c.in0_base) + cur_i * int'(c.in0_pitch_g) + cur_k * int'(c.in0_pitch_k));
     end
-    out_addr = gaddr_t'(int'(c.seg[0].out_base) + cur_i * int'(c.out_pitch_g) + cur_j * int'(c.out_pitch_k));
+    out_addr = gaddr_t'(int'(g.out_base) + cur_i * int'(c.out_pitch_g) + cur_j * int'(c.out_pitch_k));
 
+    last_of_cmd = (cur_i == ni - 1 && cur_j == nj - 1 && cur_seg == int'(c.nseg_m1));
     bad = 1'b0;
     if (int'(row.row) != cur_r || row.first != (cur_k == 0) || row.last != (cur_k == int'(c.k) - 1)) begin
       bad = 1'b1;
@@ -366,10 +387,29 @@ module tb_core;
       if (row.desc.tag != tag_t'(cur_cmd) || row.desc.fmt != c.out_fmt ||
           row.desc.masked != c.out_masked || row.desc.out_addr != out_addr ||
           int'(row.desc.rows) != nr || int'(row.desc.lanes) != nl ||
-          (abort_cycle == 0 && row.desc.last_tile != (cur_i == ni - 1 && cur_j == nj - 1)) ||
-          (cur_i == ni - 1 && cur_j == nj - 1 && !row.desc.last_tile)) begin
+          (abort_cycle == 0 && row.desc.last_tile != last_of_cmd) ||
+          (last_of_cmd && !row.desc.last_tile)) begin
         $display("ERROR tb_core: tile descriptor mismatch cmd %0d tile (%0d,%0d)", cur_cmd, cur_i,
                  cur_j);
+        errors++;
+      end
+      // Segment, position and init fields for the PPA and the ACC
+      fields_bad[0] = int'(row.desc.seg) != cur_seg;
+      fields_bad[1] = row.desc.in0_stat != in0_stat || row.desc.rotary != g.rotary;
+      fields_bad[2] = int'(row.desc.m_tile) != (in0_stat ? cur_j : cur_i) ||
+                      int'(row.desc.n_tile) != (in0_stat ? cur_i : cur_j);
+      fields_bad[3] = int'(row.desc.n_base) != cur_n_base;
+      fields_bad[4] = row.desc.causal != (c.init == INIT_CAUSAL) ||
+                      row.desc.preload != (c.init == INIT_PSUM);
+      want_diag = diag_t'(tile_diag(c, in0_stat, cur_i, cur_j));
+      fields_bad[5] = c.init == INIT_CAUSAL && row.desc.diag != want_diag;
+      if (fields_bad != '0) begin
+        $display(
+          "ERROR tb_core: fields %b wrong on cmd %0d seg %0d tile (%0d,%0d): seg %0d in0_stat %0d m_tile %0d n_tile %0d n_base %0d causal %0d diag %0d (%0d) preload %0d",
+          fields_bad, cur_cmd, cur_seg, cur_i, cur_j, row.desc.seg, row.desc.in0_stat,
+          row.desc.m_tile, row.desc.n_tile, row.desc.n_base, row.desc.causal,
+          $signed({row.desc.diag[DIAG_W-1], row.desc.diag}), $signed({want_diag[DIAG_W-1], want_diag}),
+          row.desc.preload);
         errors++;
       end
     end
@@ -430,9 +470,16 @@ module tb_core;
           cur_j = 0;
           cur_i++;
         end
-        if (tile_last || tile_close) begin
+        if (cur_i == ni) begin
           cur_i = 0;
-          cur_j = 0;
+          cur_n_base += int'(g.n);
+          cur_seg++;
+        end
+        if (tile_last || tile_close) begin
+          cur_i      = 0;
+          cur_j      = 0;
+          cur_seg    = 0;
+          cur_n_base = 0;
           cur_cmd++;
         end
       end
@@ -507,6 +554,8 @@ module tb_core;
     rows_checked = 0;
     num_complete = 0;
     cur_cmd      = 0;
+    cur_seg      = 0;
+    cur_n_base   = 0;
     cur_i        = 0;
     cur_j        = 0;
     cur_k        = 0;
@@ -544,8 +593,15 @@ module tb_core;
     join_none
 
     // Commands in order, with random gaps. Under abort the queue is dropped.
+    // Valid drops only for a gap, because two assignments to it in one time
+    // step left it low in one simulator
     for (int n = 0; n < num_cmds && !abort; n++) begin
-      repeat ($urandom_range(issue_gap_max)) @(posedge clk);
+      int gap;
+      gap = int'($urandom_range(issue_gap_max));
+      if (gap != 0) begin
+        issue_valid <= 1'b0;
+        repeat (gap) @(posedge clk);
+      end
       issue_valid <= 1'b1;
       issue.tag   <= tag_t'(n);
       issue.cmd   <= cmds[n];
@@ -554,8 +610,8 @@ module tb_core;
       if (issue_ready && issue_valid) begin
         num_accepted++;
       end
-      issue_valid <= 1'b0;
     end
+    issue_valid <= 1'b0;
 
     start = cycle;
     while (num_complete < num_accepted && cycle - start < longint'(timeout_cycles)) begin
@@ -606,7 +662,8 @@ module tb_core;
         end
       end
     end
-    if (cur_cmd != num_accepted || cur_i != 0 || cur_j != 0 || cur_k != 0 || cur_r != 0) begin
+    if (cur_cmd != num_accepted || cur_seg != 0 || cur_i != 0 || cur_j != 0 || cur_k != 0 ||
+        cur_r != 0) begin
       $display("ERROR tb_core: MAC rows stopped at cmd %0d i %0d j %0d k %0d row %0d", cur_cmd,
                cur_i, cur_j, cur_k, cur_r);
       errors++;
