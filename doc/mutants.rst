@@ -309,14 +309,6 @@ the same row.
      - ``test-unit-core-r8_in0s_8x8``
      - ci
      - killed
-   * - M05
-     - core
-     - ``cpr_mpa_seq.sv:56``
-     - control
-     - stuck-at
-     - ``test-unit-core-r8_in0s_8x8``
-     - ci
-     - killed
    * - M06
      - csr
      - ``cpr_csr.sv:184``
@@ -517,6 +509,10 @@ M12. M29 (``o_active`` of the row walker held low) is not yet analysed.
 
 Row M33 (``cpr_acc_lane.sv:148``, ``big_exp`` held at zero) replaced M19 and
 is killed by ``test-unit-acc`` (make mutants).
+
+Row M05 (``cpr_mpa_seq.sv:56``, ``in0_last_group`` held at zero) was removed
+because its line is gone. The sequencer now chooses the operand roles in the
+setup of each segment.
 
 Two rows of the second draw were removed because their copies did not build:
 ``cpr_ppa.sv:106`` (``mode_r <= '0``) and ``cpr_cmd_issue.sv:282``
