@@ -259,7 +259,8 @@ job. The opcodes are listed below.
    0x00    (invalid)  none           Always malformed
    0x01    JOB        command        yes
    0x02    DMA        DMA            yes
-   0x03    TMATMUL    core           yes, zero init, MXINT8/FI32/no output
+   0x03    TMATMUL    core           yes, all inits and segments,
+                                     MXINT8/FI32/no output
    0x04    POST       core (PPA)     no, rejected as unsupported
    0x05    REDUCE     core (PPA)     no, rejected as unsupported
    0x06    TMU        tensor unit    yes
@@ -458,6 +459,15 @@ init_base + i x init_b + j x init_a, on the output's grid and orientation,
 with the FI32 tile layout (4.1). Its values must be normalized (3.2), or
 the mask code, which stays the mask code. The first K block is added to it
 by the add rule.
+
+The partial sum of a tile is read on the core's PPA read port, one word a
+cycle when no post-processing operand takes the port, while the tile before
+it computes, and is written into the accumulator buffer behind the drain of
+that buffer. The 4 x 32 words of a full tile must be written within the
+32 x K cycles of the tile before it, less some 10 cycles of drain start and
+read latency, so a TMATMUL with the partial-sum init runs at the
+streamed-row rate of one without from K = 5 on (make test-unit-core, case
+core_preload_rate).
 
 The checks below make a TMATMUL malformed: a field out of range, a core not
 present, a reserved code (init 3, out_fmt 3, function above 4, combine 3), a

@@ -36,8 +36,7 @@ command that needs them as unsupported (error cause 4), which aborts the job.
    * - Region scoreboard
      - Not built. Programs separate every gbuf hazard with a FENCE. The
        decoder computes the region sets, and its unit test checks them.
-   * - TMATMUL segments 2 and 3, causal-mask and partial-sum init, bias,
-       rescale, rotary, function and combine stages
+   * - TMATMUL bias, rescale, rotary, function and combine stages
      - Decoded and rejected as unsupported.
    * - Decoder-layer run, MAC-utilization and decode-step performance runs
      - Not written. They need POST, REDUCE and the scoreboard.
@@ -61,11 +60,18 @@ The tests below run in ``make test`` and fail.
        which shows that the drain is hidden at K = 2.
    * - Init, segment and post-processing cases listed in PP_XFAIL of the
        Makefile (test-top, test-top-sim2, test-reduced)
-     - The design does not build the causal and partial-sum inits, the
-       second and third segments, the bias, rescale, rotary and combine
-       stages or POST yet. A TMATMUL with the causal init is not rejected
-       as unsupported either: no error is logged and the job does not end,
-       so the case stops at its cycle watchdog.
+     - The design does not build the bias, rescale, rotary and combine
+       stages or POST yet. pp_causal_diagonal, whose second TMATMUL uses a
+       bias and is rejected as unsupported, stops at its cycle watchdog with
+       no error logged. The cause has not been found yet.
+   * - core_preload_k4 (test-unit-core)
+     - The partial-sum preload at K = 4 reaches 0.8414 streamed rows a
+       cycle against 0.99. Its transfer of 128 words and some 22 cycles of
+       drain start and latency exceed the 32 x 4 + 12 cycles before the
+       lanes of the tile's own first K step take the buffer's write port,
+       and the lanes win that port. Passing the last rows from the loader
+       straight into the first K step would hide the preload from K = 4.
+       K = 5 and K = 6 reach 1.0000 (core_preload_rate and a probe).
 
 3 Targets Missed or Not Measured
 ================================
@@ -120,6 +126,12 @@ helpers' probes, and are open.
 
    * - Item
      - Reason
+   * - Partial-sum preload on the PPA read port
+     - The preload shares the PPA's read port, where the PPA goes first.
+       Bias, rescale and combine operands read by the PPA add their words
+       to the 128 of a preloaded tile, so the K from which the preload is
+       hidden rises with them. Not measured, because those stages are not
+       built.
    * - FI32 output at K = 2
      - The PPA writes 128 words a tile on one port against 64 cycles of
        compute, so the array runs at 0.59 rows a cycle. The specification
