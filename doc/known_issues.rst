@@ -61,9 +61,12 @@ The tests below run in ``make test`` and fail.
    * - Init, segment and post-processing cases listed in PP_XFAIL of the
        Makefile (test-top, test-top-sim2, test-reduced)
      - The design does not build the bias, rescale, rotary and combine
-       stages or POST yet. pp_causal_diagonal, whose second TMATMUL uses a
-       bias and is rejected as unsupported, stops at its cycle watchdog with
-       no error logged. The cause has not been found yet.
+       stages or POST yet. pp_causal_diagonal, seg_two and pp_bias, each
+       with a TMATMUL that uses a bias and is rejected as unsupported, stop
+       at their cycle watchdog with no job ended and no error logged. In
+       pp_bias the first TMATMUL already uses a bias, so no TMATMUL reaches
+       a core before the stop. The cause has not been found. No other
+       top-level case has an unsupported command.
    * - core_preload_k4 (test-unit-core)
      - The partial-sum preload at K = 4 reaches 0.8414 streamed rows a
        cycle against 0.99. Its transfer of 128 words and some 22 cycles of
