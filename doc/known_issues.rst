@@ -31,8 +31,7 @@ command that needs them as unsupported (error cause 4), which aborts the job.
      - Engines 3, 4 and 6 + 2c are not connected and read zero. Engine
        5 + 2c counts the array and the PPA of core c together, because
        cpr_core reports one busy and stall pair.
-   * - TMATMUL segments 2 and 3, causal-mask and partial-sum init, bias,
-       rescale, rotary, function and combine stages
+   * - TMATMUL bias, rescale, rotary, function and combine stages
      - Decoded and rejected as unsupported.
    * - Decoder-layer run, MAC-utilization and decode-step performance runs
      - Not written. They need POST, REDUCE and the table engine.
@@ -54,6 +53,23 @@ The tests below run in ``make test`` and fail.
        read ports give 64 words in 32 cycles, so the rate cannot pass 0.97
        with one-word ports. Its MXINT8 x MXINT4 command reaches 1.0000,
        which shows that the drain is hidden at K = 2.
+   * - Init, segment and post-processing cases listed in PP_XFAIL of the
+       Makefile (test-top, test-top-sim2, test-reduced)
+     - The design does not build the bias, rescale, rotary and combine
+       stages or POST yet. pp_causal_diagonal, seg_two and pp_bias, each
+       with a TMATMUL that uses a bias and is rejected as unsupported, stop
+       at their cycle watchdog with no job ended and no error logged. In
+       pp_bias the first TMATMUL already uses a bias, so no TMATMUL reaches
+       a core before the stop. The cause has not been found. No other
+       top-level case has an unsupported command.
+   * - core_preload_k4 (test-unit-core)
+     - The partial-sum preload at K = 4 reaches 0.8414 streamed rows a
+       cycle against 0.99. Its transfer of 128 words and some 22 cycles of
+       drain start and latency exceed the 32 x 4 + 12 cycles before the
+       lanes of the tile's own first K step take the buffer's write port,
+       and the lanes win that port. Passing the last rows from the loader
+       straight into the first K step would hide the preload from K = 4.
+       K = 5 and K = 6 reach 1.0000 (core_preload_rate and a probe).
 
 3 Targets Missed or Not Measured
 ================================
@@ -112,6 +128,12 @@ helpers' probes, and are open.
 
    * - Item
      - Reason
+   * - Partial-sum preload on the PPA read port
+     - The preload shares the PPA's read port, where the PPA goes first.
+       Bias, rescale and combine operands read by the PPA add their words
+       to the 128 of a preloaded tile, so the K from which the preload is
+       hidden rises with them. Not measured, because those stages are not
+       built.
    * - FI32 output at K = 2
      - The PPA writes 128 words a tile on one port against 64 cycles of
        compute, so the array runs at 0.59 rows a cycle. The specification
