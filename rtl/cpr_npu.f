@@ -5,6 +5,7 @@ rtl/pkg/cpr_pkg.sv
 rtl/pkg/cpr_cmd_pkg.sv
 rtl/pkg/cpr_core_pkg.sv
 rtl/core/cpr_mpa_pkg.sv
+rtl/core/cpr_ppa_pkg.sv
 rtl/mem/cpr_dma_pkg.sv
 rtl/common/cpr_fifo.sv
 rtl/common/cpr_ram_1r1w.sv
@@ -21,7 +22,14 @@ rtl/core/cpr_mpa_seq.sv
 rtl/core/cpr_mpa_stat.sv
 rtl/core/cpr_mpa_stream.sv
 rtl/core/cpr_ppa.sv
+rtl/core/cpr_ppa_fetch.sv
+rtl/core/cpr_ppa_fi32_add.sv
+rtl/core/cpr_ppa_fi32_mul.sv
+rtl/core/cpr_ppa_fi32_round.sv
+rtl/core/cpr_ppa_in.sv
+rtl/core/cpr_ppa_lane.sv
 rtl/core/cpr_ppa_requant.sv
+rtl/core/cpr_ppa_stream.sv
 rtl/core/cpr_ppa_wrq.sv
 rtl/ctrl/cpr_cmd.sv
 rtl/ctrl/cpr_cmd_buf.sv

@@ -5,6 +5,7 @@ module cpr_core
   import cpr_pkg::*;
   import cpr_cmd_pkg::*;
   import cpr_core_pkg::*;
+  import cpr_ppa_pkg::*;
 (
   input logic i_clk,
   input logic i_rst_n,
@@ -39,6 +40,20 @@ module cpr_core
 );
 
   // ==========================================================================
+  // Command routing
+  // ==========================================================================
+  // The PPA takes every command in issue order. A TMATMUL also needs the
+  // MPA, and POST runs in the PPA alone.
+  logic is_tmatmul;
+  logic mpa_ready;
+  logic ppa_cmd_ready;
+  logic take;
+
+  assign is_tmatmul    = (i_issue.cmd[7:0] == OP_TMATMUL);
+  assign o_issue_ready = ppa_cmd_ready && !i_abort && (!is_tmatmul || mpa_ready);
+  assign take          = i_issue_valid && o_issue_ready;
+
+  // ==========================================================================
   // Matrix processing array
   // ==========================================================================
   mac_row_t       mac_row;
@@ -50,9 +65,9 @@ module cpr_core
   cpr_mpa u_mpa (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
-    .i_issue_valid(i_issue_valid),
+    .i_issue_valid(take && is_tmatmul),
     .i_issue      (i_issue),
-    .o_issue_ready(o_issue_ready),
+    .o_issue_ready(mpa_ready),
     .i_abort      (i_abort),
     .o_rd_req     (o_opa_rd_req),
     .i_rd_ready   (i_opa_rd_ready),
@@ -88,6 +103,10 @@ module cpr_core
   cpr_ppa u_ppa (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
+    .i_cmd_valid  (take),
+    .i_cmd        ('{tag: i_issue.tag, cmd: i_issue.cmd}),
+    .o_cmd_ready  (ppa_cmd_ready),
+    .i_abort      (i_abort),
     .i_drain      (drain),
     .o_drain_ready(drain_ready),
     .o_wr_req     (o_ppa_wr_req),

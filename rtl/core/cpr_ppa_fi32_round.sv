@@ -121,7 +121,10 @@ module cpr_ppa_fi32_round
   // The value is first placed FRAC_W bits up, so that every shift is a
   // right shift. Bit 0 of the shifted vector is the guard.
   logic signed [WIN_W-1:0] wide;
+  // Bits above the window are redundant sign bits
+  /* verilator lint_off UNUSEDSIGNAL */
   logic signed [WIN_W-1:0] shifted;
+  /* verilator lint_on UNUSEDSIGNAL */
   shift_t                amount;
   frac_t                 trunc3_r;
   logic                  guard3_r;

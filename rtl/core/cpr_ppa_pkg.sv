@@ -22,7 +22,17 @@ package cpr_ppa_pkg;
   localparam int unsigned ROUND_LAT = 4;
   localparam int unsigned ADD_LAT   = 4 + ROUND_LAT;
   localparam int unsigned MUL_LAT   = 2 + ROUND_LAT;
-  localparam int unsigned LANE_LAT  = 2 * ADD_LAT + MUL_LAT;
+  localparam int unsigned COMB_AT   = ADD_LAT + MUL_LAT;
+  localparam int unsigned COMB_LAT  = 3 + ADD_LAT;
+  localparam int unsigned LANE_LAT  = COMB_AT + COMB_LAT;
+
+  // Rotary and combine share one multiplier and adder a lane
+  typedef enum logic [1:0] {
+    COMB_MODE_NONE = 2'd0,
+    COMB_MODE_MUL  = 2'd1,
+    COMB_MODE_ADD  = 2'd2,
+    COMB_MODE_ROT  = 2'd3
+  } comb_mode_e;
 
   // Rescale operand of a command without rescale
   localparam fi32_t FI32_ONE = '{exp: 8'sd0, frac: 24'sd1};
@@ -35,14 +45,15 @@ package cpr_ppa_pkg;
   localparam int unsigned VEC_WORDS   = FI32_ROW_WORDS + 1;
   localparam int unsigned VEC_VALUES  = VEC_WORDS * FI32_PER_WORD;
   localparam int unsigned VOFS_W      = (FI32_PER_WORD > 1) ? $clog2(FI32_PER_WORD) : 1;
-  localparam int unsigned HDR_READS   = 2 * VEC_WORDS + 2;
+  localparam int unsigned HDR_READS   = 2 * VEC_WORDS;
   localparam int unsigned HDR_IDX_W   = $clog2(HDR_READS);
-  localparam int unsigned HDR_CMB_EXP = 2 * VEC_WORDS;
-  localparam int unsigned HDR_IN_EXP  = 2 * VEC_WORDS + 1;
   // Words of POST input that one drain beat takes
   localparam int unsigned IN_BEAT_WORDS = DRAIN_LANES / FI32_PER_WORD;
-  localparam int unsigned IN_FIFO_DEPTH = 2 * FI32_ROW_WORDS + 2;
-  localparam int unsigned CMB_FIFO_DEPTH = 4;
+  localparam int unsigned IN_FIFO_DEPTH = 2 * FI32_ROW_WORDS;
+  localparam int unsigned AUX_FIFO_DEPTH = 6;
+  // Row reads: POST input exponent, input words, two auxiliary exponents
+  // and two auxiliary row words
+  localparam int unsigned ROW_STEPS   = 1 + FI32_ROW_WORDS + 4;
   localparam int unsigned RD_FLIGHT   = 8;
   localparam int unsigned CFG_DEPTH   = 4;
   localparam int unsigned IDX_W       = 16;
@@ -50,18 +61,33 @@ package cpr_ppa_pkg;
   typedef logic [IDX_W-1:0] vidx_t;
   typedef logic [VOFS_W-1:0] vofs_t;
 
+  localparam int unsigned TAG_IDX_W = (HDR_IDX_W > BLOCK_W) ? HDR_IDX_W : BLOCK_W;
+  localparam int unsigned CMD_ID_W  = 2;
+
+  typedef logic [CMD_ID_W-1:0] cmd_id_t;
+
   // Read destinations
   typedef enum logic [1:0] {
     DEST_HDR = 2'd0,
     DEST_IN  = 2'd1,
-    DEST_CMB = 2'd2
+    DEST_AUX = 2'd2
   } rd_dest_e;
 
+  // sel is the record slot of a header word, or the exponent latch of an
+  // auxiliary word (cos or combine 0, sin 1). index is the header word, or
+  // the exponent byte of a row word.
   typedef struct packed {
     rd_dest_e             dest;
-    logic                 slot;
-    logic [HDR_IDX_W-1:0] index;
+    logic                 sel;
+    logic                 is_exp;
+    logic [TAG_IDX_W-1:0] index;
   } rd_tag_t;
+
+  // Stream entry: a row word with its exponent byte
+  typedef struct packed {
+    bexp_t exp;
+    word_t word;
+  } stream_t;
 
   // ==========================================================================
   // Command held by the PPA until its last tile
@@ -82,6 +108,7 @@ package cpr_ppa_pkg;
   } vec_sel_t;
 
   typedef struct packed {
+    cmd_id_t    id;
     logic       post;
     logic       last;
     tile_desc_t desc;
@@ -91,6 +118,7 @@ package cpr_ppa_pkg;
     vec_sel_t   bias;
     vec_sel_t   scale;
     combine_e   combine;
+    logic       rotary;
   } tile_rec_t;
 
   // Row fetch job of one tile
@@ -100,6 +128,11 @@ package cpr_ppa_pkg;
     gaddr_t   in_addr;
     logic     cmb;
     gaddr_t   cmb_addr;
+    logic     rotary;
+    gaddr_t   cos_addr;
+    gaddr_t   sin_addr;
+    row_idx_t rot_row;
+    gaddr_t   rot_pitch;
     row_cnt_t rows;
   } row_job_t;
 

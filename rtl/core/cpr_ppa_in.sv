@@ -1,0 +1,331 @@
+// ============================================================================
+// cpr_ppa_in.sv  PPA input stage: drain or POST beats and their operands
+// ============================================================================
+module cpr_ppa_in
+  import cpr_pkg::*;
+  import cpr_cmd_pkg::*;
+  import cpr_core_pkg::*;
+  import cpr_ppa_pkg::*;
+#(
+  localparam int unsigned IN_POP_W  = $clog2(IN_BEAT_WORDS + 1),
+  localparam int unsigned IN_CNT_W  = $clog2(IN_FIFO_DEPTH + 1),
+  localparam int unsigned AUX_CNT_W = $clog2(AUX_FIFO_DEPTH + 1)
+) (
+  input logic i_clk,
+  input logic i_rst_n,
+
+  // Accumulator drain
+  input  acc_drain_t i_drain,
+  output logic       o_drain_ready,
+
+  // Tile records
+  input  logic      i_rec_valid,
+  input  tile_rec_t i_rec,
+  input  word_t     i_rec_words[HDR_READS],
+  output logic      o_rec_pop,
+  output logic      o_close,
+  output cmd_id_t   o_close_id,
+
+  // Streams
+  input  stream_t                 i_in_head  [IN_BEAT_WORDS],
+  input  logic    [ IN_CNT_W-1:0] i_in_count,
+  output logic    [ IN_POP_W-1:0] o_in_pop,
+  input  stream_t                 i_aux_head [2],
+  input  logic    [AUX_CNT_W-1:0] i_aux_count,
+  output logic    [          1:0] o_aux_pop,
+
+  // Next beat, taken when the output has room for it
+  output beat_ctl_t o_next,
+  input  logic      i_room,
+
+  // Beat into the lanes
+  output beat_ctl_t                   o_beat,
+  output fi32_t     [DRAIN_LANES-1:0] o_value,
+  output fi32_t     [DRAIN_LANES-1:0] o_bias,
+  output logic                        o_negate,
+  output fi32_t     [DRAIN_LANES-1:0] o_scale,
+  output comb_mode_e                  o_comb_mode,
+  output elem_t     [DRAIN_LANES-1:0] o_comb_elem,
+  output bexp_t     [            1:0] o_comb_exp,
+
+  output logic o_busy
+);
+
+  localparam int unsigned LAST_BEAT = DRAIN_BEATS - 1;
+
+  typedef logic [DRAIN_BEAT_W-1:0] beat_idx_t;
+
+  // ==========================================================================
+  // Records of a closed command
+  // ==========================================================================
+  // The MPA closes an aborted TMATMUL on its tile in progress. Records
+  // already built for later tiles of the command are dropped here with the
+  // auxiliary rows fetched for them.
+  logic     skip_valid_r;
+  cmd_id_t  skip_id_r;
+  logic     skip_head;
+  logic     skip_busy_r;
+  logic [BLOCK_W+1:0] skip_left_r;
+  logic [1:0] skip_pop;
+  logic     skip_end;
+  logic     rec_ok;
+
+  assign skip_head = i_rec_valid && skip_valid_r && (i_rec.id == skip_id_r);
+  assign rec_ok    = i_rec_valid && !skip_head;
+
+  always_comb begin
+    skip_pop = '0;
+    if (skip_busy_r && skip_left_r != '0) begin
+      if (skip_left_r >= (BLOCK_W + 2)'(2) && i_aux_count >= AUX_CNT_W'(2)) begin
+        skip_pop = 2'd2;
+      end else if (i_aux_count != '0) begin
+        skip_pop = 2'd1;
+      end
+    end
+    skip_end = skip_busy_r && (skip_left_r == '0);
+  end
+
+  // ==========================================================================
+  // Next beat
+  // ==========================================================================
+  row_idx_t  post_row_r;
+  beat_idx_t post_beat_r;
+  logic      rot_gap_r;
+  logic      row_end;
+  logic      in_ok;
+  logic      aux_ok;
+  logic      ready_tm;
+  logic      accept;
+  beat_ctl_t next;
+
+  always_comb begin
+    next = '0;
+    if (i_rec.post) begin
+      next.row  = post_row_r;
+      next.beat = post_beat_r;
+      next.last = (row_cnt_t'(post_row_r) + row_cnt_t'(1) == i_rec.desc.rows) &&
+                  (post_beat_r == beat_idx_t'(LAST_BEAT));
+      next.desc = i_rec.desc;
+    end else begin
+      next.row  = i_drain.row;
+      next.beat = i_drain.beat;
+      next.last = i_drain.last;
+      next.desc = i_drain.desc;
+    end
+    row_end = (next.beat == beat_idx_t'(LAST_BEAT));
+
+    in_ok  = !i_rec.post ||
+             (i_rec.in_fi32 ? (i_in_count >= IN_CNT_W'(IN_BEAT_WORDS)) : (i_in_count != '0));
+    aux_ok = i_rec.rotary ? (i_aux_count >= AUX_CNT_W'(2)) :
+             (i_rec.combine != COMB_NONE) ? (i_aux_count != '0) : 1'b1;
+    ready_tm  = rec_ok && in_ok && aux_ok && !(i_rec.rotary && rot_gap_r);
+    next.valid = ready_tm && (i_rec.post || i_drain.valid);
+  end
+
+  assign o_next        = next;
+  assign accept        = next.valid && i_room;
+  assign o_drain_ready = i_rst_n && (!i_drain.valid || (!i_rec.post && ready_tm && i_room));
+  assign o_rec_pop     = (accept && next.last) || skip_end;
+  assign o_close       = accept && next.last && !i_rec.post && i_drain.desc.last_tile &&
+                         !i_rec.last;
+  assign o_close_id    = i_rec.id;
+
+  always_comb begin
+    o_in_pop = '0;
+    if (accept && i_rec.post) begin
+      if (i_rec.in_fi32) begin
+        o_in_pop = IN_POP_W'(IN_BEAT_WORDS);
+      end else if (row_end) begin
+        o_in_pop = IN_POP_W'(1);
+      end
+    end
+    o_aux_pop = skip_pop;
+    if (accept && row_end) begin
+      if (i_rec.rotary) begin
+        o_aux_pop = 2'd2;
+      end else if (i_rec.combine != COMB_NONE) begin
+        o_aux_pop = 2'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      post_row_r   <= '0;
+      post_beat_r  <= '0;
+      rot_gap_r    <= 1'b0;
+      skip_valid_r <= 1'b0;
+      skip_busy_r  <= 1'b0;
+    end else begin
+      rot_gap_r <= accept && i_rec.rotary;
+      if (accept && i_rec.post) begin
+        if (next.last) begin
+          post_row_r  <= '0;
+          post_beat_r <= '0;
+        end else if (row_end) begin
+          post_row_r  <= post_row_r + row_idx_t'(1);
+          post_beat_r <= '0;
+        end else begin
+          post_beat_r <= post_beat_r + beat_idx_t'(1);
+        end
+      end
+      if (o_close) begin
+        skip_valid_r <= 1'b1;
+        skip_id_r    <= i_rec.id;
+      end else if (i_rec_valid && !skip_head) begin
+        skip_valid_r <= 1'b0;
+      end
+      if (skip_end) begin
+        skip_busy_r <= 1'b0;
+      end else if (skip_head && !skip_busy_r) begin
+        skip_busy_r <= 1'b1;
+        skip_left_r <= (BLOCK_W + 2)'(i_rec.desc.rows) *
+                       (i_rec.rotary ? (BLOCK_W + 2)'(2) :
+                        (i_rec.combine != COMB_NONE) ? (BLOCK_W + 2)'(1) : '0);
+      end else if (skip_busy_r) begin
+        skip_left_r <= skip_left_r - (BLOCK_W + 2)'(skip_pop);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Values
+  // ==========================================================================
+  // An MX element enters as the FI32 fraction m at exponent E, which the
+  // bias adder normalizes. A masked tensor's -128 is the mask code.
+  fi32_t [DRAIN_LANES-1:0] value;
+
+  always_comb begin
+    for (int l = 0; l < DRAIN_LANES; l++) begin
+      int unsigned col;
+      elem_t       elem;
+      col  = int'(next.beat) * DRAIN_LANES + l;
+      elem = i_in_head[0].word[col*ELEM_W+:ELEM_W];
+      if (!i_rec.post) begin
+        value[l] = i_drain.value[l];
+      end else if (i_rec.in_fi32) begin
+        value[l] = i_in_head[l/FI32_PER_WORD].word[(l%FI32_PER_WORD)*FI32_W+:FI32_W];
+      end else begin
+        if (i_rec.in_masked && elem == -8'sd128) begin
+          value[l] = FI32_MASK;
+        end else begin
+          value[l] = '{exp: i_in_head[0].exp, frac: FRAC_W'(elem)};
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Bias and rescale operands
+  // ==========================================================================
+  fi32_t [VEC_VALUES-1:0] bias_vec;
+  fi32_t [VEC_VALUES-1:0] scale_vec;
+  fi32_t [DRAIN_LANES-1:0] bias;
+  fi32_t [DRAIN_LANES-1:0] scale;
+
+  function automatic fi32_t vec_pick(vec_sel_t sel, fi32_t [VEC_VALUES-1:0] vec, row_idx_t row,
+                                     beat_idx_t beat, int unsigned lane, fi32_t off);
+    int unsigned index;
+    index = sel.by_lane ? int'(sel.offset) + int'(beat) * DRAIN_LANES + lane
+                        : int'(sel.offset) + int'(row);
+    case (sel.mode)
+      VEC_OFF: return off;
+      VEC_IMM: return sel.imm;
+      default: return vec[index];
+    endcase
+  endfunction
+
+  always_comb begin
+    for (int w = 0; w < VEC_WORDS; w++) begin
+      for (int k = 0; k < FI32_PER_WORD; k++) begin
+        bias_vec[w*FI32_PER_WORD+k]  = i_rec_words[w][k*FI32_W+:FI32_W];
+        scale_vec[w*FI32_PER_WORD+k] = i_rec_words[VEC_WORDS+w][k*FI32_W+:FI32_W];
+      end
+    end
+    for (int l = 0; l < DRAIN_LANES; l++) begin
+      bias[l]  = vec_pick(i_rec.bias, bias_vec, next.row, next.beat, l, FI32_ZERO);
+      scale[l] = vec_pick(i_rec.scale, scale_vec, next.row, next.beat, l, FI32_ONE);
+    end
+  end
+
+  // ==========================================================================
+  // Rotary and combine operands
+  // ==========================================================================
+  // Rotary puts the cos element of each pair in the even lane and the sin
+  // element in the odd lane.
+  comb_mode_e              comb_mode;
+  elem_t [DRAIN_LANES-1:0] comb_elem;
+  bexp_t [            1:0] comb_exp;
+
+  always_comb begin
+    comb_mode = COMB_MODE_NONE;
+    if (i_rec.rotary) begin
+      comb_mode = COMB_MODE_ROT;
+    end else if (i_rec.combine == COMB_MUL) begin
+      comb_mode = COMB_MODE_MUL;
+    end else if (i_rec.combine == COMB_ADD) begin
+      comb_mode = COMB_MODE_ADD;
+    end
+    comb_exp[0] = i_aux_head[0].exp;
+    comb_exp[1] = i_aux_head[1].exp;
+    for (int l = 0; l < DRAIN_LANES; l++) begin
+      int unsigned col;
+      int unsigned even_col;
+      col      = int'(next.beat) * DRAIN_LANES + l;
+      even_col = col - (col % 2);
+      if (i_rec.rotary) begin
+        comb_elem[l] = i_aux_head[l%2].word[even_col*ELEM_W+:ELEM_W];
+      end else begin
+        comb_elem[l] = i_aux_head[0].word[col*ELEM_W+:ELEM_W];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Output registers
+  // ==========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_beat.valid <= 1'b0;
+    end else begin
+      o_beat.valid <= accept;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      o_beat.row  <= next.row;
+      o_beat.beat <= next.beat;
+      o_beat.last <= next.last;
+      o_beat.desc <= next.desc;
+    end
+    o_value     <= value;
+    o_bias      <= bias;
+    o_negate    <= i_rec.negate;
+    o_scale     <= scale;
+    o_comb_mode <= comb_mode;
+    o_comb_elem <= comb_elem;
+    o_comb_exp  <= comb_exp;
+  end
+
+  assign o_busy = skip_busy_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  // A drain tile belongs to the head record's command and has its size
+  a_drain_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accept && !i_rec.post |->
+      i_drain.desc.tag == i_rec.desc.tag && i_drain.desc.rows == i_rec.desc.rows &&
+      i_drain.desc.lanes == i_rec.desc.lanes &&
+      (i_drain.desc.fmt == OUT_NONE || i_drain.desc.out_addr == i_rec.desc.out_addr));
+
+  a_last_agrees :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accept && next.last && !i_rec.post |-> !i_rec.last || i_drain.desc.last_tile);
+
+  a_skip_no_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skip_busy_r |-> !accept);
+
+endmodule
