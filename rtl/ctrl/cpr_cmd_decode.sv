@@ -268,6 +268,7 @@ module cpr_cmd_decode
 
   always_comb begin
     logic         any_rotary;
+    logic         rotary_in0_stat;
     logic  [15:0] dma_row_words;
     logic  [15:0] tmu_src_size;
     logic  [15:0] tmu_dst_size;
@@ -282,6 +283,7 @@ module cpr_cmd_decode
     table_rd      = 1'b0;
     table_wr      = 1'b0;
     any_rotary    = 1'b0;
+    rotary_in0_stat = 1'b0;
     in_tile       = TILE_MX8;
 
     dma_row_words = (dma.row_bytes + 16'(WORD_BYTES - 1)) >> WORD_OFS_W;
@@ -327,6 +329,8 @@ module cpr_cmd_decode
       OP_TMATMUL: begin
         for (int s = 0; s < 3; s++) begin
           any_rotary = any_rotary || (seg_used[s] && mm.seg[s].rotary);
+          rotary_in0_stat = rotary_in0_stat ||
+                            (seg_used[s] && mm.seg[s].rotary && mm.seg[s].in0_stationary);
         end
         // Codes and ranges
         field_bad = (|mm.rsvd0) || mm.pp.rsvd || core_bad(mm.core) || (mm.nseg_m1 == 2'd3);
@@ -370,9 +374,10 @@ module cpr_cmd_decode
                                              mm.init_b, mm.init_a, TILE_FI32);
         end
 
+        // Rotary on a segment with IN0 stationary is rejected here until the
+        // malformed checks cover it, so that the PPA never runs it
         unsupported = (mm.init != INIT_ZERO) || (mm.func != FUNC_NONE) ||
-                      (mm.pp.bias_mode != VEC_OFF) || (mm.pp.scale_mode != VEC_OFF) ||
-                      (mm.pp.combine != COMB_NONE) || any_rotary || (mm.nseg_m1 != 2'd0);
+                      (mm.nseg_m1 != 2'd0) || rotary_in0_stat;
         table_rd = mm.func != FUNC_NONE;
 
         span[SPAN_IN0] = tensor_span(
@@ -492,7 +497,8 @@ module cpr_cmd_decode
               post.out_fmt)
           );
         end
-        unsupported = 1'b1;
+        // The table engine is not built
+        unsupported = post.table_load || (post.func != FUNC_NONE);
       end
 
       // ------------------------------------------------------------------

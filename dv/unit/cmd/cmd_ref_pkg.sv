@@ -252,6 +252,7 @@ package cmd_ref_pkg;
         int bias;
         int scale;
         bit rotary;
+        bit rotary_in0;
         nseg     = int'(fld(c, 0, 9, 2)) + 1;
         init     = int'(fld(c, 0, 11, 2));
         in0_kind = int'(fld(c, 0, 13, 1));
@@ -264,6 +265,7 @@ package cmd_ref_pkg;
         scale    = int'(fld(c, 1, 27, 2));
         combine  = int'(fld(c, 1, 29, 2));
         rotary   = 0;
+        rotary_in0 = 0;
         if (fld(c, 0, 8, 1) >= NUM_CORES) bad = 1;
         if (nseg == 4 || init == 3 || out_fmt == 3 || func > 4 || combine == 3) bad = 1;
         if (m < 1 || m > 4096 || k < 1 || k > 128) bad = 1;
@@ -273,6 +275,7 @@ package cmd_ref_pkg;
             n = int'(fld(c, 7 + 2 * s, 0, 13));
             if (n < 1 || n > 4096) bad = 1;
             if (fld(c, 7 + 2 * s, 14, 1) == 1) rotary = 1;
+            if (fld(c, 7 + 2 * s, 13, 2) == 3) rotary_in0 = 1;
           end else if (fld(c, 7 + 2 * s, 0, 32) != 0 || fld(c, 8 + 2 * s, 0, 32) != 0) begin
             bad = 1;
           end
@@ -281,8 +284,7 @@ package cmd_ref_pkg;
         if (vec_bad(bias, fld(c, 13, 0, 32)) || vec_bad(scale, fld(c, 14, 0, 32))) bad = 1;
         if ((rotary || combine != 0) && fld(c, 15, 0, 16) >= GBUF_WORDS) bad = 1;
         if (rotary && fld(c, 15, 16, 16) >= GBUF_WORDS) bad = 1;
-        unsup = init != 0 || func != 0 || bias != 0 || scale != 0 || combine != 0 || rotary ||
-                nseg != 1;
+        unsup = init != 0 || func != 0 || nseg != 1 || rotary_in0;
         if (!bad) begin
           e = tensor(fld(c, 2, 0, 16), m, k, fld(c, 3, 0, 16), fld(c, 2, 16, 16), in0_kind);
           bad |= e.bad;
@@ -352,7 +354,7 @@ package cmd_ref_pkg;
         blocks  = int'(fld(c, 1, 16, 8));
         out_fmt = int'(fld(c, 0, 12, 2));
         combine = int'(fld(c, 1, 29, 2));
-        unsup   = 1;
+        unsup   = fld(c, 0, 9, 1) == 1 || func != 0;
         if (fld(c, 0, 8, 1) >= NUM_CORES || func > 4) bad = 1;
         if (fld(c, 0, 9, 1) == 1) begin
           if (fld(c, 0, 8, 1) != 0 || func == 0 || fld(c, 2, 0, 16) >= GBUF_WORDS) bad = 1;
