@@ -637,6 +637,10 @@ module cpr_ppa
       o_release.tag
   ));
 
+  a_rotary_second_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rot_valid_r[COMB_AT] |-> !ctl_r[COMB_AT-1].valid);
+
   a_flow_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flow_r <= flow_t'(LANE_LAT + 1));
 

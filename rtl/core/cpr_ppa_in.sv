@@ -118,7 +118,9 @@ module cpr_ppa_in
              (i_rec.in_fi32 ? (i_in_count >= IN_CNT_W'(IN_BEAT_WORDS)) : (i_in_count != '0));
     aux_ok = i_rec.rotary ? (i_aux_count >= AUX_CNT_W'(2)) :
              (i_rec.combine != COMB_NONE) ? (i_aux_count != '0) : 1'b1;
-    ready_tm  = rec_ok && in_ok && aux_ok && !(i_rec.rotary && rot_gap_r);
+    // A rotary beat holds the lane multipliers for two cycles, so the cycle
+    // after it takes no beat of any kind
+    ready_tm  = rec_ok && in_ok && aux_ok && !rot_gap_r;
     next.valid = ready_tm && (i_rec.post || i_drain.valid);
   end
 
