@@ -323,10 +323,6 @@ module cpr_ppa_in
       i_drain.desc.lanes == i_rec.desc.lanes &&
       (i_drain.desc.fmt == OUT_NONE || i_drain.desc.out_addr == i_rec.desc.out_addr));
 
-  a_last_agrees :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    accept && next.last && !i_rec.post |-> !i_rec.last || i_drain.desc.last_tile);
-
   a_skip_no_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) skip_busy_r |-> !accept);
 

@@ -1,5 +1,7 @@
 rtl/pkg/cpr_pkg.sv
+rtl/pkg/cpr_cmd_pkg.sv
 rtl/pkg/cpr_core_pkg.sv
+rtl/core/cpr_ppa_pkg.sv
 rtl/common/cpr_fifo.sv
 rtl/common/cpr_ram_1r1w.sv
 dv/macro/fakeregfile_32x46.sv
@@ -9,5 +11,12 @@ rtl/core/cpr_acc_port.sv
 rtl/core/cpr_acc.sv
 rtl/core/cpr_ppa_wrq.sv
 rtl/core/cpr_ppa_requant.sv
+rtl/core/cpr_ppa_stream.sv
+rtl/core/cpr_ppa_fi32_round.sv
+rtl/core/cpr_ppa_fi32_add.sv
+rtl/core/cpr_ppa_fi32_mul.sv
+rtl/core/cpr_ppa_lane.sv
+rtl/core/cpr_ppa_fetch.sv
+rtl/core/cpr_ppa_in.sv
 rtl/core/cpr_ppa.sv
 dv/unit/acc/tb_acc.sv

@@ -4,7 +4,9 @@
 module tb_acc;
 
   import cpr_pkg::*;
+  import cpr_cmd_pkg::*;
   import cpr_core_pkg::*;
+  import cpr_ppa_pkg::*;
 
   // ==========================================================================
   // Settings
@@ -52,6 +54,10 @@ module tb_acc;
   logic             load_rd_ready;
   gb_rd_rsp_t       load_rd_rsp;
   logic             load_busy;
+  logic             cmd_valid;
+  ppa_cmd_t         cmd_data;
+  logic             cmd_ready;
+  ppa_cmd_t         cmd_queue       [$];
 
   initial begin
     clk = 1'b0;
@@ -77,6 +83,10 @@ module tb_acc;
   cpr_ppa u_ppa (
     .i_clk        (clk),
     .i_rst_n      (rst_n),
+    .i_cmd_valid  (cmd_valid),
+    .i_cmd        (cmd_data),
+    .o_cmd_ready  (cmd_ready),
+    .i_abort      (1'b0),
     .i_drain      (ppa_drain),
     .o_drain_ready(ppa_ready),
     .o_wr_req     (wr_req),
@@ -91,6 +101,33 @@ module tb_acc;
   );
 
   assign rd_rsp = '0;
+
+  // The PPA takes a TMATMUL command for each tile, one tile of rows by
+  // lanes at the tile's output address, so that its tile walker matches
+  // the drain
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_valid <= 1'b0;
+    end else if (!cmd_valid || cmd_ready) begin
+      cmd_valid <= cmd_queue.size() != 0;
+      if (cmd_queue.size() != 0) begin
+        cmd_data <= cmd_queue.pop_front();
+      end
+    end
+  end
+
+  function automatic ppa_cmd_t tile_command(int t);
+    cmd_mm_t c;
+    c               = '0;
+    c.opcode        = OP_TMATMUL;
+    c.m             = 13'(t_rows[t]);
+    c.k             = 8'd1;
+    c.out_fmt       = t_fmt[t];
+    c.out_masked    = t_masked[t];
+    c.seg[0].n      = 13'(t_lanes[t]);
+    c.seg[0].out_base = 16'(t_addr[t]);
+    return '{tag: t_tag[t], cmd: c};
+  endfunction
 
   // Random stalls between ACC and PPA. The gate stays open while the PPA
   // holds off a beat that it has seen, so the PPA sees a legal handshake.
@@ -337,6 +374,7 @@ module tb_acc;
       writes_total += queue_writes(t);
       t_writes_through[t] = writes_total;
       drain_tiles.push_back(t);
+      cmd_queue.push_back(tile_command(t));
       if (t_last[t] || t_close[t]) begin
         expect_events.push_back(t);
       end
@@ -729,6 +767,7 @@ module tb_acc;
       end
     end
     drain_tiles.delete();
+    cmd_queue.delete();
     load_queue.delete();
     read_queue.delete();
     load_tile = -1;

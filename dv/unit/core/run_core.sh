@@ -17,7 +17,7 @@ build_tb() {
   local name=$1
   shift
   # Unoptimized C++: the full-size build takes minutes instead of a quarter hour
-  verilator --binary --timing --assert -Wall -j 8 --Mdir "$build/obj_$name" -o tb \
+  verilator --binary --timing --assert -Wall -j "${VL_JOBS:-8}" --Mdir "$build/obj_$name" -o tb \
     -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
     --top-module tb_core -f dv/unit/core/core.f "$@" >"$build/build_$name.log" 2>&1 || {
     echo "FAIL   build $name, $build/build_$name.log"
