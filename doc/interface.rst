@@ -259,8 +259,8 @@ job. The opcodes are listed below.
    0x00    (invalid)  none           Always malformed
    0x01    JOB        command        yes
    0x02    DMA        DMA            yes
-   0x03    TMATMUL    core           yes, zero init, MXINT8/FI32/no output
-   0x04    POST       core (PPA)     no, rejected as unsupported
+   0x03    TMATMUL    core           yes, zero init, one segment, no function
+   0x04    POST       core (PPA)     yes, no table load, no function
    0x05    REDUCE     core (PPA)     no, rejected as unsupported
    0x06    TMU        tensor unit    yes
    0x07    SYNC       command        no, rejected as unsupported
@@ -515,6 +515,25 @@ stationary, where the output is blocked along N, and with init 0.
 
 **Rates.** The PPA takes 16 values a cycle through bias, rescale, function,
 combine and MXINT8 output, and eight a cycle with rotary or FI32 output.
+
+The vector words, combine rows and cos and sin rows come through the core's
+single PPA read port at one word a cycle, one tile ahead of the values that
+use them. The table below gives the reads of a full tile (BLOCK = 32) against
+the cycles the tile takes at the rates above. Vector slices count five words,
+since a slice that starts inside a word takes one word more. The partial-sum
+preload of the ACC shares the same port.
+
+.. table:: PPA reads of a full tile
+
+   ===============================  =====  ======  ==================
+   Command                          Reads  Cycles  Values a cycle
+   ===============================  =====  ======  ==================
+   TMATMUL, bias, rescale, combine  43     64      16
+   TMATMUL, bias, rescale, rotary   78     128     8
+   POST MXINT8, bias, rescale       43     64      16
+   POST MXINT8 with combine         76     64      13.5 (read-bound)
+   POST FI32 input                  138    128     7.4 (read-bound)
+   ===============================  =====  ======  ==================
 
 5.7 POST
 --------

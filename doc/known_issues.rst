@@ -23,9 +23,9 @@ command that needs them as unsupported (error cause 4), which aborts the job.
 
    * - Feature
      - State
-   * - POST, REDUCE and table load
-     - The PPA stages between input and requantization are pass-through
-       placeholders. cpr_lut and cpr_red do not exist.
+   * - REDUCE, table load and the function stage
+     - cpr_lut and cpr_red do not exist. A TMATMUL or POST with a
+       function, and a POST with table_load, are rejected as unsupported.
    * - Tensor unit (TMU commands)
      - cpr_tmu does not exist. Its gbuf ports are tied off in cpr_npu.
    * - SYNC commands and sync ports
@@ -36,9 +36,9 @@ command that needs them as unsupported (error cause 4), which aborts the job.
    * - Region scoreboard
      - Not built. Programs separate every gbuf hazard with a FENCE. The
        decoder computes the region sets, and its unit test checks them.
-   * - TMATMUL segments 2 and 3, causal-mask and partial-sum init, bias,
-       rescale, rotary, function and combine stages
-     - Decoded and rejected as unsupported.
+   * - TMATMUL segments 2 and 3, causal-mask and partial-sum init
+     - Decoded and rejected as unsupported. The MPA, ACC and PPA handle
+       them, but the decoder does not accept them yet.
    * - Decoder-layer run, MAC-utilization and decode-step performance runs
      - Not written. They need POST, REDUCE and the scoreboard.
 
@@ -59,13 +59,12 @@ The tests below run in ``make test`` and fail.
        read ports give 64 words in 32 cycles, so the rate cannot pass 0.97
        with one-word ports. Its MXINT8 x MXINT4 command reaches 1.0000,
        which shows that the drain is hidden at K = 2.
-   * - Init, segment and post-processing cases listed in PP_XFAIL of the
-       Makefile (test-top, test-top-sim2, test-reduced)
-     - The design does not build the causal and partial-sum inits, the
-       second and third segments, the bias, rescale, rotary and combine
-       stages or POST yet. A TMATMUL with the causal init is not rejected
-       as unsupported either: no error is logged and the job does not end,
-       so the case stops at its cycle watchdog.
+   * - Init and segment cases listed in PP_XFAIL of the Makefile
+       (test-top, test-top-sim2, test-reduced)
+     - They use the causal or partial-sum init or more than one segment,
+       which the decoder still rejects as unsupported. A TMATMUL with the
+       causal init is not rejected cleanly either: no error is logged and
+       the job does not end, so the case stops at its cycle watchdog.
 
 3 Targets Missed or Not Measured
 ================================
@@ -124,6 +123,31 @@ helpers' probes, and are open.
      - The PPA writes 128 words a tile on one port against 64 cycles of
        compute, so the array runs at 0.59 rows a cycle. The specification
        allows FI32 output at eight values a cycle.
+   * - Rotary on a segment with IN0 stationary
+     - The specification makes it malformed, but the decoder has no such
+       check. It rejects the command as unsupported instead, so the PPA
+       never runs it.
+   * - POST with out_fmt none and no table load
+     - Malformed by the specification but not checked by the decoder. The
+       PPA runs it and writes nothing.
+   * - FI32 values that are not normalized
+     - A disabled stage adds zero, multiplies by one or adds zero again, so
+       a POST FI32 input or an accumulator value whose fraction is not
+       normalized leaves the PPA normalized, with the same value.
+   * - POST abort
+     - A POST ends on the last tile that the PPA's tile walker has built
+       when the abort arrives, which is up to two tiles after the tile in
+       progress.
+   * - Reads after an early close
+     - When the MPA closes an aborted TMATMUL before its last tile, the
+       combine or cos and sin rows already planned for the PPA's next tiles
+       are still read and then dropped.
+   * - PPA area and timing
+     - Each of the 16 lanes of a core has a 24 x 24 rescale multiplier and
+       a 24 x 9 multiplier that rotary and combine share, and the write
+       queue takes 32 words of register-file macros. Synthesis has not been
+       run on the PPA, so its share of the cell area and its timing at
+       2.22 ns are not known.
    * - Abort of a core with two started commands
      - Each started TMATMUL ends on its tile in progress, or on its first
        tile. Steps fetched past the closing tile are still read from the

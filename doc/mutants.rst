@@ -359,7 +359,7 @@ the same row.
      - killed
    * - M11
      - acc
-     - ``cpr_ppa.sv:305``
+     - ``cpr_ppa.sv:487``
      - datapath
      - stuck-at
      - ``test-unit-acc``

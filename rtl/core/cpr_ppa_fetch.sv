@@ -57,6 +57,7 @@ module cpr_ppa_fetch
   localparam int unsigned STEP_AUX_EXP = 1 + FI32_ROW_WORDS;
   localparam int unsigned STEP_AUX_ROW = 3 + FI32_ROW_WORDS;
   localparam int unsigned STEP_W = $clog2(ROW_STEPS);
+  localparam int unsigned VWORD_W = $clog2(VEC_WORDS);
 
   typedef logic [GROUP_W-1:0] group_t;
   typedef logic [PEND_W-1:0] pend_t;
@@ -249,7 +250,9 @@ module cpr_ppa_fetch
   logic                 wr_slot_r;
   logic                 rd_slot_r;
   tile_rec_t            slot_rec_r   [2];
-  word_t                slot_words_r [2] [HDR_READS];
+  // Bias and rescale words are held apart, each under 4,096 bits of flops
+  word_t                bias_words_r [2] [VEC_WORDS];
+  word_t                scale_words_r[2] [VEC_WORDS];
   pend_t                slot_pend_r  [2];
   logic       [1:0]     slot_issued_r;
   logic                 job_ready;
@@ -276,7 +279,11 @@ module cpr_ppa_fetch
       hdr_scale_r           <= scale_place.word0;
     end
     if (rsp_hdr) begin
-      slot_words_r[rsp_tag.sel][rsp_tag.index[HDR_IDX_W-1:0]] <= i_rd_rsp.data;
+      if (32'(rsp_tag.index) < VEC_WORDS) begin
+        bias_words_r[rsp_tag.sel][VWORD_W'(rsp_tag.index)] <= i_rd_rsp.data;
+      end else begin
+        scale_words_r[rsp_tag.sel][VWORD_W'(32'(rsp_tag.index) - VEC_WORDS)] <= i_rd_rsp.data;
+      end
     end
   end
 
@@ -333,8 +340,9 @@ module cpr_ppa_fetch
                        (slot_pend_r[rd_slot_r] == '0);
   assign o_rec       = slot_rec_r[rd_slot_r];
 
-  for (genvar w = 0; w < HDR_READS; w++) begin : g_rec_word
-    assign o_rec_words[w] = slot_words_r[rd_slot_r][w];
+  for (genvar w = 0; w < VEC_WORDS; w++) begin : g_rec_word
+    assign o_rec_words[w]           = bias_words_r[rd_slot_r][w];
+    assign o_rec_words[VEC_WORDS+w] = scale_words_r[rd_slot_r][w];
   end
 
   // ==========================================================================
