@@ -20,24 +20,31 @@ module cpr_ppa_fi32_mul
 );
 
   localparam int unsigned PROD_W = FRAC_W + B_W;
-  localparam int unsigned LOW_W = B_W / 2;
-  localparam int unsigned HIGH_W = B_W - LOW_W;
+  localparam int unsigned PART_W = 8;
+  localparam int unsigned PARTS = (B_W + PART_W - 1) / PART_W;
+  localparam int unsigned TOP_LOW = (PARTS - 1) * PART_W;
+  localparam int unsigned TOP_W = B_W - TOP_LOW;
 
   typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [FRAC_W+PART_W:0] part_t;
 
   // ==========================================================================
-  // M1: two partial products
+  // M1: partial products
   // ==========================================================================
-  // The low half of b is taken unsigned and the high half signed, so that
-  // each half is a multiplier of about 24 x 12 bits.
-  logic signed [FRAC_W+LOW_W:0]    low1_r;
-  logic signed [FRAC_W+HIGH_W-1:0] high1_r;
-  xexp_t                           exp1_r;
-  logic                            mask1_r;
+  // b is cut into bytes, the top one signed and the others unsigned, so that
+  // each partial product is a multiplier of 24 x 8 bits.
+  part_t [PARTS-1:0] part1_r;
+  xexp_t             exp1_r;
+  logic              mask1_r;
 
   always_ff @(posedge i_clk) begin
-    low1_r  <= i_a * $signed({1'b0, i_b[LOW_W-1:0]});
-    high1_r <= i_a * $signed(i_b[B_W-1:LOW_W]);
+    for (int p = 0; p < PARTS; p++) begin
+      if (p == PARTS - 1) begin
+        part1_r[p] <= part_t'(i_a * $signed(i_b[TOP_LOW+:TOP_W]));
+      end else begin
+        part1_r[p] <= part_t'(i_a * $signed({1'b0, i_b[p*PART_W+:PART_W]}));
+      end
+    end
     exp1_r  <= i_a_exp + i_b_exp;
     mask1_r <= i_mask;
   end
@@ -45,12 +52,20 @@ module cpr_ppa_fi32_mul
   // ==========================================================================
   // M2: sum of the partial products
   // ==========================================================================
+  prod_t prod;
   prod_t prod2_r;
   xexp_t exp2_r;
   logic  mask2_r;
 
+  always_comb begin
+    prod = '0;
+    for (int p = 0; p < PARTS; p++) begin
+      prod = prod + (prod_t'(part1_r[p]) <<< (p * PART_W));
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    prod2_r <= prod_t'(low1_r) + (prod_t'(high1_r) <<< LOW_W);
+    prod2_r <= prod;
     exp2_r  <= exp1_r;
     mask2_r <= mask1_r;
   end
