@@ -63,9 +63,9 @@ The tests below run in ``make test`` and fail.
        Makefile (test-top, test-top-sim2, test-reduced)
      - The design does not build the causal and partial-sum inits, the
        second and third segments, the bias, rescale, rotary and combine
-       stages or POST yet. A TMATMUL with the causal init is not rejected
-       as unsupported either: no error is logged and the job does not end,
-       so the case stops at its cycle watchdog.
+       stages or POST yet. The decoder rejects these commands as
+       unsupported, so the job aborts, and the testbench, which waits for
+       the job count, stops at its cycle watchdog.
 
 3 Targets Missed or Not Measured
 ================================
