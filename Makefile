@@ -159,7 +159,7 @@ RED_CASES   := reduced_mm reduced_mm_in0stat
 PP_CASES    := pp_causal_first pp_causal_masked_row pp_causal_diagonal init_preload \
                init_extreme seg_qkv seg_two pp_rotary pp_bias pp_scale pp_combine \
                pp_fi32_out post_mx8 post_fi32 post_large post_inplace post_extreme \
-               pp_rand_s1 pp_rand_s2 pp_rand_s3 pp_rand_s4
+               pp_rand_s1 pp_rand_s2 pp_rand_s3 pp_rand_s4 pp_err_malformed pp_err_function
 PP_MODES    := pp_causal_diagonal--backpressure seg_qkv--backpressure \
                init_preload--backpressure post_large--backpressure post_fi32--backpressure \
                pp_rotary--backpressure pp_combine--backpressure pp_rand_s1--backpressure \
@@ -172,7 +172,7 @@ RED_CASES   += pp_reduced
 # or in the second one only, see doc/known_issues.rst
 PP_XFAIL      := pp_causal_first pp_causal_masked_row pp_causal_diagonal init_preload \
                  init_extreme seg_qkv seg_two pp_rand_s1 pp_rand_s2 pp_rand_s3 pp_rand_s4 \
-                 pp_reduced
+                 pp_reduced pp_err_malformed
 PP_XFAIL_SIM2 := $(PP_XFAIL) pp_bias pp_scale pp_combine pp_fi32_out pp_rotary
 pp_mode_case   = $(word 1,$(subst --, ,$(1)))
 KNOWN_FAIL    += $(foreach c,$(filter $(PP_XFAIL),$(PP_CASES)),top-$(c)) \

@@ -277,7 +277,11 @@ def test_case_against_fractions(cases, name):
     for _, index, base, log2_size, tail, _ in [s for s in settings if s[0] == "ring"]:
         npu.set_ring(int(index), int(base, 16), int(log2_size), int(tail))
     npu.run()
-    assert not npu.errors and npu.commands >= 1
+    errors = int(next(s[1] for s in settings if s[0] == "errors"))
+    assert len(npu.errors) == errors and npu.commands >= 1
+    if errors:
+        cause = int(next(s[1] for s in settings if s[0] == "error_cause"))
+        assert {e.cause for e in npu.errors} == {cause}
     expect = read_hex(folder / "expect.hex", 3)
     for addr, (data, mask) in expect.items():
         for b in range(32):
