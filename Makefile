@@ -85,7 +85,7 @@ test-model:
 # ----------------------------------------------------------------------------
 # Unit testbenches
 # ----------------------------------------------------------------------------
-UNITS       := csr gbuf ram fifo dma cmd cmddec acc
+UNITS       := csr gbuf ram fifo dma cmd cmddec acc ppaarith
 UNIT_TOP_csr  := tb_csr
 UNIT_TOP_gbuf := tb_gbuf
 UNIT_TOP_ram  := tb_ram
@@ -95,6 +95,7 @@ UNIT_TOP_cmd  := tb_cmd
 UNIT_TOP_cmddec := tb_cmd_decode
 UNIT_TOP_acc  := tb_acc
 UNIT_TOP_core := tb_core
+UNIT_TOP_ppaarith := tb_ppa_arith
 UNIT_F_csr    := dv/unit/csr/csr.f
 UNIT_F_gbuf   := dv/unit/gbuf/gbuf.f
 UNIT_F_ram    := dv/unit/gbuf/ram.f
@@ -104,6 +105,7 @@ UNIT_F_cmd    := dv/unit/cmd/cmd.f
 UNIT_F_cmddec := dv/unit/cmd/cmd.f
 UNIT_F_acc    := dv/unit/acc/acc.f
 UNIT_F_core   := dv/unit/core/core.f
+UNIT_F_ppaarith := dv/unit/ppa/arith.f
 UNIT_EXTRA_csr := $(CURDIR)/dv/unit/csr/csr_header.c -CFLAGS -I$(CURDIR)/include
 
 define unit_rules
@@ -170,10 +172,8 @@ RED_CASES   += pp_reduced
 
 # Cases of the lists above that fail on the current design, in both simulators
 # or in the second one only, see doc/known_issues.rst
-PP_XFAIL      := pp_causal_first pp_causal_masked_row pp_causal_diagonal init_preload \
-                 init_extreme seg_qkv seg_two pp_rand_s1 pp_rand_s2 pp_rand_s3 pp_rand_s4 \
-                 pp_reduced pp_err_malformed
-PP_XFAIL_SIM2 := $(PP_XFAIL) pp_bias pp_scale pp_combine pp_fi32_out pp_rotary
+PP_XFAIL      := pp_err_malformed
+PP_XFAIL_SIM2 := $(PP_XFAIL)
 pp_mode_case   = $(word 1,$(subst --, ,$(1)))
 KNOWN_FAIL    += $(foreach c,$(filter $(PP_XFAIL),$(PP_CASES)),top-$(c)) \
                  $(foreach c,$(filter $(PP_XFAIL_SIM2),$(PP_CASES)),sim2-$(c)) \

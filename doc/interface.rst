@@ -259,7 +259,7 @@ job. The opcodes are listed below.
    0x00    (invalid)  none           Always malformed
    0x01    JOB        command        yes
    0x02    DMA        DMA            yes
-   0x03    TMATMUL    core           yes, zero init, one segment, no function
+   0x03    TMATMUL    core           yes, no function
    0x04    POST       core (PPA)     yes, no table load, no function
    0x05    REDUCE     core (PPA)     no, rejected as unsupported
    0x06    TMU        tensor unit    yes

@@ -23,9 +23,9 @@ command that needs them as unsupported (error cause 4), which aborts the job.
 
    * - Feature
      - State
-   * - POST, REDUCE and table load
-     - The PPA stages between input and requantization are pass-through
-       placeholders. cpr_lut and cpr_red do not exist.
+   * - REDUCE, table load and the function stage
+     - cpr_lut and cpr_red do not exist. A TMATMUL or POST with a
+       function, and a POST with table_load, are rejected as unsupported.
    * - Tensor unit (TMU commands)
      - cpr_tmu does not exist. Its gbuf ports are tied off in cpr_npu.
    * - SYNC commands and sync ports
@@ -36,11 +36,8 @@ command that needs them as unsupported (error cause 4), which aborts the job.
    * - Region scoreboard
      - Not built. Programs separate every gbuf hazard with a FENCE. The
        decoder computes the region sets, and its unit test checks them.
-   * - TMATMUL segments 2 and 3, causal-mask and partial-sum init, bias,
-       rescale, rotary, function and combine stages
-     - Decoded and rejected as unsupported.
    * - Decoder-layer run, MAC-utilization and decode-step performance runs
-     - Not written. They need POST, REDUCE and the scoreboard.
+     - Not written. They need REDUCE and the scoreboard.
 
 2 Failing Tests
 ===============
@@ -59,26 +56,10 @@ The tests below run in ``make test`` and fail.
        read ports give 64 words in 32 cycles, so the rate cannot pass 0.97
        with one-word ports. Its MXINT8 x MXINT4 command reaches 1.0000,
        which shows that the drain is hidden at K = 2.
-   * - Init and segment cases in PP_XFAIL of the Makefile: pp_causal_*,
-       init_*, seg_*, pp_rand_s1 to s4, pp_reduced (test-top,
-       test-top-sim2, test-reduced)
-     - The decoder rejects the causal and partial-sum inits and the second
-       and third segments as unsupported, so the job aborts, and the
-       testbench, which waits for the job count, stops at its cycle
-       watchdog.
    * - pp_err_malformed (test-top, test-top-sim2)
      - A POST with out_fmt none and table_load clear is accepted and runs
-       instead of being malformed. A TMATMUL with rotary on an
-       IN0-stationary segment, and one with the causal init and two
-       segments, are logged as unsupported (cause 4) instead of malformed
-       (cause 3).
-   * - Stage cases in PP_XFAIL_SIM2 only: pp_bias, pp_scale, pp_combine,
-       pp_fi32_out, pp_rotary (test-top-sim2)
-     - In the second simulator the assertion a_no_x_pop_ready of the
-       core 0 command queue fails on most cycles of each TMATMUL, because
-       the queue's pop ready is unknown. The stored results match the
-       model bit for bit, and the first simulator, which has no unknown
-       values, passes. The POST cases do not show it.
+       instead of being malformed, so its job completes. The decoder has
+       no such check.
 
 3 Targets Missed or Not Measured
 ================================
@@ -137,6 +118,26 @@ helpers' probes, and are open.
      - The PPA writes 128 words a tile on one port against 64 cycles of
        compute, so the array runs at 0.59 rows a cycle. The specification
        allows FI32 output at eight values a cycle.
+   * - FI32 values that are not normalized
+     - A disabled stage adds zero, multiplies by one or adds zero again, so
+       a POST FI32 input whose fraction is not normalized leaves the PPA
+       normalized, with the same value.
+   * - POST abort
+     - A POST ends on the last tile that the PPA's tile walker has built
+       when the abort arrives, which is up to two tiles after the tile in
+       progress.
+   * - Reads after an early close
+     - When the MPA closes an aborted TMATMUL before its last tile, the
+       combine or cos and sin rows already planned for the PPA's next tiles
+       are still read and then dropped.
+   * - PPA area and timing
+     - Each of the 16 lanes of a core has a 24 x 24 rescale multiplier and
+       a 24 x 9 multiplier that rotary and combine share, two FI32 adders
+       and 25 pipeline stages, and the write queue takes 32
+       words of register-file macros. make synth has not been run with this
+       PPA, so its share of the cell area and its timing are not known. The
+       lanes are likely to bring the MAC arrays and accumulators below the
+       55 % target.
    * - Abort of a core with two started commands
      - Each started TMATMUL ends on its tile in progress, or on its first
        tile. Steps fetched past the closing tile are still read from the

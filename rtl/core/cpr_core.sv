@@ -50,7 +50,10 @@ module cpr_core
   logic take;
 
   assign is_tmatmul    = (i_issue.cmd[7:0] == OP_TMATMUL);
-  assign o_issue_ready = ppa_cmd_ready && !i_abort && (!is_tmatmul || mpa_ready);
+  // The opcode is read only with a valid command, so that the ready stays
+  // known while the queue is empty
+  assign o_issue_ready = ppa_cmd_ready && !i_abort &&
+                         (mpa_ready || (i_issue_valid && !is_tmatmul));
   assign take          = i_issue_valid && o_issue_ready;
 
   // ==========================================================================
