@@ -525,15 +525,18 @@ preload of the ACC shares the same port.
 
 .. table:: PPA reads of a full tile
 
-   ===============================  =====  ======  ==================
-   Command                          Reads  Cycles  Values a cycle
-   ===============================  =====  ======  ==================
-   TMATMUL, bias, rescale, combine  43     64      16
-   TMATMUL, bias, rescale, rotary   78     128     8
-   POST MXINT8, bias, rescale       43     64      16
-   POST MXINT8 with combine         76     64      13.5 (read-bound)
-   POST FI32 input                  138    128     7.4 (read-bound)
-   ===============================  =====  ======  ==================
+   ==========================================  =====  ======  ==================
+   Command                                     Reads  Cycles  Values a cycle
+   ==========================================  =====  ======  ==================
+   TMATMUL, bias, rescale, combine             43     64      16
+   TMATMUL, bias, rescale, rotary              78     128     8
+   POST MXINT8 input, bias, rescale            43     64      16
+   POST MXINT8 input, bias, rescale, combine   76     64      13.5 (read-bound)
+   POST FI32 input, bias, rescale              138    64      7.4 (read-bound)
+   ==========================================  =====  ======  ==================
+
+A TMATMUL therefore keeps the rates above with every stage it can enable.
+A POST with combine, or with FI32 input, is limited by the read port.
 
 5.7 POST
 --------
