@@ -23,18 +23,16 @@ command that needs them as unsupported (error cause 4), which aborts the job.
 
    * - Feature
      - State
-   * - POST, REDUCE and table load
-     - The PPA stages between input and requantization are pass-through
-       placeholders. cpr_lut and cpr_red do not exist.
+   * - REDUCE, table load and the function stage
+     - cpr_lut and cpr_red do not exist. A TMATMUL or POST with a
+       function, and a POST with table_load, are rejected as unsupported.
    * - Activity counters of the table engine, the reduction unit and the
        PPAs
      - Engines 3, 4 and 6 + 2c are not connected and read zero. Engine
        5 + 2c counts the array and the PPA of core c together, because
        cpr_core reports one busy and stall pair.
-   * - TMATMUL bias, rescale, rotary, function and combine stages
-     - Decoded and rejected as unsupported.
    * - Decoder-layer run, MAC-utilization and decode-step performance runs
-     - Not written. They need POST, REDUCE and the table engine.
+     - Not written. They need REDUCE and the table engine.
 
 2 Failing Tests
 ===============
@@ -53,15 +51,6 @@ The tests below run in ``make test`` and fail.
        read ports give 64 words in 32 cycles, so the rate cannot pass 0.97
        with one-word ports. Its MXINT8 x MXINT4 command reaches 1.0000,
        which shows that the drain is hidden at K = 2.
-   * - Init, segment and post-processing cases listed in PP_XFAIL of the
-       Makefile (test-top, test-top-sim2, test-reduced)
-     - The design does not build the bias, rescale, rotary and combine
-       stages or POST yet. pp_causal_diagonal, seg_two and pp_bias, each
-       with a TMATMUL that uses a bias and is rejected as unsupported, stop
-       at their cycle watchdog with no job ended and no error logged. In
-       pp_bias the first TMATMUL already uses a bias, so no TMATMUL reaches
-       a core before the stop. The cause has not been found. No other
-       top-level case has an unsupported command.
    * - core_preload_k4 (test-unit-core)
      - The partial-sum preload at K = 4 reaches 0.8414 streamed rows a
        cycle against 0.99. Its transfer of 128 words and some 22 cycles of
@@ -138,6 +127,26 @@ helpers' probes, and are open.
      - The PPA writes 128 words a tile on one port against 64 cycles of
        compute, so the array runs at 0.59 rows a cycle. The specification
        allows FI32 output at eight values a cycle.
+   * - FI32 values that are not normalized
+     - A disabled stage adds zero, multiplies by one or adds zero again, so
+       a POST FI32 input whose fraction is not normalized leaves the PPA
+       normalized, with the same value.
+   * - POST abort
+     - A POST ends on the last tile that the PPA's tile walker has built
+       when the abort arrives, which is up to two tiles after the tile in
+       progress.
+   * - Reads after an early close
+     - When the MPA closes an aborted TMATMUL before its last tile, the
+       combine or cos and sin rows already planned for the PPA's next tiles
+       are still read and then dropped.
+   * - PPA area and timing
+     - Each of the 16 lanes of a core has a 24 x 24 rescale multiplier and
+       a 24 x 9 multiplier that rotary and combine share, two FI32 adders
+       and 25 pipeline stages, and the write queue takes 32
+       words of register-file macros. make synth has not been run with this
+       PPA, so its share of the cell area and its timing are not known. The
+       lanes are likely to bring the MAC arrays and accumulators below the
+       55 % target.
    * - Abort of a core with two started commands
      - Each started TMATMUL ends on its tile in progress, or on its first
        tile. Steps fetched past the closing tile are still read from the

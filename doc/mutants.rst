@@ -365,7 +365,7 @@ committed tree. Each outcome was measured by the target in the same row.
      - killed
    * - M11
      - acc
-     - ``cpr_ppa.sv:305``
+     - ``cpr_ppa.sv:487``
      - datapath
      - stuck-at
      - ``test-unit-acc``

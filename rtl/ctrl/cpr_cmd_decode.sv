@@ -375,9 +375,7 @@ module cpr_cmd_decode
                                              mm.init_b, mm.init_a, TILE_FI32);
         end
 
-        unsupported = (mm.func != FUNC_NONE) ||
-                      (mm.pp.bias_mode != VEC_OFF) || (mm.pp.scale_mode != VEC_OFF) ||
-                      (mm.pp.combine != COMB_NONE) || any_rotary;
+        unsupported = (mm.func != FUNC_NONE);
         table_rd = mm.func != FUNC_NONE;
 
         span[SPAN_IN0] = tensor_span(
@@ -453,7 +451,9 @@ module cpr_cmd_decode
             size: 16'd1
           };
         end else begin
+          // A POST without an output has no effect and is malformed
           field_bad = field_bad || (post.out_fmt == out_fmt_e'(2'd3)) ||
+                      (post.out_fmt == OUT_NONE) ||
                       (post.pp.combine == combine_e'(2'd3)) || rows_bad(
             16'(post.rows)
           ) || blocks_bad(
@@ -497,7 +497,8 @@ module cpr_cmd_decode
               post.out_fmt)
           );
         end
-        unsupported = 1'b1;
+        // The table engine is not built
+        unsupported = post.table_load || (post.func != FUNC_NONE);
       end
 
       // ------------------------------------------------------------------

@@ -290,7 +290,7 @@ package cmd_ref_pkg;
         if (vec_bad(bias, fld(c, 13, 0, 32)) || vec_bad(scale, fld(c, 14, 0, 32))) bad = 1;
         if ((rotary || combine != 0) && fld(c, 15, 0, 16) >= GBUF_WORDS) bad = 1;
         if (rotary && fld(c, 15, 16, 16) >= GBUF_WORDS) bad = 1;
-        unsup = func != 0 || bias != 0 || scale != 0 || combine != 0 || rotary;
+        unsup = func != 0;
         if (!bad) begin
           e = tensor(fld(c, 2, 0, 16), m, k, fld(c, 3, 0, 16), fld(c, 2, 16, 16), in0_kind);
           bad |= e.bad;
@@ -360,14 +360,15 @@ package cmd_ref_pkg;
         blocks  = int'(fld(c, 1, 16, 8));
         out_fmt = int'(fld(c, 0, 12, 2));
         combine = int'(fld(c, 1, 29, 2));
-        unsup   = 1;
+        unsup   = fld(c, 0, 9, 1) == 1 || func != 0;
         if (fld(c, 0, 8, 1) >= NUM_CORES || func > 4) bad = 1;
         if (fld(c, 0, 9, 1) == 1) begin
           if (fld(c, 0, 8, 1) != 0 || func == 0 || fld(c, 2, 0, 16) >= GBUF_WORDS) bad = 1;
           v.rd = range_set(fld(c, 2, 0, 16) % GBUF_WORDS, fld(c, 2, 0, 16) % GBUF_WORDS);
           v.wr[NUM_REGIONS] = 1;
         end else begin
-          if (out_fmt == 3 || combine == 3 || rows < 1 || rows > 4096 || blocks < 1 || blocks > 128)
+          if (out_fmt == 3 || out_fmt == 2 || combine == 3 || rows < 1 || rows > 4096 ||
+              blocks < 1 || blocks > 128)
             bad = 1;
           if (vec_bad(
               fld(c, 1, 24, 2), fld(c, 13, 0, 32)
