@@ -41,7 +41,7 @@ KNOWN_FAIL  ?= core_rate_k2
 
 expect = $(if $(filter $(1),$(KNOWN_FAIL)),xfail,pass)
 
-.PHONY: all lint elab test test-model test-units test-top test-top-sim2 \
+.PHONY: all lint elab test test-model lut-mape test-units test-top test-top-sim2 \
         test-reduced clean help
 
 all: lint elab test
@@ -51,6 +51,7 @@ help:
 	@echo "make elab   design-rule elaboration of the whole design"
 	@echo "make test   model tests, unit testbenches and top-level tests"
 	@echo "make model  protocol models (outside CI)"
+	@echo "make lut-mape  function-table error against float64"
 	@echo "make synth  full-size synthesis and timing (outside CI)"
 
 # ============================================================================
@@ -81,6 +82,11 @@ test: test-model test-units test-top test-top-sim2 test-reduced
 test-model:
 	@$(RUN) model $(BUILD)/logs/model.log $(call expect,model) \
 	  bash -c 'cd dv/model && $(PYTHON) -m pytest -q -p no:cacheprovider tests && echo PASS model'
+
+# Function-table error against float64 (section 5.10)
+lut-mape:
+	@mkdir -p $(BUILD)/logs
+	set -o pipefail; cd dv/model && $(PYTHON) -m cprmodel.lut | tee $(abspath $(BUILD))/logs/lut-mape.log
 
 # ----------------------------------------------------------------------------
 # Unit testbenches
