@@ -56,19 +56,23 @@ class Shape:
         return 16 + 12 + (4 if self.scaled else 0)
 
     @property
+    def knots(self):
+        return (1 << self.group_bits) * ((1 << self.sub_bits) - 1)
+
+    @property
     def bits(self):
-        return self.entries * self.entry_bits + self.residuals * 8
+        return self.entries * self.entry_bits + self.knots * 8
 
 
 SHAPES = {
-    FUNC_EXP:   Shape(2, 0, 3, 3, 1, False),
-    FUNC_RECIP: Shape(3, 1, 3, 2, 0, False),
-    FUNC_RSQRT: Shape(3, 2, 3, 2, 0, False),
-    FUNC_SILU:  Shape(6, 1, 3, 3, 3, True),
+    FUNC_EXP:   Shape(2, 1, 2, 3, 1, False),
+    FUNC_RECIP: Shape(2, 2, 2, 3, 2, False),
+    FUNC_RSQRT: Shape(3, 3, 1, 2, 1, False),
+    FUNC_SILU:  Shape(4, 4, 3, 5, 6, True),
 }
 
-# Exponent added to the table value's scale, 2^(u - 1) for exp
-SCALE_OFFSET = {FUNC_EXP: 1, FUNC_RECIP: 0, FUNC_RSQRT: 0, FUNC_SILU: 0}
+# Exponent added to the table value's scale, so that 1.0 fits 16 bits
+SCALE_OFFSET = {FUNC_EXP: 1, FUNC_RECIP: 1, FUNC_RSQRT: 1, FUNC_SILU: 0}
 
 
 def table_words(func, block=32):
@@ -167,13 +171,21 @@ def interpolate(func, table, u):
     """Table value m x 2^-(16 + scale) at the 16-bit reduced input u."""
     shape = SHAPES[func]
     t_bits = U_BITS - shape.index_bits
+    w_bits = t_bits - shape.sub_bits
     index = u >> t_bits
     t = u & ((1 << t_bits) - 1)
-    drop = t_bits - shape.slope_shift
-    cell = ((index >> (shape.index_bits - shape.group_bits)) << shape.sub_bits) \
-        | (t >> (t_bits - shape.sub_bits))
-    value = table.base[index] + ((table.slope[index] * t + (1 << (drop - 1))) >> drop) \
-        + (table.residual[cell] << shape.residual_shift)
+
+    # Residual knots of the cell, zero at both ends of the segment
+    cell = t >> w_bits
+    w = t & ((1 << w_bits) - 1)
+    row = (index >> (shape.index_bits - shape.group_bits)) << shape.sub_bits
+    left = table.residual[row + cell] if cell else 0
+    right = table.residual[row + cell + 1] if cell + 1 < (1 << shape.sub_bits) else 0
+
+    # One rounding of line and residual together keeps the value monotonic
+    line = (table.slope[index] * t) << shape.slope_shift
+    curve = ((left << w_bits) + (right - left) * w) << (shape.residual_shift + shape.sub_bits)
+    value = table.base[index] + ((line + curve + (1 << (t_bits - 1))) >> t_bits)
     return value, table.scale[index]
 
 
@@ -210,7 +222,7 @@ def lut_recip(table, frac, exp):
     u, e = mantissa(frac, exp)
     value, scale = interpolate(FUNC_RECIP, table, u)
     sign = -1 if frac < 0 else 1
-    return fi32_round(sign * value, -e - U_BITS - scale)
+    return fi32_round(sign * value, -e + SCALE_OFFSET[FUNC_RECIP] - U_BITS - scale)
 
 
 def lut_rsqrt(table, frac, exp):
@@ -222,7 +234,7 @@ def lut_rsqrt(table, frac, exp):
     # An odd exponent selects the upper half of the table, 2(1 + u)
     u, e = mantissa(frac, exp)
     value, scale = interpolate(FUNC_RSQRT, table, ((e & 1) << 15) | (u >> 1))
-    return fi32_round(value, -(e >> 1) - U_BITS - scale)
+    return fi32_round(value, -(e >> 1) + SCALE_OFFSET[FUNC_RSQRT] - U_BITS - scale)
 
 
 def lut_silu(table, frac, exp):

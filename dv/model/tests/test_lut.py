@@ -44,8 +44,8 @@ def test_image_round_trip_and_word_counts():
         items = lut.pack_items(func, TABLES[func])
         assert len(items) == SHAPES[func].items
         assert lut.unpack_items(func, items) == TABLES[func]
-    assert [lut.table_words(f) for f in FUNCTIONS] == [1, 2, 2, 9]
-    assert [lut.table_words(f, block=8) for f in FUNCTIONS] == [3, 6, 8, 34]
+    assert [lut.table_words(f) for f in FUNCTIONS] == [1, 1, 2, 6]
+    assert [lut.table_words(f, block=8) for f in FUNCTIONS] == [3, 4, 6, 24]
 
 
 def test_reduced_block_image_reads_the_same_tables():
@@ -149,61 +149,59 @@ def test_unnormalized_fractions_at_lowest_exponent(frac):
 # Monotonicity over every reduced input
 # ----------------------------------------------------------------------------
 
-# The residual is a step per cell, so the value can fall back where it steps
-# down inside a rising segment (doc/known_issues.rst).
-STEP_BACK_LIMIT = 4e-3
-STEP_BACK = pytest.mark.xfail(strict=True, reason="residual steps, see known issues")
+# SiLU multiplies x by a sigmoid that is constant over each 2^-12 step of x,
+# so below -1.28 the product can rise within a step by up to 2^-12 / |x|.
+SILU_STEP_BACK = 2e-4
+
 
 def table_values(func):
     return [interpolate(func, TABLES[func], u) for u in range(1 << 16)]
 
 
-@STEP_BACK
 def test_exp_table_rises_through_the_wrap():
     values = [m for m, _ in table_values(FUNC_EXP)]
     assert all(a <= b for a, b in zip(values, values[1:]))
     assert values[-1] <= 2 * values[0]
 
 
-@STEP_BACK
 def test_recip_table_falls_through_the_wrap():
     values = [m for m, _ in table_values(FUNC_RECIP)]
     assert all(a >= b for a, b in zip(values, values[1:]))
     assert values[-1] >= values[0] / 2
 
 
-@STEP_BACK
 def test_rsqrt_table_falls_across_both_halves():
     values = [m for m, _ in table_values(FUNC_RSQRT)]
     assert all(a >= b for a, b in zip(values, values[1:]))
     assert values[-1] >= values[0] / 2
 
 
-@STEP_BACK
 def test_silu_sigmoid_table_rises():
     values = [m * 2.0 ** -s for m, s in table_values(FUNC_SILU)]
     assert all(a <= b for a, b in zip(values, values[1:]))
 
 
-@STEP_BACK
 @pytest.mark.parametrize("func, low, high, rising", [
-    (FUNC_EXP, -16.0, 0.0, True), (FUNC_RECIP, 0.01, 100.0, False),
-    (FUNC_RSQRT, 0.01, 100.0, False), (FUNC_SILU, 0.0, 8.0, True),
-    (FUNC_SILU, -8.0, -1.5, False)])
+    (FUNC_EXP, -16.0, 0.0, True), (FUNC_EXP, -90.0, 105.0, True),
+    (FUNC_RECIP, 2.0 ** -16, 2.0 ** 16, False), (FUNC_RSQRT, 2.0 ** -16, 2.0 ** 16, False),
+    (FUNC_SILU, 0.0, 8.0, True)])
 def test_outputs_monotonic(func, low, high, rising):
-    xs = [low + (high - low) * i / 20000 for i in range(20001)]
-    ys = [run(func, x) for x in xs]
+    xs = sorted(lut.sample(func, 20000, seed=3).tolist()
+                + [low + (high - low) * i / 20000 for i in range(20001)])
+    ys = [run(func, x) for x in xs if low <= x <= high]
     pairs = list(zip(ys, ys[1:]))
     assert all(a <= b for a, b in pairs) if rising else all(a >= b for a, b in pairs)
 
 
-@pytest.mark.parametrize("func, rising", [(FUNC_EXP, True), (FUNC_RECIP, False),
-                                          (FUNC_RSQRT, False), (FUNC_SILU, True)])
-def test_table_step_back_is_small(func, rising):
-    values = [m * 2.0 ** -s for m, s in table_values(func)]
-    sign = 1 if rising else -1
-    worst = max(sign * (a - b) / a for a, b in zip(values, values[1:]))
-    assert worst < STEP_BACK_LIMIT
+def test_silu_below_its_minimum_falls_within_a_step():
+    xs = [-8.0 + 6.7 * i / 100000 for i in range(100001)]
+    ys = [run(FUNC_SILU, x) for x in xs]
+    lowest = ys[0]
+    worst = 0.0
+    for y in ys[1:]:
+        worst = max(worst, (y - lowest) / abs(y))
+        lowest = min(lowest, y)
+    assert worst < SILU_STEP_BACK
 
 
 # ----------------------------------------------------------------------------
