@@ -194,11 +194,11 @@ def interpolate(func, table, u):
 # ----------------------------------------------------------------------------
 
 def lut_exp(table, frac, exp):
-    if exp >= 8:
+    if frac != 0 and exp >= 8:
         return FI32_MAX_POS if frac > 0 else FI32_ZERO
 
     # x log2(e) in fixed point with 16 fraction bits, rounded down
-    y = (frac * LOG2E) >> min(7 - exp, 47)
+    y = (frac * LOG2E) >> min(max(7 - exp, 0), 47)
     whole = y >> U_BITS
     if whole > 150:
         return FI32_MAX_POS

@@ -69,6 +69,8 @@ def test_mask(func, want):
                                         (FUNC_SILU, FI32_ZERO)])
 def test_zero(func, want):
     assert lut_eval(func, FI32_ZERO, TABLES) == want
+    for exp in (-128, -1, 8, 127):
+        assert lut_eval(func, (exp & 0xFF) << 24, TABLES) == want
 
 
 @pytest.mark.parametrize("func, word, want", [
@@ -156,6 +158,11 @@ SILU_STEP_BACK = 2e-4
 
 def table_values(func):
     return [interpolate(func, TABLES[func], u) for u in range(1 << 16)]
+
+
+@pytest.mark.parametrize("func", FUNCTIONS, ids=[lut.NAMES[f] for f in FUNCTIONS])
+def test_table_values_fit_16_bits(func):
+    assert all(0 < m <= 0xFFFF for m, _ in table_values(func))
 
 
 def test_exp_table_rises_through_the_wrap():
