@@ -679,6 +679,202 @@ both given when its last gbuf write has been performed. On an abort it
 issues no new read, writes back every word it has read, and then completes,
 so the command ends on a whole word.
 
+5.10 Table Engine
+-----------------
+
+The function stage (5.6.1, step 5) evaluates exp, reciprocal, inverse square
+root and SiLU in the table engine (cpr_lut). The engine takes 16 values a
+cycle, shared by the PPAs of both cores. Each value is reduced to a 16-bit
+reduced input u and an output exponent, u selects a segment of a table of
+chords, a residual curve is added, and the table value is scaled to the
+result and rounded once to FI32 (3.2). The tables are held in flops and
+loaded by POST with table_load (5.7). The definition below is bit-exact,
+and the reference model implements it in ``cprmodel/lut.py``.
+
+5.10.1 Table Value
+~~~~~~~~~~~~~~~~~~
+
+A function's table has 2^K segment entries and 2^(A + B) residual slots.
+Entry i holds a 16-bit unsigned base b, a 12-bit signed slope d and, for
+SiLU alone, a 4-bit scale s (0 for the other functions). Residual slot
+(g, c) holds a signed 8-bit knot r(g, c). The reduced input u splits as
+listed below, with T = 16 - K and W = T - B.
+
+.. table:: Fields of the reduced input
+
+   ==========  =====================  ========================================
+   Name        Bits of u              Meaning
+   ==========  =====================  ========================================
+   i           u[15:T]                Segment
+   t           u[T-1:0]               Position in the segment
+   g           u[15:16-A]             Residual group (the top A bits of i)
+   c           t[T-1:W]               Residual cell
+   w           t[W-1:0]               Position in the cell
+   ==========  =====================  ========================================
+
+The residual curve of a group is zero at both ends of every segment and
+piecewise linear between the knots r(g, 1) to r(g, 2^B - 1). Slot c = 0 of
+every group is not used and is loaded as zero. With r0 = r(g, c) (0 when
+c = 0) and r1 = r(g, c + 1) (0 when c = 2^B - 1), the table value is
+
+   m = b + ((d x t x 2^SS + (r0 x 2^W + (r1 - r0) x w) x 2^(RS + B)
+   + 2^(T - 1)) >> T),
+
+where >> is an arithmetic shift (a floor). It stands for m x 2^-(16 + s).
+The generator keeps m between 1 and 2^16 - 1 for every u, so m is an
+unsigned 16-bit value. The line and the residual are added before the one
+rounding shift, and the generator limits each step between knots so that no
+piece changes the sign of the slope, so m is monotonic in u. The shifts SS
+and RS and the field widths are fixed per function, as listed below.
+
+.. table:: Table shapes
+
+   ========  ===  ===  ===  ===  ===  =======  ==========  =====  ==========
+   Function  K    A    B    SS   RS   Entries  Knots used  Bits   Words
+   ========  ===  ===  ===  ===  ===  =======  ==========  =====  ==========
+   exp       2    1    2    3    1    4        6           160    1
+   recip     2    2    2    3    2    4        12          208    1
+   rsqrt     3    3    1    2    1    8        8           288    2
+   SiLU      4    4    3    5    6    16       112         1,408  6
+   ========  ===  ===  ===  ===  ===  =======  ==========  =====  ==========
+
+An entry takes 28 bits (32 for SiLU) and a used knot 8 bits, so the four
+tables hold 2,064 bits of flops. The word counts are for the default build
+(8 items a word). The reduced build holds 2 items a word, so its tables take
+3, 4, 6 and 24 words.
+
+The work of a value splits into steps of about two 32-bit adds at 2.22 ns:
+the reduction (exp has a 24 x 24-bit multiply over two steps), the table
+and residual selection, the 12 x 14-bit slope product with the 9 x 12-bit
+residual product, their sum with the base, and the output rounding of 3.2
+(SiLU adds a 24 x 16-bit product before it).
+
+5.10.2 Range Reduction
+~~~~~~~~~~~~~~~~~~~~~~
+
+The input is an FI32 value x = F x 2^E. For the reciprocal and the inverse
+square root, the magnitude of F is written as 2^p + f with p the position of its leading
+one, so x = (1 + f / 2^p) x 2^e with e = p + E, and the mantissa fraction is
+truncated to 16 bits as q = floor(f x 2^16 / 2^p). An input with E = -128
+and a fraction of any size is reduced in the same way. The reduction of each
+function, the reduced input u and the exact result before rounding are
+listed below, with m and s from 5.10.1.
+
+.. table:: Reduction per function
+
+   ========  =====================================  ============================
+   Function  Reduced input u                        Result before rounding
+   ========  =====================================  ============================
+   exp       y = floor(F x L x 2^(E - 7)),          m x 2^(n + 1 - 16 - s)
+             L = 12,102,203 (log2 e x 2^23),
+             n = y >> 16, u = y[15:0]
+   recip     u = q                                  sign(F) x m x 2^(1 - e - 16 - s)
+   rsqrt     u = {e[0], q[15:1]}                    m x 2^(1 - floor(e / 2) - 16 - s)
+   SiLU      v = floor(x x 2^12), u = v + 2^15      F x m x 2^(E - 16 - s)
+   ========  =====================================  ============================
+
+The tables hold these functions of the reduced input, sampled at the centre
+of each step of u: 2^(u / 2^16 - 1) for exp, 1 / (2 (1 + u / 2^16)) for the
+reciprocal, 1 / (2 sqrt(1 + 2u / 2^16)) for the lower half of the inverse
+square root and 1 / (2 sqrt(4u / 2^16)) for its upper half (an odd e), and
+the sigmoid 1 / (1 + e^(-(u - 2^15) / 2^12)) for SiLU. SiLU is x times that
+sigmoid, and the product with the exact x is rounded once. The tables of
+exp, the reciprocal and the inverse square root give exactly 2^15 at u = 0,
+so exp(0) = 1 and the reciprocal of 2^k, and the inverse square root of
+2^2k, are exact.
+
+5.10.3 Special Inputs
+~~~~~~~~~~~~~~~~~~~~~
+
+Every result is rounded by 3.2, so a value beyond the FI32 range saturates
+to Largest and one below 2^-129 becomes zero. A word with F = 0 is zero
+whatever its exponent. Largest and Most negative are ordinary values. The
+results of the special inputs are listed below.
+
+.. table:: Special inputs
+
+   ======================  ==============  ==============  ==============  ==============
+   Input                   exp             recip           rsqrt           SiLU
+   ======================  ==============  ==============  ==============  ==============
+   Mask code               Zero            Mask code       Mask code       Mask code
+   Zero                    1.0             Largest         Largest         Zero
+   Largest                 Largest         Zero            2^-75 approx.   Largest
+   Most negative           Zero            Zero            Zero            Zero
+   Negative                Computed        Computed        Zero            Computed
+   ======================  ==============  ==============  ==============  ==============
+
+The ranges beyond those of 5.10.4 are covered as follows.
+
+* exp is computed for every x with E below 8. n above 150 gives Largest and
+  n below -154 gives zero (these follow from the rounding anyway), so exp
+  is computed up to about 104 and underflows below about -89. An x with E
+  of 8 or more (a magnitude of 2^29 or more) gives Largest when positive and zero
+  when negative.
+* The reciprocal and the inverse square root are computed over the whole
+  FI32 range. Their results leave the FI32 range only through the rounding.
+* SiLU gives x itself for x of 8 or more (the sigmoid is then 1, an error of
+  at most 3.4 x 10^-4) and zero for x below -8 (the magnitude of silu(x)
+  is then below 2.7 x 10^-3).
+
+5.10.4 Accuracy
+~~~~~~~~~~~~~~~
+
+The specification's limit is a mean absolute percentage error (MAPE) below
+0.1 % against NumPy float64 for each function over its range: exp on
+[-16, 0], the reciprocal and the inverse square root on [2^-16, 2^16] and
+SiLU on [-8, 8]. ``make lut-mape`` measures it with the committed tables on
+10^5 uniform points per function, plus 10^5 log-uniform points for the
+reciprocal and the inverse square root. The input is the FI32 rounding of
+each point, and the reference is float64 of that input. The figures below
+are its output.
+
+.. table:: Measured error (make lut-mape)
+
+   ========  ========  ===========
+   Function  MAPE %    Max APE %
+   ========  ========  ===========
+   exp       0.0204    0.0511
+   recip     0.0185    0.0741
+   rsqrt     0.0314    0.1177
+   SiLU      0.0429    0.3051
+   ========  ========  ===========
+
+Each shape is the smallest of those tried that keeps the MAPE below half
+the limit.
+Every table value is monotonic in u, across segment ends and across the wrap
+to the next exponent, so exp, the reciprocal, the inverse square root and
+SiLU for x of 0 or more are monotonic. SiLU below its minimum (x below
+-1.28) is not, because the sigmoid is constant over each 2^-12 step of x.
+Within a step the result can rise by up to 2^-12 / -x of its value, at
+most 1.9 x 10^-4.
+
+5.10.5 Table Image
+~~~~~~~~~~~~~~~~~~
+
+A table is a list of 32-bit items in gbuf words, item j in lane j mod
+(BLOCK / 4) of word in_base + floor(j / (BLOCK / 4)), lane l at bits
+32l + 31 to 32l. A table load of func reads the function's word count (the
+Words column of 5.10.1) from in_base. The items are laid out as listed
+below, and the unused bits and the lanes after the last item are written
+as zero.
+
+.. table:: Table items
+
+   ======================  ============  =========================================
+   Item                    Bits          Content
+   ======================  ============  =========================================
+   i, for i below 2^K      15:0          Base b of entry i (unsigned)
+   \                       27:16         Slope d of entry i (signed)
+   \                       31:28         Scale s of entry i (SiLU only)
+   2^K + floor(k / 4)      Byte k mod 4  Residual slot k = g x 2^B + c (signed)
+   ======================  ============  =========================================
+
+The tables are generated by ``dv/model/gen_tables.py``, which fits the chords
+and the residual knots by least squares, and the image is committed as
+``dv/model/tables/cpr_tables.hex``. The file lists each function's words as
+hexadecimal, lane 0 in the lowest bits. The model reads its tables from that
+file.
+
 6 Command Processing
 ====================
 

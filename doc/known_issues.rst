@@ -160,3 +160,18 @@ helpers' probes, and are open.
        new job's head while it still held an old descriptor of the skipped
        job, which stalled the fetcher. Fixed by reading the RTL; no test
        reaches the case (a probe counted none in the command unit tests).
+   * - SiLU below its minimum
+     - The table engine's SiLU is not monotonic for x below -1.28. The
+       sigmoid is constant over each 2^-12 step of x, so within a step the
+       result can rise by up to 1.9 x 10^-4 of its value (interface
+       specification, section 5.10.4, and test_lut.py).
+   * - Function tables beyond the guide sizes
+     - The SiLU table holds 128 residual slots (112 used), above the guide
+       of 32 residual entries per function, because with 16 segments fewer
+       knots missed half the MAPE limit. With 32 residual slots the shapes
+       tried needed 64 segments (2,240 bits) for the same margin, against
+       1,408 bits for the chosen shape.
+   * - Function results outside the ranges
+     - SiLU gives zero below x = -8, and exp, the reciprocal and the inverse
+       square root are checked outside their ranges only at single points
+       (test_lut.py). The MAPE limit applies to the ranges alone.
