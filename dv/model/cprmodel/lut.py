@@ -315,14 +315,15 @@ def measure(func, tables, count=100_000, seed=1):
 def main():
     tables = load_tables()
     failed = False
-    print(f"{'function':10s}{'entries':>9s}{'residuals':>11s}{'bits':>7s}{'MAPE %':>10s}{'max APE %':>11s}")
+    print(f"{'function':10s}{'entries':>9s}{'slots':>7s}{'knots':>7s}{'bits':>7s}"
+          f"{'MAPE %':>10s}{'max APE %':>11s}")
     for func in FUNCTIONS:
         shape = SHAPES[func]
         mape, worst = measure(func, tables)
         failed |= not mape < MAPE_LIMIT
-        print(f"{NAMES[func]:10s}{shape.entries:9d}{shape.residuals:11d}{shape.bits:7d}"
+        print(f"{NAMES[func]:10s}{shape.entries:9d}{shape.residuals:7d}{shape.knots:7d}{shape.bits:7d}"
               f"{100 * mape:10.4f}{100 * worst:11.4f}")
-    print(f"{'total':10s}{'':20s}{sum(SHAPES[f].bits for f in FUNCTIONS):7d}")
+    print(f"{'total':10s}{'':23s}{sum(SHAPES[f].bits for f in FUNCTIONS):7d}")
     print(("FAIL" if failed else "PASS") + f" lut-mape, limit {100 * MAPE_LIMIT:.1f} %")
     return 1 if failed else 0
 
