@@ -753,9 +753,9 @@ residual product, their sum with the base, and the output rounding of 3.2
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The input is an FI32 value x = F x 2^E. For the reciprocal and the inverse
-square root, the magnitude of F is written as 2^p + f with p the position of its leading
-one, so x = (1 + f / 2^p) x 2^e with e = p + E, and the mantissa fraction is
-truncated to 16 bits as q = floor(f x 2^16 / 2^p). An input with E = -128
+square root, the magnitude of F is written as 2^p + f, with p the position
+of its leading one, so that x = (1 + f / 2^p) x 2^e with e = p + E. The
+mantissa fraction is truncated to 16 bits as q = floor(f x 2^16 / 2^p). An input with E = -128
 and a fraction of any size is reduced in the same way. The reduction of each
 function, the reduced input u and the exact result before rounding are
 listed below, with m and s from 5.10.1.
@@ -766,7 +766,7 @@ listed below, with m and s from 5.10.1.
    Function  Reduced input u                        Result before rounding
    ========  =====================================  ============================
    exp       y = floor(F x L x 2^(E - 7)),          m x 2^(n + 1 - 16 - s)
-             L = 12,102,203 (log2 e x 2^23),
+             L = 12,102,203 (2^23 log2 e rounded),
              n = y >> 16, u = y[15:0]
    recip     u = q                                  sign(F) x m x 2^(1 - e - 16 - s)
    rsqrt     u = {e[0], q[15:1]}                    m x 2^(1 - floor(e / 2) - 16 - s)
