@@ -584,6 +584,36 @@ def random_commands(case, count):
     return commands
 
 
+def random_plain(case, count, kinds):
+    """Inits or segments alone, without a post-processing stage."""
+    rng = case.rng
+    commands = []
+    for _ in range(count):
+        m, k = rng.randint(1, 70), rng.randint(1, 4)
+        kind = rng.choice(kinds)
+        fmt1 = rng.choice([MXINT8, MXINT4])
+        exps = rng.choice([(-8, 8), (-30, 30), (100, 127)])
+        out_fmt, out_masked = rng.choice([OUT_MXINT8, OUT_FI32]), rng.randint(0, 1)
+        if kind == "segments":
+            segments = [(rng.randint(1, 70), rng.randint(0, 1), 0)
+                        for _ in range(rng.randint(2, 3))]
+            commands.append(matmul(case, m, segments, k, out_fmt, out_masked, fmt1=fmt1,
+                                   exps=exps))
+            continue
+        init = 1 if kind == "causal" else 2
+        extra = dict(init_a=rng.randint(0, 80), init_b=rng.randint(0, 80)) if init == 1 else {}
+        commands.append(matmul(case, m, [(rng.randint(1, 70), rng.randint(0, 1), 0)], k,
+                               out_fmt, out_masked, fmt1=fmt1, exps=exps, init=init,
+                               partial_mask=0.05, **extra))
+    return commands
+
+
+def init_reduced(case):
+    return [matmul(case, 12, [(10, 0, 0)], 3, init=1, init_a=2, init_b=4, out_masked=1),
+            matmul(case, 12, [(10, 1, 0), (6, 0, 0)], 2),
+            matmul(case, 9, [(11, 1, 0)], 2, init=2, partial_mask=0.1, out_fmt=OUT_FI32)]
+
+
 def pp_reduced(case):
     return [matmul(case, 12, [(10, 0, 0)], 3, init=1, init_a=2, init_b=4, out_masked=1),
             matmul(case, 12, [(10, 1, 0), (6, 0, 1)], 2, bias_mode=1, scale_mode=2),
@@ -635,6 +665,10 @@ CASES = {
     "pp_rand_s3": case_of("pp_rand_s3", 203, lambda case: random_commands(case, 6)),
     "pp_rand_s4": case_of("pp_rand_s4", 204, lambda case: random_commands(case, 6)),
     "pp_reduced": case_of("pp_reduced", 301, pp_reduced, block=8),
+    "init_rand_s1": case_of("init_rand_s1", 211,
+                            lambda case: random_plain(case, 6, ["causal", "partial"])),
+    "seg_rand_s1": case_of("seg_rand_s1", 212, lambda case: random_plain(case, 5, ["segments"])),
+    "init_reduced": case_of("init_reduced", 302, init_reduced, block=8),
     "pp_err_malformed": case_of("pp_err_malformed", 401, err_malformed),
     "pp_err_function": case_of("pp_err_function", 402, err_function),
 }
