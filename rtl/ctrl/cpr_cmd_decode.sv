@@ -268,7 +268,6 @@ module cpr_cmd_decode
 
   always_comb begin
     logic         any_rotary;
-    logic         rotary_in0_stat;
     logic  [15:0] dma_row_words;
     logic  [15:0] tmu_src_size;
     logic  [15:0] tmu_dst_size;
@@ -283,7 +282,6 @@ module cpr_cmd_decode
     table_rd      = 1'b0;
     table_wr      = 1'b0;
     any_rotary    = 1'b0;
-    rotary_in0_stat = 1'b0;
     in_tile       = TILE_MX8;
 
     dma_row_words = (dma.row_bytes + 16'(WORD_BYTES - 1)) >> WORD_OFS_W;
@@ -329,8 +327,6 @@ module cpr_cmd_decode
       OP_TMATMUL: begin
         for (int s = 0; s < 3; s++) begin
           any_rotary = any_rotary || (seg_used[s] && mm.seg[s].rotary);
-          rotary_in0_stat = rotary_in0_stat ||
-                            (seg_used[s] && mm.seg[s].rotary && mm.seg[s].in0_stationary);
         end
         // Codes and ranges
         field_bad = (|mm.rsvd0) || mm.pp.rsvd || core_bad(mm.core) || (mm.nseg_m1 == 2'd3);
@@ -338,6 +334,11 @@ module cpr_cmd_decode
             (mm.out_fmt == out_fmt_e'(2'd3)) || (mm.func > FUNC_SILU) ||
             (mm.pp.combine == combine_e'(2'd3));
         field_bad = field_bad || rows_bad(16'(mm.m)) || blocks_bad(16'(mm.k));
+        field_bad = field_bad || ((mm.init != INIT_ZERO) && (mm.nseg_m1 != 2'd0));
+        for (int s = 0; s < 3; s++) begin
+          field_bad = field_bad || (seg_used[s] && mm.seg[s].rotary &&
+                                    (mm.seg[s].in0_stationary || (mm.init != INIT_ZERO)));
+        end
 
         // Post-processing operands
         field_bad = field_bad || (any_rotary && (mm.pp.combine != COMB_NONE)) ||
@@ -374,10 +375,7 @@ module cpr_cmd_decode
                                              mm.init_b, mm.init_a, TILE_FI32);
         end
 
-        // Rotary on a segment with IN0 stationary is rejected here until the
-        // malformed checks cover it, so that the PPA never runs it
-        unsupported = (mm.init != INIT_ZERO) || (mm.func != FUNC_NONE) ||
-                      (mm.nseg_m1 != 2'd0) || rotary_in0_stat;
+        unsupported = (mm.func != FUNC_NONE);
         table_rd = mm.func != FUNC_NONE;
 
         span[SPAN_IN0] = tensor_span(
