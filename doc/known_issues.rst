@@ -59,26 +59,19 @@ The tests below run in ``make test`` and fail.
        read ports give 64 words in 32 cycles, so the rate cannot pass 0.97
        with one-word ports. Its MXINT8 x MXINT4 command reaches 1.0000,
        which shows that the drain is hidden at K = 2.
-   * - Init and segment cases in PP_XFAIL of the Makefile: pp_causal_*,
-       init_*, seg_*, pp_rand_s1 to s4, pp_reduced (test-top,
-       test-top-sim2, test-reduced)
-     - The decoder rejects the causal and partial-sum inits and the second
-       and third segments as unsupported, so the job aborts, and the
-       testbench, which waits for the job count, stops at its cycle
-       watchdog.
    * - pp_err_malformed (test-top, test-top-sim2)
      - A POST with out_fmt none and table_load clear is accepted and runs
-       instead of being malformed. A TMATMUL with rotary on an
-       IN0-stationary segment, and one with the causal init and two
-       segments, are logged as unsupported (cause 4) instead of malformed
-       (cause 3).
-   * - Stage cases in PP_XFAIL_SIM2 only: pp_bias, pp_scale, pp_combine,
-       pp_fi32_out, pp_rotary (test-top-sim2)
+       instead of being malformed, so its job completes and the job count
+       is one too high.
+   * - TMATMUL cases in PP_XFAIL_SIM2 of the Makefile: pp_causal_*,
+       init_*, seg_*, pp_bias, pp_scale, pp_combine, pp_fi32_out,
+       pp_rotary, pp_rand_s1, s2 and s4, pp_reduced (test-top-sim2,
+       test-reduced in the second simulator)
      - In the second simulator the assertion a_no_x_pop_ready of the
-       core 0 command queue fails on most cycles of each TMATMUL, because
-       the queue's pop ready is unknown. The stored results match the
-       model bit for bit, and the first simulator, which has no unknown
-       values, passes. The POST cases do not show it.
+       core 0 command queue fails during the TMATMUL commands, because the
+       queue's pop ready is unknown. The stored results match the model
+       bit for bit, and the first simulator, which has no unknown values,
+       passes them all. The POST cases do not show it.
 
 3 Targets Missed or Not Measured
 ================================
