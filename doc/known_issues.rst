@@ -65,10 +65,10 @@ The tests below run in ``make test`` and fail.
        is one too high.
    * - TMATMUL cases in PP_XFAIL_SIM2 of the Makefile: pp_causal_*,
        init_*, seg_*, pp_bias, pp_scale, pp_combine, pp_fi32_out,
-       pp_rotary, pp_rand_s1, s2 and s4, pp_reduced (test-top-sim2,
-       test-reduced in the second simulator)
+       pp_rotary, pp_rand_s1 to s4, pp_two_cores, pp_reduced
+       (test-top-sim2)
      - In the second simulator the assertion a_no_x_pop_ready of the
-       core 0 command queue fails during the TMATMUL commands, because the
+       core 0 and core 1 command queues fails during the TMATMUL commands, because the
        queue's pop ready is unknown. The stored results match the model
        bit for bit, and the first simulator, which has no unknown values,
        passes them all. The POST cases do not show it.

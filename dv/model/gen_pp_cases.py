@@ -208,18 +208,25 @@ class PpCase(Case):
             stores += self.transfer(1, base, words)
         return stores
 
-    def run(self, compute, status=OK):
+    def region_align(self):
+        """Starts the next allocation on a fresh gbuf region."""
+        region = self.gbuf_words // 32
+        self.gbuf_next = -(-self.gbuf_next // region) * region
+
+    def run(self, compute, status=OK, fence_each=True):
         """One job: loads, FENCE, each compute command between FENCEs, stores.
 
-        With a status other than OK the job holds one command of that status,
-        which aborts it, and its staged data and outputs are dropped.
+        Without fence_each the commands follow one FENCE back to back, which
+        is legal only when they share no gbuf region. With a status other
+        than OK the job holds one command of that status, which aborts it,
+        and its staged data and outputs are dropped.
         """
-        body = []
+        body = [] if fence_each else [encode_fence()]
         statuses = []
         for cmd in compute:
             decoded = decode(cmd, self.block)
             statuses.append(decoded.status)
-            body += [encode_fence(), cmd]
+            body += [encode_fence(), cmd] if fence_each else [cmd]
             if decoded.status == OK:
                 self.compute += self.cost(decoded)
         if status == OK:
@@ -403,10 +410,10 @@ def post_command(case, rows, blocks, in_fi32=0, in_masked=0, out_fmt=OUT_MXINT8,
 # Case definitions
 # ----------------------------------------------------------------------------
 
-def case_of(name, seed, build, block=32):
+def case_of(name, seed, build, block=32, fence_each=True):
     def write(out_dir):
         case = PpCase(name, seed, block)
-        case.run(build(case))
+        case.run(build(case), fence_each=fence_each)
         return case.finish(out_dir)
     return write
 
@@ -542,12 +549,16 @@ def post_extreme(case):
                          mask_rate=0.1, bias_mode=1, bias_negate=1)]
 
 
-def random_commands(case, count):
+def random_commands(case, count, concurrent=False):
+    """Random commands; concurrent ones alternate cores on separate regions."""
     rng = case.rng
     commands = []
-    for _ in range(count):
+    for index in range(count):
+        core = index % 2 if concurrent else rng.randint(0, 1)
+        if concurrent:
+            case.region_align()
         pp = dict(bias_mode=rng.randint(0, 3), bias_negate=rng.randint(0, 1),
-                  scale_mode=rng.randint(0, 3))
+                  scale_mode=rng.randint(0, 3), core=core)
         out_fmt = rng.choice([OUT_MXINT8, OUT_MXINT8, OUT_FI32])
         out_masked = rng.randint(0, 1)
         if rng.random() < 0.3:
@@ -669,6 +680,9 @@ CASES = {
                             lambda case: random_plain(case, 6, ["causal", "partial"])),
     "seg_rand_s1": case_of("seg_rand_s1", 212, lambda case: random_plain(case, 5, ["segments"])),
     "init_reduced": case_of("init_reduced", 302, init_reduced, block=8),
+    "pp_two_cores": case_of("pp_two_cores", 221,
+                            lambda case: random_commands(case, 8, concurrent=True),
+                            fence_each=False),
     "pp_err_malformed": case_of("pp_err_malformed", 401, err_malformed),
     "pp_err_function": case_of("pp_err_function", 402, err_function),
 }
