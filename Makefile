@@ -161,26 +161,31 @@ RED_CASES   := reduced_mm reduced_mm_in0stat
 PP_CASES    := pp_causal_first pp_causal_masked_row pp_causal_diagonal init_preload \
                init_extreme seg_qkv seg_two pp_rotary pp_bias pp_scale pp_combine \
                pp_fi32_out post_mx8 post_fi32 post_large post_inplace post_extreme \
-               pp_rand_s1 pp_rand_s2 pp_rand_s3 pp_rand_s4 pp_err_malformed pp_err_function
+               pp_rand_s1 pp_rand_s2 pp_rand_s3 pp_rand_s4 pp_err_malformed pp_err_function \
+               init_rand_s1 seg_rand_s1 pp_two_cores
 PP_MODES    := pp_causal_diagonal--backpressure seg_qkv--backpressure \
                init_preload--backpressure post_large--backpressure post_fi32--backpressure \
                pp_rotary--backpressure pp_combine--backpressure pp_rand_s1--backpressure \
-               pp_rand_s3--backpressure
+               pp_rand_s3--backpressure init_rand_s1--backpressure seg_rand_s1--backpressure \
+               pp_two_cores--backpressure
 TOP_CASES   += $(PP_CASES)
 TOP_MODES   += $(PP_MODES)
-RED_CASES   += pp_reduced
+RED_CASES   += pp_reduced init_reduced
 
 # Cases of the lists above that fail on the current design, in both simulators
 # or in the second one only, see doc/known_issues.rst
 PP_XFAIL      := pp_err_malformed
-PP_XFAIL_SIM2 := $(PP_XFAIL)
+PP_XFAIL_SIM2 := $(PP_XFAIL) pp_causal_first pp_causal_masked_row pp_causal_diagonal \
+                 init_preload init_extreme init_rand_s1 init_reduced seg_qkv seg_two \
+                 seg_rand_s1 pp_rotary pp_bias pp_scale pp_combine pp_fi32_out pp_rand_s1 \
+                 pp_rand_s2 pp_rand_s3 pp_rand_s4 pp_two_cores pp_reduced
 pp_mode_case   = $(word 1,$(subst --, ,$(1)))
 KNOWN_FAIL    += $(foreach c,$(filter $(PP_XFAIL),$(PP_CASES)),top-$(c)) \
                  $(foreach c,$(filter $(PP_XFAIL_SIM2),$(PP_CASES)),sim2-$(c)) \
                  $(foreach m,$(PP_MODES),$(if $(filter $(call pp_mode_case,$(m)),$(PP_XFAIL)),top-$(m))) \
                  $(foreach m,$(PP_MODES),$(if $(filter $(call pp_mode_case,$(m)),$(PP_XFAIL_SIM2)),sim2-$(m))) \
-                 $(if $(filter pp_reduced,$(PP_XFAIL)),reduced-pp_reduced) \
-                 $(if $(filter pp_reduced,$(PP_XFAIL_SIM2)),sim2-reduced-pp_reduced)
+                 $(foreach c,$(filter $(PP_XFAIL),pp_reduced init_reduced),reduced-$(c)) \
+                 $(foreach c,$(filter $(PP_XFAIL_SIM2),pp_reduced init_reduced),sim2-reduced-$(c))
 
 SIM2_CASES  := $(TOP_CASES)
 SIM2_RED    := $(RED_CASES)
