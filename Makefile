@@ -175,10 +175,7 @@ RED_CASES   += pp_reduced init_reduced
 # Cases of the lists above that fail on the current design, in both simulators
 # or in the second one only, see doc/known_issues.rst
 PP_XFAIL      := pp_err_malformed
-PP_XFAIL_SIM2 := $(PP_XFAIL) pp_causal_first pp_causal_masked_row pp_causal_diagonal \
-                 init_preload init_extreme init_rand_s1 init_reduced seg_qkv seg_two \
-                 seg_rand_s1 pp_rotary pp_bias pp_scale pp_combine pp_fi32_out pp_rand_s1 \
-                 pp_rand_s2 pp_rand_s3 pp_rand_s4 pp_two_cores pp_reduced
+PP_XFAIL_SIM2 := $(PP_XFAIL)
 pp_mode_case   = $(word 1,$(subst --, ,$(1)))
 KNOWN_FAIL    += $(foreach c,$(filter $(PP_XFAIL),$(PP_CASES)),top-$(c)) \
                  $(foreach c,$(filter $(PP_XFAIL_SIM2),$(PP_CASES)),sim2-$(c)) \
