@@ -162,7 +162,7 @@ PP_CASES    := pp_causal_first pp_causal_masked_row pp_causal_diagonal init_prel
                init_extreme seg_qkv seg_two pp_rotary pp_bias pp_scale pp_combine \
                pp_fi32_out post_mx8 post_fi32 post_large post_inplace post_extreme \
                pp_rand_s1 pp_rand_s2 pp_rand_s3 pp_rand_s4 pp_err_malformed pp_err_function \
-               init_rand_s1 seg_rand_s1 pp_two_cores
+               init_rand_s1 seg_rand_s1 pp_two_cores pp_causal_large
 PP_MODES    := pp_causal_diagonal--backpressure seg_qkv--backpressure \
                init_preload--backpressure post_large--backpressure post_fi32--backpressure \
                pp_rotary--backpressure pp_combine--backpressure pp_rand_s1--backpressure \

@@ -440,6 +440,15 @@ def causal_diagonal(case):
                    fmt1=MXINT4)]
 
 
+def causal_large(case):
+    # 128 queries at positions 128 to 255 against 256 keys, softmax scale
+    scale = fi32_pack(1 << 22, -25)
+    return [matmul(case, 128, [(256, 0, 0)], 4, init=1, init_a=128, out_masked=1,
+                   scale_mode=3, scale_arg=scale),
+            matmul(case, 128, [(256, 1, 0)], 4, init=1, init_a=128, out_masked=1,
+                   scale_mode=3, scale_arg=scale, core=1)]
+
+
 def init_preload(case):
     return [matmul(case, 45, [(37, 0, 0)], 3, init=2, partial_mask=0.05),
             matmul(case, 45, [(37, 1, 0)], 3, init=2, partial_mask=0.05, out_fmt=OUT_FI32),
@@ -657,6 +666,7 @@ CASES = {
     "pp_causal_first": case_of("pp_causal_first", 101, causal_first),
     "pp_causal_masked_row": case_of("pp_causal_masked_row", 102, causal_masked_row),
     "pp_causal_diagonal": case_of("pp_causal_diagonal", 103, causal_diagonal),
+    "pp_causal_large": case_of("pp_causal_large", 118, causal_large),
     "init_preload": case_of("init_preload", 104, init_preload),
     "init_extreme": case_of("init_extreme", 105, init_extreme),
     "seg_qkv": case_of("seg_qkv", 106, seg_qkv),
