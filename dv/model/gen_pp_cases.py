@@ -208,18 +208,25 @@ class PpCase(Case):
             stores += self.transfer(1, base, words)
         return stores
 
-    def run(self, compute, status=OK):
+    def region_align(self):
+        """Starts the next allocation on a fresh gbuf region."""
+        region = self.gbuf_words // 32
+        self.gbuf_next = -(-self.gbuf_next // region) * region
+
+    def run(self, compute, status=OK, fence_each=True):
         """One job: loads, FENCE, each compute command between FENCEs, stores.
 
-        With a status other than OK the job holds one command of that status,
-        which aborts it, and its staged data and outputs are dropped.
+        Without fence_each the commands follow one FENCE back to back, which
+        is legal only when they share no gbuf region. With a status other
+        than OK the job holds one command of that status, which aborts it,
+        and its staged data and outputs are dropped.
         """
-        body = []
+        body = [] if fence_each else [encode_fence()]
         statuses = []
         for cmd in compute:
             decoded = decode(cmd, self.block)
             statuses.append(decoded.status)
-            body += [encode_fence(), cmd]
+            body += [encode_fence(), cmd] if fence_each else [cmd]
             if decoded.status == OK:
                 self.compute += self.cost(decoded)
         if status == OK:
@@ -403,10 +410,10 @@ def post_command(case, rows, blocks, in_fi32=0, in_masked=0, out_fmt=OUT_MXINT8,
 # Case definitions
 # ----------------------------------------------------------------------------
 
-def case_of(name, seed, build, block=32):
+def case_of(name, seed, build, block=32, fence_each=True):
     def write(out_dir):
         case = PpCase(name, seed, block)
-        case.run(build(case))
+        case.run(build(case), fence_each=fence_each)
         return case.finish(out_dir)
     return write
 
@@ -431,6 +438,15 @@ def causal_diagonal(case):
                    bias_mode=1, scale_mode=3, scale_arg=fi32_pack(1 << 22, -25)),
             matmul(case, 50, [(70, 0, 0)], 1, init=1, init_a=3, init_b=9, out_fmt=OUT_FI32,
                    fmt1=MXINT4)]
+
+
+def causal_large(case):
+    # 128 queries at positions 128 to 255 against 256 keys, softmax scale
+    scale = fi32_pack(1 << 22, -25)
+    return [matmul(case, 128, [(256, 0, 0)], 4, init=1, init_a=128, out_masked=1,
+                   scale_mode=3, scale_arg=scale),
+            matmul(case, 128, [(256, 1, 0)], 4, init=1, init_a=128, out_masked=1,
+                   scale_mode=3, scale_arg=scale, core=1)]
 
 
 def init_preload(case):
@@ -542,12 +558,16 @@ def post_extreme(case):
                          mask_rate=0.1, bias_mode=1, bias_negate=1)]
 
 
-def random_commands(case, count):
+def random_commands(case, count, concurrent=False):
+    """Random commands; concurrent ones alternate cores on separate regions."""
     rng = case.rng
     commands = []
-    for _ in range(count):
+    for index in range(count):
+        core = index % 2 if concurrent else rng.randint(0, 1)
+        if concurrent:
+            case.region_align()
         pp = dict(bias_mode=rng.randint(0, 3), bias_negate=rng.randint(0, 1),
-                  scale_mode=rng.randint(0, 3))
+                  scale_mode=rng.randint(0, 3), core=core)
         out_fmt = rng.choice([OUT_MXINT8, OUT_MXINT8, OUT_FI32])
         out_masked = rng.randint(0, 1)
         if rng.random() < 0.3:
@@ -584,6 +604,36 @@ def random_commands(case, count):
     return commands
 
 
+def random_plain(case, count, kinds):
+    """Inits or segments alone, without a post-processing stage."""
+    rng = case.rng
+    commands = []
+    for _ in range(count):
+        m, k = rng.randint(1, 70), rng.randint(1, 4)
+        kind = rng.choice(kinds)
+        fmt1 = rng.choice([MXINT8, MXINT4])
+        exps = rng.choice([(-8, 8), (-30, 30), (100, 127)])
+        out_fmt, out_masked = rng.choice([OUT_MXINT8, OUT_FI32]), rng.randint(0, 1)
+        if kind == "segments":
+            segments = [(rng.randint(1, 70), rng.randint(0, 1), 0)
+                        for _ in range(rng.randint(2, 3))]
+            commands.append(matmul(case, m, segments, k, out_fmt, out_masked, fmt1=fmt1,
+                                   exps=exps))
+            continue
+        init = 1 if kind == "causal" else 2
+        extra = dict(init_a=rng.randint(0, 80), init_b=rng.randint(0, 80)) if init == 1 else {}
+        commands.append(matmul(case, m, [(rng.randint(1, 70), rng.randint(0, 1), 0)], k,
+                               out_fmt, out_masked, fmt1=fmt1, exps=exps, init=init,
+                               partial_mask=0.05, **extra))
+    return commands
+
+
+def init_reduced(case):
+    return [matmul(case, 12, [(10, 0, 0)], 3, init=1, init_a=2, init_b=4, out_masked=1),
+            matmul(case, 12, [(10, 1, 0), (6, 0, 0)], 2),
+            matmul(case, 9, [(11, 1, 0)], 2, init=2, partial_mask=0.1, out_fmt=OUT_FI32)]
+
+
 def pp_reduced(case):
     return [matmul(case, 12, [(10, 0, 0)], 3, init=1, init_a=2, init_b=4, out_masked=1),
             matmul(case, 12, [(10, 1, 0), (6, 0, 1)], 2, bias_mode=1, scale_mode=2),
@@ -616,6 +666,7 @@ CASES = {
     "pp_causal_first": case_of("pp_causal_first", 101, causal_first),
     "pp_causal_masked_row": case_of("pp_causal_masked_row", 102, causal_masked_row),
     "pp_causal_diagonal": case_of("pp_causal_diagonal", 103, causal_diagonal),
+    "pp_causal_large": case_of("pp_causal_large", 118, causal_large),
     "init_preload": case_of("init_preload", 104, init_preload),
     "init_extreme": case_of("init_extreme", 105, init_extreme),
     "seg_qkv": case_of("seg_qkv", 106, seg_qkv),
@@ -635,6 +686,13 @@ CASES = {
     "pp_rand_s3": case_of("pp_rand_s3", 203, lambda case: random_commands(case, 6)),
     "pp_rand_s4": case_of("pp_rand_s4", 204, lambda case: random_commands(case, 6)),
     "pp_reduced": case_of("pp_reduced", 301, pp_reduced, block=8),
+    "init_rand_s1": case_of("init_rand_s1", 211,
+                            lambda case: random_plain(case, 6, ["causal", "partial"])),
+    "seg_rand_s1": case_of("seg_rand_s1", 212, lambda case: random_plain(case, 5, ["segments"])),
+    "init_reduced": case_of("init_reduced", 302, init_reduced, block=8),
+    "pp_two_cores": case_of("pp_two_cores", 221,
+                            lambda case: random_commands(case, 8, concurrent=True),
+                            fence_each=False),
     "pp_err_malformed": case_of("pp_err_malformed", 401, err_malformed),
     "pp_err_function": case_of("pp_err_function", 402, err_function),
 }
