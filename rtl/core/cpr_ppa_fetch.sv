@@ -124,6 +124,16 @@ module cpr_ppa_fetch
   logic      close_here;
 
   logic [1:0] seg_r;
+  gaddr_t     seg_next_base;
+
+  // The segment after seg_r, read with constant indices so that no read
+  // passes the three segments (the decoder rejects nseg_m1 = 3)
+  always_comb begin
+    case (seg_r)
+      2'd0:    seg_next_base = gaddr_t'(mm.seg[1].out_base);
+      default: seg_next_base = gaddr_t'(mm.seg[2].out_base);
+    endcase
+  end
   group_t     gi_r;
   group_t     gj_r;
   vidx_t      nofs_r;
@@ -140,7 +150,13 @@ module cpr_ppa_fetch
   assign mm      = cmd_mm_t'(cmd_r.cmd);
   assign post    = cmd_post_t'(cmd_r.cmd);
   assign is_post = (cmd_r.cmd[7:0] == OP_POST);
-  assign seg     = mm.seg[seg_r];
+  always_comb begin
+    case (seg_r)
+      2'd0:    seg = mm.seg[0];
+      2'd1:    seg = mm.seg[1];
+      default: seg = mm.seg[2];
+    endcase
+  end
   assign pp      = is_post ? post.pp : mm.pp;
 
   assign take       = !cmd_active_r && i_cmd_valid;
@@ -414,8 +430,8 @@ module cpr_ppa_fetch
         gi_r       <= '0;
         gj_r       <= '0;
         nofs_r     <= nofs_r + vidx_t'(seg.n);
-        out_row_r  <= gaddr_t'(mm.seg[seg_r+2'd1].out_base);
-        out_tile_r <= gaddr_t'(mm.seg[seg_r+2'd1].out_base);
+        out_row_r  <= seg_next_base;
+        out_tile_r <= seg_next_base;
         cmb_row_r  <= gaddr_t'(mm.aux_a);
         cmb_tile_r <= gaddr_t'(mm.aux_a);
         rot_row_r  <= rot_first_r;

@@ -201,7 +201,8 @@ module cpr_ppa_in
     for (int l = 0; l < DRAIN_LANES; l++) begin
       int unsigned col;
       elem_t       elem;
-      col  = int'(next.beat) * DRAIN_LANES + l;
+      // A row holds BLOCK elements, so the column is taken modulo BLOCK
+      col  = (int'(next.beat) * DRAIN_LANES + l) % BLOCK;
       elem = i_in_head[0].word[col*ELEM_W+:ELEM_W];
       if (!i_rec.post) begin
         value[l] = i_drain.value[l];
@@ -233,7 +234,7 @@ module cpr_ppa_in
     case (sel.mode)
       VEC_OFF: return off;
       VEC_IMM: return sel.imm;
-      default: return vec[index];
+      default: return (index < VEC_VALUES) ? vec[index%VEC_VALUES] : off;
     endcase
   endfunction
 
@@ -273,8 +274,8 @@ module cpr_ppa_in
     for (int l = 0; l < DRAIN_LANES; l++) begin
       int unsigned col;
       int unsigned even_col;
-      col      = int'(next.beat) * DRAIN_LANES + l;
-      even_col = col - (col % 2);
+      col      = (int'(next.beat) * DRAIN_LANES + l) % BLOCK;
+      even_col = ((col / 2) * 2) % BLOCK;
       if (i_rec.rotary) begin
         comb_elem[l] = i_aux_head[l%2].word[even_col*ELEM_W+:ELEM_W];
       end else begin
