@@ -37,13 +37,13 @@ VL_LINT     := --lint-only -Wall
 # ============================================================================
 # Known issues: tests that run but may fail, see doc/known_issues.rst
 # ============================================================================
-KNOWN_FAIL  ?= core_rate_k2 $(TMU_XFAIL) $(SB_XFAIL)
+KNOWN_FAIL  ?= core_rate_k2 $(SB_XFAIL) $(TMU_SIM2_XFAIL)
 
-# The TMU cases need the tensor unit and the hazard cases the region
-# scoreboard. Both are listed in doc/known_issues.rst.
-TMU_XFAIL    = $(foreach c,$(TMU_CASES),top-$(c) sim2-$(c)) top-tmu_decode--backpressure \
-               $(foreach c,$(TMU_RED),reduced-$(c) sim2-reduced-$(c))
-SB_XFAIL     = $(foreach c,$(SB_CASES),top-$(c) top-$(c)--backpressure sim2-$(c))
+# The hazard cases need the region scoreboard, and the TMU cases fail an
+# assertion of the tensor unit in the second simulator (doc/known_issues.rst)
+SB_XFAIL       = $(foreach c,$(SB_CASES),top-$(c) top-$(c)--backpressure sim2-$(c))
+TMU_SIM2_XFAIL = $(foreach c,$(TMU_CASES),sim2-$(c)) \
+                 $(foreach c,$(filter tmu_%,$(RED_CASES)),sim2-reduced-$(c))
 
 expect = $(if $(filter $(1),$(KNOWN_FAIL)),xfail,pass)
 
@@ -169,7 +169,6 @@ TOP_MODES   := mm_i8i8_in1stat--reset_mid mm_i8i4_in0stat--quiesce_reset \
 RED_CASES   := reduced_mm reduced_mm_in0stat tmu_reduced_heads tmu_reduced_concat \
                tmu_reduced_zero_fill tmu_reduced_k_append tmu_reduced_v_append \
                tmu_reduced_decode
-TMU_RED     := $(filter tmu_%,$(RED_CASES))
 SIM2_CASES  := $(TOP_CASES)
 SIM2_RED    := $(RED_CASES)
 SIM2_MODES  := mm_i8i8_in1stat--reset_mid mm_i8i4_in0stat--quiesce_reset \

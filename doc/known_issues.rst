@@ -54,18 +54,18 @@ The tests below run in ``make test`` and fail.
    * - Test
      - Reason
    * - tmu_heads, tmu_concat, tmu_zero_fill, tmu_k_append, tmu_v_append,
-       tmu_decode, tmu_malformed (test-top, test-top-sim2, tmu_decode also
-       with backpressure) and tmu_reduced_heads, tmu_reduced_concat,
-       tmu_reduced_zero_fill, tmu_reduced_k_append, tmu_reduced_v_append,
-       tmu_reduced_decode (test-reduced, test-top-sim2)
-     - The tensor unit is not built, so their TMU commands never complete
-       and the testbench's cycle watchdog ends the run.
+       tmu_decode, tmu_malformed and the six tmu_reduced cases
+       (test-top-sim2)
+     - The memory image matches the model, but the tensor unit's assertion
+       a_in_known (cpr_tmu_rmw) fails in the second simulator, once when
+       the first TMU command starts and again for a copy of BLOCK rows into
+       a tile that was never written. The first simulator starts flops and
+       RAM from random values and passes.
    * - sb_chain, sb_war, sb_waw, sb_tmu, sb_decode (test-top, also with
        backpressure, and test-top-sim2)
      - Their second job has no FENCE and needs the region scoreboard, which
-       is not built. sb_chain, sb_war and sb_waw give wrong data without
-       it, and the same programs with a FENCE at each hazard pass.
-       sb_tmu and sb_decode also need the tensor unit.
+       is not built. Every one of them gives wrong data without it, and the
+       same programs with a FENCE at each hazard pass.
    * - core_rate_k2 (test-unit-core)
      - Its MXINT8 x MXINT8 command reaches 0.9446 MAC rows a cycle against
        the test's 0.99. A K step needs 33 + 33 operand words and the two

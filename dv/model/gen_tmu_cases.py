@@ -532,7 +532,7 @@ def sb_war(name, seed, fenced=False):
         fence = [encode_fence()] if fenced else []
         k = 8
         a_base, b_base, out_base, buf = 0, 600, 1200, 2000
-        stale_job(case, [(out_base, tw), (buf, 200)])
+        stale_job(case, [(a_base, k * tw), (b_base, k * tw), (out_base, tw), (buf, 200)])
 
         a, ea = case.operand(32, k)
         b, eb = case.operand(32, k)
@@ -568,7 +568,7 @@ def sb_waw(name, seed, fenced=False):
         tw = 33
         fence = [encode_fence()] if fenced else []
         region, out_base = 3000, 4096
-        stale_job(case, [(region, 4 * tw), (out_base, tw)])
+        stale_job(case, [(0, 2 * tw), (200, 2 * tw), (region, 4 * tw), (out_base, tw)])
 
         older = [case.random_word() for _ in range(4 * tw)]
         newer = [case.random_word() for _ in range(4 * tw)]
@@ -603,7 +603,8 @@ def sb_tmu(name, seed, fenced=False):
         fence = [encode_fence()] if fenced else []
         x_base, heads_base, head_size = 0, 1100, 2 * tw
         w_base, out_base, v_base, v_new = 2000, 2200, 2600, 2800
-        stale_job(case, [(heads_base, 8 * head_size), (out_base, 2 * tw),
+        stale_job(case, [(x_base, 16 * tw), (w_base, 4 * tw),
+                         (heads_base, 8 * head_size), (out_base, 2 * tw),
                          (v_base, 2 * 2 * tw), (v_new, 4)])
 
         x, ex = case.operand(32, 16)
