@@ -438,6 +438,116 @@ def decode_step(name, block, seed):
 
 
 # ----------------------------------------------------------------------------
+# Random moves over a grid of tiles
+# ----------------------------------------------------------------------------
+
+def random_tile(case):
+    block, rng = case.block, case.rng
+    rows, exps = [], []
+    for _ in range(block):
+        style = rng.random()
+        if style < 0.1:
+            rows.append([0] * block)
+            exps.append(rng.choice([-128, rng.randint(-128, 127)]))
+            continue
+        low, high = (-3, 3) if style < 0.25 else (-128, 127)
+        rows.append([rng.randint(low, high) for _ in range(block)])
+        exps.append(rng.choice([rng.randint(-12, 12), rng.randint(-128, 127), -128, 127, -113]))
+    return mx_tile(MXINT8, rows, exps, block)
+
+
+def random_moves(name, block, seed, fenced, commands_count=14):
+    """Random copies, zero fills and V appends between two halves of a grid.
+
+    Each command moves between the two halves, so its source and destination
+    ranges never meet, and no two moves of one command write the same tile.
+    """
+    def build(out_dir):
+        case = TmuCase(name, block, seed)
+        rng = case.rng
+        tw = tile_words(block)
+        pitch = tw + rng.randint(0, 5)
+        half = 12
+        base = rng.randrange(0, 200)
+        tile = lambda index: base + index * pitch
+
+        words = []
+        for _ in range(2 * half):
+            words += random_tile(case) + [case.random_word() for _ in range(pitch - tw)]
+        commands = [case.load_words(base, words), encode_fence()]
+
+        for _ in range(commands_count):
+            kind = rng.choices([COPY, ZERO_FILL, V_APPEND], [5, 2, 4])[0]
+            count1, count2 = rng.randint(1, 3), rng.randint(1, 2)
+            while True:
+                src_stride1, src_stride2 = rng.randint(0, 2), rng.randint(0, 3)
+                dst_stride1, dst_stride2 = rng.randint(1, 2), rng.randint(0, 4)
+                dst_set = {c1 * dst_stride1 + c2 * dst_stride2
+                           for c1 in range(count1) for c2 in range(count2)}
+                span_src = (count1 - 1) * src_stride1 + (count2 - 1) * src_stride2
+                span_dst = max(dst_set)
+                if len(dst_set) == count1 * count2 and span_src < half and span_dst < half:
+                    break
+            src_half, dst_half = rng.sample([0, half], 2)
+            src0 = src_half + rng.randint(0, half - 1 - span_src)
+            dst0 = dst_half + rng.randint(0, half - 1 - span_dst)
+            rows = rng.choice([block, rng.randint(1, block), 1])
+            if kind == COPY:
+                src_row = rng.randint(0, block - rows)
+                dst_row = rng.randint(0, block - rows)
+            elif kind == ZERO_FILL:
+                src_row, dst_row = 0, rng.randint(0, block - rows)
+            else:
+                src_row, dst_row = rng.randrange(block), rng.randrange(block)
+            fields = dict(rows=rows, dst_base=tile(dst0), dst_row=dst_row, count1=count1,
+                          count2=count2, dst_stride1=dst_stride1 * pitch,
+                          dst_stride2=dst_stride2 * pitch)
+            if kind != ZERO_FILL:
+                fields.update(src_base=tile(src0), src_row=src_row,
+                              src_stride1=src_stride1 * pitch, src_stride2=src_stride2 * pitch)
+            commands.append(case.tmu(kind, **fields))
+            if fenced:
+                commands.append(encode_fence())
+        if not fenced:
+            commands.append(encode_fence())
+        commands += [case.store_words(tile(index), tw) for index in range(2 * half)]
+        case.add_job(0, commands)
+        return case.finish(out_dir, {0: RING0})
+    return build
+
+
+def append_repeat(name, block, seed):
+    """Two appends at one position of one tile, in one command and in two.
+
+    The second append must see the row that the first one requantized: the
+    first token has a large exponent, so its requantization rounds the older
+    elements, and the second, small one leaves that block exponent.
+    """
+    def build(out_dir):
+        case = TmuCase(name, block, seed)
+        tw = tile_words(block)
+        commands = []
+        sources = []
+        for index in range(4):
+            token, exps = case.operand(1, 1, (20, 20) if index % 2 == 0 else (-2, -2))
+            sources.append(600 + 2 * index)
+            commands.append(case.load_tensor(sources[-1], 2, 0, token, exps, full=False))
+        for tile in (100, 200):
+            v, ev = case.operand(block, 1, (-2, 2))
+            commands.append(case.load_tensor(tile, tw, 0, v, ev))
+        commands.append(encode_fence())
+        commands.append(case.tmu(V_APPEND, block, 100, dst_row=5, src_base=sources[0],
+                                 count1=2, src_stride1=2))
+        commands.append(case.tmu(V_APPEND, block, 200, dst_row=block - 1, src_base=sources[2]))
+        commands.append(case.tmu(V_APPEND, block, 200, dst_row=block - 1, src_base=sources[3]))
+        commands.append(encode_fence())
+        commands += [case.store_words(100, tw), case.store_words(200, tw)]
+        case.add_job(0, commands)
+        return case.finish(out_dir, {0: RING0})
+    return build
+
+
+# ----------------------------------------------------------------------------
 # Malformed TMU commands
 # ----------------------------------------------------------------------------
 
@@ -671,12 +781,18 @@ CASES = {
     "tmu_v_append": v_append("tmu_v_append", 32, 105),
     "tmu_decode": decode_step("tmu_decode", 32, 106),
     "tmu_malformed": malformed("tmu_malformed", 32, 107),
+    "tmu_append_repeat": append_repeat("tmu_append_repeat", 32, 108),
+    "tmu_rand_s1": random_moves("tmu_rand_s1", 32, 121, True),
+    "tmu_rand_s2": random_moves("tmu_rand_s2", 32, 122, True),
+    "tmu_rand_s3": random_moves("tmu_rand_s3", 32, 123, False),
+    "tmu_rand_s4": random_moves("tmu_rand_s4", 32, 124, False),
     "tmu_reduced_heads": heads("tmu_reduced_heads", 8, 111, 13),
     "tmu_reduced_concat": concat("tmu_reduced_concat", 8, 112),
     "tmu_reduced_zero_fill": zero_fill("tmu_reduced_zero_fill", 8, 113),
     "tmu_reduced_k_append": k_append("tmu_reduced_k_append", 8, 114),
     "tmu_reduced_v_append": v_append("tmu_reduced_v_append", 8, 115),
     "tmu_reduced_decode": decode_step("tmu_reduced_decode", 8, 116),
+    "tmu_reduced_rand": random_moves("tmu_reduced_rand", 8, 117, True),
     "sb_chain": sb_chain("sb_chain", 201),
     "sb_war": sb_war("sb_war", 202),
     "sb_waw": sb_waw("sb_waw", 203),
