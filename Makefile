@@ -155,7 +155,8 @@ test-units: $(foreach u,$(UNITS),test-unit-$(u)) $(foreach u,$(UNITS_RED),test-u
 # ----------------------------------------------------------------------------
 CASES_DIR   := dv/tests/cases
 TMU_CASES   := tmu_heads tmu_concat tmu_zero_fill tmu_k_append tmu_v_append tmu_decode \
-               tmu_malformed tmu_append_repeat tmu_rand_s1 tmu_rand_s2 tmu_rand_s3 tmu_rand_s4
+               tmu_malformed tmu_append_repeat tmu_abort tmu_rand_s1 tmu_rand_s2 tmu_rand_s3 \
+               tmu_rand_s4
 SB_CASES    := sb_chain sb_war sb_waw sb_tmu sb_decode
 TOP_CASES   := mm_i8i8_in1stat mm_i8i8_in0stat mm_i8i4_in1stat mm_i8i4_in0stat \
                mm_fi32_out mm_partial mm_m1 mm_k1 mm_k32 mm_unaligned mm_corner \
@@ -165,7 +166,7 @@ TOP_MODES   := mm_i8i8_in1stat--reset_mid mm_i8i4_in0stat--quiesce_reset \
                mm_partial--random_init rand_s1--backpressure rand_s2--backpressure \
                rand_s3--backpressure store_order--backpressure \
                err_axi_then_clean--backpressure mm_i8i8_in1stat--regs \
-               tmu_decode--backpressure tmu_rand_s3--backpressure \
+               tmu_decode--backpressure tmu_rand_s3--backpressure tmu_abort--backpressure \
                $(addsuffix --backpressure,$(SB_CASES))
 RED_CASES   := reduced_mm reduced_mm_in0stat tmu_reduced_heads tmu_reduced_concat \
                tmu_reduced_zero_fill tmu_reduced_k_append tmu_reduced_v_append \

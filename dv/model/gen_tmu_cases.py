@@ -547,6 +547,40 @@ def append_repeat(name, block, seed):
     return build
 
 
+def abort_during_move(name, block, seed):
+    """A load error aborts a job while its long head split runs, then the
+    split runs again in a clean job."""
+    def build(out_dir):
+        case = TmuCase(name, block, seed)
+        tw = tile_words(block)
+        x_base, h_base, other = 0, 1000, 2000
+
+        def job(x, ex, faulting):
+            commands = [case.load_tensor(x_base, tw, 0, x, ex), encode_fence(),
+                        case.tmu(COPY, block, h_base, src_base=x_base, count1=2, count2=8,
+                                 src_stride1=tw, src_stride2=2 * tw, dst_stride1=tw,
+                                 dst_stride2=2 * tw + 1)]
+            if faulting:
+                words = [case.random_word() for _ in range(64)]
+                commands.append(case.load_words(other, words))
+                load = commands[-1]
+                start = int.from_bytes(load[4:8], "little") | (load[8] << 32)
+                case.read_faults.append((start + 32 * 40, start + 32 * 40 + 31))
+            commands.append(encode_fence())
+            commands += [case.store_words(h_base + head * (2 * tw + 1), 2 * tw)
+                         for head in range(8)]
+            case.add_job(0, commands)
+
+        x, ex = case.operand(block, 16)
+        job(x, ex, True)
+        y, ey = case.operand(block, 16)
+        job(y, ey, False)
+        case.errors, case.error_cause = 1, 1
+        case.rings[0]["jobs"] -= 1
+        return case.finish(out_dir, {0: RING0})
+    return build
+
+
 # ----------------------------------------------------------------------------
 # Malformed TMU commands
 # ----------------------------------------------------------------------------
@@ -782,6 +816,7 @@ CASES = {
     "tmu_decode": decode_step("tmu_decode", 32, 106),
     "tmu_malformed": malformed("tmu_malformed", 32, 107),
     "tmu_append_repeat": append_repeat("tmu_append_repeat", 32, 108),
+    "tmu_abort": abort_during_move("tmu_abort", 32, 109),
     "tmu_rand_s1": random_moves("tmu_rand_s1", 32, 121, True),
     "tmu_rand_s2": random_moves("tmu_rand_s2", 32, 122, True),
     "tmu_rand_s3": random_moves("tmu_rand_s3", 32, 123, False),

@@ -332,6 +332,8 @@ def test_generated_cases_replay(cases):
                     folder.joinpath("case.cfg").read_text().splitlines()[1:]]
         block = int(next(s[1] for s in settings if s[0] == "block"))
         npu = Npu(block)
+        npu.read_faults = [(int(s[1], 16), int(s[2], 16)) for s in settings
+                           if s[0] == "inject_range"]
         for addr, (data,) in read_hex(folder / "mem.hex", 2, header).items():
             for b in range(32):
                 npu.mem[addr + b] = (data >> (8 * b)) & 0xFF
