@@ -53,10 +53,7 @@ The tests below run in ``make test`` and fail.
 
    * - Test
      - Reason
-   * - tmu_heads, tmu_concat, tmu_zero_fill, tmu_k_append, tmu_v_append,
-       tmu_decode, tmu_malformed, tmu_append_repeat, tmu_abort, tmu_rand_s1
-       to s4 and
-       the seven tmu_reduced cases (test-top-sim2)
+   * - Every tmu case of test-top and test-reduced, in test-top-sim2
      - The memory image matches the model, but the tensor unit's assertion
        a_in_known (cpr_tmu_rmw) fails in the second simulator, once when
        the first TMU command starts and again for a copy of BLOCK rows into
