@@ -26,8 +26,6 @@ command that needs them as unsupported (error cause 4), which aborts the job.
    * - POST, REDUCE and table load
      - The PPA stages between input and requantization are pass-through
        placeholders. cpr_lut and cpr_red do not exist.
-   * - Tensor unit (TMU commands)
-     - cpr_tmu does not exist. Its gbuf ports are tied off in cpr_npu.
    * - SYNC commands and sync ports
      - The sync ports stay idle: o_sync_out_req and o_sync_in_ack are low,
        so inbound signals are never acknowledged. The counters are readable
@@ -155,3 +153,16 @@ helpers' probes, and are open.
    * - Protocol-model run time
      - The abort configuration of the issue model ran for up to 221 s of
        its 300 s limit on a loaded machine (make model).
+   * - V append of blocks near exponent -128
+     - Section 3.3 gives a block whose non-zero values all round to zero
+       the exponent Emax + 16, not -128, so an append into such a block can
+       write an all-zero row with the exponent -112. Section 3.1
+       says an all-zero block produced by the NPU carries -128. The tensor
+       unit and its testbench's reference follow section 3.3. The two
+       sections should be reconciled.
+   * - Tensor unit moves that meet earlier moves
+     - A move waits until no earlier move that is still writing has a
+       destination tile that meets its source or destination tile. Moves
+       that share a tile (a stride below the tile size) therefore run one
+       at a time. This costs rate only, and the rate check covers
+       disjoint tiles alone (test-unit-tmu).
