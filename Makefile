@@ -37,13 +37,10 @@ VL_LINT     := --lint-only -Wall
 # ============================================================================
 # Known issues: tests that run but may fail, see doc/known_issues.rst
 # ============================================================================
-KNOWN_FAIL  ?= core_rate_k2 $(SB_XFAIL) $(TMU_SIM2_XFAIL)
+KNOWN_FAIL  ?= core_rate_k2 $(SB_XFAIL)
 
-# The hazard cases need the region scoreboard, and the TMU cases fail an
-# assertion of the tensor unit in the second simulator (doc/known_issues.rst)
-SB_XFAIL       = $(foreach c,$(SB_CASES),top-$(c) top-$(c)--backpressure sim2-$(c))
-TMU_SIM2_XFAIL = $(foreach c,$(TMU_CASES),sim2-$(c)) \
-                 $(foreach c,$(filter tmu_%,$(RED_CASES)),sim2-reduced-$(c))
+# The hazard cases need the region scoreboard, see doc/known_issues.rst
+SB_XFAIL     = $(foreach c,$(SB_CASES),top-$(c) top-$(c)--backpressure sim2-$(c))
 
 expect = $(if $(filter $(1),$(KNOWN_FAIL)),xfail,pass)
 

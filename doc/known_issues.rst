@@ -51,12 +51,6 @@ The tests below run in ``make test`` and fail.
 
    * - Test
      - Reason
-   * - Every tmu case of test-top and test-reduced, in test-top-sim2
-     - The memory image matches the model, but the tensor unit's assertion
-       a_in_known (cpr_tmu_rmw) fails in the second simulator, once when
-       the first TMU command starts and again for a copy of BLOCK rows into
-       a tile that was never written. The first simulator starts flops and
-       RAM from random values and passes.
    * - sb_chain, sb_war, sb_waw, sb_tmu, sb_decode (test-top, also with
        backpressure, and test-top-sim2)
      - Their second job has no FENCE and needs the region scoreboard, which
