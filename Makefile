@@ -164,14 +164,15 @@ TOP_MODES   := mm_i8i8_in1stat--reset_mid mm_i8i4_in0stat--quiesce_reset \
                rand_s3--backpressure store_order--backpressure \
                err_axi_then_clean--backpressure mm_i8i8_in1stat--regs \
                tmu_decode--backpressure tmu_rand_s3--backpressure tmu_abort--backpressure \
-               $(addsuffix --backpressure,$(SB_CASES))
+               tmu_heads--reset_mid tmu_rand_s4--quiesce $(addsuffix --backpressure,$(SB_CASES))
 RED_CASES   := reduced_mm reduced_mm_in0stat tmu_reduced_heads tmu_reduced_concat \
                tmu_reduced_zero_fill tmu_reduced_k_append tmu_reduced_v_append \
                tmu_reduced_decode tmu_reduced_rand
 SIM2_CASES  := $(TOP_CASES)
 SIM2_RED    := $(RED_CASES)
 SIM2_MODES  := mm_i8i8_in1stat--reset_mid mm_i8i4_in0stat--quiesce_reset \
-               rand_s1--backpressure store_order--backpressure mm_i8i8_in1stat--regs
+               rand_s1--backpressure store_order--backpressure mm_i8i8_in1stat--regs \
+               tmu_rand_s3--backpressure
 SIM2_RANDOM := mm_partial
 
 TOP_BIN     := $(BUILD)/top/Vtb_top
