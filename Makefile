@@ -152,8 +152,8 @@ test-units: $(foreach u,$(UNITS),test-unit-$(u)) $(foreach u,$(UNITS_RED),test-u
 # ----------------------------------------------------------------------------
 CASES_DIR   := dv/tests/cases
 TMU_CASES   := tmu_heads tmu_concat tmu_zero_fill tmu_k_append tmu_v_append tmu_decode \
-               tmu_malformed tmu_append_repeat tmu_abort tmu_rand_s1 tmu_rand_s2 tmu_rand_s3 \
-               tmu_rand_s4
+               tmu_malformed tmu_append_repeat tmu_abort tmu_edges tmu_rand_s1 tmu_rand_s2 \
+               tmu_rand_s3 tmu_rand_s4
 SB_CASES    := sb_chain sb_war sb_waw sb_tmu sb_decode
 TOP_CASES   := mm_i8i8_in1stat mm_i8i8_in0stat mm_i8i4_in1stat mm_i8i4_in0stat \
                mm_fi32_out mm_partial mm_m1 mm_k1 mm_k32 mm_unaligned mm_corner \

@@ -581,6 +581,29 @@ def abort_during_move(name, block, seed):
     return build
 
 
+def edges(name, block, seed):
+    """Moves whose touched words just miss each other or the gbuf end.
+
+    The copy's destination starts one word after its source row, inside the
+    source's tile, and the zero fill ends on the last gbuf word.
+    """
+    def build(out_dir):
+        case = TmuCase(name, block, seed)
+        tw = tile_words(block)
+        t, et = case.operand(block, 1)
+        end = case.gbuf_words - 2
+        commands = [case.load_tensor(100, tw, 0, t, et),
+                    case.load_words(end, [case.random_word() for _ in range(2)]),
+                    encode_fence(),
+                    case.tmu(COPY, 1, 102, src_base=100),
+                    case.tmu(ZERO_FILL, 1, end),
+                    encode_fence(),
+                    case.store_words(100, tw), case.store_words(end, 2)]
+        case.add_job(0, commands)
+        return case.finish(out_dir, {0: RING0})
+    return build
+
+
 # ----------------------------------------------------------------------------
 # Malformed TMU commands
 # ----------------------------------------------------------------------------
@@ -817,6 +840,7 @@ CASES = {
     "tmu_malformed": malformed("tmu_malformed", 32, 107),
     "tmu_append_repeat": append_repeat("tmu_append_repeat", 32, 108),
     "tmu_abort": abort_during_move("tmu_abort", 32, 109),
+    "tmu_edges": edges("tmu_edges", 32, 110),
     "tmu_rand_s1": random_moves("tmu_rand_s1", 32, 121, True),
     "tmu_rand_s2": random_moves("tmu_rand_s2", 32, 122, True),
     "tmu_rand_s3": random_moves("tmu_rand_s3", 32, 123, False),
