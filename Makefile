@@ -173,7 +173,7 @@ SIM2_RED    := $(RED_CASES)
 SIM2_MODES  := mm_i8i8_in1stat--reset_mid mm_i8i4_in0stat--quiesce_reset \
                rand_s1--backpressure store_order--backpressure mm_i8i8_in1stat--regs \
                tmu_rand_s3--backpressure
-SIM2_RANDOM := mm_partial
+SIM2_RANDOM := mm_partial tmu_rand_s3
 
 TOP_BIN     := $(BUILD)/top/Vtb_top
 TOP_RED_BIN := $(BUILD)/top-reduced/Vtb_top
