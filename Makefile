@@ -157,7 +157,8 @@ test-units: $(foreach u,$(UNITS),test-unit-$(u)) $(foreach u,$(UNITS_RED),test-u
 # ----------------------------------------------------------------------------
 CASES_DIR   := dv/tests/cases
 TMU_CASES   := tmu_heads tmu_concat tmu_zero_fill tmu_k_append tmu_v_append tmu_decode \
-               tmu_malformed
+               tmu_malformed tmu_append_repeat tmu_abort tmu_edges tmu_rand_s1 tmu_rand_s2 \
+               tmu_rand_s3 tmu_rand_s4
 SB_CASES    := sb_chain sb_war sb_waw sb_tmu sb_decode
 TOP_CASES   := mm_i8i8_in1stat mm_i8i8_in0stat mm_i8i4_in1stat mm_i8i4_in0stat \
                mm_fi32_out mm_partial mm_m1 mm_k1 mm_k32 mm_unaligned mm_corner \
@@ -168,12 +169,13 @@ TOP_MODES   := mm_i8i8_in1stat--reset_mid mm_i8i4_in0stat--quiesce_reset \
                mm_partial--random_init rand_s1--backpressure rand_s2--backpressure \
                rand_s3--backpressure store_order--backpressure \
                err_axi_then_clean--backpressure mm_i8i8_in1stat--regs \
-               tmu_decode--backpressure $(addsuffix --backpressure,$(SB_CASES)) \
+               tmu_decode--backpressure tmu_rand_s3--backpressure tmu_abort--backpressure \
+               tmu_heads--reset_mid tmu_rand_s4--quiesce $(addsuffix --backpressure,$(SB_CASES)) \
                sync_pair--reset_mid sync_pair--quiesce_reset sync_abort--backpressure \
                sync_ring_rule--backpressure
 RED_CASES   := reduced_mm reduced_mm_in0stat tmu_reduced_heads tmu_reduced_concat \
                tmu_reduced_zero_fill tmu_reduced_k_append tmu_reduced_v_append \
-               tmu_reduced_decode
+               tmu_reduced_decode tmu_reduced_rand
 
 # Inits, batched segments, post-processing stages and POST
 PP_CASES    := pp_causal_first pp_causal_masked_row pp_causal_diagonal init_preload \
@@ -206,9 +208,9 @@ SIM2_CASES  := $(TOP_CASES)
 SIM2_RED    := $(RED_CASES)
 SIM2_MODES  := mm_i8i8_in1stat--reset_mid mm_i8i4_in0stat--quiesce_reset \
                rand_s1--backpressure store_order--backpressure mm_i8i8_in1stat--regs \
-               sync_pair--reset_mid sync_pair--quiesce_reset \
+               sync_pair--reset_mid sync_pair--quiesce_reset tmu_rand_s3--backpressure \
                $(PP_MODES)
-SIM2_RANDOM := mm_partial
+SIM2_RANDOM := mm_partial tmu_rand_s3
 
 TOP_BIN     := $(BUILD)/top/Vtb_top
 TOP_RED_BIN := $(BUILD)/top-reduced/Vtb_top
