@@ -697,12 +697,16 @@ gives the new value alone. The requantized row and its exponent byte are
 written back. Rows at and beyond rows are not changed.
 
 The checks below make a TMU command malformed: a reserved kind (3), rows of 0
-or above BLOCK, src_row + rows or dst_row + rows above BLOCK for copy, rows
-above BLOCK for V append, a count of 0, a non-zero source field for zero fill,
-a tile reaching beyond the gbuf, or a source word range that meets the
-destination word range (both taken as the bounding ranges of the decoder's
-region sets). Source and destination may lie in one region, which is no
-hazard for the command itself.
+or above BLOCK, src_row + rows or dst_row + rows above BLOCK for copy,
+dst_row + rows above BLOCK for zero fill, rows above BLOCK or src_row or
+dst_row at or above BLOCK for V append (possible only where BLOCK is below
+32), a count of 0, a non-zero source field for zero fill, a word reaching
+beyond the gbuf, or a source word range that meets the destination word
+range. Each range runs from the first to the last word that the command's
+moves read (source) or write (destination), exponent words included; a V
+append's destination range ends at row rows of its last tile. Source and
+destination may lie in one region, which is no hazard for the command
+itself.
 
 The tensor unit reads and writes one word a cycle on its own gbuf ports when
 no other port competes for the bank. Its release and completion events are
