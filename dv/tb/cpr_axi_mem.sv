@@ -108,6 +108,10 @@ module cpr_axi_mem #(
   addr_t       err_range_hi     = '0;
   logic [1:0]  err_range_resp   = RESP_SLVERR;
 
+  // Bursts answered with an error, first and last byte
+  addr_t       err_burst_lo [$];
+  addr_t       err_burst_hi [$];
+
   // ==========================================================================
   // State
   // ==========================================================================
@@ -242,6 +246,22 @@ module cpr_axi_mem #(
     err_range_lo   = lo;
     err_range_hi   = hi;
     err_range_resp = resp;
+  endfunction
+
+  function automatic void clear_error_log();
+    err_burst_lo.delete();
+    err_burst_hi.delete();
+  endfunction
+
+  function automatic bit error_burst_holds(input addr_t addr);
+    foreach (err_burst_lo[i]) if (addr >= err_burst_lo[i] && addr <= err_burst_hi[i]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic void note_error(input burst_t b);
+    if (b.resp == RESP_OKAY) return;
+    err_burst_lo.push_back(b.addr);
+    err_burst_hi.push_back(beat_addr(b.addr, int'(b.len)) | BYTE_MASK);
   endfunction
 
   // ==========================================================================
@@ -568,6 +588,7 @@ module cpr_axi_mem #(
     if (err_range_on && touches(i_araddr, i_arlen, err_range_lo, err_range_hi)) b.resp = err_range_resp;
     serial_next++;
     rd_accepted++;
+    note_error(b);
     rd_q.push_back(b);
   endfunction
 
@@ -583,6 +604,7 @@ module cpr_axi_mem #(
     if (err_range_on && touches(i_awaddr, i_awlen, err_range_lo, err_range_hi)) b.resp = err_range_resp;
     serial_next++;
     wr_accepted++;
+    note_error(b);
     aw_q.push_back(b);
   endfunction
 

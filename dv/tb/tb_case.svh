@@ -136,6 +136,7 @@
         abort_delay   = int'(to_num(fields[2], line));
       end else if (fields[0] == "apb_sync" && fields.size() >= 2) begin
         for (int i = 1; i < fields.size(); i++) apb_sync_ids.push_back(int'(to_num(fields[i], line)));
+      end else if (abort_cfg_line(fields, line)) begin
       end else begin
         $fatal(1, "tb_top: unknown line in %s/case.cfg: %s", case_dir, line);
       end
@@ -283,6 +284,8 @@
         sync_poll();
         done = u_peer.done() && abort_state != 2;
       end
+      abort_poll();
+      if (host_abort_state == 1 || host_abort_state == 2) done = 1'b0;
       for (int r = 0; r < NUM_RINGS; r++) begin
         if (!ring_used[r]) continue;
         reg_read(ring_reg(r, RING_JOBS), data);
@@ -401,6 +404,7 @@
     if (o_axi_arvalid || o_axi_awvalid || o_axi_wvalid) fail("AXI request valid at the end");
 
     check_sync();
+    check_abort();
 
     // Memory
     u_mem.compare_hex({case_dir, "/expect.hex"}, mismatches, checked);
@@ -416,6 +420,7 @@
   task automatic run_flow();
     flow_done = 1'b0;
     sync_start();
+    abort_start();
     start_rings();
     wait_done();
     flow_done = 1'b1;
@@ -555,6 +560,25 @@
     reg_expect(REG_IRQ_ENABLE, '1, 32'h0, "write held across the reset");
   endtask
 
+  // First cycle out of reset: a doorbell, read back with the ID. The ring is
+  // still disabled, so nothing runs and every activity counter stays zero.
+  task automatic first_cycle_doorbell();
+    int              ring;
+    longint unsigned value;
+    ring = 0;
+    for (int r = NUM_RINGS - 1; r >= 0; r--) if (ring_used[r]) ring = r;
+    reg_write(ring_reg(ring, RING_TAIL), 32'(ring_tail[ring]));
+    reg_expect(ring_reg(ring, RING_TAIL), 32'hFFFF, 32'(ring_tail[ring]), "doorbell in the first cycle");
+    reg_expect(REG_ID, '1, ID_VALUE, "ID after the doorbell");
+    reg_expect(REG_IRQ_ENABLE, '1, 32'h0, "write held across the reset");
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      read_counter(e, 1'b0, value);
+      if (value != 0) fail($sformatf("engine %0d busy %0d after a reset with no work", e, value));
+      read_counter(e, 1'b1, value);
+      if (value != 0) fail($sformatf("engine %0d stalled %0d after a reset with no work", e, value));
+    end
+  endtask
+
   // Starts the flow and stops at a random point with traffic open
   task automatic run_until_midpoint(input longint unsigned calibrated,
                                     output longint unsigned stopped_at);
@@ -589,12 +613,18 @@
     int unsigned     waited;
     logic [31:0]     irq_want;
     bit              irq_known;
+    bit              first_doorbell;
+
+    // The _doorbell variants ring the doorbell in the first cycle after the reset
+    first_doorbell = test_mode == "reset_mid_doorbell" || test_mode == "quiesce_reset_doorbell";
+    if (first_doorbell) test_mode = test_mode.substr(0, test_mode.len() - 10);
 
     if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "tb_top: +case=DIR missing");
     case (test_mode)
       "normal", "random_init": memory_mode = "simple";
       "fixed": memory_mode = "fixed";
       "backpressure", "reset_mid", "quiesce_reset", "quiesce": memory_mode = "random";
+      "reset_idle", "quiesce_idle": memory_mode = "simple";
       default: $fatal(1, "tb_top: unknown mode %s", test_mode);
     endcase
     void'($value$plusargs("axi=%s", memory_mode));
@@ -614,8 +644,31 @@
       disable fork;
       watchdog_on = 1'b0;
       reset_with_access(1'b1);
-      first_cycle_access();
+      if (first_doorbell) first_cycle_doorbell();
+      else first_cycle_access();
       check_reset_signal();
+      run_checked(cycles);
+    end else if (test_mode == "reset_idle") begin
+      repeat (20) @(posedge i_clk);
+      reset_with_access(1'b1);
+      first_cycle_doorbell();
+      run_checked(cycles);
+    end else if (test_mode == "quiesce_idle") begin
+      repeat (20) @(posedge i_clk);
+      i_stop_req <= 1'b1;
+      waited = 0;
+      while (o_idle_ack !== 1'b1) begin
+        @(posedge i_clk);
+        waited++;
+        if (waited > 100) $fatal(1, "tb_top: no idle acknowledge within 100 cycles of an idle design");
+      end
+      repeat (20) begin
+        @(posedge i_clk);
+        if (o_idle_ack !== 1'b1) fail("idle acknowledge dropped while stopped");
+      end
+      $display("NOTE idle acknowledged %0d cycles after the stop of an idle design", waited);
+      reset_with_access(1'b0);
+      first_cycle_access();
       run_checked(cycles);
     end else if (test_mode == "quiesce_reset" || test_mode == "quiesce") begin
       doorbell_cycle = 0;
@@ -651,7 +704,8 @@
         watchdog_on = 1'b0;
         // The memory keeps running: only the design is reset
         reset_with_access(1'b0);
-        first_cycle_access();
+        if (first_doorbell) first_cycle_doorbell();
+        else first_cycle_access();
         check_reset_signal();
         run_checked(cycles);
       end

@@ -278,6 +278,7 @@ module tb_top;
 
   `include "tb_monitor.svh"
   `include "tb_case.svh"
+  `include "tb_abort.svh"
   `include "tb_regs.svh"
 
   always @(posedge i_clk) begin
