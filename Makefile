@@ -151,18 +151,25 @@ CASES_DIR   := dv/tests/cases
 TMU_CASES   := tmu_heads tmu_concat tmu_zero_fill tmu_k_append tmu_v_append tmu_decode \
                tmu_malformed
 SB_CASES    := sb_chain sb_war sb_waw sb_tmu sb_decode
+ABORT_CASES := abort_dma_slverr abort_dma_decerr abort_store_bresp abort_host_dma \
+               abort_host_core0 abort_host_core1 abort_host_tmu abort_fetch_ring1 \
+               abort_unsup_reduce abort_unsup_post abort_unsup_tmatmul abort_unsup_busy \
+               cnt_cores cnt_tmu
+RESET_MODES := mm_i8i8_in1stat--reset_idle mm_i8i8_in1stat--reset_mid_doorbell \
+               mm_i8i8_in1stat--quiesce_idle mm_i8i4_in0stat--quiesce_reset_doorbell
 TOP_CASES   := mm_i8i8_in1stat mm_i8i8_in0stat mm_i8i4_in1stat mm_i8i4_in0stat \
                mm_fi32_out mm_partial mm_m1 mm_k1 mm_k32 mm_unaligned mm_corner \
                rand_s1 rand_s2 rand_s3 rand_s4 err_malformed err_axi_then_clean store_order \
                sync_pair sync_apb sync_peer_reset sync_abort sync_ring_rule \
-               $(TMU_CASES) $(SB_CASES)
+               $(TMU_CASES) $(SB_CASES) $(ABORT_CASES)
 TOP_MODES   := mm_i8i8_in1stat--reset_mid mm_i8i4_in0stat--quiesce_reset \
                mm_partial--random_init rand_s1--backpressure rand_s2--backpressure \
                rand_s3--backpressure store_order--backpressure \
                err_axi_then_clean--backpressure mm_i8i8_in1stat--regs \
                tmu_decode--backpressure $(addsuffix --backpressure,$(SB_CASES)) \
                sync_pair--reset_mid sync_pair--quiesce_reset sync_abort--backpressure \
-               sync_ring_rule--backpressure
+               sync_ring_rule--backpressure $(addsuffix --backpressure,$(ABORT_CASES)) \
+               $(RESET_MODES)
 RED_CASES   := reduced_mm reduced_mm_in0stat tmu_reduced_heads tmu_reduced_concat \
                tmu_reduced_zero_fill tmu_reduced_k_append tmu_reduced_v_append \
                tmu_reduced_decode
@@ -170,7 +177,9 @@ SIM2_CASES  := $(TOP_CASES)
 SIM2_RED    := $(RED_CASES)
 SIM2_MODES  := mm_i8i8_in1stat--reset_mid mm_i8i4_in0stat--quiesce_reset \
                rand_s1--backpressure store_order--backpressure mm_i8i8_in1stat--regs \
-               sync_pair--reset_mid sync_pair--quiesce_reset
+               sync_pair--reset_mid sync_pair--quiesce_reset $(RESET_MODES) \
+               abort_dma_decerr--backpressure abort_store_bresp--backpressure \
+               cnt_cores--backpressure cnt_tmu--backpressure
 SIM2_RANDOM := mm_partial
 
 TOP_BIN     := $(BUILD)/top/Vtb_top
