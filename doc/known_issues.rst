@@ -155,6 +155,25 @@ helpers' probes, and are open.
    * - Sync counter overflow entry
      - Logged with ring 0 and command index 0, because it belongs to no
        command.
+   * - AXI ID of an error
+     - The error log of section 8 holds cause, ring, command index, address
+       and response, but not the AXI ID of the failing burst. The abort
+       cases check the other fields.
+   * - Command index of a host abort
+     - Not defined by the specification. The abort cases accept any index
+       within the job. The design logs the command waiting at issue.
+   * - High half of the activity counters
+     - A carry into bits 47:32 needs 2^32 cycles, which no simulation
+       reaches. The cases check that HI reads zero after LO and that LO
+       advances by exactly the cycles between reads while a job runs.
+   * - Abort time of section 7
+     - Not checked, because the drain of the last tile is given without a
+       figure. The abort cases report the cycles from the error response or
+       the host abort to the interrupt.
+   * - Fetch error in a started job
+     - Not tested at the top level. Whether a job's JOB has reached issue
+       when a later fetch burst of it fails depends on timing, and the
+       two outcomes of section 7 leave different fetch pointers.
    * - Fetch skip of a descriptor being written
      - A skip could mark a descriptor slot that was being written with a
        new job's head while it still held an old descriptor of the skipped

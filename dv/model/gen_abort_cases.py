@@ -304,6 +304,27 @@ def host_abort(out_dir, name, seed, engine):
     return case.write(out_dir, {0: RING0})
 
 
+def abort_host_store(out_dir):
+    """A host abort while a long store streams. Its bursts in flight finish,
+    so its area is not compared, and the store behind the FENCE never runs."""
+    case = AbortCase("abort_host_store", 221)
+    load, base, _ = case.buffer(64, 32)
+    store, target = case.store_back(base, 64, 32)
+    late, _ = case.store_back(base, 8, 32)
+    retry, _ = case.store_back(base, 64, 32)
+    case.beats += 64 * 32
+    start = case.job(0, [load, encode_fence(), store, encode_fence(), late])
+    case.host_aborts.add((0, start + 4))
+    case.unchecked.append((target - 64, target + 64 * 32 * 32 + 64))
+    case.job(0, [load, encode_fence(), retry])
+    case.rings[0]["jobs"] -= 1
+    case.errors, case.error_cause = 1, CAUSE_HOST_ABORT
+    case.entry(0, CAUSE_HOST_ABORT, 0, start, start + 5)
+    case.extra_lines += ["abort_after aw 8 0", f"ring_end 0 {case.pointer(0)} 1"]
+    case.extra_cycles += 2000
+    return case.write(out_dir, {0: RING0})
+
+
 def abort_host_dma(out_dir):
     return host_abort(out_dir, "abort_host_dma", 211, "dma")
 
@@ -402,6 +423,28 @@ def abort_unsup_tmatmul(out_dir):
     return unsupported(out_dir, "abort_unsup_tmatmul", 233, "tmatmul")
 
 
+def abort_log_overflow(out_dir):
+    """Five jobs that each end on an unsupported command, then a clean one.
+    The log keeps the first four in order and flags the fifth as dropped."""
+    case = AbortCase("abort_log_overflow", 237)
+    loads, mm, stores, fields = case.matmul(32, 32, 1, 0)
+    bad = encode_reduce(core=0, kind=0, rows=32, blocks=1, in_base=fields.in0_base,
+                        in_pitch_k=fields.in0_pitch_k, in_pitch_g=fields.in0_pitch_g,
+                        out_base=case.gbuf_alloc(8))
+    require_status(bad, UNSUPPORTED)
+    for slot in range(5):
+        # Odd jobs fail on their first command, even ones behind the loads
+        body = [bad] * (slot % 2) + loads + [encode_fence(), bad]
+        start = case.job(0, body)
+        if slot < 4:
+            case.entry(slot, CAUSE_UNSUPPORTED, 0, start + 1 + body.index(bad))
+    case.job(0, loads + [encode_fence(), mm, encode_fence()] + stores)
+    case.rings[0]["jobs"] -= 5
+    case.errors, case.error_cause = 5, CAUSE_UNSUPPORTED
+    case.extra_lines.append(f"ring_end 0 {case.pointer(0)} 1")
+    return case.write(out_dir, {0: RING0})
+
+
 # ----------------------------------------------------------------------------
 # Activity counters
 # ----------------------------------------------------------------------------
@@ -448,6 +491,7 @@ CASES = {
     "abort_dma_decerr": abort_dma_decerr,
     "abort_store_bresp": abort_store_bresp,
     "abort_host_dma": abort_host_dma,
+    "abort_host_store": abort_host_store,
     "abort_host_core0": abort_host_core0,
     "abort_host_core1": abort_host_core1,
     "abort_host_tmu": abort_host_tmu,
@@ -456,6 +500,7 @@ CASES = {
     "abort_unsup_post": abort_unsup_post,
     "abort_unsup_tmatmul": abort_unsup_tmatmul,
     "abort_unsup_busy": abort_unsup_busy,
+    "abort_log_overflow": abort_log_overflow,
     "cnt_cores": cnt_cores,
     "cnt_tmu": cnt_tmu,
 }

@@ -162,6 +162,18 @@
     dma_wr_open += (aw_fire ? 1 : 0) - (b_fire ? 1 : 0);
   end
 
+  // Cycles from the first error response or the host abort to the interrupt
+  longint unsigned error_seen_cycle = 0;
+  longint unsigned irq_rise_cycle = 0;
+
+  always @(posedge i_clk) begin
+    if (doorbell_cycle != 0 && error_seen_cycle == 0 &&
+        ((i_axi_rvalid && o_axi_rready && i_axi_rresp[1]) || (i_axi_bvalid && o_axi_bready && i_axi_bresp[1]))) begin
+      error_seen_cycle = cycle;
+    end
+    if (error_seen_cycle != 0 && irq_rise_cycle == 0 && o_irq) irq_rise_cycle = cycle;
+  end
+
   // ==========================================================================
   // Host activity between polls
   // ==========================================================================
@@ -179,6 +191,8 @@
     host_abort_state = (abort_event != "") ? 1 : 0;
     snap_valid = 1'b0;
     running_at_error_seen = 1'b0;
+    error_seen_cycle = 0;
+    irq_rise_cycle = 0;
     u_mem.clear_error_log();
   endtask
 
@@ -196,6 +210,7 @@
       end
       2: if (cycle >= host_abort_mark + abort_wait) begin
         reg_expect(REG_STATUS, 32'h4, 32'h4, "job running at the host abort");
+        if (error_seen_cycle == 0) error_seen_cycle = cycle;
         reg_write(REG_CONTROL, 32'h1);
         host_abort_cycle = cycle;
         host_abort_state = 3;
@@ -252,6 +267,10 @@
     int          slot;
 
     if (abort_event != "" && host_abort_state != 3) fail("host abort not made");
+    if (error_seen_cycle != 0) begin
+      $display("NOTE interrupt %0d cycles after the first error response or host abort",
+               irq_rise_cycle - error_seen_cycle);
+    end
 
     foreach (err_entries[i]) begin
       entry = err_entries[i];
