@@ -212,8 +212,10 @@ def abort_dma(out_dir, name, resp, seed):
 
     case.errors, case.error_cause = 1, CAUSE_AXI_DATA
     case.entry(0, CAUSE_AXI_DATA, 0, start + 4, resp=resp, addr="fault")
-    tail = case.pointer(0)
-    case.extra_lines.append(f"ring_end 0 {tail} 1")
+    # Fetch beats count too, so the probe comes somewhat earlier still
+    probe = load_beats(setup) + weight_words // 2 - 128
+    case.extra_lines += [f"ring_end 0 {case.pointer(0)} 1", "id_reset_at_abort",
+                         f"busy_probe {probe} {ENG_ARRAY[0]} {ENG_ARRAY[1]} {ENG_TMU}"]
     return case.write(out_dir, {0: RING0})
 
 
@@ -261,7 +263,7 @@ def abort_store_bresp(out_dir):
     case.rings[0]["jobs"] -= 1
     case.errors, case.error_cause = 1, CAUSE_AXI_DATA
     case.entry(0, CAUSE_AXI_DATA, 0, store_pointer, resp="slverr", addr="fault")
-    case.extra_lines.append(f"ring_end 0 {case.pointer(0)} 1")
+    case.extra_lines += [f"ring_end 0 {case.pointer(0)} 1", "id_reset_at_abort"]
     return case.write(out_dir, {0: RING0})
 
 
@@ -299,7 +301,7 @@ def host_abort(out_dir, name, seed, engine):
     case.errors, case.error_cause = 1, CAUSE_HOST_ABORT
     # The command index of a host abort is not defined beyond its job
     case.entry(0, CAUSE_HOST_ABORT, 0, start, start + len(body))
-    case.extra_lines += [trigger, f"ring_end 0 {case.pointer(0)} 1"]
+    case.extra_lines += [trigger, f"ring_end 0 {case.pointer(0)} 1", "id_reset_at_abort"]
     case.extra_cycles += 2000
     return case.write(out_dir, {0: RING0})
 
@@ -320,7 +322,8 @@ def abort_host_store(out_dir):
     case.rings[0]["jobs"] -= 1
     case.errors, case.error_cause = 1, CAUSE_HOST_ABORT
     case.entry(0, CAUSE_HOST_ABORT, 0, start, start + 5)
-    case.extra_lines += ["abort_after aw 8 0", f"ring_end 0 {case.pointer(0)} 1"]
+    case.extra_lines += ["abort_after aw 8 0", f"ring_end 0 {case.pointer(0)} 1",
+                         "id_reset_at_abort"]
     case.extra_cycles += 2000
     return case.write(out_dir, {0: RING0})
 

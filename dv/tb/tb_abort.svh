@@ -31,6 +31,12 @@
   int              running_at_error = -1;
   bit              running_at_error_seen = 1'b0;
 
+  bit              id_check = 1'b0;
+  longint unsigned probe_beats = 0;
+  int unsigned     probe_engines [$];
+  bit              probe_done = 1'b0;
+  longint unsigned probe_cycle = 0;
+
   bit              cnt_case = 1'b0;
   int unsigned     cnt_zero_engines [$];
   int unsigned     cnt_min_engine [$];
@@ -81,6 +87,15 @@
     end
     if (fields[0] == "running_at_error" && fields.size() == 2) begin
       running_at_error = int'(to_num(fields[1], line));
+      return 1'b1;
+    end
+    if (fields[0] == "id_reset_at_abort" && fields.size() == 1) begin
+      id_check = 1'b1;
+      return 1'b1;
+    end
+    if (fields[0] == "busy_probe" && fields.size() >= 3) begin
+      probe_beats = to_num(fields[1], line);
+      for (int i = 2; i < fields.size(); i++) probe_engines.push_back(int'(to_num(fields[i], line)));
       return 1'b1;
     end
     if (fields[0] == "counters" && fields.size() == 1) begin
@@ -174,6 +189,21 @@
     if (error_seen_cycle != 0 && irq_rise_cycle == 0 && o_irq) irq_rise_cycle = cycle;
   end
 
+  // ID of the first data burst after the reset and after the aborted job.
+  // The abort returns the ID rotation to its reset value, so they match.
+  int first_id_reset = -1;
+  int first_id_abort = -1;
+  int last_id_before = -1;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) first_id_reset = -1;
+    else if (o_axi_arvalid && i_axi_arready && !is_fetch(o_axi_araddr)) begin
+      if (first_id_reset < 0) first_id_reset = int'(o_axi_arid);
+      if (irq_rise_cycle != 0 && first_id_abort < 0) first_id_abort = int'(o_axi_arid);
+      if (irq_rise_cycle == 0) last_id_before = int'(o_axi_arid);
+    end
+  end
+
   // ==========================================================================
   // Host activity between polls
   // ==========================================================================
@@ -193,6 +223,8 @@
     running_at_error_seen = 1'b0;
     error_seen_cycle = 0;
     irq_rise_cycle = 0;
+    first_id_abort = -1;
+    probe_done = 1'b0;
     u_mem.clear_error_log();
   endtask
 
@@ -217,6 +249,20 @@
       end
       default: ;
     endcase
+
+    // Engines that must be busy just before an error: each busy counter
+    // advances between two reads
+    if (probe_engines.size() != 0 && !probe_done && doorbell_cycle != 0 &&
+        r_beats - mark.r_beats >= probe_beats) begin
+      probe_done  = 1'b1;
+      probe_cycle = cycle;
+      foreach (probe_engines[i]) begin
+        reg_read(REG_BUSY + 12'(16 * probe_engines[i]), low);
+        reg_read(REG_BUSY + 12'(16 * probe_engines[i]), data);
+        if (data == low) fail($sformatf("engine %0d not busy at the probe before the error", probe_engines[i]));
+      end
+      if (error_seen_cycle != 0) fail("the error came before the busy probe");
+    end
 
     if (running_at_error >= 0 && !running_at_error_seen) begin
       reg_read(REG_ERR_STATUS, data);
@@ -306,6 +352,20 @@
     end
 
     if (running_at_error >= 0 && !running_at_error_seen) fail("the error log was never seen filling");
+
+    if (probe_engines.size() != 0) begin
+      if (!probe_done) fail("busy probe not made");
+      else $display("NOTE busy probe %0d cycles before the first error response", error_seen_cycle - probe_cycle);
+    end
+
+    if (id_check) begin
+      $display("NOTE first data AR ID %0d after the reset, %0d after the aborted job, whose last was %0d",
+               first_id_reset, first_id_abort, last_id_before);
+      if (first_id_abort < 0 || first_id_abort != first_id_reset) begin
+        fail($sformatf("first data AR ID %0d after the aborted job, %0d after the reset", first_id_abort,
+                       first_id_reset));
+      end
+    end
 
     if (cnt_case) check_counters();
   endtask
