@@ -1118,7 +1118,7 @@ The register map is given below.
                                      index
    0x034    ERR_n_ADDR_LO    RO      AXI address bits 31:0
    0x038    ERR_n_ADDR_HI    RO      [7:0] AXI address bits 39:32,
-                                     [9:8] AXI response
+                                     [9:8] AXI response, [13:12] AXI ID
    0x100    RING_r_BASE_LO   RW      r = 0 to 3 at 0x100 + 32r. Bits 31:6 of
                                      the base, bits 5:0 read as zero
    0x104    RING_r_BASE_HI   RW      [7:0] base bits 39:32

@@ -54,6 +54,8 @@
 #define CPR_ERR_ADDR_HI_MASK        0x000000ffu
 #define CPR_ERR_RESP_SHIFT          8u
 #define CPR_ERR_RESP_MASK           0x00000300u
+#define CPR_ERR_ID_SHIFT            12u
+#define CPR_ERR_ID_MASK             0x00003000u
 
 #define CPR_CAUSE_AXI_DATA      1u
 #define CPR_CAUSE_AXI_FETCH     2u

@@ -111,6 +111,7 @@ module cpr_axi_mem #(
   // Bursts answered with an error, first and last byte
   addr_t       err_burst_lo [$];
   addr_t       err_burst_hi [$];
+  int          err_burst_id [$];
 
   // ==========================================================================
   // State
@@ -251,10 +252,14 @@ module cpr_axi_mem #(
   function automatic void clear_error_log();
     err_burst_lo.delete();
     err_burst_hi.delete();
+    err_burst_id.delete();
   endfunction
 
-  function automatic bit error_burst_holds(input addr_t addr);
-    foreach (err_burst_lo[i]) if (addr >= err_burst_lo[i] && addr <= err_burst_hi[i]) return 1'b1;
+  // An error burst with this ID holds the address
+  function automatic bit error_burst_holds(input addr_t addr, input int id);
+    foreach (err_burst_lo[i]) begin
+      if (addr >= err_burst_lo[i] && addr <= err_burst_hi[i] && id == err_burst_id[i]) return 1'b1;
+    end
     return 1'b0;
   endfunction
 
@@ -262,6 +267,7 @@ module cpr_axi_mem #(
     if (b.resp == RESP_OKAY) return;
     err_burst_lo.push_back(b.addr);
     err_burst_hi.push_back(beat_addr(b.addr, int'(b.len)) | BYTE_MASK);
+    err_burst_id.push_back(int'(b.id));
   endfunction
 
   // ==========================================================================

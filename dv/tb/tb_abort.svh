@@ -325,8 +325,8 @@
       reg_read(REG_ERR_ADDR_LO + 12'(16 * slot), addr_lo);
       reg_read(REG_ERR_ADDR_HI + 12'(16 * slot), addr_hi);
       addr = {addr_hi[7:0], addr_lo};
-      $display("NOTE error entry %0d: cause %0d ring %0d index %0d address 0x%010h response %0d",
-               slot, cause[3:0], cause[5:4], cause[31:16], addr, addr_hi[9:8]);
+      $display("NOTE error entry %0d: cause %0d ring %0d index %0d address 0x%010h response %0d ID %0d",
+               slot, cause[3:0], cause[5:4], cause[31:16], addr, addr_hi[9:8], addr_hi[13:12]);
       if (int'(cause[3:0]) != entry.cause) fail($sformatf("error entry %0d: cause %0d, expected %0d",
                                                          slot, cause[3:0], entry.cause));
       if (int'(cause[5:4]) != entry.ring) fail($sformatf("error entry %0d: ring %0d, expected %0d",
@@ -338,9 +338,9 @@
       if (entry.resp >= 0 && int'(addr_hi[9:8]) != entry.resp) begin
         fail($sformatf("error entry %0d: response %0d, expected %0d", slot, addr_hi[9:8], entry.resp));
       end
-      if (entry.addr_fault && !u_mem.error_burst_holds(addr)) begin
-        fail($sformatf("error entry %0d: address 0x%010h lies in no burst answered with an error",
-                       slot, addr));
+      if (entry.addr_fault && !u_mem.error_burst_holds(addr, int'(addr_hi[13:12]))) begin
+        fail($sformatf("error entry %0d: address 0x%010h and ID %0d match no burst answered with an error",
+                       slot, addr, addr_hi[13:12]));
       end
     end
 

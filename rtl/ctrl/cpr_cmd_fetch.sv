@@ -575,6 +575,7 @@ module cpr_cmd_fetch
         err_entry_r.cause        <= rx_err ? ERR_AXI_FETCH : ERR_FRAMING;
         err_entry_r.ring         <= rx_desc.ring;
         err_entry_r.cmd_index    <= rx_index;
+        err_entry_r.id           <= rx_err ? i_fetch_rsp.id : '0;
         err_entry_r.addr         <= rx_err ? rx_addr : '0;
         err_entry_r.resp         <= rx_err ? rx_resp : AXI_RESP_OKAY;
         err_start_r              <= rx_desc.start;

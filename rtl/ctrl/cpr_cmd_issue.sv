@@ -41,9 +41,7 @@ module cpr_cmd_issue
   // Engine events
   input tag_event_t i_dma_release,
   input tag_event_t i_dma_complete,
-  /* verilator lint_off UNUSEDSIGNAL */
-  input axi_err_t   i_dma_err,                   // AXI ID is not logged
-  /* verilator lint_on UNUSEDSIGNAL */
+  input axi_err_t   i_dma_err,
   input tag_event_t i_core_release [NUM_CORES],
   input tag_event_t i_core_complete[NUM_CORES],
   input tag_event_t i_tmu_release,
@@ -335,6 +333,7 @@ module cpr_cmd_issue
         abort_start           = 1'b1;
         abort_entry.cause     = ERR_AXI_DATA;
         abort_entry.cmd_index = tag_index_r[i_dma_err.tag];
+        abort_entry.id        = i_dma_err.id;
         abort_entry.addr      = i_dma_err.addr;
         abort_entry.resp      = i_dma_err.resp;
       end else if (ferr_current) begin

@@ -242,6 +242,7 @@ module cpr_csr
           4'h8: begin
             read_data[7:0] = err_log_r[err_idx].addr[AXI_ADDR_W-1:32];
             read_data[9:8] = err_log_r[err_idx].resp;
+            read_data[12+:AXI_ID_W] = err_log_r[err_idx].id;
           end
           default: read_hit = 1'b0;
         endcase

@@ -390,6 +390,7 @@ module cpr_dma_rd
 
   always_ff @(posedge i_clk) begin
     o_fetch_rsp.last <= d_last_r && d_desc_r.fetch_last;
+    o_fetch_rsp.id   <= d_id_r;
     o_fetch_rsp.resp <= d_resp_r;
     o_fetch_rsp.data <= d_data_r;
   end

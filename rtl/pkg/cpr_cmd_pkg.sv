@@ -282,6 +282,7 @@ package cpr_cmd_pkg;
   typedef struct packed {
     logic                  valid;
     logic                  last;
+    logic [AXI_ID_W-1:0]   id;
     axi_resp_e             resp;
     word_t                 data;
   } fetch_rsp_t;

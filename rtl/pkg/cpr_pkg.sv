@@ -226,6 +226,7 @@ package cpr_pkg;
     err_cause_e            cause;
     logic [RING_W-1:0]     ring;
     logic [RING_PTR_W-1:0] cmd_index;
+    logic [AXI_ID_W-1:0]   id;
     logic [AXI_ADDR_W-1:0] addr;
     axi_resp_e             resp;
   } err_entry_t;

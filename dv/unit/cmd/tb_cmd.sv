@@ -977,11 +977,12 @@ module tb_cmd;
   endtask
 
   function automatic err_entry_t entry(err_cause_e cause, int r, int index,
-                                       logic [AXI_ADDR_W-1:0] addr, axi_resp_e resp);
+                                       logic [AXI_ADDR_W-1:0] addr, axi_resp_e resp, int id = 0);
     err_entry_t e;
     e.cause     = cause;
     e.ring      = RING_W'(r);
     e.cmd_index = RING_PTR_W'(index);
+    e.id        = AXI_ID_W'(id);
     e.addr      = addr;
     e.resp      = resp;
     return e;
@@ -1073,7 +1074,7 @@ module tb_cmd;
     write_ring(0, cmds);
     set_tail(0, host_tail[0] + cmds.size());
     expect_errs.push_back(
-      entry(ERR_AXI_DATA, 0, jobs[jn].start + victim, 40'h12_3456_7890, AXI_RESP_DECERR));
+      entry(ERR_AXI_DATA, 0, jobs[jn].start + victim, 40'h12_3456_7890, AXI_RESP_DECERR, 1));
     post_job(0, 3, 0, next_jn);
     wait_jobs(20000);
     // Queued commands of the aborted job never start after the abort
@@ -1119,7 +1120,7 @@ module tb_cmd;
     write_ring(0, cmds);
     host_tail[0] = 0;
     set_tail(0, 8);
-    expect_errs.push_back(entry(ERR_AXI_DATA, 0, 3, 40'h12_3456_7890, AXI_RESP_DECERR));
+    expect_errs.push_back(entry(ERR_AXI_DATA, 0, 3, 40'h12_3456_7890, AXI_RESP_DECERR, 1));
     wait (abort_done);
     repeat (50) @(posedge clk);
     if (ring_status[0].fetch_ptr != 16'd20) begin

@@ -236,6 +236,7 @@ module tb_csr;
     err_entry.cause     = cause;
     err_entry.ring      = RING_W'(ring);
     err_entry.cmd_index = RING_PTR_W'(index);
+    err_entry.id        = AXI_ID_W'(index);
     err_entry.addr      = addr;
     err_entry.resp      = resp;
     @(negedge clk);
@@ -500,7 +501,8 @@ module tb_csr;
       expected = 32'(n + 1) | (32'(n % NUM_RINGS) << 4) | (32'(16'h100 + n) << 16);
       rd_check("ERR_CAUSE", reg_at(H_ERR_CAUSE, n), expected);
       rd_check("ERR_ADDR_LO", reg_at(H_ERR_ADDR_LO, n), 32'h3456_7800 + 32'(n));
-      rd_check("ERR_ADDR_HI", reg_at(H_ERR_ADDR_HI, n), 32'h12 | (32'(AXI_RESP_SLVERR) << 8));
+      rd_check("ERR_ADDR_HI", reg_at(H_ERR_ADDR_HI, n),
+               32'h12 | (32'(AXI_RESP_SLVERR) << 8) | (32'(AXI_ID_W'(16'h100 + n)) << 12));
     end
     wr(reg_at(H_ERR_STATUS), cpr_hdr(H_ERR_CLEAR, 0));
     rd_check("ERR_STATUS cleared", reg_at(H_ERR_STATUS), 32'd0);
