@@ -7,6 +7,7 @@ rtl/pkg/cpr_cmd_pkg.sv
 rtl/pkg/cpr_core_pkg.sv
 rtl/core/cpr_mpa_pkg.sv
 rtl/core/cpr_ppa_pkg.sv
+rtl/lut/cpr_lut_pkg.sv
 rtl/mem/cpr_dma_pkg.sv
 rtl/tmu/cpr_tmu_pkg.sv
 rtl/common/cpr_fifo.sv
@@ -35,6 +36,9 @@ rtl/core/cpr_ppa_lane.sv
 rtl/core/cpr_ppa_requant.sv
 rtl/core/cpr_ppa_stream.sv
 rtl/core/cpr_ppa_wrq.sv
+rtl/lut/cpr_lut.sv
+rtl/lut/cpr_lut_lane.sv
+rtl/lut/cpr_lut_table.sv
 rtl/ctrl/cpr_cmd.sv
 rtl/ctrl/cpr_cmd_buf.sv
 rtl/ctrl/cpr_cmd_decode.sv

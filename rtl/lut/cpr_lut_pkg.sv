@@ -1,0 +1,89 @@
+// ============================================================================
+// cpr_lut_pkg.sv  Table engine shapes, table flops and latency
+// ============================================================================
+package cpr_lut_pkg;
+
+  /* verilator lint_off UNUSEDPARAM */
+
+  import cpr_pkg::*;
+  import cpr_core_pkg::*;
+
+  // ==========================================================================
+  // Lanes, groups and latency
+  // ==========================================================================
+  // A request port carries one PPA beat. Lanes are granted in groups of
+  // eight, and a port's request has one valid and one ready per group.
+  localparam int unsigned LUT_LANES  = DRAIN_LANES;
+  localparam int unsigned LUT_GROUP  = 8;
+  localparam int unsigned LUT_GROUPS = LUT_LANES / LUT_GROUP;
+  localparam int unsigned LUT_PORTS  = NUM_CORES;
+  localparam int unsigned LUT_HALF_W = (LUT_GROUPS > 1) ? $clog2(LUT_GROUPS) : 1;
+  localparam int unsigned LUT_PORT_W = (LUT_PORTS > 1) ? $clog2(LUT_PORTS) : 1;
+
+  // Lane stages: input, two of reduction, table read, products, sum,
+  // output product, and the four of the FI32 rounding unit
+  localparam int unsigned LUT_ROUND_LAT = 4;
+  localparam int unsigned LUT_LAT       = 7 + LUT_ROUND_LAT;
+  // Stage register whose value reads the tables in the following cycle
+  localparam int unsigned LUT_READ_AT   = 2;
+
+  // ==========================================================================
+  // Table shapes
+  // ==========================================================================
+  localparam int unsigned ITEM_W        = 32;
+  localparam int unsigned ITEMS_PER_WORD = WORD_W / ITEM_W;
+  localparam int unsigned NUM_FUNCS     = 4;
+
+  // Per function, in the order exp, recip, rsqrt, SiLU
+  localparam int unsigned SHAPE_K [NUM_FUNCS] = '{2, 2, 3, 4};
+  localparam int unsigned SHAPE_A [NUM_FUNCS] = '{1, 2, 3, 4};
+  localparam int unsigned SHAPE_B [NUM_FUNCS] = '{2, 2, 1, 3};
+
+  // First entry and first residual slot of each function in the flat tables
+  localparam int unsigned ENTRY_BASE [NUM_FUNCS] = '{0, 4, 8, 16};
+  localparam int unsigned SLOT_BASE  [NUM_FUNCS] = '{0, 8, 24, 40};
+  localparam int unsigned NUM_ENTRIES = 32;
+  // Padded with zero slots to a power of two, so that every slot index reads
+  // a defined value and the knot after the last cell of SiLU reads zero
+  localparam int unsigned NUM_SLOTS   = 256;
+  localparam int unsigned USED_SLOTS  = 168;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int unsigned table_items(int unsigned f);
+    return (1 << SHAPE_K[f]) + (1 << (SHAPE_A[f] + SHAPE_B[f])) / 4;
+  endfunction
+
+  function automatic int unsigned table_words(int unsigned f);
+    return (table_items(f) + ITEMS_PER_WORD - 1) / ITEMS_PER_WORD;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam int unsigned LOAD_IDX_W = $clog2(table_words(3) + 1);
+
+  // ==========================================================================
+  // Table contents
+  // ==========================================================================
+  typedef struct packed {
+    logic [3:0]         scale;
+    logic signed [11:0] slope;
+    logic [15:0]        base;
+  } lut_entry_t;
+
+  typedef logic signed [7:0] knot_t;
+
+  typedef struct packed {
+    lut_entry_t [NUM_ENTRIES-1:0] entry;
+    knot_t      [NUM_SLOTS-1:0]   slot;
+  } lut_tables_t;
+
+  // Exact results the reduction decides alone
+  typedef enum logic [1:0] {
+    SPECIAL_NONE    = 2'd0,
+    SPECIAL_ZERO    = 2'd1,
+    SPECIAL_LARGEST = 2'd2,
+    SPECIAL_MASK    = 2'd3
+  } lut_special_e;
+
+  /* verilator lint_on UNUSEDPARAM */
+
+endpackage
