@@ -91,7 +91,7 @@ lut-mape:
 # ----------------------------------------------------------------------------
 # Unit testbenches
 # ----------------------------------------------------------------------------
-UNITS       := csr gbuf ram fifo dma cmd cmddec acc tmu ppaarith
+UNITS       := csr gbuf ram fifo dma cmd cmddec acc tmu ppaarith lut
 UNIT_TOP_csr  := tb_csr
 UNIT_TOP_gbuf := tb_gbuf
 UNIT_TOP_ram  := tb_ram
@@ -103,6 +103,7 @@ UNIT_TOP_acc  := tb_acc
 UNIT_TOP_core := tb_core
 UNIT_TOP_tmu  := tb_tmu
 UNIT_TOP_ppaarith := tb_ppa_arith
+UNIT_TOP_lut  := tb_lut
 UNIT_F_csr    := dv/unit/csr/csr.f
 UNIT_F_gbuf   := dv/unit/gbuf/gbuf.f
 UNIT_F_ram    := dv/unit/gbuf/ram.f
@@ -114,7 +115,17 @@ UNIT_F_acc    := dv/unit/acc/acc.f
 UNIT_F_core   := dv/unit/core/core.f
 UNIT_F_tmu    := dv/unit/tmu/tmu.f
 UNIT_F_ppaarith := dv/unit/ppa/arith.f
+UNIT_F_lut    := dv/unit/lut/lut.f
 UNIT_EXTRA_csr := $(CURDIR)/dv/unit/csr/csr_header.c -CFLAGS -I$(CURDIR)/include
+
+# Inputs written when the test runs, and the plusargs that name them
+LUT_CASE      := $(BUILD)/unit/lut-cases
+UNIT_DEPS_lut := $(LUT_CASE)/vectors.hex
+UNIT_ARGS_lut := +case=$(LUT_CASE)
+
+$(LUT_CASE)/vectors.hex: dv/unit/lut/gen_lut_vectors.py dv/model/cprmodel/lut.py \
+                         dv/model/cprmodel/formats.py dv/model/tables/cpr_tables.hex
+	$(PYTHON) dv/unit/lut/gen_lut_vectors.py --out $(LUT_CASE)
 
 define unit_rules
 $(BUILD)/unit/$(1)/V$(UNIT_TOP_$(1)): $$(wildcard rtl/*/*.sv $$(dir $(UNIT_F_$(1)))*) $(UNIT_F_$(1))
@@ -123,14 +134,14 @@ $(BUILD)/unit/$(1)/V$(UNIT_TOP_$(1)): $$(wildcard rtl/*/*.sv $$(dir $(UNIT_F_$(1
 	  --top-module $(UNIT_TOP_$(1)) -Mdir $$(@D)/obj -o ../V$(UNIT_TOP_$(1)) > $$(@D)/build.log 2>&1 \
 	  || (tail -40 $$(@D)/build.log; exit 1)
 
-test-unit-$(1): $(BUILD)/unit/$(1)/V$(UNIT_TOP_$(1))
+test-unit-$(1): $(BUILD)/unit/$(1)/V$(UNIT_TOP_$(1)) $(UNIT_DEPS_$(1))
 	@$(RUN) unit-$(1) $(BUILD)/logs/unit-$(1).log $$(call expect,unit-$(1)) \
-	  $(BUILD)/unit/$(1)/V$(UNIT_TOP_$(1)) +verilator+seed+1
+	  $(BUILD)/unit/$(1)/V$(UNIT_TOP_$(1)) +verilator+seed+1 $(UNIT_ARGS_$(1))
 endef
 $(foreach u,$(UNITS),$(eval $(call unit_rules,$(u))))
 
 # Reduced builds of the units whose logic changes with the build size
-UNITS_RED   := gbuf dma cmd cmddec acc tmu
+UNITS_RED   := gbuf dma cmd cmddec acc tmu lut
 
 define unit_red_rules
 $(BUILD)/unit-reduced/$(1)/V$(UNIT_TOP_$(1)): $$(wildcard rtl/*/*.sv $$(dir $(UNIT_F_$(1)))*) $(UNIT_F_$(1))
@@ -139,9 +150,9 @@ $(BUILD)/unit-reduced/$(1)/V$(UNIT_TOP_$(1)): $$(wildcard rtl/*/*.sv $$(dir $(UN
 	  --top-module $(UNIT_TOP_$(1)) -Mdir $$(@D)/obj -o ../V$(UNIT_TOP_$(1)) > $$(@D)/build.log 2>&1 \
 	  || (tail -40 $$(@D)/build.log; exit 1)
 
-test-unit-reduced-$(1): $(BUILD)/unit-reduced/$(1)/V$(UNIT_TOP_$(1))
+test-unit-reduced-$(1): $(BUILD)/unit-reduced/$(1)/V$(UNIT_TOP_$(1)) $(UNIT_DEPS_$(1))
 	@$(RUN) unit-reduced-$(1) $(BUILD)/logs/unit-reduced-$(1).log $$(call expect,unit-reduced-$(1)) \
-	  $(BUILD)/unit-reduced/$(1)/V$(UNIT_TOP_$(1)) +verilator+seed+2
+	  $(BUILD)/unit-reduced/$(1)/V$(UNIT_TOP_$(1)) +verilator+seed+2 $(UNIT_ARGS_$(1))
 endef
 $(foreach u,$(UNITS_RED),$(eval $(call unit_red_rules,$(u))))
 
