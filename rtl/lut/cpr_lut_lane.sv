@@ -193,37 +193,44 @@ module cpr_lut_lane
   // L3: table entry and residual knots
   // ==========================================================================
   // t and w are aligned to 14 and 12 bits, so that one product of each
-  // serves every shape. Knot c + 1 past the last cell of a group is the
-  // zero slot 0 of the next group.
-  logic [4:0]  entry_idx;
-  logic [7:0]  slot_idx;
-  logic [13:0] t_align;
-  logic [11:0] w_align;
-  lut_entry_t  entry;
+  // serves every shape. The knots of the group are selected first and the
+  // two of the cell from them, which keeps the multiplexers small. Knot
+  // c + 1 past the last cell is zero.
+  logic [4:0]     entry_idx;
+  logic [2:0]     cell_idx;
+  knot_t [15:0]   row;
+  logic [13:0]    t_align;
+  logic [11:0]    w_align;
+  lut_entry_t     entry;
 
   always_comb begin
+    row = '0;
     case (i_func[2])
       FUNC_EXP: begin
         entry_idx = 5'(ENTRY_BASE[0]) + 5'(u2_r[15:14]);
-        slot_idx  = 8'(SLOT_BASE[0]) + 8'({u2_r[15], u2_r[13:12]});
+        cell_idx  = 3'(u2_r[13:12]);
+        for (int k = 0; k < 4; k++) row[k] = i_tables.slot[SLOT_BASE[0]+4*u2_r[15]+k];
         t_align   = u2_r[13:0];
         w_align   = u2_r[11:0];
       end
       FUNC_RECIP: begin
         entry_idx = 5'(ENTRY_BASE[1]) + 5'(u2_r[15:14]);
-        slot_idx  = 8'(SLOT_BASE[1]) + 8'(u2_r[15:12]);
+        cell_idx  = 3'(u2_r[13:12]);
+        for (int k = 0; k < 4; k++) row[k] = i_tables.slot[SLOT_BASE[1]+4*u2_r[15:14]+k];
         t_align   = u2_r[13:0];
         w_align   = u2_r[11:0];
       end
       FUNC_RSQRT: begin
         entry_idx = 5'(ENTRY_BASE[2]) + 5'(u2_r[15:13]);
-        slot_idx  = 8'(SLOT_BASE[2]) + 8'(u2_r[15:12]);
+        cell_idx  = 3'(u2_r[12]);
+        for (int k = 0; k < 2; k++) row[k] = i_tables.slot[SLOT_BASE[2]+2*u2_r[15:13]+k];
         t_align   = {u2_r[12:0], 1'b0};
         w_align   = u2_r[11:0];
       end
       default: begin
         entry_idx = 5'(ENTRY_BASE[3]) + 5'(u2_r[15:12]);
-        slot_idx  = 8'(SLOT_BASE[3]) + 8'(u2_r[15:9]);
+        cell_idx  = u2_r[11:9];
+        for (int k = 0; k < 8; k++) row[k] = i_tables.slot[SLOT_BASE[3]+8*u2_r[15:12]+k];
         t_align   = {u2_r[11:0], 2'b0};
         w_align   = {u2_r[8:0], 3'b0};
       end
@@ -244,8 +251,8 @@ module cpr_lut_lane
 
   always_ff @(posedge i_clk) begin
     entry3_r   <= entry;
-    left3_r    <= i_tables.slot[slot_idx];
-    right3_r   <= i_tables.slot[slot_idx+8'd1];
+    left3_r    <= row[cell_idx];
+    right3_r   <= row[cell_idx+4'd1];
     t3_r       <= t_align;
     w3_r       <= w_align;
     exp3_r     <= exp2_r;

@@ -43,10 +43,7 @@ package cpr_lut_pkg;
   localparam int unsigned ENTRY_BASE [NUM_FUNCS] = '{0, 4, 8, 16};
   localparam int unsigned SLOT_BASE  [NUM_FUNCS] = '{0, 8, 24, 40};
   localparam int unsigned NUM_ENTRIES = 32;
-  // Padded with zero slots to a power of two, so that every slot index reads
-  // a defined value and the knot after the last cell of SiLU reads zero
-  localparam int unsigned NUM_SLOTS   = 256;
-  localparam int unsigned USED_SLOTS  = 168;
+  localparam int unsigned NUM_SLOTS   = 168;
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic int unsigned table_items(int unsigned f);

@@ -119,8 +119,6 @@ module cpr_lut_table
     end
   end
 
-  assign slot_r[NUM_SLOTS-1:USED_SLOTS] = '0;
-
   assign o_tables = '{entry: entry_r, slot: slot_r};
 
   // ==========================================================================
