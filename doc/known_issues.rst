@@ -24,8 +24,12 @@ command that needs them as unsupported (error cause 4), which aborts the job.
    * - Feature
      - State
    * - REDUCE, table load and the function stage
-     - cpr_lut and cpr_red do not exist. A TMATMUL or POST with a
-       function, and a POST with table_load, are rejected as unsupported.
+     - cpr_red does not exist. cpr_lut is built and passes its unit test
+       (test-unit-lut, test-unit-reduced-lut), but no core instantiates it
+       yet: the PPA has no function stage, the table load from core 0 and
+       the table pseudo-region of the scoreboard are missing. A TMATMUL or
+       POST with a function, and a POST with table_load, are rejected as
+       unsupported.
    * - Activity counters of the table engine, the reduction unit and the
        PPAs
      - Engines 3, 4 and 6 + 2c are not connected and read zero. Engine
@@ -87,14 +91,21 @@ The targets of the specification below are missed or have not been measured.
      - Not measured. The DMA unit test measures 1.000 R-channel occupancy
        on a long load with 180 cycles of latency (test-unit-dma).
    * - Table functions below 0.1 % mean absolute percentage error
-     - Not measured. The table engine is not built.
+     - Measured on the reference model by make lut-mape (Cupar-NPU
+       Interface Specification, section 5.10.4). The table engine gives the
+       model's results bit for bit on the unit test's vectors
+       (test-unit-lut), but it is not yet reachable from a command.
    * - MAC arrays and accumulators at least 55 % of cell area, table engine
        and reduction unit at most 6 %
      - 69.20 % for cpr_mpa_array, cpr_mpa_stat and cpr_acc, the cells that
        the specification counts, and 56.12 % for cpr_mpa_array and cpr_acc
        alone (make synth, doc/synthesis.rst). The second figure cannot be
-       measured until cpr_lut and cpr_red exist, and they will lower the
-       first.
+       measured until cpr_lut and cpr_red exist in the design, and they
+       will lower the first. A one-off synthesis of cpr_lut alone, with the
+       synthesis script's settings and the NPU's constraints, gave
+       14,069 um2 of standard cells. No make target runs it. Against the
+       125,250 um2 of make synth that is 10.1 % of the sum, so the table
+       engine alone misses the 6 % limit (see Table engine area below).
    * - 90 % line and branch coverage
      - Measured on the unit testbenches by make coverage (doc/coverage.rst).
        Not part of CI yet. The test plan's cover points are not written.
@@ -147,6 +158,22 @@ helpers' probes, and are open.
        PPA, so its share of the cell area and its timing are not known. The
        lanes are likely to bring the MAC arrays and accumulators below the
        55 % target.
+   * - Table engine area and timing
+     - Each of the 16 lanes of cpr_lut has the exp constant product, a
+       49-bit shifter, the entry and knot multiplexers, the 12 x 14 and
+       9 x 12 products, the 24 x 17 SiLU product and an FI32 rounding unit,
+       with 11 stages of flops. In the one-off synthesis of the unit alone a
+       lane takes 803 um2 (146 um2 of it the rounding unit, and about
+       210 um2 flops), the table flops 849 um2 and the lane grant and result routing
+       378 um2. The path report misses by 148 ps from the input register
+       to the shift operand (the exp product of x and log2 e and its
+       multiplexer). The layout estimate meets the clock by 5 ps.
+   * - Table loads and lookups
+     - The engine requires that no table word arrives while a lookup that
+       has been taken has not yet read the tables (two cycles), and that no
+       lookup is taken while a table load is incomplete. Assertions in
+       cpr_lut check both. The table pseudo-region of the scoreboard must
+       guarantee it once the engine is integrated.
    * - Abort of a core with two started commands
      - Each started TMATMUL ends on its tile in progress, or on its first
        tile. Steps fetched past the closing tile are still read from the
