@@ -164,8 +164,8 @@ helpers' probes, and are open.
        9 x 12 products, the 24 x 17 SiLU product and an FI32 rounding unit,
        with 11 stages of flops. In the one-off synthesis of the unit alone a
        lane takes 803 um2 (146 um2 of it the rounding unit, and about
-       210 um2 flops), the table flops 849 um2 and the lane grant and result routing
-       378 um2. The path report misses by 148 ps from the input register
+       210 um2 flops), the table flops 849 um2 and the lane grant and
+       result routing 378 um2. The path report misses by 148 ps from the input register
        to the shift operand (the exp product of x and log2 e and its
        multiplexer). The layout estimate meets the clock by 5 ps.
    * - Table loads and lookups
