@@ -39,10 +39,10 @@ module cpr_lut
   // ==========================================================================
   // Lane grant
   // ==========================================================================
-  // A single requesting port takes every group it presents, each on its own
-  // lanes. When both ports request, group g of the lanes serves port g, and
-  // each port presents its lowest waiting group, so a full beat of each
-  // port passes in two cycles, eight values at a time.
+  // A single requesting port has every group it presents taken, each on its
+  // own lanes. When both ports request, group g of the lanes serves port g
+  // and takes that port's lowest waiting group, so a full beat of each port
+  // passes in two cycles, eight values at a time.
   group_ctl_t [LUT_GROUPS-1:0]                 grant;
   fi32_t      [LUT_GROUPS-1:0][LUT_GROUP-1:0] source;
 
