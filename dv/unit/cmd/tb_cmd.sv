@@ -1553,6 +1553,7 @@ module tb_cmd;
   int unsigned sync_wait_total;
   int unsigned signal_wait_cycles;
   int unsigned sync_collisions;
+  int unsigned write_collisions;
   int unsigned wait_hold_cycles;
 
   function automatic cmd_t build_sync(bit wait_cmd, int id, int peer = 0);
@@ -1650,6 +1651,7 @@ module tb_cmd;
         i_dec = dec && wait_id == i;
         if (i_inc && i_dec) sync_collisions++;
         if (sync_wr_valid && int'(sync_wr_id) == i) begin
+          if (i_inc) write_collisions++;
           next = sync_wr_data;
           if (i_inc && next == 8'hff) expect_errs.push_back(entry(ERR_SYNC_OVF, 0, 0, '0, AXI_RESP_OKAY));
           else if (i_inc) next++;
@@ -1801,6 +1803,29 @@ module tb_cmd;
     end
     if (sync_collisions == prior) fail("no signal arrived in the cycle of a WAIT on its counter");
     check_counts("signal and WAIT in one cycle");
+  endtask
+
+  // Host writes to a counter in the cycles its signals arrive. The signal is
+  // added to the written value, and a written 255 overflows.
+  task automatic test_sync_write_signal();
+    int unsigned prior;
+    sync_reset(100, 50);
+    prior = write_collisions;
+    for (int n = 0; n < 10; n++) in_queue.push_back(5);
+    do @(posedge clk);
+    while (!sync_in_req && cycle < WATCHDOG);
+    for (int n = 0; n < 6; n++) begin
+      sync_wr_valid <= 1'b1;
+      sync_wr_id <= SYNC_ID_W'(5);
+      sync_wr_data <= (n == 4) ? 8'hff : 8'(n * 40 + 3);
+      @(posedge clk);
+    end
+    sync_wr_valid <= 1'b0;
+    wait_out_empty(1000);
+    if (write_collisions - prior < 4) begin
+      fail($sformatf("%0d host writes met a signal, at least 4 intended", write_collisions - prior));
+    end
+    check_counts("host write and signal in one cycle");
   endtask
 
   // An increment of a full counter is logged and the counter kept
@@ -2142,12 +2167,16 @@ module tb_cmd;
     $display("tb_cmd: signal and WAIT in one cycle done, %0d errors", errors);
     test_sync_overflow();
     $display("tb_cmd: counter overflow done, %0d errors", errors);
+    test_sync_write_signal();
+    $display("tb_cmd: host write and signal in one cycle done, %0d errors", errors);
     test_sync_abort();
     $display("tb_cmd: abort during WAIT done, %0d errors", errors);
     test_sync_reset();
     $display("tb_cmd: reset with sync state done, %0d errors", errors);
-    $display("tb_cmd: sync: %0d signals out, %0d in, %0d WAITs, %0d SIGNAL waits, %0d collisions",
-             sync_out_total, sync_in_total, sync_wait_total, signal_wait_cycles, sync_collisions);
+    $display({"tb_cmd: sync: %0d signals out, %0d in, %0d WAITs, %0d SIGNAL waits, %0d collisions, ",
+              "%0d host writes with a signal"},
+             sync_out_total, sync_in_total, sync_wait_total, signal_wait_cycles, sync_collisions,
+             write_collisions);
 
     $display({"tb_cmd: hazard waits RAW %0d WAR %0d WAW %0d, %0d multi-release cycles, ",
               "%0d read-and-write commands"},
