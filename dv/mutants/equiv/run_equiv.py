@@ -28,9 +28,13 @@ from run_mutants import apply  # noqa: E402
 REPO = os.path.dirname(os.path.dirname(os.path.dirname(HERE)))
 
 
-def file_list(root):
-    """The RTL files of the DMA unit testbench's file list, under root."""
-    with open(os.path.join(REPO, "dv", "unit", "dma", "dma.f"), encoding="utf-8") as handle:
+# Unit testbench file list that names the RTL of a row's unit
+UNIT_LISTS = {"dma": "dv/unit/dma/dma.f", "ppa": "dv/unit/acc/acc.f"}
+
+
+def file_list(root, unit):
+    """The RTL files of the unit testbench's file list, under root."""
+    with open(os.path.join(REPO, UNIT_LISTS[unit]), encoding="utf-8") as handle:
         names = [line.strip() for line in handle if line.strip().startswith("rtl/")]
     return " ".join(os.path.join(root, name) for name in names)
 
@@ -51,8 +55,8 @@ def prove(row, args):
     kind = kinds[0]
     with open(os.path.join(HERE, f"{row['id']}.{kind}"), encoding="utf-8") as handle:
         text = handle.read()
-    text = (text.replace("@GOLD_FILES@", file_list(args.source))
-                .replace("@GATE_FILES@", file_list(gate))
+    text = (text.replace("@GOLD_FILES@", file_list(args.source, row["unit"]))
+                .replace("@GATE_FILES@", file_list(gate, row["unit"]))
                 .replace("@EQUIV@", HERE))
     text = "\n".join(line for line in text.split("\n") if not line.startswith("#"))
     config = os.path.join(work, f"{row['id']}.{kind}")
