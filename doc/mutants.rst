@@ -67,12 +67,14 @@ waived. Other statuses are not run by ``make mutants``.
 those listed in ``EQUIV_IDS``, with ``dv/mutants/equiv/run_equiv.py``. Each
 such row has a proof description ``dv/mutants/equiv/<id>.eqy`` (an
 equivalence check by eqy of the source against a copy with the row applied)
-or ``<id>.sby`` (a property proof by SymbiYosys). The copy is made in
+or ``<id>.sby`` (a property proof by SymbiYosys). The RTL files are those of
+the unit testbench's file list (``dv/unit/dma/dma.f`` for the DMA rows,
+``dv/unit/acc/acc.f`` for the PPA rows). The copy is made in
 ``$(BUILD)/mutants/equiv/<id>`` as ``run_mutants.py`` makes it, so a row whose
 line is gone fails. The run passes only when every proof reports ``PASS``. A
 failed, undecided or timed-out proof fails it. The proofs are not part of
 ``make mutants``, because the eqy check of the DMA alone took between 14 and
-19 minutes on two jobs.
+19 minutes on two jobs, and that of the PPA write queue about 8 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -110,7 +112,7 @@ time and with an earlier version of the script that had no ``--rev`` and
 also offered a nonblocking ``<=`` to swap-lt-le. It cannot be repeated with
 the present script, and its rows stand as drawn. The later draws can be
 repeated with ``--rev`` set to the commit they were drawn at (3867326 for
-seeds 2 and 3, 01ec16a for seed 4).
+seeds 2 and 3, 01ec16a for seed 4, c4cb6e2 for seed 6).
 
 .. code-block:: sh
 
@@ -156,8 +158,35 @@ line was gone. Row M33 replaced it with a draw of one accumulator row:
 Rows whose line has moved are applied at the one place where their old text
 now stands.
 
-The 30 rows are shared out by the candidate lines counted in the table
-below.
+The units that landed later were drawn once their unit tests had passed in a
+commit: the tensor unit, the region scoreboard, the sync counters, the PPA
+stages and the accumulator with its init and preload. Each unit got four
+rows, half of them control lines, from a command of its own, run in the
+order below. The new rows were given status ``ci`` at once. The script draws
+whole files, so the scoreboard unit holds ``cpr_cmd_sb.sv`` alone, and the
+scoreboard and sync lines of ``cpr_cmd_issue.sv`` remain candidates of the
+command processor. The floating-point files of the PPA name the arithmetic
+testbench.
+
+.. code-block:: sh
+
+   D="dv/mutants/draw_mutants.py --rev c4cb6e2 --seed 6 --count 4 --status ci --append"
+   $D --unit tmu test-unit-tmu rtl/tmu/cpr_tmu*.sv
+   $D --unit sb test-unit-cmd rtl/ctrl/cpr_cmd_sb.sv
+   $D --unit sync test-unit-cmd rtl/ctrl/cpr_cmd_sync.sv
+   $D --unit ppa test-unit-acc rtl/core/cpr_ppa.sv rtl/core/cpr_ppa_fetch.sv \
+      rtl/core/cpr_ppa_fi32_add.sv=test-unit-ppaarith \
+      rtl/core/cpr_ppa_fi32_mul.sv=test-unit-ppaarith \
+      rtl/core/cpr_ppa_fi32_round.sv=test-unit-ppaarith rtl/core/cpr_ppa_in.sv \
+      rtl/core/cpr_ppa_lane.sv rtl/core/cpr_ppa_pkg.sv rtl/core/cpr_ppa_requant.sv \
+      rtl/core/cpr_ppa_stream.sv rtl/core/cpr_ppa_wrq.sv
+   $D --unit accinit test-unit-acc rtl/core/cpr_acc.sv rtl/core/cpr_acc_lane.sv \
+      rtl/core/cpr_acc_load.sv rtl/core/cpr_acc_port.sv
+
+The 30 rows of the earlier draws are shared out by the candidate lines
+counted in the table below. The seed 6 rows are four for each unit, and
+their counts are those of commit c4cb6e2 without the lines already in the
+table.
 
 .. list-table::
    :header-rows: 1
@@ -203,6 +232,31 @@ below.
      - 337
      - 8
      - 8
+   * - tmu (tensor unit)
+     - 282
+     - 110
+     - 4
+     - 4
+   * - sb (region scoreboard)
+     - 24
+     - 9
+     - 4
+     - 4
+   * - sync (sync counters)
+     - 27
+     - 22
+     - 4
+     - 4
+   * - ppa (PPA stages)
+     - 755
+     - 287
+     - 4
+     - 4
+   * - accinit (ACC with init and preload)
+     - 266
+     - 116
+     - 4
+     - 4
 
 2.1 Candidate Lines
 -------------------
@@ -275,10 +329,18 @@ fastest target that was seen to kill it.
 =========
 
 The table below was printed by ``run_mutants.py --rst`` from the outcomes of
-``make mutants`` (every ``ci`` row, 27 of 27 killed, 532 s with
-``MUTANT_JOBS=2``), of ``run_mutants.py --ids M12`` for the waived row, and of
-``make mutants-equiv`` (both ``equivalent`` rows proven, 816 s), each on the
-committed tree. Each outcome was measured by the target in the same row.
+``make mutants`` (every ``ci`` row, 45 of 45 killed, 946 s with
+``MUTANT_JOBS=4`` on a shared eight-core machine), of ``run_mutants.py --ids
+M12`` for the waived row, and of ``make mutants-equiv EQUIV_IDS=M47`` (proven,
+489 s), each on the committed tree. The outcomes of M25 and M29 are those of
+the earlier ``make mutants-equiv`` run (both proven, 816 s), which was not
+repeated, and were written into the table by hand. Each outcome was measured
+by the target in the same row.
+
+M11 alone takes 609 s of the run. Its copy reports errors from cycle 171 on,
+but the accumulator testbench goes on after an error and stops only at its
+watchdog of 2,000,000 cycles, against about 40 s for the other
+``test-unit-acc`` rows.
 
 .. list-table::
    :header-rows: 1
@@ -469,7 +531,7 @@ committed tree. Each outcome was measured by the target in the same row.
      - killed
    * - M27
      - dma
-     - ``cpr_dma_rd.sv:401``
+     - ``cpr_dma_rd.sv:474``
      - datapath
      - stuck-at
      - ``test-unit-dma``
@@ -477,7 +539,7 @@ committed tree. Each outcome was measured by the target in the same row.
      - killed
    * - M28
      - dma
-     - ``cpr_dma_rd.sv:385``
+     - ``cpr_dma_rd.sv:458``
      - datapath
      - stuck-at
      - ``test-unit-dma``
@@ -485,7 +547,7 @@ committed tree. Each outcome was measured by the target in the same row.
      - killed
    * - M29
      - dma
-     - ``cpr_dma_rows.sv:72``
+     - ``cpr_dma_rows.sv:86``
      - control
      - stuck-at
      - ``mutants-equiv``
@@ -493,7 +555,7 @@ committed tree. Each outcome was measured by the target in the same row.
      - proven
    * - M30
      - dma
-     - ``cpr_dma.sv:425``
+     - ``cpr_dma.sv:441``
      - control
      - drop-not
      - ``test-unit-dma``
@@ -509,7 +571,7 @@ committed tree. Each outcome was measured by the target in the same row.
      - killed
    * - M32
      - dma
-     - ``cpr_dma.sv:386``
+     - ``cpr_dma.sv:400``
      - control
      - stuck-at
      - ``test-unit-dma``
@@ -523,11 +585,186 @@ committed tree. Each outcome was measured by the target in the same row.
      - ``test-unit-acc``
      - ci
      - killed
+   * - M34
+     - tmu
+     - ``cpr_tmu_rmw.sv:229``
+     - control
+     - stuck-at
+     - ``test-unit-tmu``
+     - ci
+     - killed
+   * - M35
+     - tmu
+     - ``cpr_tmu_rmw.sv:255``
+     - datapath
+     - stuck-at
+     - ``test-unit-tmu``
+     - ci
+     - killed
+   * - M36
+     - tmu
+     - ``cpr_tmu_rmw.sv:347``
+     - control
+     - stuck-at
+     - ``test-unit-tmu``
+     - ci
+     - killed
+   * - M37
+     - tmu
+     - ``cpr_tmu_rmw.sv:284``
+     - datapath
+     - stuck-at
+     - ``test-unit-tmu``
+     - ci
+     - killed
+   * - M38
+     - sb
+     - ``cpr_cmd_sb.sv:68``
+     - datapath
+     - drop-not
+     - ``test-unit-cmd``
+     - ci
+     - killed
+   * - M39
+     - sb
+     - ``cpr_cmd_sb.sv:101``
+     - datapath
+     - stuck-at
+     - ``test-unit-cmd``
+     - ci
+     - killed
+   * - M40
+     - sb
+     - ``cpr_cmd_sb.sv:112``
+     - control
+     - invert-condition
+     - ``test-unit-cmd``
+     - ci
+     - killed
+   * - M41
+     - sb
+     - ``cpr_cmd_sb.sv:85``
+     - control
+     - stuck-at
+     - ``test-unit-cmd``
+     - ci
+     - killed
+   * - M42
+     - sync
+     - ``cpr_cmd_sync.sv:123``
+     - control
+     - swap-eq-ne
+     - ``test-unit-cmd``
+     - ci
+     - killed
+   * - M43
+     - sync
+     - ``cpr_cmd_sync.sv:91``
+     - control
+     - drop-term
+     - ``test-unit-cmd``
+     - ci
+     - killed
+   * - M44
+     - sync
+     - ``cpr_cmd_sync.sv:119``
+     - datapath
+     - stuck-at
+     - ``test-unit-cmd``
+     - ci
+     - killed
+   * - M45
+     - sync
+     - ``cpr_cmd_sync.sv:104``
+     - datapath
+     - stuck-at
+     - ``test-unit-cmd``
+     - ci
+     - killed
+   * - M46
+     - ppa
+     - ``cpr_ppa_in.sv:178``
+     - control
+     - off-by-one
+     - ``test-unit-acc``
+     - ci
+     - killed
+   * - M47
+     - ppa
+     - ``cpr_ppa_wrq.sv:91``
+     - datapath
+     - drop-term
+     - ``mutants-equiv``
+     - equivalent
+     - proven
+   * - M48
+     - ppa
+     - ``cpr_ppa_in.sv:181``
+     - control
+     - stuck-at
+     - ``test-unit-core-abort_m1``
+     - ci
+     - killed
+   * - M49
+     - ppa
+     - ``cpr_ppa_requant.sv:313``
+     - datapath
+     - stuck-at
+     - ``test-unit-acc``
+     - ci
+     - killed
+   * - M50
+     - accinit
+     - ``cpr_acc_lane.sv:277``
+     - datapath
+     - swap-add-sub
+     - ``test-unit-acc``
+     - ci
+     - killed
+   * - M51
+     - accinit
+     - ``cpr_acc.sv:337``
+     - control
+     - bit-index
+     - ``test-unit-acc``
+     - ci
+     - killed
+   * - M52
+     - accinit
+     - ``cpr_acc.sv:279``
+     - control
+     - invert-condition
+     - ``test-unit-acc``
+     - ci
+     - killed
+   * - M53
+     - accinit
+     - ``cpr_acc.sv:131``
+     - datapath
+     - stuck-at
+     - ``test-unit-acc``
+     - ci
+     - killed
 
 The DMA rows M26 to M28 and M30 to M32 are killed by ``test-unit-dma`` and
 run in ``make mutants``. M25 and M29 survive that test and are proven
 equivalent at the DMA ports (section 4.3), so ``make mutants`` does not run
 them. The only waived row is M12.
+
+Of the 20 rows drawn with seed 6, 17 were killed by the target of their
+unit as drawn. M42 survived ``test-unit-cmd`` because no case wrote a sync
+counter in the cycle a signal arrived on it. The test
+``test_sync_write_signal`` of ``tb_cmd.sv`` now writes counter 5 in six
+cycles in a row while signals for it arrive, one write of 255 among them,
+and the testbench's reference
+counters, checked every cycle, add the signal to the written value and log
+an overflow for 255 (Cupar-NPU Interface Specification, section 5.4). With
+M42 the counter reads one less than the reference. M48 (``cpr_ppa_in.sv:181``,
+the record skip after an aborted TMATMUL never ends) survived
+``test-unit-acc``, whose testbench sends no abort. It is killed by the core
+case ``core_abort_m1``, in which the PPA fetch assertion ``a_rec_pop`` fails.
+M47 survived ``test-unit-acc`` and the core cases with aborts and PPA
+stages, and is proven equivalent (section 4.3).
 
 Row M33 (``cpr_acc_lane.sv:148``, ``big_exp`` held at zero) replaced M19 and
 is killed by ``test-unit-acc`` (make mutants).
@@ -641,3 +878,15 @@ and that no row follows a last row of its own slot. The proof reports
 ``PASS`` (``make mutants-equiv EQUIV_IDS=M29``). As a check of the harness,
 the same proof on a copy whose burst generator reports a command issued on
 any row, instead of on its last row, fails the induction step.
+
+M47 (``cpr_ppa_wrq.sv:91``, the read enable of every bank of the PPA write
+queue raised on each read) loads the read register of banks that are not
+read. The output buffer takes only the data of the bank read in the cycle
+before, whose enable and address are the same in both designs, and both
+designs write their banks alike. ``M47.eqy`` checks the write queue at the
+parameters of the full build (depth 32, two banks of register-file macros),
+with the read enables and the read data of the banks left unmatched, so that
+the output buffer is proven by induction over them. With the read enables
+matched, eqy reports their partitions not equivalent, as it must. Every
+partition is proven equal (``make mutants-equiv EQUIV_IDS=M47``, 489 s). The
+queue of the reduced build, four banks of flops, was not checked.
