@@ -2173,15 +2173,13 @@ module tb_cmd;
     $display("tb_cmd: abort during WAIT done, %0d errors", errors);
     test_sync_reset();
     $display("tb_cmd: reset with sync state done, %0d errors", errors);
-    $display({"tb_cmd: sync: %0d signals out, %0d in, %0d WAITs, %0d SIGNAL waits, %0d collisions, ",
-              "%0d host writes with a signal"},
-             sync_out_total, sync_in_total, sync_wait_total, signal_wait_cycles, sync_collisions,
-             write_collisions);
+    $display("tb_cmd: sync: %0d signals out, %0d in, %0d WAITs, %0d SIGNAL waits, %0d collisions",
+             sync_out_total, sync_in_total, sync_wait_total, signal_wait_cycles, sync_collisions);
+    $display("tb_cmd: sync: %0d host counter writes met a signal", write_collisions);
 
-    $display({"tb_cmd: hazard waits RAW %0d WAR %0d WAW %0d, %0d multi-release cycles, ",
-              "%0d read-and-write commands"},
-             total_waits(HZ_RAW), total_waits(HZ_WAR), total_waits(HZ_WAW), multi_release_cycles,
-             self_rw_issued);
+    $display("tb_cmd: hazard waits RAW %0d WAR %0d WAW %0d, %0d multi-release cycles",
+             total_waits(HZ_RAW), total_waits(HZ_WAR), total_waits(HZ_WAW), multi_release_cycles);
+    $display("tb_cmd: %0d read-and-write commands", self_rw_issued);
     if (errors == 0) begin
       $display("PASS tb_cmd: %0d cycles, %0d commands issued, %0d fetch requests, %0d fetch errors",
                cycle, issued_total, fetch_requests, fetch_errors_sent);
