@@ -235,6 +235,10 @@ module tb_acc;
     if (errors <= MAX_REPORTS) begin
       $display("ERROR tb_acc cycle %0d: %s", cycle, text);
     end
+    // A run that has gone wrong stops here rather than at the watchdog
+    if (errors >= MAX_REPORTS) begin
+      $fatal(1, "FAIL tb_acc: stopped after %0d errors at cycle %0d", errors, cycle);
+    end
   endtask
 
   // Tile numbers index arrays of MAX_TILES entries
