@@ -1072,6 +1072,12 @@ of the job by its length. If the end of the job lies beyond the tail, the
 ring stays empty until the host posts past it (6.1), so commands of an older
 lap are never run.
 
+The entry's command index is that of the failing burst's command for an AXI
+data error, of the rejected command for a malformed or unsupported one, and
+of the next command of the job not yet issued for a host abort. For an AXI
+error the entry also holds the burst's ID, its start address and the
+response.
+
 An error on a command fetch read belongs to the job whose command was being
 fetched. A job has started once its JOB command has reached issue. A fetch
 error in a running job aborts it as above. If the job has not started, it is

@@ -213,13 +213,6 @@ helpers' probes, and are open.
    * - Sync counter overflow entry
      - Logged with ring 0 and command index 0, because it belongs to no
        command.
-   * - AXI ID of an error
-     - The error log of section 8 holds cause, ring, command index, address
-       and response, but not the AXI ID of the failing burst. The abort
-       cases check the other fields.
-   * - Command index of a host abort
-     - Not defined by the specification. The abort cases accept any index
-       within the job. The design logs the command waiting at issue.
    * - High half of the activity counters
      - A carry into bits 47:32 needs 2^32 cycles, which no simulation
        reaches. The cases check that HI reads zero after LO and that LO
