@@ -370,8 +370,8 @@ def abort_fetch_ring1(out_dir):
 # ----------------------------------------------------------------------------
 
 def unsupported(out_dir, name, seed, kind):
-    """A command of an engine or feature that is not built, behind a load of
-    its input. The job aborts with cause 4 at that command."""
+    """A command of an engine or feature that is not built (REDUCE, or a
+    POST or TMATMUL with a function), behind a load of its input. The job aborts with cause 4 at that command."""
     case = AbortCase(name, seed)
     loads, mm, stores, fields = case.matmul(32, 32, 2, 0)
     if kind == "reduce":
@@ -380,7 +380,7 @@ def unsupported(out_dir, name, seed, kind):
                             out_base=case.gbuf_alloc(8))
     elif kind == "post":
         out = case.gbuf_alloc(2 * TILE8)
-        bad = encode_post(core=1, rows=32, blocks=2, in_base=fields.in0_base,
+        bad = encode_post(core=1, rows=32, blocks=2, func=1, in_base=fields.in0_base,
                           in_pitch_k=fields.in0_pitch_k, in_pitch_g=fields.in0_pitch_g,
                           out_base=out, out_pitch_k=TILE8, out_pitch_g=2 * TILE8)
     else:
@@ -401,7 +401,7 @@ def abort_unsup_busy(out_dir):
     case = AbortCase("abort_unsup_busy", 239)
     loads0, mm0, stores0, fields = case.matmul(64, 64, 16, 0)
     loads1, mm1, stores1, _ = case.matmul(64, 32, 16, 1)
-    bad = encode_tmatmul(fields, core=0, init=1)
+    bad = encode_tmatmul(fields, core=0, func=1)
     require_status(bad, UNSUPPORTED)
     loads = loads0 + loads1
     start = case.job(0, loads + [encode_fence(), mm0, mm1, bad, encode_fence()]
