@@ -25,25 +25,41 @@ module cpr_ppa_fi32_mul
   localparam int unsigned TOP_LOW = (PARTS - 1) * PART_W;
   localparam int unsigned TOP_W = B_W - TOP_LOW;
 
+  localparam int unsigned A_LOW_W = FRAC_W / 2;
+
   typedef logic signed [PROD_W-1:0] prod_t;
-  typedef logic signed [FRAC_W+PART_W:0] part_t;
+  typedef logic signed [FRAC_W-A_LOW_W+PART_W+1:0] part_t;
+  typedef logic signed [PART_W:0] byte_t;
 
   // ==========================================================================
   // M1: partial products
   // ==========================================================================
-  // b is cut into bytes, the top one signed and the others unsigned, so that
-  // each partial product is a multiplier of 24 x 8 bits.
-  part_t [PARTS-1:0] part1_r;
-  xexp_t             exp1_r;
-  logic              mask1_r;
+  // b is cut into bytes, the top one signed and the others unsigned, and a
+  // into halves, the low one unsigned. Each partial product is a multiplier
+  // of 12 x 8 bits, short enough for one stage.
+  logic signed [A_LOW_W:0]        a_low;
+  logic signed [FRAC_W-A_LOW_W-1:0] a_high;
+  byte_t       [PARTS-1:0]        b_part;
+  part_t       [PARTS-1:0][1:0]   part1_r;
+  xexp_t                          exp1_r;
+  logic                           mask1_r;
+
+  always_comb begin
+    a_low  = $signed({1'b0, i_a[A_LOW_W-1:0]});
+    a_high = i_a[FRAC_W-1:A_LOW_W];
+    for (int p = 0; p < PARTS; p++) begin
+      if (p == PARTS - 1) begin
+        b_part[p] = byte_t'($signed(i_b[TOP_LOW+:TOP_W]));
+      end else begin
+        b_part[p] = $signed({1'b0, i_b[p*PART_W+:PART_W]});
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < PARTS; p++) begin
-      if (p == PARTS - 1) begin
-        part1_r[p] <= part_t'(i_a * $signed(i_b[TOP_LOW+:TOP_W]));
-      end else begin
-        part1_r[p] <= part_t'(i_a * $signed({1'b0, i_b[p*PART_W+:PART_W]}));
-      end
+      part1_r[p][0] <= part_t'(a_low * b_part[p]);
+      part1_r[p][1] <= part_t'(a_high * b_part[p]);
     end
     exp1_r  <= i_a_exp + i_b_exp;
     mask1_r <= i_mask;
@@ -52,20 +68,41 @@ module cpr_ppa_fi32_mul
   // ==========================================================================
   // M2: sum of the partial products
   // ==========================================================================
-  prod_t prod;
+  // The partial products are reduced to two vectors, whose sum is formed as
+  // a low half and a high half for either carry out of it.
+  localparam int unsigned LOW_W = PROD_W / 2;
+  localparam int unsigned HIGH_W = PROD_W - LOW_W;
+
+  typedef logic [LOW_W:0] low_t;
+  typedef logic [HIGH_W-1:0] high_t;
+
+  prod_t sum_vec;
+  prod_t carry_vec;
+  prod_t carry_next;
+  prod_t term;
+  low_t  low_sum;
+  high_t high_sum;
+  high_t high_sum_inc;
   prod_t prod2_r;
   xexp_t exp2_r;
   logic  mask2_r;
 
   always_comb begin
-    prod = '0;
-    for (int p = 0; p < PARTS; p++) begin
-      prod = prod + (prod_t'(part1_r[p]) <<< (p * PART_W));
+    sum_vec   = '0;
+    carry_vec = '0;
+    for (int t = 0; t < 2 * PARTS; t++) begin
+      term       = prod_t'(part1_r[t/2][t%2]) <<< ((t / 2) * PART_W + (t % 2) * A_LOW_W);
+      carry_next = ((sum_vec & carry_vec) | (sum_vec & term) | (carry_vec & term)) << 1;
+      sum_vec    = sum_vec ^ carry_vec ^ term;
+      carry_vec  = carry_next;
     end
+    low_sum      = low_t'(sum_vec[LOW_W-1:0]) + low_t'(carry_vec[LOW_W-1:0]);
+    high_sum     = sum_vec[PROD_W-1:LOW_W] + carry_vec[PROD_W-1:LOW_W];
+    high_sum_inc = sum_vec[PROD_W-1:LOW_W] + carry_vec[PROD_W-1:LOW_W] + high_t'(1);
   end
 
   always_ff @(posedge i_clk) begin
-    prod2_r <= prod;
+    prod2_r <= {low_sum[LOW_W] ? high_sum_inc : high_sum, low_sum[LOW_W-1:0]};
     exp2_r  <= exp1_r;
     mask2_r <= mask1_r;
   end

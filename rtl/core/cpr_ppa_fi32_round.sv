@@ -30,42 +30,12 @@ module cpr_ppa_fi32_round
   typedef logic [CNT_W-1:0] cnt_t;
   typedef logic [SHIFT_W-1:0] shift_t;
   typedef logic signed [FRAC_W-1:0] frac_t;
-  typedef logic signed [FRAC_W:0] frac_ext_t;
 
   localparam frac_t FRAC_MIN = {1'b1, {(FRAC_W - 1) {1'b0}}};
   localparam frac_t FRAC_HALF_N = {2'b11, {(FRAC_W - 2) {1'b0}}};
   localparam frac_t FRAC_HALF_P = {2'b01, {(FRAC_W - 2) {1'b0}}};
   localparam xexp_t EXP_FLOOR = xexp_t'(FI32_EXP_MIN);
   localparam xexp_t EXP_CEIL = xexp_t'(FI32_EXP_MAX);
-
-  // Redundant sign bits, NUM_W - 1 for 0 and -1
-  function automatic cnt_t sign_bits(num_t value);
-    cnt_t count;
-    logic found;
-    count = cnt_t'(NUM_W - 1);
-    found = 1'b0;
-    for (int i = NUM_W - 2; i >= 0; i--) begin
-      if (!found && (value[i] != value[NUM_W-1])) begin
-        count = cnt_t'(NUM_W - 2 - i);
-        found = 1'b1;
-      end
-    end
-    return count;
-  endfunction
-
-  function automatic cnt_t trail_zeros(num_t value);
-    cnt_t count;
-    logic found;
-    count = cnt_t'(NUM_W);
-    found = 1'b0;
-    for (int i = 0; i < NUM_W; i++) begin
-      if (!found && value[i]) begin
-        count = cnt_t'(i);
-        found = 1'b1;
-      end
-    end
-    return count;
-  endfunction
 
   // ==========================================================================
   // R1: leading sign bits and trailing zeros
@@ -79,8 +49,8 @@ module cpr_ppa_fi32_round
   always_ff @(posedge i_clk) begin
     num1_r   <= i_num;
     exp1_r   <= i_exp;
-    lead1_r  <= sign_bits(i_num);
-    trail1_r <= trail_zeros(i_num);
+    lead1_r  <= cnt_t'(lead_signs(LEAD_MAX_W'(i_num), NUM_W));
+    trail1_r <= cnt_t'(trail_count(LEAD_MAX_W'(i_num), NUM_W));
     mask1_r  <= i_mask;
   end
 
@@ -152,34 +122,47 @@ module cpr_ppa_fi32_round
   // R4: round, renormalize and saturate
   // ==========================================================================
   // A carry out of the fraction moves one exponent up. A negative value
-  // that rounds up to -2^22 is written as -2^23 one exponent lower.
+  // that rounds up to -2^22 is written as -2^23 one exponent lower. The
+  // special cases are decoded from the truncated fraction and the round bit
+  // in parallel with the increment.
   logic      round_up;
-  frac_ext_t rounded;
-  frac_t     frac;
-  xexp_t     exp;
+  frac_t     rounded;
+  logic      carry_out;
+  logic      half_neg;
+  logic      frac_zero;
+  logic      frac_min;
+  logic      saturate;
   fi32_t     result;
 
   always_comb begin
-    round_up = guard3_r && (sticky3_r || trunc3_r[0]);
-    rounded  = frac_ext_t'(trunc3_r) + frac_ext_t'(round_up);
-    frac     = frac_t'(rounded);
-    exp      = exp3_r;
-    if (rounded[FRAC_W] != rounded[FRAC_W-1]) begin
-      frac = FRAC_HALF_P;
-      exp  = exp3_r + xexp_t'(1);
-    end else if (frac == FRAC_HALF_N && exp3_r > EXP_FLOOR) begin
-      frac = FRAC_MIN;
-      exp  = exp3_r - xexp_t'(1);
+    round_up  = guard3_r && (sticky3_r || trunc3_r[0]);
+    rounded   = trunc3_r + frac_t'(round_up);
+    carry_out = round_up && (trunc3_r == ~FRAC_MIN);
+    half_neg  = (exp3_r > EXP_FLOOR) &&
+                (round_up ? (trunc3_r == FRAC_HALF_N - frac_t'(1)) : (trunc3_r == FRAC_HALF_N));
+    frac_zero = round_up ? (trunc3_r == '1) : (trunc3_r == '0);
+    frac_min  = !round_up && (trunc3_r == FRAC_MIN);
+
+    if (carry_out) begin
+      saturate = (exp3_r >= EXP_CEIL);
+    end else if (half_neg) begin
+      saturate = (exp3_r > EXP_CEIL);
+    end else begin
+      saturate = (exp3_r > EXP_CEIL) || (exp3_r == EXP_CEIL && frac_min);
     end
 
     if (mask3_r) begin
       result = FI32_MASK;
-    end else if (zero3_r || frac == '0) begin
+    end else if (zero3_r || frac_zero) begin
       result = FI32_ZERO;
-    end else if (exp > EXP_CEIL || (exp == EXP_CEIL && frac == FRAC_MIN)) begin
-      result = frac[FRAC_W-1] ? FI32_MAX_NEG : FI32_MAX_POS;
+    end else if (saturate) begin
+      result = (trunc3_r[FRAC_W-1] && !carry_out) ? FI32_MAX_NEG : FI32_MAX_POS;
+    end else if (carry_out) begin
+      result = '{exp: EXP_W'(exp3_r + xexp_t'(1)), frac: FRAC_HALF_P};
+    end else if (half_neg) begin
+      result = '{exp: EXP_W'(exp3_r - xexp_t'(1)), frac: FRAC_MIN};
     end else begin
-      result = '{exp: exp[EXP_W-1:0], frac: frac};
+      result = '{exp: exp3_r[EXP_W-1:0], frac: rounded};
     end
   end
 

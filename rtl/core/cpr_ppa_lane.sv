@@ -36,6 +36,8 @@ module cpr_ppa_lane
   typedef logic signed [OP_W-1:0] op_t;
   typedef logic signed [CB_W-1:0] cb_t;
   typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic [$clog2(OP_W)-1:0] op_lead_t;
+  typedef logic [$clog2(PROD_W)-1:0] prod_lead_t;
 
   localparam mx_value_t MX_ONE = '{elem: 8'sd1, exp: 8'sd0};
   localparam mx_value_t MX_ZERO = '{elem: 8'sd0, exp: 8'sd0};
@@ -43,21 +45,41 @@ module cpr_ppa_lane
   // ==========================================================================
   // Bias: v + b or v - b
   // ==========================================================================
-  // The negation of b is exact in 25 bits. A mask code in the vector makes
-  // the result the mask code.
-  op_t   bias_b;
-  fi32_t biased;
+  // The adder negates b after its first shift. The count of -b differs from
+  // that of b by one when b is a power of two: one more for 2^k, one less for
+  // -2^k. A mask code in the vector makes the result the mask code.
+  op_t      bias_b;
+  op_t      value_a;
+  op_lead_t bias_lead;
+  op_lead_t bias_trail;
+  logic     bias_pow2;
+  op_lead_t bias_b_lead;
+  fi32_t    biased;
 
-  assign bias_b = i_negate ? -op_t'(i_bias.frac) : op_t'(i_bias.frac);
+  assign value_a = op_t'(i_value.frac);
+  assign bias_b  = op_t'(i_bias.frac);
+
+  always_comb begin
+    bias_lead   = op_lead_t'(lead_signs(LEAD_MAX_W'(bias_b), OP_W));
+    bias_trail  = op_lead_t'(trail_count(LEAD_MAX_W'(bias_b[OP_W-2:0]), OP_W - 1));
+    bias_pow2   = (bias_trail == op_lead_t'(OP_W - 2) - bias_lead + op_lead_t'(bias_b[OP_W-1]));
+    bias_b_lead = bias_lead;
+    if (i_negate && bias_pow2) begin
+      bias_b_lead = bias_b[OP_W-1] ? bias_lead - op_lead_t'(1) : bias_lead + op_lead_t'(1);
+    end
+  end
 
   cpr_ppa_fi32_add u_bias (
-    .i_clk   (i_clk),
-    .i_a     (op_t'(i_value.frac)),
-    .i_a_exp (xexp_t'(i_value.exp)),
-    .i_b     (bias_b),
-    .i_b_exp (xexp_t'(i_bias.exp)),
-    .i_mask  ((i_value == FI32_MASK) || (i_bias == FI32_MASK)),
-    .o_result(biased)
+    .i_clk     (i_clk),
+    .i_a       (value_a),
+    .i_a_exp   (xexp_t'(i_value.exp)),
+    .i_a_lead  (op_lead_t'(lead_signs(LEAD_MAX_W'(value_a), OP_W))),
+    .i_b       (bias_b),
+    .i_b_exp   (xexp_t'(i_bias.exp)),
+    .i_b_lead  (bias_b_lead),
+    .i_b_negate(i_negate),
+    .i_mask    ((i_value == FI32_MASK) || (i_bias == FI32_MASK)),
+    .o_result  (biased)
   );
 
   // ==========================================================================
@@ -164,20 +186,51 @@ module cpr_ppa_lane
     end
   end
 
-  logic signed [FRAC_W+CB_W-1:0] prod1_r;
-  xexp_t                         prod1_exp_r;
-  prod_t                         prod2_r;
-  xexp_t                         prod2_exp_r;
-  prod_t                         prod3_r;
-  xexp_t                         prod3_exp_r;
+  // The product is formed as two halves of a, 12 x 9 bits each, and summed
+  // in the next stage with a split carry. Its leading sign count is taken
+  // there too, so that the adder's first stage only shifts.
+  localparam int unsigned A_LOW_W = FRAC_W / 2;
+  localparam int unsigned HALF_W = FRAC_W - A_LOW_W + CB_W;
+  localparam int unsigned SPLIT_W = HALF_W / 2;
+
+  typedef logic signed [HALF_W:0] half_t;
+  typedef logic signed [HALF_W-1:0] upper_t;
+
+  half_t      low1_r;
+  upper_t     high1_r;
+  xexp_t      prod1_exp_r;
+  upper_t     upper_add;
+  logic [SPLIT_W:0] upper_low;
+  logic [HALF_W-SPLIT_W-1:0] upper_high;
+  logic [HALF_W-SPLIT_W-1:0] upper_high_inc;
+  prod_t      prod1;
+  prod_t      prod2_r;
+  xexp_t      prod2_exp_r;
+  prod_lead_t prod2_lead_r;
+  prod_t      prod3_r;
+  xexp_t      prod3_exp_r;
+  prod_lead_t prod3_lead_r;
+
+  always_comb begin
+    upper_add      = upper_t'(low1_r >>> A_LOW_W);
+    upper_low      = (SPLIT_W + 1)'(high1_r[SPLIT_W-1:0]) + (SPLIT_W + 1)'(upper_add[SPLIT_W-1:0]);
+    upper_high     = high1_r[HALF_W-1:SPLIT_W] + upper_add[HALF_W-1:SPLIT_W];
+    upper_high_inc = high1_r[HALF_W-1:SPLIT_W] + upper_add[HALF_W-1:SPLIT_W] +
+                     (HALF_W - SPLIT_W)'(1);
+    prod1 = prod_t'({upper_low[SPLIT_W] ? upper_high_inc : upper_high, upper_low[SPLIT_W-1:0],
+                     low1_r[A_LOW_W-1:0]});
+  end
 
   always_ff @(posedge i_clk) begin
-    prod1_r     <= mul_a.frac * mul_b;
-    prod1_exp_r <= xexp_t'(mul_a.exp) + xexp_t'(mul_b_exp);
-    prod2_r     <= prod1_r;
-    prod2_exp_r <= prod1_exp_r;
-    prod3_r     <= prod2_r;
-    prod3_exp_r <= prod2_exp_r;
+    low1_r       <= half_t'($signed({1'b0, mul_a.frac[A_LOW_W-1:0]}) * mul_b);
+    high1_r      <= upper_t'($signed(mul_a.frac[FRAC_W-1:A_LOW_W]) * mul_b);
+    prod1_exp_r  <= xexp_t'(mul_a.exp) + xexp_t'(mul_b_exp);
+    prod2_r      <= prod1;
+    prod2_exp_r  <= prod1_exp_r;
+    prod2_lead_r <= prod_lead_t'(lead_signs(LEAD_MAX_W'(prod1), PROD_W));
+    prod3_r      <= prod2_r;
+    prod3_exp_r  <= prod2_exp_r;
+    prod3_lead_r <= prod2_lead_r;
   end
 
   // Addend of a combine add, or the second product of a rotary beat
@@ -186,6 +239,7 @@ module cpr_ppa_lane
   logic       mask_r  [3];
   prod_t      add_b;
   xexp_t      add_b_exp;
+  prod_lead_t add_b_lead;
 
   always_ff @(posedge i_clk) begin
     addend_r[0] <= second_b;
@@ -203,11 +257,13 @@ module cpr_ppa_lane
 
   always_comb begin
     if (mode1_r == COMB_MODE_ROT) begin
-      add_b     = prod2_r;
-      add_b_exp = prod2_exp_r;
+      add_b      = prod2_r;
+      add_b_exp  = prod2_exp_r;
+      add_b_lead = prod2_lead_r;
     end else begin
-      add_b     = prod_t'(addend_r[2].elem);
-      add_b_exp = xexp_t'(addend_r[2].exp);
+      add_b      = prod_t'(addend_r[2].elem);
+      add_b_exp  = xexp_t'(addend_r[2].exp);
+      add_b_lead = prod_lead_t'(lead_signs(LEAD_MAX_W'(add_b), PROD_W));
     end
   end
 
@@ -220,10 +276,23 @@ module cpr_ppa_lane
     .i_clk   (i_clk),
     .i_a     (prod3_r),
     .i_a_exp (prod3_exp_r),
+    .i_a_lead(prod3_lead_r),
     .i_b     (add_b),
     .i_b_exp (add_b_exp),
+    .i_b_lead(add_b_lead),
+    .i_b_negate(1'b0),
     .i_mask  (mask1_r),
     .o_result(o_result)
   );
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  a_bias_lead :
+  assert property (@(posedge i_clk)
+    i_bias != FI32_MASK && bias_b != '0 |->
+      bias_b_lead == op_lead_t'(lead_signs(LEAD_MAX_W'(i_negate ? op_t'(-bias_b) : bias_b), OP_W)));
+`endif
 
 endmodule

@@ -18,6 +18,54 @@ package cpr_ppa_pkg;
   typedef logic signed [XEXP_W-1:0] xexp_t;
   localparam xexp_t XEXP_ZERO = -12'sd1024;
 
+  // Leading zeros of a 64-bit vector, 64 when it is zero. The count is
+  // formed as a tree, because a priority chain over 48 bits does not fit
+  // one stage.
+  localparam int unsigned LEAD_MAX_W = 48;
+  typedef logic [$clog2(LEAD_MAX_W)-1:0] lead_t;
+  typedef logic [6:0] lead_count_t;
+
+  function automatic lead_count_t lead_zeros(logic [63:0] marks);
+    logic   [63:0] zero;
+    lead_count_t        count[64];
+    for (int i = 0; i < 64; i++) begin
+      zero[i]  = !marks[i];
+      count[i] = '0;
+    end
+    for (int step = 1; step < 64; step = step * 2) begin
+      for (int i = 0; i < 64; i = i + 2 * step) begin
+        count[i] = zero[i+step] ? (lead_count_t'(step) | count[i]) : count[i+step];
+        zero[i]  = zero[i+step] && zero[i];
+      end
+    end
+    return zero[0] ? lead_count_t'(64) : count[0];
+  endfunction
+
+  // Redundant sign bits of the low width bits of value, width - 1 for 0 and
+  // -1. The adders take these counts from the stage before their own.
+  function automatic lead_t lead_signs(logic [LEAD_MAX_W-1:0] value, int unsigned width);
+    logic   [63:0] marks;
+    lead_count_t        count;
+    marks = '0;
+    for (int k = 0; k < LEAD_MAX_W - 1; k++) begin
+      if (k + 2 <= int'(width)) marks[63-k] = value[width-2-k] ^ value[width-1-k];
+    end
+    count = lead_zeros(marks);
+    return (count >= lead_count_t'(width - 1)) ? lead_t'(width - 1) : lead_t'(count);
+  endfunction
+
+  // Trailing zeros of the low width bits of value, width when they are zero
+  function automatic lead_t trail_count(logic [LEAD_MAX_W-1:0] value, int unsigned width);
+    logic   [63:0] marks;
+    lead_count_t        count;
+    marks = '0;
+    for (int k = 0; k < LEAD_MAX_W; k++) begin
+      if (k < int'(width)) marks[63-k] = value[k];
+    end
+    count = lead_zeros(marks);
+    return (count >= lead_count_t'(width)) ? lead_t'(width) : lead_t'(count);
+  endfunction
+
   // Stage latencies of the lane units
   localparam int unsigned ROUND_LAT = 4;
   localparam int unsigned ADD_LAT   = 4 + ROUND_LAT;

@@ -49,6 +49,8 @@ module tb_ppa_arith;
   logic signed [FRAC_W:0] add_b;
   xexp_t                  add_b_exp;
   logic                   add_mask;
+  logic                   add_negate;
+  logic signed [FRAC_W:0] add_b_neg;
   fi32_t                  add_result;
   fi32_t                  a_in;
   logic [31:0]            b_in;
@@ -67,20 +69,25 @@ module tb_ppa_arith;
     add_a     = (FRAC_W + 1)'(a_in.frac);
     add_a_exp = xexp_t'(a_in.exp);
     add_mask  = (a_in == FI32_MASK) || (op_in != 4 && b_fi32 == FI32_MASK);
+    add_negate = (op_in == 4'd1);
     mul_mask  = (a_in == FI32_MASK) || (op_in == 2 && b_fi32 == FI32_MASK);
     case (op_in)
-      4'd1:    begin add_b = -(FRAC_W + 1)'(b_fi32.frac); add_b_exp = xexp_t'(b_fi32.exp); end
+      4'd1:    begin add_b = (FRAC_W + 1)'(b_fi32.frac);  add_b_exp = xexp_t'(b_fi32.exp); end
       4'd4:    begin add_b = (FRAC_W + 1)'(mx_elem);     add_b_exp = mx_exp; end
       default: begin add_b = (FRAC_W + 1)'(b_fi32.frac);  add_b_exp = xexp_t'(b_fi32.exp); end
     endcase
+    add_b_neg = add_negate ? -add_b : add_b;
   end
 
   cpr_ppa_fi32_add u_add (
     .i_clk   (clk),
     .i_a     (add_a),
     .i_a_exp (add_a_exp),
+    .i_a_lead($bits(u_add.i_a_lead)'(lead_signs(LEAD_MAX_W'(add_a), FRAC_W + 1))),
     .i_b     (add_b),
     .i_b_exp (add_b_exp),
+    .i_b_lead($bits(u_add.i_b_lead)'(lead_signs(LEAD_MAX_W'(add_b_neg), FRAC_W + 1))),
+    .i_b_negate(add_negate),
     .i_mask  (add_mask),
     .o_result(add_result)
   );
