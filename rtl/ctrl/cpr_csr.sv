@@ -487,7 +487,16 @@ module cpr_csr
   // Activity counters
   // ==========================================================================
   // The activity inputs are registered first, so that the engines' status
-  // logic and the 48-bit increment are timed in separate cycles.
+  // logic and the 48-bit increment are timed in separate cycles. The high
+  // half counts on the low half's all-ones term instead of its carry chain,
+  // so that both halves are short increments side by side.
+  function automatic logic [CNT_W-1:0] count_up(logic [CNT_W-1:0] count, logic step);
+    logic low_full;
+    low_full = &count[CNT_W/2-1:0];
+    return {count[CNT_W-1:CNT_W/2] + (CNT_W - CNT_W / 2)'(step && low_full),
+            count[CNT_W/2-1:0] + (CNT_W / 2)'(step)};
+  endfunction
+
   logic [NUM_ENGINES-1:0] busy_q;
   logic [NUM_ENGINES-1:0] stall_q;
 
@@ -503,8 +512,8 @@ module cpr_csr
       busy_q  <= i_engine_busy;
       stall_q <= i_engine_stall;
       for (int e = 0; e < NUM_ENGINES; e++) begin
-        busy_cnt_r[e]  <= busy_cnt_r[e] + CNT_W'(busy_q[e]);
-        stall_cnt_r[e] <= stall_cnt_r[e] + CNT_W'(stall_q[e]);
+        busy_cnt_r[e]  <= count_up(busy_cnt_r[e], busy_q[e]);
+        stall_cnt_r[e] <= count_up(stall_cnt_r[e], stall_q[e]);
       end
     end
   end
