@@ -69,8 +69,8 @@ The files below are written by every run.
 
 After the run, ``make synth`` prints the two area shares of section 3.2 from
 the share section of ``units.rpt``. It fails if that section or one of its
-two lines is missing or cannot be read. The full-size run takes two to three
-minutes on 8 threads. The reduced run takes under one minute.
+two lines is missing or cannot be read. The full-size run takes four to
+seven minutes on 8 threads. The reduced run takes under one minute.
 
 2 Constraints
 =============
@@ -123,31 +123,32 @@ part of ``u_core``.
    ===============================  ==============  ======  ===========  ============  ========
    Instance                         Module          Places  Cells (um2)  Macros (um2)  Share
    ===============================  ==============  ======  ===========  ============  ========
-   u_cmd                            cpr_cmd         1           4,503.0         989.0    3.60 %
-   u_csr                            cpr_csr         1             520.3           0.0    0.42 %
-   u_dma                            cpr_dma         1           7,857.1           0.0    6.27 %
-   u_gbuf                           cpr_gbuf        1           5,516.3     176,120.5    4.40 %
-   g_core[*].u_core                 cpr_core        2         106,661.7       7,582.0   85.16 %
-   g_core[*].u_core.u_mpa           cpr_mpa         2          86,643.8           0.0   69.18 %
-   g_core[*].u_core.u_mpa.u_array   cpr_mpa_array   2          56,757.9           0.0   45.32 %
-   g_core[*].u_core.u_mpa.u_stat    cpr_mpa_stat    2          16,373.6           0.0   13.07 %
-   g_core[*].u_core.u_mpa.u_seq     cpr_mpa_seq     2             391.5           0.0    0.31 %
-   g_core[*].u_core.u_mpa.u_fetch   cpr_mpa_fetch   2           4,568.5           0.0    3.65 %
-   g_core[*].u_core.u_mpa.u_stream  cpr_mpa_stream  2           5,181.2           0.0    4.14 %
-   g_core[*].u_core.u_mpa.u_issue   cpr_mpa_issue   2           1,105.3           0.0    0.88 %
-   g_core[*].u_core.u_acc           cpr_acc         2          13,537.4       7,582.0   10.81 %
-   g_core[*].u_core.u_ppa           cpr_ppa         2           6,217.1           0.0    4.96 %
-   Top-level logic                  cpr_npu         1             191.4           0.0    0.15 %
-   Total                                                      125,249.9     184,691.5  100.00 %
+   u_cmd                            cpr_cmd         1           5,559.4         989.0    2.92 %
+   u_csr                            cpr_csr         1             686.0           0.0    0.36 %
+   u_dma                            cpr_dma         1           7,864.9           0.0    4.14 %
+   u_gbuf                           cpr_gbuf        1           7,926.1     176,120.5    4.17 %
+   g_core[*].u_core                 cpr_core        2         163,479.4       9,559.9   85.97 %
+   g_core[*].u_core.u_mpa           cpr_mpa         2          82,631.7           0.0   43.46 %
+   g_core[*].u_core.u_mpa.u_array   cpr_mpa_array   2          51,972.8           0.0   27.33 %
+   g_core[*].u_core.u_mpa.u_stat    cpr_mpa_stat    2          16,442.9           0.0    8.65 %
+   g_core[*].u_core.u_mpa.u_seq     cpr_mpa_seq     2             864.9           0.0    0.45 %
+   g_core[*].u_core.u_mpa.u_fetch   cpr_mpa_fetch   2           4,597.2           0.0    2.42 %
+   g_core[*].u_core.u_mpa.u_stream  cpr_mpa_stream  2           5,202.1           0.0    2.74 %
+   g_core[*].u_core.u_mpa.u_issue   cpr_mpa_issue   2           1,165.5           0.0    0.61 %
+   g_core[*].u_core.u_acc           cpr_acc         2          16,976.7       7,582.0    8.93 %
+   g_core[*].u_core.u_ppa           cpr_ppa         2          63,729.2       1,977.9   33.52 %
+   Top-level logic                  cpr_npu         1             330.4           0.0    0.17 %
+   Total                                                      190,150.6     186,669.4  100.00 %
    ===============================  ==============  ======  ===========  ============  ========
 
-The design has 865,896 cells, of which 161,523 are flip-flops, and 168
+The design has 1,289,709 cells, of which 268,504 are flip-flops, and 192
 macros. The specification's units ``cpr_lut``, ``cpr_red`` and ``cpr_tmu``
 are not yet in the RTL, so their area is missing from the table. The
-remaining 2,266 um2 of ``cpr_mpa`` are its own queues and glue. The span
-products of the command decoder (section 4.2) cost 229 um2, mostly in the
-flops of its product stage: ``cpr_cmd_decode`` has 2,418 um2 against
-2,190 um2 before, by ``cells.rpt``.
+remaining 2,386 um2 of ``cpr_mpa`` are its own queues and glue. The
+post-processing array is 31,865 um2 of standard cells per core. The timing
+changes of section 4.3 added 358 um2 to it (63,370.9 um2 for both cores in
+the run before them) and 802 flip-flops to the design, mostly in the
+partial products of the rescale multiplier.
 
 3.2 Share of the MAC Arrays and Accumulators
 --------------------------------------------
@@ -166,18 +167,20 @@ both.
    ============================================  ============  =======  ======
    Counted units                                 Cells (um2)   Share    Target
    ============================================  ============  =======  ======
-   cpr_mpa_array, cpr_mpa_stat and cpr_acc       86,668.9      69.20 %  met
-   cpr_mpa_array and cpr_acc (narrow)            70,295.3      56.12 %  met
+   cpr_mpa_array, cpr_mpa_stat and cpr_acc       85,392.3      44.91 %  missed
+   cpr_mpa_array and cpr_acc (narrow)            68,949.4      36.26 %  missed
    ============================================  ============  =======  ======
 
-The narrow figure has 1.12 points of margin. Both figures will fall as
-``cpr_lut``, ``cpr_red`` and ``cpr_tmu`` are added, so the target is not yet
-shown to hold for the complete design. The specification's limit of 6 % for
+Both figures miss the target. The post-processing array alone is a third of
+the standard-cell area, and both figures will fall further as ``cpr_lut``,
+``cpr_red`` and ``cpr_tmu`` are added. The specification's limit of 6 % for
 ``cpr_lut`` with ``cpr_red`` cannot be measured until those units exist.
 
 3.3 Reduced Build
 -----------------
 
+The figures of this section were measured on an earlier tree, before the
+post-processing lanes, and have not been measured again.
 ``make synth-reduced`` gives 18,831.7 um2 of standard cells and 23,004.0 um2
 of macros, in 126,018 cells. The reduced build serves layout only, and the
 area target applies to the full size, so its shares (33.88 % and 30.91 %)
@@ -200,7 +203,7 @@ fan-out, so it is the more pessimistic of the two. Neither is a sign-off
 figure, because place and route has not been run.
 
 The table below compares two runs of ``make synth`` on the same tree, before
-and after the command-processor changes of section 4.2.
+and after the post-processing changes of section 4.3.
 
 .. table:: Setup timing at the slow corner (make synth)
 
@@ -208,27 +211,29 @@ and after the command-processor changes of section 4.2.
    Figure                              Before the      Current RTL
                                        changes
    ==================================  ==============  ==============
-   Worst slack, layout estimate        +309 ps         +0 ps
-   Worst slack, path report            -21.3 ps        -81.3 ps
-   Total negative slack, path report   -35.7 ps        -121.1 ps
-   Failing endpoints, path report      3               2
+   Worst slack, layout estimate        -35.0 ps        -24.5 ps
+   Worst slack, path report            -317.2 ps       -234.6 ps
+   Total negative slack, path report   -265,373 ps     -74,246 ps
+   Failing endpoints, path report      2,923           458
    ==================================  ==============  ==============
 
-The layout estimate's latest path now runs from the stage registers of
-``cpr_acc`` to its lane alignment (``stage_r`` to ``gap_r``), which these
-changes did not touch. A run with part of the changes gave +194 ps by the
-same estimate, so it moves by hundreds of picoseconds between runs. No
-endpoint of ``u_dma``, ``u_mpa`` or ``u_acc`` fails in the path report. The
-closest are the write split registers of ``u_dma`` from the AW ready input
-(``beat_r`` and ``gaddr_r``, +28.6 ps) and the busy counters of ``u_csr``
-(+68.1 ps). In ``u_cmd`` the closest passing endpoints are the received
-pointers of the fetcher (``received_r``, +123.4 ps from ``job_ring_r``).
+Before the changes the layout estimate missed on two inputs of
+``cpr_core`` that come straight from flops of other units: the write-queue
+ready of ``u_gbuf`` to ``i_ppa_wr_ready`` (-35.0 ps) and ``abort_r`` of
+``u_cmd/u_issue`` to ``i_abort`` (-18.4 ps). In the current run the first of
+them is no longer listed, and the estimate misses on the read-queue ready of
+``u_gbuf`` to ``i_opa_rd_ready`` (-24.5 ps) and on ``i_abort`` (-15.8 ps).
+Neither was changed. The path report's worst path now runs from
+``u_ppa/u_fetch/rd_slot_r`` to the read enables of the accumulator buffer
+macros, a path that had +76.3 ps before the changes and +47.5 ps in a first
+run after part of them. Its last gate drives 23 macro pins at 864 ps, so it
+is a buffering result of this run more than a logic depth.
 
 4.2 Changes to the Critical Paths
 ---------------------------------
 
-The failing path groups of the earlier path report and the changes made to
-them are listed below. The DMA beat decode path failed at -164.4 ps in a
+The failing path groups of an earlier path report, on a tree before the
+post-processing lanes, and the changes made to them are listed below. The DMA beat decode path failed at -164.4 ps in a
 run after the first changes, and was fixed as well.
 
 .. list-table:: Fixed path groups (make synth)
@@ -264,7 +269,8 @@ run after the first changes, and was fixed as well.
 
 The command-processor paths were changed as listed below. Before gives
 the slack in the run before the changes on the same tree, with that of an
-earlier run in parentheses, and After gives the current run. The last row
+earlier run in parentheses, and After gives the run after them, also on a
+tree before the post-processing lanes. The last row
 failed in a first run with the other changes and was fixed before the
 current one.
 
@@ -305,11 +311,72 @@ current one.
        valid bits, counters and enables.
      - +765.6 ps
 
-4.3 Remaining Misses
+4.3 Post-Processing Lanes
+-------------------------
+
+The lanes of ``cpr_ppa`` were shortened stage by stage, with the latency of
+every unit and the rates of the array unchanged and the results bit-exact.
+The table below gives the worst endpoint slack of each changed stage before
+the changes and in the current run.
+
+.. list-table:: Changed post-processing and counter paths (make synth)
+   :header-rows: 1
+   :widths: 12 30 46 12
+
+   * - Before
+     - Path
+     - Change
+     - After
+   * - -317.2 ps
+     - ``prod3_r`` to ``u_comb/a1_exp_r`` and ``a1_r``, ``mode_r`` to
+       ``u_comb/b1_exp_r`` and ``b1_r``
+     - The adder takes the leading sign counts of its operands as inputs.
+       The lane counts the product while it waits in ``prod2_r`` and
+       ``prod3_r``, so the first adder stage only selects and shifts.
+     - +471.3 ps
+   * - -172.4 ps
+     - ``u_comb/small3_r`` to ``sum4_r``
+     - The aligned operands are added in two halves. The low half is added
+       in stage A3 after the alignment, the high half with its carry in A4.
+     - +725.4 ps
+   * - -256.8 ps
+     - ``u_in/o_bias`` to ``u_bias/b1_exp_r`` and ``b1_r``
+     - The bias adder negates b in stage A2, after its shift. The count of
+       -b is that of b, one more when b is a power of two and one less when
+       -b is. The counts are formed as trees instead of priority chains.
+     - -53.1 ps
+   * - -284.6 ps
+     - ``scale_r`` and ``u_bias/u_round/o_result`` to ``u_scale/part1_r``
+     - The partial products are 12 x 8 bits, over the two halves of a and
+       the three bytes of b.
+     - +73.6 ps
+   * - -183.7 ps
+     - ``u_scale/part1_r`` to ``prod2_r``
+     - The six partial products are reduced to two vectors, whose high half
+       is summed for both carries out of the low half.
+     - -125.1 ps
+   * - -118.8 ps
+     - ``u_round/trunc3_r`` to ``o_result``
+     - The carry out, the zero, the minimum fraction and the saturation are
+       decoded from the truncated fraction and the round bit, beside the
+       increment instead of after it.
+     - +1,100.5 ps
+   * - -113.7 ps
+     - ``u_scale/u_round/o_result`` to ``prod1_r``
+     - The rotary and combine product is formed as two 12 x 9 halves
+       (``low1_r``, ``high1_r``) and summed with a split carry in the next
+       stage, before its leading sign count.
+     - -175.4 ps
+   * - -8.9 ps
+     - ``u_csr/busy_cnt_r`` to itself
+     - The high half of each 48-bit activity counter counts on the all-ones
+       term of the low half.
+     - +807.9 ps
+
+4.4 Remaining Misses
 --------------------
 
-One path group of the command processor fails in the current path report.
-It is listed below and left open.
+The path groups below fail in the current path report and are left open.
 
 .. list-table:: Failing path groups (make synth)
    :header-rows: 1
@@ -319,22 +386,39 @@ It is listed below and left open.
      - Endpoints
      - Path
      - Note
-   * - -81.3 ps
-     - 2
-     - ``u_cmd/u_issue/job_ring_r`` to ``u_cmd/u_buf/count_r``
-     - The skip of an aborted job drops a command received in the same
-       cycle. Its valid (``o_skip_valid`` of ``cpr_cmd_issue``) compares
-       ``job_ring_r`` and ``job_start_r`` with the fetch error entry, and
-       reaches the push valid of the command buffer and its count add. On
-       the way, one AND4x1 gate of this netlist drives 20 loads (513 ps at
-       1,032 ps slew). The buffer count had +433.9 ps before the changes
-       and +127.9 ps in the first run after them.
-
-The buffer count misses by 81.3 ps at ``count_r[4]`` and by 39.8 ps at
-``count_r[3]``. The skip can be taken off this path either by registering
-the push into the command buffer in ``cpr_cmd_fetch``, at one more cycle
-from fetch to decode and about 270 flops in the full-size build, or by
-deriving the skip valid in ``cpr_cmd_issue`` from registered compares.
+   * - -234.6 ps
+     - 276
+     - ``u_ppa/u_fetch/rd_slot_r`` to the read enables of the ``u_acc``
+       buffer macros
+     - Section 4.1. Unchanged RTL, which passed in the two runs before.
+   * - -175.4 ps
+     - 78
+     - ``comb_mode_r`` and ``rot_valid_r`` of ``cpr_ppa`` to ``low1_r`` and
+       ``high1_r`` of every lane
+     - The mode and the second-beat flag are broadcast to 16 lanes and
+       select the multiplier operands. A copy in each lane, taken one stage
+       earlier from the same delay line, would leave each copy its own
+       lane's loads.
+   * - -125.1 ps
+     - 30
+     - ``u_scale/part1_r`` to ``prod2_r``
+     - The six partial products are reduced in a chain of carry-save
+       stages. A tree of three levels, or a third carry-select block, would
+       shorten it.
+   * - -81.8 ps
+     - 52
+     - ``i_apb_paddr`` to ``ring_base_r`` of ``u_csr``
+     - The address decode of the APB write (-84.5 ps before the changes).
+       It can be taken from the setup phase, where the address is already
+       valid.
+   * - -63.2 ps
+     - 12
+     - ``u_ppa/u_fetch/seg_r`` to ``slot_issued_r`` and ``in_row_r``
+     - Unchanged RTL, which had +180.4 ps before the changes.
+   * - -53.1 ps
+     - 10
+     - ``u_in/o_bias`` to ``u_bias/b1_exp_r``
+     - The count of -b and the exponent subtract remain in one stage.
 
 5 Checks
 ========
