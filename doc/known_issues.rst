@@ -72,15 +72,15 @@ The targets of the specification below are missed or have not been measured.
    * - Target
      - State
    * - 450 MHz at the ASAP7 slow corner
-     - Not shown. make synth meets 2,220 ps by its layout estimate (+0 ps)
-       but misses by 81.3 ps at two endpoints in its path report before
-       repair, from the abort skip of the command processor to the command
-       buffer count (job_ring_r to u_buf/count_r). The DMA read-issue,
-       stop-request, MPA operand fan-out and DMA row-address paths were
-       closed in the RTL, and two further rounds on the command processor
-       closed its fetch-pointer, span and ring-select paths but moved the
-       worst path to the one above. Place and route has not been run, so no
-       sign-off figure exists (doc/synthesis.rst).
+     - Not shown. make synth misses 2,220 ps by 24.5 ps in its layout
+       estimate, on inputs of cpr_core driven straight from flops of u_gbuf
+       and u_cmd, and by 234.6 ps at 458 endpoints in its path report before
+       repair. The worst are the PPA fetch to the accumulator buffer read
+       enables, the broadcast combine mode to the lane multipliers, the
+       rescale product sum and the APB address decode of u_csr. The PPA
+       lanes had 2,923 failing endpoints at -317.2 ps before their stages
+       were shortened. Place and route has not been run, so no sign-off
+       figure exists (doc/synthesis.rst, section 4).
    * - MAC utilization of at least 85 % (128x1024 by 1024x1024, both cores)
      - Not measured. The run is not written.
    * - Read-bus occupancy of at least 90 % (1x2048 by 2048x2048)
@@ -90,11 +90,11 @@ The targets of the specification below are missed or have not been measured.
      - Not measured. The table engine is not built.
    * - MAC arrays and accumulators at least 55 % of cell area, table engine
        and reduction unit at most 6 %
-     - 69.20 % for cpr_mpa_array, cpr_mpa_stat and cpr_acc, the cells that
-       the specification counts, and 56.12 % for cpr_mpa_array and cpr_acc
-       alone (make synth, doc/synthesis.rst). The second figure cannot be
-       measured until cpr_lut and cpr_red exist, and they will lower the
-       first.
+     - Missed. 44.91 % for cpr_mpa_array, cpr_mpa_stat and cpr_acc, the
+       cells that the specification counts, and 36.26 % for cpr_mpa_array
+       and cpr_acc alone (make synth, doc/synthesis.rst). The PPA is 33.52 %
+       of the cell area. The second figure cannot be measured until cpr_lut
+       and cpr_red exist, and they will lower the first.
    * - 90 % line and branch coverage
      - Measured on the unit testbenches by make coverage (doc/coverage.rst).
        Not part of CI yet. The test plan's cover points are not written.
@@ -143,10 +143,9 @@ helpers' probes, and are open.
      - Each of the 16 lanes of a core has a 24 x 24 rescale multiplier and
        a 24 x 9 multiplier that rotary and combine share, two FI32 adders
        and 25 pipeline stages, and the write queue takes 32
-       words of register-file macros. make synth has not been run with this
-       PPA, so its share of the cell area and its timing are not known. The
-       lanes are likely to bring the MAC arrays and accumulators below the
-       55 % target.
+       words of register-file macros. The PPA is 31,865 um2 of standard
+       cells per core by make synth, which brings the MAC arrays and
+       accumulators below the 55 % target (section 3 above).
    * - Abort of a core with two started commands
      - Each started TMATMUL ends on its tile in progress, or on its first
        tile. Steps fetched past the closing tile are still read from the
