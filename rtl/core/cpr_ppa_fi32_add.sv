@@ -147,7 +147,8 @@ module cpr_ppa_fi32_add
   xexp_t     exp4_r;
   logic      mask4_r;
 
-  assign high_sum = high_sum_t'(big3_r) + high_sum_t'(small3_r) + high_sum_t'({1'b0, low3_r[LOW_W]});
+  assign high_sum = high_sum_t'(big3_r) + high_sum_t'(small3_r) +
+                    high_sum_t'({1'b0, low3_r[LOW_W]});
 
   always_ff @(posedge i_clk) begin
     sum4_r  <= {high_sum, low3_r[LOW_W-1:0], sticky3_r};
