@@ -103,9 +103,9 @@ The targets of the specification below are missed or have not been measured.
        of the cell area. The second figure cannot be measured until cpr_lut
        and cpr_red are in the design. A one-off synthesis of cpr_lut alone,
        with the synthesis script's settings and the NPU's constraints, gave
-       14,069 um2 of standard cells; no make target runs it. Against the
-       189,664 um2 of make synth that would be about 6.9 % for the table
-       engine alone, above the 6 % limit for it and cpr_red together (see
+       14,069 um2 of standard cells; no make target runs it. Added to the
+       189,664 um2 of make synth it would be 6.9 % of the total for the
+       table engine alone, above the 6 % limit for it and cpr_red (see
        Table engine area below).
    * - 90 % line and branch coverage
      - Measured on the unit testbenches by make coverage (doc/coverage.rst).
