@@ -1193,8 +1193,7 @@ which gives 9 engines in the default build and 7 in the reduced build.
    ========  ====================  ==========================================  ==========================================
 
 Engines whose flags are not connected read zero. In this build these are
-engines 3, 4 and 6 + 2c. Until the PPA reports its own flags, the counters
-of engine 5 + 2c count the array and the PPA of core c together.
+engines 3 and 4, whose units are not in the design yet.
 
 9 Reset and Quiesce
 ===================

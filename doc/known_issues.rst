@@ -30,11 +30,9 @@ command that needs them as unsupported (error cause 4), which aborts the job.
        the table pseudo-region of the scoreboard are missing. A TMATMUL or
        POST with a function, and a POST with table_load, are rejected as
        unsupported.
-   * - Activity counters of the table engine, the reduction unit and the
-       PPAs
-     - Engines 3, 4 and 6 + 2c are not connected and read zero. Engine
-       5 + 2c counts the array and the PPA of core c together, because
-       cpr_core reports one busy and stall pair.
+   * - Activity counters of the table engine and the reduction unit
+     - Engines 3 and 4 are not connected and read zero, because their units
+       are not in the design.
    * - Decoder-layer run, MAC-utilization and decode-step performance runs
      - Not written. They need REDUCE and the table engine.
 

@@ -454,8 +454,9 @@ def abort_log_overflow(out_dir):
 
 def cnt_cores(out_dir):
     """One job with a TMATMUL on each core. A K step of a tile takes at least
-    one cycle, and the FENCE behind the loads waits one cycle for each of
-    their R beats, less the cycles it takes to reach issue."""
+    one cycle, each output tile is in its PPA for at least one cycle, and the
+    FENCE behind the loads waits one cycle for each of their R beats, less
+    the cycles it takes to reach issue."""
     case = AbortCase("cnt_cores", 241)
     loads0, mm0, stores0, _ = case.matmul(64, 64, 8, 0)
     loads1, mm1, stores1, _ = case.matmul(32, 64, 4, 1)
@@ -463,9 +464,11 @@ def cnt_cores(out_dir):
     case.job(0, loads + [encode_fence(), mm0, mm1, encode_fence()] + stores0 + stores1)
     case.extra_lines += [
         "counters",
-        f"cnt_zero {ENG_TMU} {ENG_TABLE} {ENG_REDUCE} {ENG_PPA[0]} {ENG_PPA[1]}",
+        f"cnt_zero {ENG_TMU} {ENG_TABLE} {ENG_REDUCE}",
         f"cnt_busy_min {ENG_ARRAY[0]} {2 * 2 * 8}",
         f"cnt_busy_min {ENG_ARRAY[1]} {1 * 2 * 4}",
+        f"cnt_busy_min {ENG_PPA[0]} {2 * 2}",
+        f"cnt_busy_min {ENG_PPA[1]} {1 * 2}",
         f"cnt_stall_min {ENG_CMD} {load_beats(loads) - FENCE_SLACK}",
         f"ring_end 0 {case.pointer(0)} 1",
     ]

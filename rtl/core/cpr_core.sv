@@ -34,9 +34,11 @@ module cpr_core
 
   input logic i_abort,
 
-  // Activity
+  // Activity of the array (MPA and ACC) and of the PPA
   output logic o_busy,
-  output logic o_stall
+  output logic o_stall,
+  output logic o_ppa_busy,
+  output logic o_ppa_stall
 );
 
   // ==========================================================================
@@ -158,9 +160,13 @@ module cpr_core
     .i_rd_rsp    (i_ppa_rd_rsp)
   );
 
-  // The MPA stays busy while an ACC buffer holds a tile, so the two flags
-  // cover all three units.
-  assign o_busy  = mpa_busy || acc_busy || ppa_busy;
-  assign o_stall = mpa_stall;
+  // The array is busy while the MPA runs or an ACC buffer holds a tile. The
+  // PPA stalls while one of its gbuf requests waits for its bank; a preload
+  // read of the ACC on the shared read port counts only while the PPA is busy.
+  assign o_busy      = mpa_busy || acc_busy;
+  assign o_stall     = mpa_stall;
+  assign o_ppa_busy  = ppa_busy;
+  assign o_ppa_stall = ppa_busy && ((o_ppa_rd_req.valid && !i_ppa_rd_ready) ||
+                                    (o_ppa_wr_req.valid && !i_ppa_wr_ready));
 
 endmodule

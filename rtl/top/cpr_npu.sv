@@ -143,6 +143,8 @@ module cpr_npu
   tag_event_t   core_complete    [NUM_CORES];
   logic         core_busy        [NUM_CORES];
   logic         core_stall       [NUM_CORES];
+  logic         ppa_busy         [NUM_CORES];
+  logic         ppa_stall        [NUM_CORES];
 
   logic         tmu_issue_valid;
   tmu_issue_t   tmu_issue;
@@ -402,15 +404,15 @@ module cpr_npu
       .o_complete     (core_complete[c]),
       .i_abort        (abort),
       .o_busy         (core_busy[c]),
-      .o_stall        (core_stall[c])
+      .o_stall        (core_stall[c]),
+      .o_ppa_busy     (ppa_busy[c]),
+      .o_ppa_stall    (ppa_stall[c])
     );
 
-    // The core's flags cover its array and its PPA together until the PPA
-    // reports its own
     assign engine_busy[5+2*c]  = core_busy[c];
     assign engine_stall[5+2*c] = core_stall[c];
-    assign engine_busy[6+2*c]  = 1'b0;
-    assign engine_stall[6+2*c] = 1'b0;
+    assign engine_busy[6+2*c]  = ppa_busy[c];
+    assign engine_stall[6+2*c] = ppa_stall[c];
   end
 
   // ==========================================================================

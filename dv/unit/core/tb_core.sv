@@ -78,6 +78,8 @@ module tb_core;
   logic                       abort;
   logic                       busy;
   logic                       stall;
+  logic                       ppa_busy;
+  logic                       ppa_stall;
 
   cpr_core dut (
     .i_clk         (clk),
@@ -98,7 +100,9 @@ module tb_core;
     .o_complete    (complete_event),
     .i_abort       (abort),
     .o_busy        (busy),
-    .o_stall       (stall)
+    .o_stall       (stall),
+    .o_ppa_busy    (ppa_busy),
+    .o_ppa_stall   (ppa_stall)
   );
 
   // ==========================================================================
@@ -623,7 +627,7 @@ module tb_core;
     end
     // Steps fetched ahead of an abort are still consumed after completion
     start = cycle;
-    while (busy && cycle - start < longint'(timeout_cycles)) @(posedge clk);
+    while ((busy || ppa_busy) && cycle - start < longint'(timeout_cycles)) @(posedge clk);
     repeat (20) @(posedge clk);
     abort <= 1'b0;
     @(posedge clk);
@@ -677,7 +681,7 @@ module tb_core;
         errors++;
       end
     end
-    if (busy) begin
+    if (busy || ppa_busy) begin
       $display("ERROR tb_core: core still busy at the end");
       errors++;
     end
@@ -719,5 +723,10 @@ module tb_core;
     $display("PASS tb_core %s", case_dir);
     $finish;
   end
+
+  // The PPA stalls only while it is busy, so its stall count stays within its
+  // busy count
+  a_ppa_stall_busy :
+  assert property (@(posedge clk) ppa_stall |-> ppa_busy);
 
 endmodule
