@@ -198,3 +198,68 @@ Each was settled in the specification, and the last column gives its state.
        order across IDs.
      - Top-level case store_order in backpressure mode, whose memory model
        commits writes out of order across IDs.
+
+3 Findings of the Code Review
+=============================
+
+A review of the landed RTL, the synthesis record and the mutant table found
+the cases below. Each was fixed at its cause; the last column names the run
+or test that covers it.
+
+.. list-table:: Code review
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - make synth missed 2,220 ps by 364 ps: the AXI AR ready and the stop
+       request drove the DMA read-slot selection, the streamed operand
+       register of cpr_mpa_array drove 128 multiplier inputs after
+       synthesis merged its copies, and the DMA row address add was one
+       40-bit stage.
+     - high
+     - AR channel behind a two-entry register slice, stop request
+       registered (one more cycle of quiesce latency, section 9 of the
+       interface specification), keep attribute on the operand copies
+       (doc/synthesis.rst), row address add split over two stages. Later
+       paths of the command processor and the PPA lanes were shortened in
+       two rounds each.
+     - make synth; test-unit-dma and the quiesce and reset modes of
+       test-top. The remaining miss is listed in doc/known_issues.rst.
+   * - C2
+     - The MAC-array share counted only cpr_mpa_array and cpr_acc, with
+       most of the design still to come.
+     - medium
+     - The cells that count are stated in doc/synthesis.rst (cpr_mpa_array,
+       cpr_mpa_stat, cpr_acc); make synth prints that share and the narrow
+       one, and fails if its report section is missing.
+     - make synth. The 55 % target is missed (doc/known_issues.rst).
+   * - C3
+     - The waiver of M07 did not stand: the fault lowers the MXINT8 x
+       MXINT8 rate at K = 2 from 0.945 to 0.919. M25 and M29 survived
+       without analysis, so the DMA rows were not in CI.
+     - medium
+     - Core case core_rate_k2_i8 checks the rate against the fetch bound
+       0.9411 derived in doc/mutants.rst. M25 proven equivalent at the DMA
+       ports with the completion tag masked by its valid, M29 by
+       k-induction. The other DMA rows run in CI.
+     - make mutants; make mutants-equiv.
+   * - C4
+     - In the reduced build cpr_cmd_issue read the ready of core queue 1 of
+       a one-entry array, which gives x in simulation.
+     - low
+     - The core queue is selected by comparing the core bit with each core
+       number.
+     - make lint and make elab on the reduced build (no warning);
+       test-unit-reduced-cmd.
+   * - C5
+     - The FI32 output at K = 2 (0.59 rows a cycle) and the MXINT8 x MXINT8
+       rate at K = 2 (0.945) were not stated as open.
+     - low
+     - Both are listed in doc/known_issues.rst with their figures. Their
+       cost in a decoder layer is not known until its schedule is written.
+     - core_rate_k2 (XFAIL) and core_rate_k2_i8.
