@@ -135,8 +135,10 @@ helpers' probes, and are open.
        built.
    * - FI32 output at K = 2
      - The PPA writes 128 words a tile on one port against 64 cycles of
-       compute, so the array runs at 0.59 rows a cycle. The specification
-       allows FI32 output at eight values a cycle.
+       compute, so the array ran at 0.59 rows a cycle when this was measured,
+       before the post-processing stages were built; it has not been
+       measured again. The specification allows FI32 output at eight values
+       a cycle.
    * - FI32 values that are not normalized
      - A disabled stage adds zero, multiplies by one or adds zero again, so
        a POST FI32 input whose fraction is not normalized leaves the PPA
