@@ -70,8 +70,9 @@ The findings of the first review are listed below.
        unchanged, is left out of the block maximum and requantizes to -128.
      - Reference-model tests of saturation next to the mask code. ACC unit
        test corner cases (test-unit-acc). Top-level case mm_corner with -128
-       blocks at exponent 127. Rescale and the mask generator are not built
-       yet.
+       blocks at exponent 127. Causal-mask and rescale cases in the model
+       tests, the ACC unit test and the top-level cases pp_causal_*,
+       pp_scale and init_extreme.
    * - R5
      - A late peer signal after a host abort let a retried WAIT pass on
        stale data. A SIGNAL to a peer in reset kept the abort from ending.
@@ -104,7 +105,9 @@ The findings of the first review are listed below.
        so each drains at eight values a cycle.
      - medium
      - The table engine stays at 16 lanes. The schedule staggers the cores.
-     - Not covered yet. The table engine is not built.
+     - cpr_lut's unit test checks the 8 and 8 sharing of two ports
+       (test-unit-lut). The engine is not wired into the cores, so no core
+       or top-level run covers it yet.
    * - R9
      - A K cache tile with four valid rows took five words, so an append
        overwrote the next tile's exponent word.
@@ -118,7 +121,9 @@ The findings of the first review are listed below.
        reduction unit near 11 % of the area against a 6 % limit.
      - high
      - Table sizes are set with the reference model before RTL.
-     - Not covered yet. The table engine is not built.
+     - Tables sized by the model (make lut-mape, 2,064 bits). A one-off
+       synthesis of cpr_lut alone still gives about 6.9 % of the design,
+       listed in doc/known_issues.rst; cpr_red is not built.
    * - R11
      - With one operand per read port the streamed port needs 103 % of its
        cycles, and loading the whole input first costs about 5,000 cycles.
@@ -169,8 +174,9 @@ Each was settled in the specification, and the last column gives its state.
        keeps -128 for the mask. The same flag on an MXINT8 input decodes
        -128 as the mask. Without it, -128 is a number.
      - Reference-model tests of masked requantization, core cases with a
-       masked MXINT8 output, and the random top-level cases. The input stage
-       is not built yet.
+       masked MXINT8 output, and the random top-level cases. POST with a
+       masked MXINT8 input in the model tests and the top-level post_*
+       cases.
    * - S3
      - Two clients that exchange sync signals over two NPUs deadlock when
        round robin starts different clients' jobs on the two NPUs.
@@ -188,7 +194,9 @@ Each was settled in the specification, and the last column gives its state.
      - Bias and rescale vectors are defined along the output's N or M axis
        and indexed per segment. The hardware derives lane or row from each
        segment's stationary choice.
-     - Specification only. Bias, rescale and segments are not built yet.
+     - Top-level case seg_qkv (Q and K with IN1 stationary and rotary, V with
+       IN0 stationary, biases and rescale in one command) and seg_rand_s1,
+       in both simulators.
    * - S5
      - Two overlapping stores are committed out of order on different AXI
        IDs, so older data lands last.
