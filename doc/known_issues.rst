@@ -118,8 +118,8 @@ The targets of the specification below are missed or have not been measured.
 4 Weaknesses
 ============
 
-The weaknesses below were found by review, by the protocol models or by the
-helpers' probes, and are open.
+The weaknesses below were found by review, by the protocol models or by
+probes of the testbenches, and are open.
 
 .. list-table:: Weaknesses
    :header-rows: 1
