@@ -765,6 +765,14 @@ module tb_acc;
     $fatal(1, "tb_acc: watchdog expired after %0d cycles", WATCHDOG);
   end
 
+  // A run with an error may wait for events that never come, so it ends a
+  // while after its first error rather than at the watchdog
+  initial begin : error_stop
+    wait (errors != 0);
+    repeat (10_000) @(posedge clk);
+    $fatal(1, "FAIL tb_acc: %0d errors, stopped 10000 cycles after the first", errors);
+  end
+
   initial begin
     cycle = 0;
     forever begin
