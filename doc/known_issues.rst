@@ -111,9 +111,10 @@ The targets of the specification below are missed or have not been measured.
    * - Formal proofs, place and route, equivalence, gate-level simulation
      - Not run.
    * - CI time aim of ten minutes
-     - Met: .ci/run took 6 min 8 s on a clean clone with 8 cores, mutants
-       included. On a machine with two cores it will take about four times
-       as long.
+     - Missed: .ci/run took 25 min 4 s on a clean clone with 8 cores, of
+       which make mutants took 764 s (45 rows at four jobs). On a machine
+       with two cores it will take about four times as long, within the
+       120-minute limit of a landing run.
 
 4 Weaknesses
 ============

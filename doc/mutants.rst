@@ -337,10 +337,11 @@ the earlier ``make mutants-equiv`` run (both proven, 816 s), which was not
 repeated, and were written into the table by hand. Each outcome was measured
 by the target in the same row.
 
-M11 alone takes 609 s of the run. Its copy reports errors from cycle 171 on,
-but the accumulator testbench goes on after an error and stops only at its
-watchdog of 2,000,000 cycles, against about 40 s for the other
-``test-unit-acc`` rows.
+M11 took 609 s of that run, because the accumulator testbench went on after
+its first error until its watchdog of 2,000,000 cycles. The testbench now ends
+10,000 cycles after its first error: M11 is killed in 39 s by
+``run_mutants.py --ids M11``, and the whole ``make mutants`` took 764 s in
+the last run of ``.ci/run`` on a clean clone (45 of 45 killed).
 
 .. list-table::
    :header-rows: 1
