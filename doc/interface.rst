@@ -263,7 +263,7 @@ job. The opcodes are listed below.
    0x02    DMA        DMA            yes
    0x03    TMATMUL    core           yes, all inits and segments, no function
    0x04    POST       core (PPA)     yes, no table load, no function
-   0x05    REDUCE     core (PPA)     no, rejected as unsupported
+   0x05    REDUCE     core (RED)     yes
    0x06    TMU        tensor unit    yes
    0x07    SYNC       command        yes
    0x08    FENCE      command        yes
@@ -621,8 +621,9 @@ in_base (the count of words is fixed per function).
 5.8 REDUCE
 ----------
 
-REDUCE computes a row maximum, sum or sum of squares over a gbuf tensor and
-writes one FI32 value per row as a vector.
+REDUCE computes a row maximum, sum or sum of squares over a gbuf tensor of
+rows x blocks and writes one FI32 value per row as a vector. Its fields are
+listed below.
 
 .. table:: REDUCE fields
 
@@ -630,10 +631,10 @@ writes one FI32 value per row as a vector.
    Field            Bits         Meaning
    ===============  ===========  =============================================
    opcode           dw0[7:0]     0x05
-   core             dw0[8]       Core
+   core             dw0[8]       Core whose reduction channel runs it
    kind             dw0[10:9]    0 max, 1 sum, 2 sum of squares
-   in_fi32          dw0[11]      Input is FI32
-   in_masked        dw0[12]      Input is a masked tensor
+   in_fi32          dw0[11]      Input is FI32 (max only)
+   in_masked        dw0[12]      MXINT8 input is a masked tensor (3.3)
    rows             dw1[12:0]    1 to 4,096
    blocks           dw1[23:16]   1 to 128
    in_base          dw2[15:0]
@@ -642,7 +643,48 @@ writes one FI32 value per row as a vector.
    out_base         dw3[31:16]   FI32 vector, one value per row
    ===============  ===========  =============================================
 
-REDUCE is not built yet.
+Tile (g, k) of the input, for row group g and block k, is at in_base +
+g x in_pitch_g + k x in_pitch_k, an MXINT8 tile or, with in_fi32, an FI32
+tile of the same rows (4.1). Row r of the tensor holds blocks x BLOCK values.
+The result of row r is value r of the FI32 vector at out_base (4.2). The
+vector takes ceil(rows / (BLOCK / 4)) words, and the lanes of its last word
+past the last row are written as zero.
+
+The kinds are defined below. An MXINT8 element m of a block with exponent E
+has the value m x 2^E. With in_masked, an element of -128 is masked. An FI32
+input value equal to the mask code is masked whatever in_masked says.
+
+* **Max** (kind 0). The largest value of the row, masked values left out,
+  rounded by 3.2 (so the result is normalized, and exact). A row whose
+  every value is masked gives the mask code.
+* **Sum** (kind 1, MXINT8 only). For each block k of the row in order, the
+  exact integer S_k, the sum of its elements that are not masked, is added
+  to the running FI32 value v by v = round(v + S_k x 2^E_k), starting from
+  v = 0, with round() the rounding of 3.2. A fully masked row gives zero.
+* **Sum of squares** (kind 2, MXINT8 only). As the sum, with S_k the sum of
+  the squares of the elements that are not masked and the block's value
+  S_k x 2^(2 E_k). Block values below the FI32 range round towards zero and
+  values above it saturate by 3.2, at the add where they occur.
+
+Because the sums work on the MXINT8 blocks exactly as they are stored, the
+row sum of a softmax's probabilities matches the probabilities that a later
+TMATMUL reads.
+
+REDUCE with in_fi32 and a kind other than max, kind 3, a core not present,
+rows or blocks out of range, a pitch below the tile it holds, or an input
+tile or the output vector reaching beyond the gbuf is malformed. Overlap of
+the input and the output vector gives results that are not specified.
+
+**Schedule.** The core's reduction channel (cpr_red) runs a REDUCE. It reads
+the tiles of row group g for k = 0 to blocks - 1, keeping the running values
+of the group's BLOCK rows (BLOCK row contexts), and writes the group's vector
+words after its last block. It reads one gbuf word a cycle, the exponent
+word of an MXINT8 tile first, and uses the core's PPA read and write ports.
+The core hands a REDUCE to the channel once every earlier command of the
+core has left the PPA, and takes no further command until the REDUCE has
+completed, so REDUCE commands of one core run one at a time and the other
+core runs in parallel. The reduction unit's busy and stall counters (engine
+4, section 8) count either channel.
 
 5.9 TMU
 -------
