@@ -222,6 +222,10 @@ KNOWN_FAIL    += $(foreach c,$(filter $(PP_XFAIL),$(PP_CASES)),top-$(c)) \
                  $(foreach c,$(filter $(PP_XFAIL),pp_reduced init_reduced),reduced-$(c)) \
                  $(foreach c,$(filter $(PP_XFAIL_SIM2),pp_reduced init_reduced),sim2-reduced-$(c))
 
+# Case lists of the table engine, the reduction unit, the decoder layer and
+# the performance runs, one make include each
+include $(sort $(wildcard dv/tests/mk/*.mk))
+
 SIM2_CASES  := $(TOP_CASES)
 SIM2_RED    := $(RED_CASES)
 SIM2_MODES  := mm_i8i8_in1stat--reset_mid mm_i8i4_in0stat--quiesce_reset \
