@@ -31,20 +31,24 @@ module cpr_acc_load
   // ==========================================================================
   // Constants and types
   // ==========================================================================
-  // Three rows of words are held. The port returns a word some five cycles
-  // after its request, and a row frees its slots a cycle after its last
-  // word, so fewer rows would not keep one word a cycle in flight. The
-  // requests of the next job go out while the rows of the current one are
-  // still written, so that the port does not idle between tiles.
+  // Four rows of words are held. The port returns a word some five cycles
+  // after its request, and the rows of a job wait for the drain of the
+  // buffer, which starts some 15 cycles after the job. Four rows keep one
+  // word a cycle in flight across that wait. The next job is taken while
+  // the requests of the current one still go out, so that the port does
+  // not idle between tiles.
   localparam int unsigned ROW_WORDS = FI32_ROW_WORDS;
-  localparam int unsigned SLOT_ROWS = 3;
+  localparam int unsigned SLOT_ROWS = 4;
   localparam int unsigned SLOTS = SLOT_ROWS * ROW_WORDS;
   localparam int unsigned COUNT_W = $clog2(BLOCK * ROW_WORDS + 1);
   localparam int unsigned ROW_SHIFT = $clog2(ROW_WORDS);
   localparam int unsigned FLIGHT_W = $clog2(SLOTS + 1);
+  localparam int unsigned SLOT_W = $clog2(SLOT_ROWS);
+  localparam int unsigned HERE_W = $clog2(SLOT_ROWS + 1);
 
   typedef logic [COUNT_W-1:0] count_t;
-  typedef logic [1:0] slot_row_t;
+  typedef logic [SLOT_W-1:0] slot_row_t;
+  typedef logic [HERE_W-1:0] here_t;
   typedef logic [FLIGHT_W-1:0] flight_t;
 
   typedef struct packed {
@@ -60,7 +64,8 @@ module cpr_acc_load
   // Read requests
   // ==========================================================================
   // A request stays on the port until taken. Words requested and not yet
-  // written to a buffer never exceed the slots.
+  // written to a buffer never exceed the slots. A job that starts while
+  // the current one still requests waits in the next-job register.
   logic    req_active_r;
   gaddr_t  req_base_r;
   count_t  req_words_r;
@@ -68,24 +73,39 @@ module cpr_acc_load
   logic    req_valid_r;
   gaddr_t  req_addr_r;
   flight_t flight_r;
+  logic    next_valid_r;
+  gaddr_t  next_base_r;
+  count_t  next_words_r;
   logic    port_free;
   logic    req_next;
+  logic    req_last;
+  logic    req_free;
+  logic    req_take;
+  logic    next_take;
   logic    write;
   logic    jobs_room;
 
   assign port_free = !req_valid_r || i_rd_ready;
   assign req_next  = req_active_r && port_free && (flight_r < flight_t'(SLOTS));
+  assign req_last  = req_next && (req_cnt_r + count_t'(1) == req_words_r);
+  assign req_free  = !req_active_r || req_last;
+  assign req_take  = req_free && (next_valid_r || i_load.start);
+  assign next_take = i_load.start && !(req_free && !next_valid_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       req_active_r <= 1'b0;
+      next_valid_r <= 1'b0;
       req_valid_r  <= 1'b0;
       flight_r     <= '0;
     end else begin
-      if (i_load.start) begin
-        req_active_r <= 1'b1;
-      end else if (req_next && (req_cnt_r + count_t'(1) == req_words_r)) begin
-        req_active_r <= 1'b0;
+      if (req_free) begin
+        req_active_r <= req_take;
+      end
+      if (next_take) begin
+        next_valid_r <= 1'b1;
+      end else if (req_free) begin
+        next_valid_r <= 1'b0;
       end
       if (req_next) begin
         req_valid_r <= 1'b1;
@@ -97,9 +117,13 @@ module cpr_acc_load
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_load.start) begin
-      req_base_r  <= i_load.addr;
-      req_words_r <= count_t'(i_load.rows) << ROW_SHIFT;
+    if (next_take) begin
+      next_base_r  <= i_load.addr;
+      next_words_r <= count_t'(i_load.rows) << ROW_SHIFT;
+    end
+    if (req_take) begin
+      req_base_r  <= next_valid_r ? next_base_r : i_load.addr;
+      req_words_r <= next_valid_r ? next_words_r : count_t'(i_load.rows) << ROW_SHIFT;
       req_cnt_r   <= '0;
     end else if (req_next) begin
       req_cnt_r <= req_cnt_r + count_t'(1);
@@ -109,7 +133,7 @@ module cpr_acc_load
     end
   end
 
-  assign o_load_ready   = !req_active_r && jobs_room;
+  assign o_load_ready   = !next_valid_r && jobs_room;
   assign o_rd_req.valid = req_valid_r;
   assign o_rd_req.addr  = req_addr_r;
 
@@ -122,7 +146,7 @@ module cpr_acc_load
   slot_row_t       rcv_row_r;
   logic      [1:0] rcv_word_r;
   slot_row_t       wr_slot_r;
-  logic      [1:0] rows_here_r;
+  here_t           rows_here_r;
   logic            row_done;
 
   function automatic slot_row_t next_slot(slot_row_t slot);
@@ -153,7 +177,7 @@ module cpr_acc_load
       if (write) begin
         wr_slot_r <= next_slot(wr_slot_r);
       end
-      rows_here_r <= rows_here_r + 2'(row_done) - 2'(write);
+      rows_here_r <= rows_here_r + here_t'(row_done) - here_t'(write);
     end
   end
 
@@ -210,18 +234,14 @@ module cpr_acc_load
 
   always_comb begin
     for (int w = 0; w < ROW_WORDS; w++) begin
-      case (wr_slot_r)
-        2'd1:    o_wr_data[w*WORD_W+:WORD_W] = slot_r[1][w];
-        2'd2:    o_wr_data[w*WORD_W+:WORD_W] = slot_r[2][w];
-        default: o_wr_data[w*WORD_W+:WORD_W] = slot_r[0][w];
-      endcase
+      o_wr_data[w*WORD_W+:WORD_W] = slot_r[wr_slot_r][w];
     end
   end
 
   assign o_wr_valid = write;
   assign o_wr_buf   = job.buf_sel;
   assign o_wr_row   = row_idx_t'(wr_row_r);
-  assign o_busy     = req_active_r || job_valid;
+  assign o_busy     = req_active_r || next_valid_r || job_valid;
 
   // ==========================================================================
   // Assertions
@@ -242,7 +262,7 @@ module cpr_acc_load
 
   a_rows_here_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(write && rows_here_r == '0) && !(row_done && !write && rows_here_r == 2'd3));
+    !(write && rows_here_r == '0) && !(row_done && !write && rows_here_r == here_t'(SLOT_ROWS)));
 
   a_job_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) jobs_push |-> jobs_push_ready);
