@@ -18,6 +18,7 @@ module cpr_acc
   // Partial-sum preload
   input  acc_load_t  i_load,
   output logic       o_load_ready,
+  output logic       o_load_here,
   output logic       o_load_row,
   output gb_rd_req_t o_rd_req,
   input  logic       i_rd_ready,
@@ -210,9 +211,11 @@ module cpr_acc
   // ==========================================================================
   // Lanes
   // ==========================================================================
+  // A preload row that the loader passes replaces the RAM read data
   logic [ROW_W-1:0] running_row;
+  logic             load_pass;
 
-  assign running_row = buf_rdata[stage_r[1].buf_sel];
+  assign running_row = load_pass ? load_wr_data : buf_rdata[stage_r[1].buf_sel];
 
   for (genvar j = 0; j < BLOCK; j++) begin : g_lane
     fi32_t result;
@@ -240,6 +243,7 @@ module cpr_acc
     .i_rst_n     (i_rst_n),
     .i_load      (i_load),
     .o_load_ready(o_load_ready),
+    .o_load_here (o_load_here),
     .o_load_row  (o_load_row),
     .o_rd_req    (o_rd_req),
     .i_rd_ready  (i_rd_ready),
@@ -249,6 +253,10 @@ module cpr_acc
     .o_wr_buf    (load_wr_buf),
     .o_wr_row    (load_wr_row),
     .o_wr_data   (load_wr_data),
+    .i_pass_valid(i_row.valid && i_row.first && entry_desc.preload),
+    .i_pass_buf  (i_row.buf_sel),
+    .i_pass_row  (i_row.row),
+    .o_pass      (load_pass),
     .o_busy      (load_busy)
   );
 
@@ -546,6 +554,11 @@ module cpr_acc
     out_valid_r && i_drain_ready && out_last_r |->
       drained_r + (BLOCK_W + 2)'(1) == (BLOCK_W + 2)'(out_desc.rows) * (BLOCK_W + 2)'(DRAIN_BEATS));
 `endif
+
+  // A passed row is the first K step of a preload tile
+  a_pass_stage :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load_pass |-> stage_valid_r[1] && use_running_r && force_mask_r == '0);
 
   // Buffers and drain
   a_read_conflict :

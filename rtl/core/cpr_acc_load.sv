@@ -8,9 +8,10 @@ module cpr_acc_load
   input logic i_clk,
   input logic i_rst_n,
 
-  // Preload jobs and written rows
+  // Preload jobs, rows received and rows taken
   input  acc_load_t i_load,
   output logic      o_load_ready,
+  output logic      o_load_here,
   output logic      o_load_row,
 
   // gbuf read port
@@ -24,6 +25,12 @@ module cpr_acc_load
   output logic                          o_wr_buf,
   output row_idx_t                      o_wr_row,
   output logic       [BLOCK*FI32_W-1:0] o_wr_data,
+
+  // Rows passed to the lanes instead
+  input  logic     i_pass_valid,
+  input  logic     i_pass_buf,
+  input  row_idx_t i_pass_row,
+  output logic     o_pass,
 
   output logic o_busy
 );
@@ -83,6 +90,7 @@ module cpr_acc_load
   logic    req_take;
   logic    next_take;
   logic    write;
+  logic    take;
   logic    jobs_room;
 
   assign port_free = !req_valid_r || i_rd_ready;
@@ -112,7 +120,7 @@ module cpr_acc_load
       end else if (i_rd_ready) begin
         req_valid_r <= 1'b0;
       end
-      flight_r <= flight_r + flight_t'(req_next) - (write ? flight_t'(ROW_WORDS) : '0);
+      flight_r <= flight_r + flight_t'(req_next) - (take ? flight_t'(ROW_WORDS) : '0);
     end
   end
 
@@ -174,10 +182,10 @@ module cpr_acc_load
       if (row_done) begin
         rcv_row_r <= next_slot(rcv_row_r);
       end
-      if (write) begin
+      if (take) begin
         wr_slot_r <= next_slot(wr_slot_r);
       end
-      rows_here_r <= rows_here_r + here_t'(row_done) - here_t'(write);
+      rows_here_r <= rows_here_r + here_t'(row_done) - here_t'(take);
     end
   end
 
@@ -186,17 +194,23 @@ module cpr_acc_load
   // ==========================================================================
   // Row r of the oldest job goes in once its words are here, the drain of
   // the buffer's previous tile has freed it, and the lanes leave the write
-  // port free.
-  logic     jobs_push;
-  logic     jobs_push_ready;
-  logic     jobs_pop;
-  logic     job_valid;
-  job_t     job;
-  row_cnt_t wr_row_r;
+  // port free. Once the tile's own first K step holds the write port, its
+  // remaining rows are passed to the lanes instead: a row that enters the
+  // ACC while it is the next row of its job takes the words from the slot
+  // in the cycle after, and is not written.
+  logic       jobs_push;
+  logic       jobs_push_ready;
+  logic       jobs_pop;
+  logic       job_valid;
+  job_t       job;
+  row_cnt_t   wr_row_r;
   logic [1:0] jobs_count;
+  row_cnt_t   head_row;
+  logic       pass;
+  logic       pass_r;
 
   assign jobs_push = i_load.start;
-  assign jobs_pop  = write && (wr_row_r + row_cnt_t'(1) == job.rows);
+  assign jobs_pop  = take && (wr_row_r + row_cnt_t'(1) == job.rows);
   assign jobs_room = (jobs_count < 2'd2);
 
   cpr_fifo #(
@@ -215,18 +229,29 @@ module cpr_acc_load
     .o_count     (jobs_count)
   );
 
+  // A passed row leaves the slots one cycle after its request, so a request
+  // in that cycle is for the row behind it
+  assign head_row = wr_row_r + row_cnt_t'(pass_r);
+  assign pass     = i_pass_valid && job_valid && (job.buf_sel == i_pass_buf) &&
+                    (head_row == row_cnt_t'(i_pass_row));
+
   assign write = job_valid && (rows_here_r != '0) && (wr_row_r < i_load.free_rows[job.buf_sel]) &&
-                 !i_lane_write[job.buf_sel];
+                 !i_lane_write[job.buf_sel] && !pass && !pass_r;
+  assign take  = write || pass_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wr_row_r   <= '0;
-      o_load_row <= 1'b0;
+      wr_row_r    <= '0;
+      pass_r      <= 1'b0;
+      o_load_row  <= 1'b0;
+      o_load_here <= 1'b0;
     end else begin
-      o_load_row <= write;
+      pass_r      <= pass;
+      o_load_row  <= take;
+      o_load_here <= row_done;
       if (jobs_pop) begin
         wr_row_r <= '0;
-      end else if (write) begin
+      end else if (take) begin
         wr_row_r <= wr_row_r + row_cnt_t'(1);
       end
     end
@@ -239,6 +264,7 @@ module cpr_acc_load
   end
 
   assign o_wr_valid = write;
+  assign o_pass     = pass_r;
   assign o_wr_buf   = job.buf_sel;
   assign o_wr_row   = row_idx_t'(wr_row_r);
   assign o_busy     = req_active_r || next_valid_r || job_valid;
@@ -262,7 +288,12 @@ module cpr_acc_load
 
   a_rows_here_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(write && rows_here_r == '0) && !(row_done && !write && rows_here_r == here_t'(SLOT_ROWS)));
+    !(take && rows_here_r == '0) && !(row_done && !take && rows_here_r == here_t'(SLOT_ROWS)));
+
+  // The MPA issues a passed row only once its words are here
+  a_pass_here :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pass |-> rows_here_r > here_t'(pass_r));
 
   a_job_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) jobs_push |-> jobs_push_ready);

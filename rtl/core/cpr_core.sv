@@ -68,6 +68,7 @@ module cpr_core
   logic           mpa_stall;
   acc_load_t      load;
   logic           load_ready;
+  logic           load_here;
   logic           load_row;
 
   cpr_mpa u_mpa (
@@ -85,6 +86,7 @@ module cpr_core
     .i_buf_done   (buf_done),
     .o_load       (load),
     .i_load_ready (load_ready),
+    .i_load_here  (load_here),
     .i_load_row   (load_row),
     .o_busy       (mpa_busy),
     .o_stall      (mpa_stall)
@@ -110,6 +112,7 @@ module cpr_core
     .i_drain_ready(drain_ready),
     .i_load       (load),
     .o_load_ready (load_ready),
+    .o_load_here  (load_here),
     .o_load_row   (load_row),
     .o_rd_req     (load_rd_req),
     .i_rd_ready   (load_rd_ready),

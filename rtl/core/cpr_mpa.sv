@@ -27,6 +27,7 @@ module cpr_mpa
   input  logic     [1:0] i_buf_done,
   output acc_load_t      o_load,
   input  logic           i_load_ready,
+  input  logic           i_load_here,
   input  logic           i_load_row,
 
   output logic o_busy,
@@ -272,6 +273,7 @@ module cpr_mpa
     .i_abort      (i_abort),
     .o_load       (o_load),
     .i_load_ready (i_load_ready),
+    .i_load_here  (i_load_here),
     .i_load_row   (i_load_row),
     .o_operand    (operand),
     .o_stat_swap  (stat_swap),

@@ -40,6 +40,7 @@ module cpr_mpa_issue
   // Partial-sum preload
   output acc_load_t o_load,
   input  logic      i_load_ready,
+  input  logic      i_load_here,
   input  logic      i_load_row,
 
   output mpa_operand_t o_operand,
@@ -89,6 +90,7 @@ module cpr_mpa_issue
   logic      load_open_r;
   load_cnt_t jobs_rows_r;
   load_cnt_t loaded_total_r;
+  load_cnt_t here_total_r;
   load_cnt_t head_base_r;
   load_cnt_t open_base_r;
   load_cnt_t load_base;
@@ -137,15 +139,19 @@ module cpr_mpa_issue
   end
 
   // A preload tile reads its rows in the first K step, so that step waits
-  // for the whole drain of the buffer and then for each row to be loaded.
-  // Another tile does not start while the preload of an earlier tile, one
-  // that an abort has discarded, still writes the buffer.
+  // for the whole drain of the buffer and then for the words of each row.
+  // A row that is not written yet when it reaches the ACC is passed to the
+  // lanes by the loader. Another tile does not start while the preload of
+  // an earlier tile, one that an abort has discarded, still writes the
+  // buffer, and a preload tile also waits for the rows of the jobs before
+  // its own, so that the loader's oldest job is its own.
   always_comb begin
     row_ok = 1'b1;
     if (!discard_r && i_step.first) begin
       if (i_step.desc.preload) begin
         row_ok = (buf_free_rows == row_cnt_t'(BLOCK)) && load_here &&
-                 ($signed(loaded_total_r - load_base) > $signed(load_cnt_t'(row_r)));
+                 ($signed(here_total_r - load_base) > $signed(load_cnt_t'(row_r))) &&
+                 ($signed(loaded_total_r - load_base) >= 0);
       end else begin
         row_ok = (last_row ? (buf_free_rows == row_cnt_t'(BLOCK))
                            : (row_cnt_t'(row_r) < buf_free_rows)) &&
@@ -253,6 +259,7 @@ module cpr_mpa_issue
       load_start_r   <= 1'b0;
       jobs_rows_r    <= '0;
       loaded_total_r <= '0;
+      here_total_r   <= '0;
     end else begin
       load_start_r <= load_start;
       if (o_tile_pop) begin
@@ -265,6 +272,9 @@ module cpr_mpa_issue
       end
       if (i_load_row) begin
         loaded_total_r <= loaded_total_r + load_cnt_t'(1);
+      end
+      if (i_load_here) begin
+        here_total_r <= here_total_r + load_cnt_t'(1);
       end
       if (issue && i_step.first && last_row) begin
         load_open_r <= 1'b0;
@@ -414,10 +424,14 @@ module cpr_mpa_issue
     $signed(jobs_rows_r - loaded_total_r) >= 0 &&
     $signed(jobs_rows_r - loaded_total_r) <= $signed(load_cnt_t'(2 * BLOCK)));
 
-  a_preload_rows_loaded :
+  a_load_here_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $signed(jobs_rows_r - here_total_r) >= 0 && $signed(here_total_r - loaded_total_r) >= 0);
+
+  a_preload_rows_here :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue && i_step.first && i_step.desc.preload && !discard_r |->
-      $signed(loaded_total_r - load_base) > $signed(load_cnt_t'(row_r)));
+      $signed(here_total_r - load_base) > $signed(load_cnt_t'(row_r)));
 
   a_wait_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rmw_wait_r < wait_t'(ACC_RMW_LATENCY));

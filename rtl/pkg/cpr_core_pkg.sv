@@ -85,8 +85,9 @@ package cpr_core_pkg;
   // MPA to ACC: partial-sum preload of the next tile of a buffer
   // ==========================================================================
   // The ACC takes a job when it is ready, writes row r of the job's buffer
-  // once r is below the buffer's free_rows, and reports each row written,
-  // in job order.
+  // once r is below the buffer's free_rows or passes it to the lanes of the
+  // tile's first K step, and reports each row whose words have arrived and
+  // each row written or passed, both in job order.
   typedef struct packed {
     logic                start;
     logic                buf_sel;

@@ -50,6 +50,7 @@ module tb_acc;
   logic             gate_r;
   acc_load_t        load;
   logic             load_ready;
+  logic             load_here;
   logic             load_row;
   gb_rd_req_t       load_rd_req;
   logic             load_rd_ready;
@@ -75,6 +76,7 @@ module tb_acc;
     .i_drain_ready(acc_ready),
     .i_load       (load),
     .o_load_ready (load_ready),
+    .o_load_here  (load_here),
     .o_load_row   (load_row),
     .o_rd_req     (load_rd_req),
     .i_rd_ready   (load_rd_ready),
@@ -335,6 +337,7 @@ module tb_acc;
       t_final_driven[t] = 1'b0;
       t_load_started[t] = 1'b0;
       loaded_rows[t] = 0;
+      here_rows[t] = 0;
       prev_same[t] = -1;
       for (int u = first; u < t; u++) begin
         if (t_buf[u] == t_buf[t]) begin
@@ -362,7 +365,8 @@ module tb_acc;
       end
 
       // The first K step enters a buffer row by row behind its drain, or
-      // for a preload tile behind the whole drain and the loaded rows
+      // for a preload tile behind the whole drain, the rows of the jobs
+      // before its own and the received words of each row
       b = t_buf[t];
       // Every other non-last tile of the random part is closed by the rows
       // of its last K step
@@ -409,7 +413,8 @@ module tb_acc;
                  (k == 0 && t_init[t] != 2 &&
                   (r == t_rows[t] - 1 ? free_rows[b] != BLOCK : r >= free_rows[b])) ||
                  (k == 0 && t_init[t] == 2 &&
-                  (free_rows[b] != BLOCK || !t_load_started[t] || loaded_rows[t] <= r))) begin
+                  (free_rows[b] != BLOCK || !t_load_started[t] || here_rows[t] <= r ||
+                   (write_jobs.size() != 0 && write_jobs[0] < t)))) begin
             if (t_rate[t]) begin
               rate_wait_cycles++;
               waits++;
@@ -463,13 +468,16 @@ module tb_acc;
   logic   t_final_driven[MAX_TILES];
   logic   t_load_started[MAX_TILES];
   int     loaded_rows   [MAX_TILES];
+  int     here_rows     [MAX_TILES];
   int     prev_same     [MAX_TILES];
   gaddr_t t_psum_addr   [MAX_TILES];
   int     load_queue    [$];
   int     write_jobs    [$];
+  int     here_jobs     [$];
   int     read_jobs     [$];
   int     read_words_left;
   int     load_rows_total;
+  int     pass_rows_total;
   read_t  read_queue    [$];
   int     last_due;
 
@@ -489,6 +497,17 @@ module tb_acc;
       @(posedge clk);
       load.start <= 1'b0;
       if (rst_n) begin
+        // Words arrive in job order, ahead of the rows taken
+        if (load_here) begin
+          if (here_jobs.size() == 0) begin
+            report("preload row received without a job");
+          end else begin
+            here_rows[here_jobs[0]]++;
+            if (here_rows[here_jobs[0]] == t_rows[here_jobs[0]]) begin
+              void'(here_jobs.pop_front());
+            end
+          end
+        end
         if (load_row) begin
           if (write_jobs.size() == 0) begin
             report("preload row written without a job");
@@ -506,6 +525,7 @@ module tb_acc;
           if (prev_same[p] < 0 || t_final_driven[prev_same[p]]) begin
             void'(load_queue.pop_front());
             write_jobs.push_back(p);
+            here_jobs.push_back(p);
             read_jobs.push_back(p);
             t_load_started[p] = 1'b1;
             load.start   <= 1'b1;
@@ -781,6 +801,17 @@ module tb_acc;
     end
   end
 
+  // Preload rows passed to the lanes, read from inside the ACC because no
+  // port shows them
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (rst_n && u_acc.load_pass) begin
+        pass_rows_total++;
+      end
+    end
+  end
+
   task automatic apply_reset();
     $display("tb_acc: reset at cycle %0d with %0d tiles to drain and %0d writes to come", cycle,
              drain_tiles.size(), expect_writes.size());
@@ -800,6 +831,7 @@ module tb_acc;
     load_queue.delete();
     read_queue.delete();
     write_jobs.delete();
+    here_jobs.delete();
     read_jobs.delete();
     read_words_left = 0;
     expect_writes.delete();
@@ -841,6 +873,7 @@ module tb_acc;
     free_rows[1]      = BLOCK;
     row               = '0;
     load_rows_total   = 0;
+    pass_rows_total   = 0;
     read_words_left   = 0;
     last_due          = 0;
     rst_n             = 1'b0;
@@ -888,10 +921,13 @@ module tb_acc;
     if (rate_check && rate_wait_cycles != 0) begin
       report("rate tiles at K = 2 were not hidden behind the drain");
     end
-    $display("tb_acc: %0d tiles closed by their rows, %0d rows preloaded", closes_driven,
-             load_rows_total);
+    $display("tb_acc: %0d tiles closed by their rows, %0d rows preloaded, %0d of them passed",
+             closes_driven, load_rows_total, pass_rows_total);
     if (load_rows_total == 0) begin
       report("no row was preloaded");
+    end
+    if (pass_rows_total == 0) begin
+      report("no preload row was passed to the lanes");
     end
     if (values_checked == 0 || writes_checked == 0 || events_checked == 0 || closes_driven == 0) begin
       report("nothing was checked");
