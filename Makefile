@@ -37,7 +37,7 @@ VL_LINT     := --lint-only -Wall
 # ============================================================================
 # Known issues: tests that run but may fail, see doc/known_issues.rst
 # ============================================================================
-KNOWN_FAIL  ?= core_rate_k2 core_preload_k4
+KNOWN_FAIL  ?= core_rate_k2
 
 expect = $(if $(filter $(1),$(KNOWN_FAIL)),xfail,pass)
 

@@ -487,12 +487,14 @@ by the add rule.
 
 The partial sum of a tile is read on the core's PPA read port, one word a
 cycle when no post-processing operand takes the port, while the tile before
-it computes, and is written into the accumulator buffer behind the drain of
-that buffer. The 4 x 32 words of a full tile must be written within the
-32 x K cycles of the tile before it, less some 10 cycles of drain start and
-read latency, so a TMATMUL with the partial-sum init runs at the
-streamed-row rate of one without from K = 5 on (make test-unit-core, case
-core_preload_rate).
+it computes. Its rows are written into the accumulator buffer behind the
+drain of that buffer, and a row that is not written yet when the tile's
+first K step reaches it is passed straight to the accumulator lanes. The
+reads of a tile follow those of the tile before it without a gap, so the
+4 x 32 words of a full tile fit in the 32 x K cycles of the tile before it,
+and a TMATMUL with the partial-sum init runs at the streamed-row rate of one
+without from K = 4 on (make test-unit-core, cases core_preload_k4 and
+core_preload_rate). At K = 4 the port has no cycle to spare.
 
 The checks below make a TMATMUL malformed: a field out of range, a core not
 present, a reserved code (init 3, out_fmt 3, function above 4, combine 3), a

@@ -53,14 +53,6 @@ The tests below run in ``make test`` and fail.
        read ports give 64 words in 32 cycles, so the rate cannot pass 0.97
        with one-word ports. Its MXINT8 x MXINT4 command reaches 1.0000,
        which shows that the drain is hidden at K = 2.
-   * - core_preload_k4 (test-unit-core)
-     - The partial-sum preload at K = 4 reaches 0.8414 streamed rows a
-       cycle against 0.99. Its transfer of 128 words and some 22 cycles of
-       drain start and latency exceed the 32 x 4 + 12 cycles before the
-       lanes of the tile's own first K step take the buffer's write port,
-       and the lanes win that port. Passing the last rows from the loader
-       straight into the first K step would hide the preload from K = 4.
-       K = 5 and K = 6 reach 1.0000 (core_preload_rate and a probe).
 
 3 Targets Missed or Not Measured
 ================================
@@ -134,6 +126,12 @@ probes of the testbenches, and are open.
        to the 128 of a preloaded tile, so the K from which the preload is
        hidden rises with them. Not measured, because those stages are not
        built.
+   * - Partial-sum preload at K = 4
+     - The reads of a full tile take all 128 cycles of the tile before it,
+       so a read that the gbuf grants late delays the later tiles of the
+       command as well. Rows passed to the lanes absorb part of the delay.
+       How much was not measured, because the core testbench's rate cases
+       run with a ready port.
    * - FI32 output at K = 2
      - The PPA writes 128 words a tile on one port against 64 cycles of
        compute, so the array ran at 0.59 rows a cycle when this was measured,

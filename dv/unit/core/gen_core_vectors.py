@@ -40,12 +40,12 @@ RATE_FETCH_ARGS = (f"+min_rate={int(RATE_FETCH * 10000) / 10000:.4f} +rd_ready_p
 # Short K steps back to back, so that the revisit interlock sets the pace
 QUICK_ARGS = "+rd_ready_pct=100 +max_grant_delay=0"
 # The preload of a full tile is 4 x 32 words on the PPA read port, one word
-# a cycle. It starts when the tile before it starts, its rows follow the
-# drain that begins some 14 cycles later, and its last rows must be written
-# before the lanes of its own first K step write the buffer, 12 cycles after
-# that step starts. With some 8 cycles from a request to its row write,
-# 14 + 8 + 4 x 32 <= 32 x K + 12 holds from K = 5 on. Both commands of the
-# case, with and without the preload, must reach the rate of rate_k2.
+# a cycle. Its reads start when the tile before it starts, or right behind
+# the reads of that tile, its rows follow the drain that begins some 14
+# cycles later, and rows not written when its own first K step reaches them
+# are passed to the lanes. So 4 x 32 <= 32 x K holds from K = 4 on. Both
+# commands of the case, with and without the preload, must reach the rate
+# of rate_k2.
 PRELOAD_RATE_ARGS = RATE_K2_ARGS
 # An aborted job leaves its outputs undefined, so that case checks the MAC
 # rows and the tag events only and has no expected words.
@@ -437,7 +437,7 @@ def fixed_cases():
                                          out_fmt=MX8),
                                     dict(m=64, n=256, k=5, in0_fmt=I8, in1_fmt=I4,
                                          out_fmt=MX8, init=2)], PRELOAD_RATE_ARGS),
-        # K = 4, where the preload is not hidden yet (doc/known_issues.rst)
+        # K = 4, where the preload takes every cycle of the port
         "preload_k4": (FULL, 51, [dict(m=64, n=256, k=4, in0_fmt=I8, in1_fmt=I4,
                                        out_fmt=MX8),
                                   dict(m=64, n=256, k=4, in0_fmt=I8, in1_fmt=I4,
