@@ -71,8 +71,8 @@ module cpr_acc_load
   // Read requests
   // ==========================================================================
   // A request stays on the port until taken. Words requested and not yet
-  // written to a buffer never exceed the slots. A job that starts while
-  // the current one still requests waits in the next-job register.
+  // written or passed never exceed the slots. A job that starts while the
+  // current one still requests waits in the next-job register.
   logic    req_active_r;
   gaddr_t  req_base_r;
   count_t  req_words_r;
