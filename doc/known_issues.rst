@@ -128,10 +128,14 @@ probes of the testbenches, and are open.
        built.
    * - Partial-sum preload at K = 4
      - The reads of a full tile take all 128 cycles of the tile before it,
-       so a read that the gbuf grants late delays the later tiles of the
-       command as well. Rows passed to the lanes absorb part of the delay.
-       How much was not measured, because the core testbench's rate cases
-       run with a ready port.
+       so a read that the port does not take at once delays the rest of the
+       command. With the PPA read port ready in 98 % of cycles the preload
+       command reaches 0.9006 streamed rows a cycle (make test-unit-core,
+       case core_preload_k4_ppa98) where the port would allow 0.98. A row
+       that arrives after the lanes have taken the buffer's write port
+       waits in one of the loader's four slot rows until it is passed, and
+       the rows of the next tile queue behind it, so the reads stop for up
+       to some 20 cycles. Six slot rows gave 0.9517 in a probe.
    * - FI32 output at K = 2
      - The PPA writes 128 words a tile on one port against 64 cycles of
        compute, so the array ran at 0.59 rows a cycle when this was measured,

@@ -442,6 +442,13 @@ def fixed_cases():
                                        out_fmt=MX8),
                                   dict(m=64, n=256, k=4, in0_fmt=I8, in1_fmt=I4,
                                        out_fmt=MX8, init=2)], PRELOAD_RATE_ARGS),
+        # The same with the PPA read port ready in 98 % of cycles, where the
+        # preload cannot keep up at K = 4. It records the rate and has no bound.
+        "preload_k4_ppa98": (FULL, 52, [dict(m=64, n=256, k=4, in0_fmt=I8, in1_fmt=I4,
+                                             out_fmt=MX8),
+                                        dict(m=64, n=256, k=4, in0_fmt=I8, in1_fmt=I4,
+                                             out_fmt=MX8, init=2)],
+                             RATE_K2_ARGS.replace("+min_rate=0.99 ", "") + " +ppa_ready_pct=98"),
         "preload_k3": (FULL, 46, [dict(m=64, n=256, k=3, in0_fmt=I8, in1_fmt=I4,
                                        out_fmt=MX8),
                                   dict(m=64, n=256, k=3, in0_fmt=I8, in1_fmt=I4,

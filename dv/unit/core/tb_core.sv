@@ -29,6 +29,7 @@ module tb_core;
 
   string  case_dir;
   int     rd_ready_pct;
+  int     ppa_ready_pct;
   int     max_grant_delay;
   int     wr_ready_pct;
   int     issue_gap_max;
@@ -44,6 +45,7 @@ module tb_core;
       $fatal(1, "tb_core: +case=<directory> is required");
     end
     if (!$value$plusargs("rd_ready_pct=%d", rd_ready_pct)) rd_ready_pct = 75;
+    if (!$value$plusargs("ppa_ready_pct=%d", ppa_ready_pct)) ppa_ready_pct = rd_ready_pct;
     if (!$value$plusargs("max_grant_delay=%d", max_grant_delay)) max_grant_delay = 3;
     if (!$value$plusargs("wr_ready_pct=%d", wr_ready_pct)) wr_ready_pct = 75;
     if (!$value$plusargs("issue_gap_max=%d", issue_gap_max)) issue_gap_max = 4;
@@ -120,7 +122,8 @@ module tb_core;
   longint      last_grant    [RD_PORTS];
 
   // Read ports: random ready, a random grant delay, fixed latency after
-  // the grant and in-order return per port
+  // the grant and in-order return per port. The PPA read port, port 2, may
+  // take its own ready rate.
   always_ff @(posedge clk) begin
     for (int p = 0; p < RD_PORTS; p++) begin
       if (!rst_n) begin
@@ -130,7 +133,7 @@ module tb_core;
         rd_queue[p].delete();
         operand_words = 0;
       end else begin
-        rd_ready[p] <= ($urandom_range(99) < 32'(rd_ready_pct));
+        rd_ready[p] <= ($urandom_range(99) < 32'((p == 2) ? ppa_ready_pct : rd_ready_pct));
         if (rd_req[p].valid && rd_ready[p]) begin
           rd_pending_t pend;
           longint      grant;
