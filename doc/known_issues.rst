@@ -134,8 +134,9 @@ probes of the testbenches, and are open.
        case core_preload_k4_ppa98) where the port would allow 0.98. A row
        that arrives after the lanes have taken the buffer's write port
        waits in one of the loader's four slot rows until it is passed, and
-       the rows of the next tile queue behind it, so the reads stop for up
-       to some 20 cycles. Six slot rows gave 0.9517 in a probe.
+       the rows of the next tile queue behind it, so the reads stop until
+       the pass. More slot rows or slots taken out of order would shorten
+       the stop.
    * - FI32 output at K = 2
      - The PPA writes 128 words a tile on one port against 64 cycles of
        compute, so the array ran at 0.59 rows a cycle when this was measured,
