@@ -10,11 +10,8 @@ module cpr_lut_lane
   input logic i_clk,
 
   input fi32_t i_value,
-  // Function of the value held in each stage register
-  // Stage 3 has no function-dependent logic
-  /* verilator lint_off UNUSEDSIGNAL */
-  input func_e [5:0]   i_func,
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Function of the value held in stage registers 0 to 3
+  input func_e [3:0]   i_func,
   input lut_tables_t   i_tables,
 
   output fi32_t o_result
@@ -22,10 +19,58 @@ module cpr_lut_lane
 
   localparam logic [23:0] LOG2E   = 24'd12102203;
   localparam int unsigned SHIFT_W = 49;
-  localparam int unsigned NUM_W   = FRAC_W + 17;
+  localparam int unsigned NUM_W   = FRAC_W + 16;
+
+  // Split of the two long additions between stages
+  localparam int unsigned EXP_LOW_W = 20;
+  localparam int unsigned NUM_LOW_W = 20;
+
+  // Carry-save rows, wide enough for both products
+  localparam int unsigned ROW_W    = 48;
+  localparam int unsigned SUM_ROWS = 17;
 
   typedef logic signed [SHIFT_W-1:0] shift_t;
   typedef logic signed [NUM_W-1:0]   num_t;
+  typedef logic [ROW_W-1:0]          row_t;
+  typedef row_t [SUM_ROWS-1:0]       rows_t;
+  typedef row_t [1:0]                pair_t;
+
+  // Each signed 24-bit row F x 2^k is added as {~F[23], F[22:0]} x 2^k, and
+  // the sum of the -2^(23+k) that this leaves is one constant row. A row of
+  // the output product whose multiplier bit is zero is 2^(23+k).
+  localparam row_t EXP_CONST  = row_t'(-(ROW_W'(LOG2E) << 23));
+  localparam row_t SILU_CONST = row_t'(-(ROW_W'(17'h0ffff) << 23));
+  localparam int unsigned EXP_ROWS = $countones(LOG2E) + 1;
+
+  // ==========================================================================
+  // Carry-save reduction
+  // ==========================================================================
+  // Rows are reduced by full adders, three to two, until two are left.
+  // The final additions are split between stages by hand, because a
+  // ripple-carry adder across a product does not fit one stage.
+  function automatic pair_t compress(rows_t rows, int unsigned count);
+    rows_t       next;
+    int unsigned left;
+    left = count;
+    for (int level = 0; level < 6; level++) begin
+      if (left > 2) begin
+        next = '0;
+        for (int g = 0; g < SUM_ROWS / 3; g++) begin
+          if (3 * g + 2 < left) begin
+            next[2*g]   = rows[3*g] ^ rows[3*g+1] ^ rows[3*g+2];
+            next[2*g+1] = ((rows[3*g] & rows[3*g+1]) | (rows[3*g] & rows[3*g+2]) |
+                           (rows[3*g+1] & rows[3*g+2])) << 1;
+          end
+        end
+        for (int r = 0; r < 2; r++) begin
+          if (r < left % 3) next[2*(left/3)+r] = rows[3*(left/3)+r];
+        end
+        rows = next;
+        left = 2 * (left / 3) + left % 3;
+      end
+    end
+    return rows[1:0];
+  endfunction
 
   // ==========================================================================
   // L0: input
@@ -37,27 +82,40 @@ module cpr_lut_lane
   end
 
   // ==========================================================================
-  // L1: x log2(e), magnitude and leading one, shift operand
+  // L1: rows of x log2(e), lower sum, magnitude and leading one
   // ==========================================================================
-  // One right shifter serves three reductions: the product for exp, the
-  // fraction placed 24 bits up for SiLU, and the magnitude placed 24 bits
-  // up for the reciprocal and the inverse square root, which the shift by
-  // its leading one position plus one normalizes to bit 23.
+  // One right shifter in L3 serves three reductions: the product for exp,
+  // the fraction placed 24 bits up for SiLU, and the magnitude placed 24
+  // bits up for the reciprocal and the inverse square root, which the shift
+  // by its leading one position plus one normalizes to bit 23. The other
+  // operands pass in the upper sum row with zero below.
   logic signed [FRAC_W-1:0] frac0;
   logic signed [EXP_W-1:0]  exp0;
-  logic signed [48:0]       product;
+  rows_t                    exp_rows;
+  pair_t                    exp_sum;
+  logic [EXP_LOW_W:0]       exp_low;
   logic [FRAC_W-1:0]        size;
   logic [4:0]               lead;
   logic signed [9:0]        exp_shift;
   logic signed [9:0]        silu_point;
-  shift_t                   shift_in;
+  shift_t                   operand;
   logic [5:0]               shift_amt;
 
   always_comb begin
-    frac0   = value0_r.frac;
-    exp0    = value0_r.exp;
-    product = 49'(frac0) * $signed({1'b0, LOG2E});
-    size    = frac0[FRAC_W-1] ? FRAC_W'(-frac0) : FRAC_W'(frac0);
+    frac0 = value0_r.frac;
+    exp0  = value0_r.exp;
+    size  = frac0[FRAC_W-1] ? FRAC_W'(-frac0) : FRAC_W'(frac0);
+
+    exp_rows = '0;
+    exp_rows[EXP_ROWS-1] = EXP_CONST;
+    for (int b = 0, r = 0; b < 24; b++) begin
+      if (LOG2E[b]) begin
+        exp_rows[r] = row_t'({~frac0[FRAC_W-1], frac0[FRAC_W-2:0]}) << b;
+        r++;
+      end
+    end
+    exp_sum = compress(exp_rows, EXP_ROWS);
+    exp_low = (EXP_LOW_W+1)'(exp_sum[0][EXP_LOW_W-1:0]) + (EXP_LOW_W+1)'(exp_sum[1][EXP_LOW_W-1:0]);
 
     lead = '0;
     for (int b = 0; b < FRAC_W; b++) begin
@@ -71,21 +129,27 @@ module cpr_lut_lane
 
     case (i_func[0])
       FUNC_EXP: begin
-        shift_in  = product;
+        operand   = '0;
         shift_amt = (exp_shift < 10'sd0) ? 6'd0 : (exp_shift > 10'sd48) ? 6'd48 : 6'(exp_shift);
       end
       FUNC_SILU: begin
-        shift_in  = {frac0[FRAC_W-1], frac0, 24'd0};
+        operand   = {frac0[FRAC_W-1], frac0, 24'd0};
         shift_amt = 6'(10'sd24 - silu_point);
       end
       default: begin
-        shift_in  = {1'b0, size, 24'd0};
+        operand   = {1'b0, size, 24'd0};
         shift_amt = 6'(lead) + 6'd1;
       end
     endcase
   end
 
-  shift_t                   shift_in1_r;
+  localparam int unsigned EXP_HIGH_W = ROW_W - EXP_LOW_W;
+
+  logic [EXP_LOW_W-1:0]     low1_r;
+  logic                     carry1_r;
+  logic [EXP_HIGH_W-1:0]    high_sum1_r;
+  logic [EXP_HIGH_W-1:0]    high_carry1_r;
+  logic                     top1_r;
   logic [5:0]               shift_amt1_r;
   logic signed [FRAC_W-1:0] frac1_r;
   logic signed [EXP_W-1:0]  exp1_r;
@@ -93,7 +157,18 @@ module cpr_lut_lane
   logic                     mask1_r;
 
   always_ff @(posedge i_clk) begin
-    shift_in1_r  <= shift_in;
+    if (i_func[0] == FUNC_EXP) begin
+      low1_r        <= exp_low[EXP_LOW_W-1:0];
+      carry1_r      <= exp_low[EXP_LOW_W];
+      high_sum1_r   <= exp_sum[0][ROW_W-1:EXP_LOW_W];
+      high_carry1_r <= exp_sum[1][ROW_W-1:EXP_LOW_W];
+    end else begin
+      low1_r        <= operand[EXP_LOW_W-1:0];
+      carry1_r      <= 1'b0;
+      high_sum1_r   <= operand[ROW_W-1:EXP_LOW_W];
+      high_carry1_r <= '0;
+    end
+    top1_r       <= operand[SHIFT_W-1];
     shift_amt1_r <= shift_amt;
     frac1_r      <= frac0;
     exp1_r       <= exp0;
@@ -102,36 +177,72 @@ module cpr_lut_lane
   end
 
   // ==========================================================================
-  // L2: reduced input, output exponent and special results
+  // L2: upper sum, shift operand
   // ==========================================================================
-  shift_t            shifted;
-  logic signed [32:0] whole;
-  logic signed [9:0] mant_exp;
-  logic [15:0]       u;
-  xexp_t             exp_pre;
-  lut_special_e      special;
-  logic              negate;
-  logic              pass;
-  logic              frac_zero;
-  logic              frac_neg;
+  // The product is below 2^47 in magnitude, so its bit 47 is the sign.
+  logic [EXP_HIGH_W-1:0] high;
 
   always_comb begin
-    shifted   = shift_in1_r >>> shift_amt1_r;
+    high = high_sum1_r + high_carry1_r + EXP_HIGH_W'(carry1_r);
+  end
+
+  shift_t                   shift_in2_r;
+  logic [5:0]               shift_amt2_r;
+  logic signed [FRAC_W-1:0] frac2_r;
+  logic signed [EXP_W-1:0]  exp2_r;
+  logic [4:0]               lead2_r;
+  logic                     mask2_r;
+
+  always_ff @(posedge i_clk) begin
+    shift_in2_r  <= {(i_func[1] == FUNC_EXP) ? high[EXP_HIGH_W-1] : top1_r, high, low1_r};
+    shift_amt2_r <= shift_amt1_r;
+    frac2_r      <= frac1_r;
+    exp2_r       <= exp1_r;
+    lead2_r      <= lead1_r;
+    mask2_r      <= mask1_r;
+  end
+
+  // ==========================================================================
+  // L3: reduced input, table entry and residual knots, special results
+  // ==========================================================================
+  // t and w are aligned to 14 and 12 bits, so that one product of each
+  // serves every shape. The knots of the group are selected first and the
+  // two of the cell from them, which keeps the multiplexers small. Knot
+  // c + 1 past the last cell is zero.
+  shift_t             shifted;
+  logic signed [32:0] whole;
+  logic signed [9:0]  mant_exp;
+  logic [15:0]        u;
+  xexp_t              exp_pre;
+  lut_special_e       special;
+  logic               negate;
+  logic               pass;
+  logic               frac_zero;
+  logic               frac_neg;
+  logic [4:0]         entry_idx;
+  logic [2:0]         cell_idx;
+  knot_t [15:0]       row;
+  logic [13:0]        t_align;
+  logic [11:0]        w_align;
+  lut_entry_t         entry;
+
+  always_comb begin
+    shifted   = shift_in2_r >>> shift_amt2_r;
     whole     = shifted[48:16];
-    mant_exp  = 10'(lead1_r) + 10'(exp1_r);
-    frac_zero = (frac1_r == '0);
-    frac_neg  = frac1_r[FRAC_W-1];
+    mant_exp  = 10'(lead2_r) + 10'(exp2_r);
+    frac_zero = (frac2_r == '0);
+    frac_neg  = frac2_r[FRAC_W-1];
     negate    = 1'b0;
     pass      = 1'b0;
     special   = SPECIAL_NONE;
 
-    case (i_func[1])
+    case (i_func[2])
       FUNC_EXP: begin
         u       = shifted[15:0];
         exp_pre = xexp_t'(whole[11:0]) - xexp_t'(15);
-        if (mask1_r) begin
+        if (mask2_r) begin
           special = SPECIAL_ZERO;
-        end else if (!frac_zero && exp1_r >= 8'sd8) begin
+        end else if (!frac_zero && exp2_r >= 8'sd8) begin
           special = frac_neg ? SPECIAL_ZERO : SPECIAL_LARGEST;
         end else if (whole > 33'sd150) begin
           special = SPECIAL_LARGEST;
@@ -143,7 +254,7 @@ module cpr_lut_lane
         u       = shifted[22:7];
         exp_pre = -xexp_t'(mant_exp) - xexp_t'(15);
         negate  = frac_neg;
-        if (mask1_r) begin
+        if (mask2_r) begin
           special = SPECIAL_MASK;
         end else if (frac_zero) begin
           special = SPECIAL_LARGEST;
@@ -152,7 +263,7 @@ module cpr_lut_lane
       FUNC_RSQRT: begin
         u       = {mant_exp[0], shifted[22:8]};
         exp_pre = -(xexp_t'(mant_exp) >>> 1) - xexp_t'(15);
-        if (mask1_r) begin
+        if (mask2_r) begin
           special = SPECIAL_MASK;
         end else if (frac_zero) begin
           special = SPECIAL_LARGEST;
@@ -162,77 +273,45 @@ module cpr_lut_lane
       end
       default: begin
         u       = {~shifted[15], shifted[14:0]};
-        exp_pre = xexp_t'(exp1_r) - xexp_t'(16);
+        exp_pre = xexp_t'(exp2_r) - xexp_t'(16);
         pass    = (shifted >= shift_t'(1 << 15));
-        if (mask1_r) begin
+        if (mask2_r) begin
           special = SPECIAL_MASK;
         end else if (shifted < -shift_t'(1 << 15)) begin
           special = SPECIAL_ZERO;
         end
       end
     endcase
-  end
 
-  logic [15:0]              u2_r;
-  xexp_t                    exp2_r;
-  lut_special_e             special2_r;
-  logic                     negate2_r;
-  logic                     pass2_r;
-  logic signed [FRAC_W-1:0] frac2_r;
-
-  always_ff @(posedge i_clk) begin
-    u2_r       <= u;
-    exp2_r     <= exp_pre;
-    special2_r <= special;
-    negate2_r  <= negate;
-    pass2_r    <= pass;
-    frac2_r    <= frac1_r;
-  end
-
-  // ==========================================================================
-  // L3: table entry and residual knots
-  // ==========================================================================
-  // t and w are aligned to 14 and 12 bits, so that one product of each
-  // serves every shape. The knots of the group are selected first and the
-  // two of the cell from them, which keeps the multiplexers small. Knot
-  // c + 1 past the last cell is zero.
-  logic [4:0]     entry_idx;
-  logic [2:0]     cell_idx;
-  knot_t [15:0]   row;
-  logic [13:0]    t_align;
-  logic [11:0]    w_align;
-  lut_entry_t     entry;
-
-  always_comb begin
     row = '0;
     case (i_func[2])
       FUNC_EXP: begin
-        entry_idx = 5'(ENTRY_BASE[0]) + 5'(u2_r[15:14]);
-        cell_idx  = 3'(u2_r[13:12]);
-        for (int k = 0; k < 4; k++) row[k] = i_tables.slot[SLOT_BASE[0]+4*u2_r[15]+k];
-        t_align   = u2_r[13:0];
-        w_align   = u2_r[11:0];
+        entry_idx = 5'(ENTRY_BASE[0]) + 5'(u[15:14]);
+        cell_idx  = 3'(u[13:12]);
+        for (int k = 0; k < 4; k++) row[k] = i_tables.slot[SLOT_BASE[0]+4*u[15]+k];
+        t_align   = u[13:0];
+        w_align   = u[11:0];
       end
       FUNC_RECIP: begin
-        entry_idx = 5'(ENTRY_BASE[1]) + 5'(u2_r[15:14]);
-        cell_idx  = 3'(u2_r[13:12]);
-        for (int k = 0; k < 4; k++) row[k] = i_tables.slot[SLOT_BASE[1]+4*u2_r[15:14]+k];
-        t_align   = u2_r[13:0];
-        w_align   = u2_r[11:0];
+        entry_idx = 5'(ENTRY_BASE[1]) + 5'(u[15:14]);
+        cell_idx  = 3'(u[13:12]);
+        for (int k = 0; k < 4; k++) row[k] = i_tables.slot[SLOT_BASE[1]+4*u[15:14]+k];
+        t_align   = u[13:0];
+        w_align   = u[11:0];
       end
       FUNC_RSQRT: begin
-        entry_idx = 5'(ENTRY_BASE[2]) + 5'(u2_r[15:13]);
-        cell_idx  = 3'(u2_r[12]);
-        for (int k = 0; k < 2; k++) row[k] = i_tables.slot[SLOT_BASE[2]+2*u2_r[15:13]+k];
-        t_align   = {u2_r[12:0], 1'b0};
-        w_align   = u2_r[11:0];
+        entry_idx = 5'(ENTRY_BASE[2]) + 5'(u[15:13]);
+        cell_idx  = 3'(u[12]);
+        for (int k = 0; k < 2; k++) row[k] = i_tables.slot[SLOT_BASE[2]+2*u[15:13]+k];
+        t_align   = {u[12:0], 1'b0};
+        w_align   = u[11:0];
       end
       default: begin
-        entry_idx = 5'(ENTRY_BASE[3]) + 5'(u2_r[15:12]);
-        cell_idx  = u2_r[11:9];
-        for (int k = 0; k < 8; k++) row[k] = i_tables.slot[SLOT_BASE[3]+8*u2_r[15:12]+k];
-        t_align   = {u2_r[11:0], 2'b0};
-        w_align   = {u2_r[8:0], 3'b0};
+        entry_idx = 5'(ENTRY_BASE[3]) + 5'(u[15:12]);
+        cell_idx  = u[11:9];
+        for (int k = 0; k < 8; k++) row[k] = i_tables.slot[SLOT_BASE[3]+8*u[15:12]+k];
+        t_align   = {u[11:0], 2'b0};
+        w_align   = {u[8:0], 3'b0};
       end
     endcase
     entry = i_tables.entry[entry_idx];
@@ -255,19 +334,24 @@ module cpr_lut_lane
     right3_r   <= row[cell_idx+4'd1];
     t3_r       <= t_align;
     w3_r       <= w_align;
-    exp3_r     <= exp2_r;
-    special3_r <= special2_r;
-    negate3_r  <= negate2_r;
-    pass3_r    <= pass2_r;
+    exp3_r     <= exp_pre;
+    special3_r <= special;
+    negate3_r  <= negate;
+    pass3_r    <= pass;
     frac3_r    <= frac2_r;
   end
 
   // ==========================================================================
-  // L4: slope and residual products
+  // L4: slope and residual products, output factor
   // ==========================================================================
+  // The output product takes x for SiLU and the sign for the others, and 1
+  // for Largest, which the rounding unit saturates from an exponent far
+  // above the FI32 range. The function is kept in the lane from here on, so
+  // that the selects of the sum do not wait for a buffer tree across lanes.
   logic signed [8:0]        step;
   logic signed [25:0]       line;
   logic signed [20:0]       curve;
+  logic signed [FRAC_W-1:0] factor;
   logic signed [25:0]       line4_r;
   logic signed [20:0]       curve4_r;
   logic [15:0]              base4_r;
@@ -275,14 +359,22 @@ module cpr_lut_lane
   logic [3:0]               scale4_r;
   xexp_t                    exp4_r;
   lut_special_e             special4_r;
-  logic                     negate4_r;
   logic                     pass4_r;
-  logic signed [FRAC_W-1:0] frac4_r;
+  logic signed [FRAC_W-1:0] factor4_r;
+  func_e                    func4_r;
 
   always_comb begin
     step  = 9'(right3_r) - 9'(left3_r);
     line  = $signed(entry3_r.slope) * $signed({1'b0, t3_r});
     curve = step * $signed({1'b0, w3_r});
+
+    if (special3_r == SPECIAL_LARGEST) begin
+      factor = FRAC_W'(1);
+    end else if (i_func[3] == FUNC_SILU) begin
+      factor = frac3_r;
+    end else begin
+      factor = negate3_r ? -FRAC_W'(1) : FRAC_W'(1);
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -293,16 +385,17 @@ module cpr_lut_lane
     scale4_r   <= entry3_r.scale;
     exp4_r     <= exp3_r;
     special4_r <= special3_r;
-    negate4_r  <= negate3_r;
     pass4_r    <= pass3_r;
-    frac4_r    <= frac3_r;
+    factor4_r  <= factor;
+    func4_r    <= i_func[3];
   end
 
   // ==========================================================================
   // L5: base, line and residual with one rounding shift
   // ==========================================================================
   // The sum is taken at 14 fraction bits for every shape, so the base sits
-  // at bit 14 and the rounding constant at bit 13.
+  // at bit 14 and the rounding constant at bit 13. SiLU of x at or above 8
+  // passes x itself as x times 1.
   logic signed [33:0] line_term;
   logic signed [33:0] curve_term;
   // The table value is bits 29:14, below 2^16 by construction of the tables
@@ -310,73 +403,96 @@ module cpr_lut_lane
   logic signed [33:0] sum;
   /* verilator lint_on UNUSEDSIGNAL */
   logic signed [21:0] residual;
+  logic [15:0]        value;
+  xexp_t              value_exp;
 
   always_comb begin
     residual = (22'(left4_r) <<< 12) + 22'(curve4_r);
-    case (i_func[4])
+    case (func4_r)
       FUNC_EXP:   begin line_term = 34'(line4_r) <<< 3; curve_term = 34'(residual) <<< 3; end
       FUNC_RECIP: begin line_term = 34'(line4_r) <<< 3; curve_term = 34'(residual) <<< 4; end
       FUNC_RSQRT: begin line_term = 34'(line4_r) <<< 2; curve_term = 34'(residual) <<< 3; end
       default:    begin line_term = 34'(line4_r) <<< 5; curve_term = 34'(residual) <<< 8; end
     endcase
     sum = (34'($signed({1'b0, base4_r})) <<< 14) + line_term + curve_term + 34'sd8192;
+
+    value     = sum[29:14];
+    value_exp = exp4_r - xexp_t'(scale4_r);
+    if (special4_r == SPECIAL_ZERO) begin
+      value = '0;
+    end else if (special4_r == SPECIAL_LARGEST) begin
+      value     = 16'd1;
+      value_exp = xexp_t'(1023);
+    end else if (pass4_r) begin
+      value     = 16'd1;
+      value_exp = exp4_r + xexp_t'(16);
+    end
   end
 
-  logic [16:0]              value5_r;
+  logic [15:0]              value5_r;
   xexp_t                    exp5_r;
-  lut_special_e             special5_r;
-  logic                     negate5_r;
-  logic signed [FRAC_W-1:0] frac5_r;
+  logic                     mask5_r;
+  logic signed [FRAC_W-1:0] factor5_r;
 
   always_ff @(posedge i_clk) begin
-    value5_r   <= pass4_r ? 17'h10000 : {1'b0, sum[29:14]};
-    exp5_r     <= pass4_r ? exp4_r : exp4_r - xexp_t'(scale4_r);
-    special5_r <= special4_r;
-    negate5_r  <= negate4_r;
-    frac5_r    <= frac4_r;
+    value5_r  <= value;
+    exp5_r    <= value_exp;
+    mask5_r   <= (special4_r == SPECIAL_MASK);
+    factor5_r <= factor4_r;
   end
 
   // ==========================================================================
-  // L6: SiLU product, sign and special results
+  // L6: rows of the output product, lower sum
   // ==========================================================================
-  // Largest is made by the rounding unit's saturation from an exponent far
-  // above the FI32 range.
-  num_t  num;
-  xexp_t num_exp;
+  localparam int unsigned NUM_HIGH_W = NUM_W - NUM_LOW_W;
+
+  rows_t              num_rows;
+  pair_t              num_sum;
+  logic [NUM_LOW_W:0] num_low;
 
   always_comb begin
-    num_exp = exp5_r;
-    if (i_func[5] == FUNC_SILU) begin
-      num = frac5_r * $signed({1'b0, value5_r});
-    end else begin
-      num = negate5_r ? -NUM_W'(value5_r) : NUM_W'(value5_r);
+    num_rows = '0;
+    for (int b = 0; b < 16; b++) begin
+      num_rows[b] = row_t'({~(value5_r[b] & factor5_r[FRAC_W-1]),
+                            value5_r[b] ? factor5_r[FRAC_W-2:0] : (FRAC_W-1)'(0)}) << b;
     end
-    if (special5_r == SPECIAL_ZERO) begin
-      num = '0;
-    end else if (special5_r == SPECIAL_LARGEST) begin
-      num     = num_t'(1);
-      num_exp = xexp_t'(1023);
-    end
+    num_rows[16] = SILU_CONST;
+    num_sum = compress(num_rows, 17);
+    num_low = (NUM_LOW_W+1)'(num_sum[0][NUM_LOW_W-1:0]) + (NUM_LOW_W+1)'(num_sum[1][NUM_LOW_W-1:0]);
   end
 
-  num_t  num6_r;
-  xexp_t exp6_r;
-  logic  mask6_r;
+  logic [NUM_LOW_W-1:0]  num_low6_r;
+  logic                  num_carry6_r;
+  logic [NUM_HIGH_W-1:0] num_sum6_r;
+  logic [NUM_HIGH_W-1:0] num_high_carry6_r;
+  xexp_t                 exp6_r;
+  logic                  mask6_r;
 
   always_ff @(posedge i_clk) begin
-    num6_r  <= num;
-    exp6_r  <= num_exp;
-    mask6_r <= (special5_r == SPECIAL_MASK);
+    num_low6_r        <= num_low[NUM_LOW_W-1:0];
+    num_carry6_r      <= num_low[NUM_LOW_W];
+    num_sum6_r        <= num_sum[0][NUM_W-1:NUM_LOW_W];
+    num_high_carry6_r <= num_sum[1][NUM_W-1:NUM_LOW_W];
+    exp6_r            <= exp5_r;
+    mask6_r           <= mask5_r;
   end
 
   // ==========================================================================
   // Rounding
   // ==========================================================================
+  // The upper sum of the product is added in the first stage of the
+  // rounding unit, ahead of its leading sign count.
+  num_t num;
+
+  always_comb begin
+    num = {num_sum6_r + num_high_carry6_r + NUM_HIGH_W'(num_carry6_r), num_low6_r};
+  end
+
   cpr_ppa_fi32_round #(
     .NUM_W(NUM_W)
   ) u_round (
     .i_clk   (i_clk),
-    .i_num   (num6_r),
+    .i_num   (num),
     .i_exp   (exp6_r),
     .i_mask  (mask6_r),
     .o_result(o_result)
