@@ -123,10 +123,10 @@ module cpr_lut
   fi32_t [LUT_GROUPS-1:0][LUT_GROUP-1:0] result;
 
   for (genvar g = 0; g < LUT_GROUPS; g++) begin : g_group
-    func_e [3:0] stage_func;
+    func_e [2:0] stage_func;
 
     always_comb begin
-      for (int s = 0; s < 4; s++) begin
+      for (int s = 0; s < 3; s++) begin
         stage_func[s] = ctl_r[g][s].func;
       end
     end

@@ -10,14 +10,13 @@ module cpr_lut_lane
   input logic i_clk,
 
   input fi32_t i_value,
-  // Function of the value held in stage registers 0 to 3
-  input func_e [3:0]   i_func,
+  // Function of the value held in stage registers 0 to 2
+  input func_e [2:0]   i_func,
   input lut_tables_t   i_tables,
 
   output fi32_t o_result
 );
 
-  localparam logic [23:0] LOG2E   = 24'd12102203;
   localparam int unsigned SHIFT_W = 49;
   localparam int unsigned NUM_W   = FRAC_W + 16;
 
@@ -35,12 +34,19 @@ module cpr_lut_lane
   typedef row_t [SUM_ROWS-1:0]       rows_t;
   typedef row_t [1:0]                pair_t;
 
-  // Each signed 24-bit row F x 2^k is added as {~F[23], F[22:0]} x 2^k, and
-  // the sum of the -2^(23+k) that this leaves is one constant row. A row of
-  // the output product whose multiplier bit is zero is 2^(23+k).
-  localparam row_t EXP_CONST  = row_t'(-(ROW_W'(LOG2E) << 23));
+  // log2(e) in signed digits, 2^24 - 2^22 - 2^19 + 2^15 + 2^13 + 2^11 + 2^9
+  // + 2^6 - 2^2 - 1, which takes ten rows instead of thirteen
+  localparam logic [24:0] LOG2E_PLUS  = 25'h100aa40;
+  localparam logic [24:0] LOG2E_MINUS = 25'h0480005;
+
+  // A signed 24-bit row F x 2^k is added as {~F[23], F[22:0]} x 2^k and a
+  // row -F x 2^k as {F[23], ~F[22:0]} x 2^k. The -2^(23+k), and the 2^k of
+  // each negative row, that this leaves are summed into one constant row.
+  // A row of the output product whose multiplier bit is zero is 2^(23+k).
+  localparam row_t EXP_CONST  = row_t'(-(ROW_W'(LOG2E_PLUS | LOG2E_MINUS) << 23) +
+                                       ROW_W'(LOG2E_MINUS));
   localparam row_t SILU_CONST = row_t'(-(ROW_W'(17'h0ffff) << 23));
-  localparam int unsigned EXP_ROWS = $countones(LOG2E) + 1;
+  localparam int unsigned EXP_ROWS = $countones(LOG2E_PLUS | LOG2E_MINUS) + 1;
 
   // ==========================================================================
   // Carry-save reduction
@@ -70,6 +76,12 @@ module cpr_lut_lane
       end
     end
     return rows[1:0];
+  endfunction
+
+  function automatic shift_t select_shift(logic [3:0] sel, shift_t by0, shift_t by1,
+                                         shift_t by2, shift_t by3);
+    return ({SHIFT_W{sel[0]}} & by0) | ({SHIFT_W{sel[1]}} & by1) |
+           ({SHIFT_W{sel[2]}} & by2) | ({SHIFT_W{sel[3]}} & by3);
   endfunction
 
   // ==========================================================================
@@ -108,9 +120,12 @@ module cpr_lut_lane
 
     exp_rows = '0;
     exp_rows[EXP_ROWS-1] = EXP_CONST;
-    for (int b = 0, r = 0; b < 24; b++) begin
-      if (LOG2E[b]) begin
+    for (int b = 0, r = 0; b < 25; b++) begin
+      if (LOG2E_PLUS[b]) begin
         exp_rows[r] = row_t'({~frac0[FRAC_W-1], frac0[FRAC_W-2:0]}) << b;
+        r++;
+      end else if (LOG2E_MINUS[b]) begin
+        exp_rows[r] = row_t'({frac0[FRAC_W-1], ~frac0[FRAC_W-2:0]}) << b;
         r++;
       end
     end
@@ -151,7 +166,8 @@ module cpr_lut_lane
   logic [EXP_HIGH_W-1:0]    high_carry1_r;
   logic                     top1_r;
   logic [5:0]               shift_amt1_r;
-  logic signed [FRAC_W-1:0] frac1_r;
+  logic                     frac_zero1_r;
+  logic                     frac_neg1_r;
   logic signed [EXP_W-1:0]  exp1_r;
   logic [4:0]               lead1_r;
   logic                     mask1_r;
@@ -170,7 +186,8 @@ module cpr_lut_lane
     end
     top1_r       <= operand[SHIFT_W-1];
     shift_amt1_r <= shift_amt;
-    frac1_r      <= frac0;
+    frac_zero1_r <= (frac0 == '0);
+    frac_neg1_r  <= frac0[FRAC_W-1];
     exp1_r       <= exp0;
     lead1_r      <= lead;
     mask1_r      <= (value0_r == FI32_MASK);
@@ -179,6 +196,8 @@ module cpr_lut_lane
   // ==========================================================================
   // L2: upper sum, shift operand
   // ==========================================================================
+  // The shift amount is registered as three one-hot digits of base 4, so
+  // that each level of the shifter in L3 is one AND-OR of four.
   // The product is below 2^47 in magnitude, so its bit 47 is the sign.
   logic [EXP_HIGH_W-1:0] high;
 
@@ -187,16 +206,20 @@ module cpr_lut_lane
   end
 
   shift_t                   shift_in2_r;
-  logic [5:0]               shift_amt2_r;
-  logic signed [FRAC_W-1:0] frac2_r;
+  logic [2:0][3:0]          shift_sel2_r;
+  logic                     frac_zero2_r;
+  logic                     frac_neg2_r;
   logic signed [EXP_W-1:0]  exp2_r;
   logic [4:0]               lead2_r;
   logic                     mask2_r;
 
   always_ff @(posedge i_clk) begin
     shift_in2_r  <= {(i_func[1] == FUNC_EXP) ? high[EXP_HIGH_W-1] : top1_r, high, low1_r};
-    shift_amt2_r <= shift_amt1_r;
-    frac2_r      <= frac1_r;
+    for (int d = 0; d < 3; d++) begin
+      shift_sel2_r[d] <= 4'b0001 << shift_amt1_r[2*d+:2];
+    end
+    frac_zero2_r <= frac_zero1_r;
+    frac_neg2_r  <= frac_neg1_r;
     exp2_r       <= exp1_r;
     lead2_r      <= lead1_r;
     mask2_r      <= mask1_r;
@@ -205,8 +228,9 @@ module cpr_lut_lane
   // ==========================================================================
   // L3: reduced input, table entry and residual knots, special results
   // ==========================================================================
-  // t and w are aligned to 14 and 12 bits, so that one product of each
-  // serves every shape. The knots of the group are selected first and the
+  // The output product takes x for SiLU, whose fraction is still in the
+  // shift operand, and the sign for the others. t is aligned to 14 bits so
+  // that one product serves every shape, and w is taken from it in L4. The knots of the group are selected first and the
   // two of the cell from them, which keeps the multiplexers small. Knot
   // c + 1 past the last cell is zero.
   shift_t             shifted;
@@ -215,27 +239,30 @@ module cpr_lut_lane
   logic [15:0]        u;
   xexp_t              exp_pre;
   lut_special_e       special;
-  logic               negate;
   logic               pass;
   logic               frac_zero;
   logic               frac_neg;
+  logic [FRAC_W-1:0]  factor;
   logic [4:0]         entry_idx;
   logic [2:0]         cell_idx;
   knot_t [15:0]       row;
   logic [13:0]        t_align;
-  logic [11:0]        w_align;
   lut_entry_t         entry;
 
   always_comb begin
-    shifted   = shift_in2_r >>> shift_amt2_r;
+    shifted = shift_in2_r;
+    for (int d = 2; d >= 0; d--) begin
+      shifted = select_shift(shift_sel2_r[d], shifted, shifted >>> (1 << (2 * d)),
+                             shifted >>> (2 << (2 * d)), shifted >>> (3 << (2 * d)));
+    end
     whole     = shifted[48:16];
     mant_exp  = 10'(lead2_r) + 10'(exp2_r);
-    frac_zero = (frac2_r == '0);
-    frac_neg  = frac2_r[FRAC_W-1];
-    negate    = 1'b0;
+    frac_zero = frac_zero2_r;
+    frac_neg  = frac_neg2_r;
     pass      = 1'b0;
     special   = SPECIAL_NONE;
 
+    factor = FRAC_W'(1);
     case (i_func[2])
       FUNC_EXP: begin
         u       = shifted[15:0];
@@ -253,7 +280,7 @@ module cpr_lut_lane
       FUNC_RECIP: begin
         u       = shifted[22:7];
         exp_pre = -xexp_t'(mant_exp) - xexp_t'(15);
-        negate  = frac_neg;
+        if (frac_neg) factor = '1;
         if (mask2_r) begin
           special = SPECIAL_MASK;
         end else if (frac_zero) begin
@@ -274,6 +301,7 @@ module cpr_lut_lane
       default: begin
         u       = {~shifted[15], shifted[14:0]};
         exp_pre = xexp_t'(exp2_r) - xexp_t'(16);
+        factor  = shift_in2_r[SHIFT_W-2:24];
         pass    = (shifted >= shift_t'(1 << 15));
         if (mask2_r) begin
           special = SPECIAL_MASK;
@@ -290,28 +318,24 @@ module cpr_lut_lane
         cell_idx  = 3'(u[13:12]);
         for (int k = 0; k < 4; k++) row[k] = i_tables.slot[SLOT_BASE[0]+4*u[15]+k];
         t_align   = u[13:0];
-        w_align   = u[11:0];
       end
       FUNC_RECIP: begin
         entry_idx = 5'(ENTRY_BASE[1]) + 5'(u[15:14]);
         cell_idx  = 3'(u[13:12]);
         for (int k = 0; k < 4; k++) row[k] = i_tables.slot[SLOT_BASE[1]+4*u[15:14]+k];
         t_align   = u[13:0];
-        w_align   = u[11:0];
       end
       FUNC_RSQRT: begin
         entry_idx = 5'(ENTRY_BASE[2]) + 5'(u[15:13]);
         cell_idx  = 3'(u[12]);
         for (int k = 0; k < 2; k++) row[k] = i_tables.slot[SLOT_BASE[2]+2*u[15:13]+k];
         t_align   = {u[12:0], 1'b0};
-        w_align   = u[11:0];
       end
       default: begin
         entry_idx = 5'(ENTRY_BASE[3]) + 5'(u[15:12]);
         cell_idx  = u[11:9];
         for (int k = 0; k < 8; k++) row[k] = i_tables.slot[SLOT_BASE[3]+8*u[15:12]+k];
         t_align   = {u[11:0], 2'b0};
-        w_align   = {u[8:0], 3'b0};
       end
     endcase
     entry = i_tables.entry[entry_idx];
@@ -321,37 +345,35 @@ module cpr_lut_lane
   knot_t                    left3_r;
   knot_t                    right3_r;
   logic [13:0]              t3_r;
-  logic [11:0]              w3_r;
   xexp_t                    exp3_r;
   lut_special_e             special3_r;
-  logic                     negate3_r;
   logic                     pass3_r;
-  logic signed [FRAC_W-1:0] frac3_r;
+  logic signed [FRAC_W-1:0] factor3_r;
+  func_e                    func3_r;
 
+  // The lane keeps its own copy of the function from here on, so that the
+  // selects of L4 and L5 do not wait for a buffer tree across the lanes.
   always_ff @(posedge i_clk) begin
     entry3_r   <= entry;
     left3_r    <= row[cell_idx];
     right3_r   <= row[cell_idx+4'd1];
     t3_r       <= t_align;
-    w3_r       <= w_align;
     exp3_r     <= exp_pre;
     special3_r <= special;
-    negate3_r  <= negate;
     pass3_r    <= pass;
-    frac3_r    <= frac2_r;
+    factor3_r  <= factor;
+    func3_r    <= i_func[2];
   end
 
   // ==========================================================================
   // L4: slope and residual products, output factor
   // ==========================================================================
-  // The output product takes x for SiLU and the sign for the others, and 1
-  // for Largest, which the rounding unit saturates from an exponent far
-  // above the FI32 range. The function is kept in the lane from here on, so
-  // that the selects of the sum do not wait for a buffer tree across lanes.
+  // w is aligned to 12 bits. The factor of Largest is 1, which the rounding
+  // unit saturates from an exponent far above the FI32 range.
+  logic [11:0]              w_align;
   logic signed [8:0]        step;
   logic signed [25:0]       line;
   logic signed [20:0]       curve;
-  logic signed [FRAC_W-1:0] factor;
   logic signed [25:0]       line4_r;
   logic signed [20:0]       curve4_r;
   logic [15:0]              base4_r;
@@ -364,17 +386,14 @@ module cpr_lut_lane
   func_e                    func4_r;
 
   always_comb begin
+    case (func3_r)
+      FUNC_RSQRT: w_align = t3_r[12:1];
+      FUNC_SILU:  w_align = {t3_r[10:2], 3'b0};
+      default:    w_align = t3_r[11:0];
+    endcase
     step  = 9'(right3_r) - 9'(left3_r);
     line  = $signed(entry3_r.slope) * $signed({1'b0, t3_r});
-    curve = step * $signed({1'b0, w3_r});
-
-    if (special3_r == SPECIAL_LARGEST) begin
-      factor = FRAC_W'(1);
-    end else if (i_func[3] == FUNC_SILU) begin
-      factor = frac3_r;
-    end else begin
-      factor = negate3_r ? -FRAC_W'(1) : FRAC_W'(1);
-    end
+    curve = step * $signed({1'b0, w_align});
   end
 
   always_ff @(posedge i_clk) begin
@@ -386,8 +405,8 @@ module cpr_lut_lane
     exp4_r     <= exp3_r;
     special4_r <= special3_r;
     pass4_r    <= pass3_r;
-    factor4_r  <= factor;
-    func4_r    <= i_func[3];
+    factor4_r  <= (special3_r == SPECIAL_LARGEST) ? FRAC_W'(1) : factor3_r;
+    func4_r    <= func3_r;
   end
 
   // ==========================================================================
