@@ -37,6 +37,7 @@ rtl/core/cpr_ppa_stream.sv
 rtl/core/cpr_ppa_wrq.sv
 rtl/lut/cpr_lut.sv
 rtl/lut/cpr_lut_lane.sv
+rtl/lut/cpr_lut_round.sv
 rtl/lut/cpr_lut_table.sv
 rtl/ctrl/cpr_cmd.sv
 rtl/ctrl/cpr_cmd_buf.sv

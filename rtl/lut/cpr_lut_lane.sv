@@ -507,7 +507,7 @@ module cpr_lut_lane
     num = {num_sum6_r + num_high_carry6_r + NUM_HIGH_W'(num_carry6_r), num_low6_r};
   end
 
-  cpr_ppa_fi32_round #(
+  cpr_lut_round #(
     .NUM_W(NUM_W)
   ) u_round (
     .i_clk   (i_clk),
