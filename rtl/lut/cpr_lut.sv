@@ -118,6 +118,45 @@ module cpr_lut
   );
 
   // ==========================================================================
+  // Table view per group
+  // ==========================================================================
+  // The function of a group selects its table once for the eight lanes, in
+  // the cycle that its values read the tables.
+  lut_view_t [LUT_GROUPS-1:0] view;
+
+  always_comb begin
+    for (int g = 0; g < LUT_GROUPS; g++) begin
+      view[g] = '0;
+      for (int j = 0; j < 16; j++) begin
+        case (ctl_r[g][LUT_READ_AT].func)
+          FUNC_EXP: begin
+            view[g].entry[j] = tables.entry[ENTRY_BASE[0]+j/4];
+            for (int k = 1; k < 4; k++) begin
+              view[g].knot[j][k-1] = tables.slot[SLOT_BASE[0]+4*(j/8)+k];
+            end
+          end
+          FUNC_RECIP: begin
+            view[g].entry[j] = tables.entry[ENTRY_BASE[1]+j/4];
+            for (int k = 1; k < 4; k++) begin
+              view[g].knot[j][k-1] = tables.slot[SLOT_BASE[1]+4*(j/4)+k];
+            end
+          end
+          FUNC_RSQRT: begin
+            view[g].entry[j]     = tables.entry[ENTRY_BASE[2]+j/2];
+            view[g].knot[j][0]   = tables.slot[SLOT_BASE[2]+2*(j/2)+1];
+          end
+          default: begin
+            view[g].entry[j] = tables.entry[ENTRY_BASE[3]+j];
+            for (int k = 1; k < 8; k++) begin
+              view[g].knot[j][k-1] = tables.slot[SLOT_BASE[3]+8*j+k];
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  // ==========================================================================
   // Lanes
   // ==========================================================================
   fi32_t [LUT_GROUPS-1:0][LUT_GROUP-1:0] result;
@@ -136,7 +175,7 @@ module cpr_lut
         .i_clk   (i_clk),
         .i_value (source[g][l]),
         .i_func  (stage_func),
-        .i_tables(tables),
+        .i_view  (view[g]),
         .o_result(result[g][l])
       );
     end

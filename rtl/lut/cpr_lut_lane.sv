@@ -12,7 +12,8 @@ module cpr_lut_lane
   input fi32_t i_value,
   // Function of the value held in stage registers 0 to 2
   input func_e [2:0]   i_func,
-  input lut_tables_t   i_tables,
+  // Table entries and knots of the function in stage register 2
+  input lut_view_t     i_view,
 
   output fi32_t o_result
 );
@@ -230,9 +231,10 @@ module cpr_lut_lane
   // ==========================================================================
   // The output product takes x for SiLU, whose fraction is still in the
   // shift operand, and the sign for the others. t is aligned to 14 bits so
-  // that one product serves every shape, and w is taken from it in L4. The knots of the group are selected first and the
-  // two of the cell from them, which keeps the multiplexers small. Knot
-  // c + 1 past the last cell is zero.
+  // that one product serves every shape, and w is taken from it in L4. The
+  // view of the tables holds every shape as 16 segments of eight knots, so
+  // u[15:12] selects the entry and the knots of the group, and the cell
+  // selects two of them. Knot c + 1 past the last cell is zero.
   shift_t             shifted;
   logic signed [32:0] whole;
   logic signed [9:0]  mant_exp;
@@ -243,9 +245,8 @@ module cpr_lut_lane
   logic               frac_zero;
   logic               frac_neg;
   logic [FRAC_W-1:0]  factor;
-  logic [4:0]         entry_idx;
   logic [2:0]         cell_idx;
-  knot_t [15:0]       row;
+  knot_t [8:0]        row;
   logic [13:0]        t_align;
   lut_entry_t         entry;
 
@@ -311,34 +312,22 @@ module cpr_lut_lane
       end
     endcase
 
-    row = '0;
     case (i_func[2])
-      FUNC_EXP: begin
-        entry_idx = 5'(ENTRY_BASE[0]) + 5'(u[15:14]);
-        cell_idx  = 3'(u[13:12]);
-        for (int k = 0; k < 4; k++) row[k] = i_tables.slot[SLOT_BASE[0]+4*u[15]+k];
-        t_align   = u[13:0];
-      end
-      FUNC_RECIP: begin
-        entry_idx = 5'(ENTRY_BASE[1]) + 5'(u[15:14]);
-        cell_idx  = 3'(u[13:12]);
-        for (int k = 0; k < 4; k++) row[k] = i_tables.slot[SLOT_BASE[1]+4*u[15:14]+k];
-        t_align   = u[13:0];
+      FUNC_EXP, FUNC_RECIP: begin
+        cell_idx = 3'(u[13:12]);
+        t_align  = u[13:0];
       end
       FUNC_RSQRT: begin
-        entry_idx = 5'(ENTRY_BASE[2]) + 5'(u[15:13]);
-        cell_idx  = 3'(u[12]);
-        for (int k = 0; k < 2; k++) row[k] = i_tables.slot[SLOT_BASE[2]+2*u[15:13]+k];
-        t_align   = {u[12:0], 1'b0};
+        cell_idx = 3'(u[12]);
+        t_align  = {u[12:0], 1'b0};
       end
       default: begin
-        entry_idx = 5'(ENTRY_BASE[3]) + 5'(u[15:12]);
-        cell_idx  = u[11:9];
-        for (int k = 0; k < 8; k++) row[k] = i_tables.slot[SLOT_BASE[3]+8*u[15:12]+k];
-        t_align   = {u[11:0], 2'b0};
+        cell_idx = u[11:9];
+        t_align  = {u[11:0], 2'b0};
       end
     endcase
-    entry = i_tables.entry[entry_idx];
+    entry = i_view.entry[u[15:12]];
+    row   = {knot_t'(0), i_view.knot[u[15:12]], knot_t'(0)};
   end
 
   lut_entry_t               entry3_r;
