@@ -22,14 +22,19 @@ module cpr_lut_lane
   localparam int unsigned NUM_W   = FRAC_W + 16;
 
   // Split of the two long additions between stages
-  localparam int unsigned EXP_LOW_W = 20;
-  localparam int unsigned NUM_LOW_W = 20;
+  localparam int unsigned EXP_LOW_W = 26;
+  localparam int unsigned NUM_LOW_W = 26;
 
   // Carry-save rows, wide enough for both products
   localparam int unsigned ROW_W    = 48;
   localparam int unsigned SUM_ROWS = 17;
 
+  // Output exponents from the reduction on are below 2^8 in magnitude,
+  // except Largest, which is carried as 2^255
+  localparam int unsigned LEXP_W = 9;
+
   typedef logic signed [SHIFT_W-1:0] shift_t;
+  typedef logic signed [LEXP_W-1:0]  lexp_t;
   typedef logic signed [NUM_W-1:0]   num_t;
   typedef logic [ROW_W-1:0]          row_t;
   typedef row_t [SUM_ROWS-1:0]       rows_t;
@@ -239,7 +244,7 @@ module cpr_lut_lane
   logic signed [32:0] whole;
   logic signed [9:0]  mant_exp;
   logic [15:0]        u;
-  xexp_t              exp_pre;
+  lexp_t              exp_pre;
   lut_special_e       special;
   logic               pass;
   logic               frac_zero;
@@ -267,7 +272,7 @@ module cpr_lut_lane
     case (i_func[2])
       FUNC_EXP: begin
         u       = shifted[15:0];
-        exp_pre = xexp_t'(whole[11:0]) - xexp_t'(15);
+        exp_pre = lexp_t'(whole) - lexp_t'(15);
         if (mask2_r) begin
           special = SPECIAL_ZERO;
         end else if (!frac_zero && exp2_r >= 8'sd8) begin
@@ -280,7 +285,7 @@ module cpr_lut_lane
       end
       FUNC_RECIP: begin
         u       = shifted[22:7];
-        exp_pre = -xexp_t'(mant_exp) - xexp_t'(15);
+        exp_pre = -lexp_t'(mant_exp) - lexp_t'(15);
         if (frac_neg) factor = '1;
         if (mask2_r) begin
           special = SPECIAL_MASK;
@@ -290,7 +295,7 @@ module cpr_lut_lane
       end
       FUNC_RSQRT: begin
         u       = {mant_exp[0], shifted[22:8]};
-        exp_pre = -(xexp_t'(mant_exp) >>> 1) - xexp_t'(15);
+        exp_pre = -lexp_t'(mant_exp >>> 1) - lexp_t'(15);
         if (mask2_r) begin
           special = SPECIAL_MASK;
         end else if (frac_zero) begin
@@ -301,7 +306,7 @@ module cpr_lut_lane
       end
       default: begin
         u       = {~shifted[15], shifted[14:0]};
-        exp_pre = xexp_t'(exp2_r) - xexp_t'(16);
+        exp_pre = lexp_t'(exp2_r) - lexp_t'(16);
         factor  = shift_in2_r[SHIFT_W-2:24];
         pass    = (shifted >= shift_t'(1 << 15));
         if (mask2_r) begin
@@ -334,7 +339,7 @@ module cpr_lut_lane
   knot_t                    left3_r;
   knot_t                    right3_r;
   logic [13:0]              t3_r;
-  xexp_t                    exp3_r;
+  lexp_t                    exp3_r;
   lut_special_e             special3_r;
   logic                     pass3_r;
   logic signed [FRAC_W-1:0] factor3_r;
@@ -358,7 +363,7 @@ module cpr_lut_lane
   // L4: slope and residual products, output factor
   // ==========================================================================
   // w is aligned to 12 bits. The factor of Largest is 1, which the rounding
-  // unit saturates from an exponent far above the FI32 range.
+  // unit saturates from the exponent 255, far above the FI32 range.
   logic [11:0]              w_align;
   logic signed [8:0]        step;
   logic signed [25:0]       line;
@@ -368,7 +373,7 @@ module cpr_lut_lane
   logic [15:0]              base4_r;
   knot_t                    left4_r;
   logic [3:0]               scale4_r;
-  xexp_t                    exp4_r;
+  lexp_t                    exp4_r;
   lut_special_e             special4_r;
   logic                     pass4_r;
   logic signed [FRAC_W-1:0] factor4_r;
@@ -412,7 +417,7 @@ module cpr_lut_lane
   /* verilator lint_on UNUSEDSIGNAL */
   logic signed [21:0] residual;
   logic [15:0]        value;
-  xexp_t              value_exp;
+  lexp_t              value_exp;
 
   always_comb begin
     residual = (22'(left4_r) <<< 12) + 22'(curve4_r);
@@ -425,20 +430,20 @@ module cpr_lut_lane
     sum = (34'($signed({1'b0, base4_r})) <<< 14) + line_term + curve_term + 34'sd8192;
 
     value     = sum[29:14];
-    value_exp = exp4_r - xexp_t'(scale4_r);
+    value_exp = exp4_r - lexp_t'(scale4_r);
     if (special4_r == SPECIAL_ZERO) begin
       value = '0;
     end else if (special4_r == SPECIAL_LARGEST) begin
       value     = 16'd1;
-      value_exp = xexp_t'(1023);
+      value_exp = lexp_t'(255);
     end else if (pass4_r) begin
       value     = 16'd1;
-      value_exp = exp4_r + xexp_t'(16);
+      value_exp = exp4_r + lexp_t'(16);
     end
   end
 
   logic [15:0]              value5_r;
-  xexp_t                    exp5_r;
+  lexp_t                    exp5_r;
   logic                     mask5_r;
   logic signed [FRAC_W-1:0] factor5_r;
 
@@ -473,7 +478,7 @@ module cpr_lut_lane
   logic                  num_carry6_r;
   logic [NUM_HIGH_W-1:0] num_sum6_r;
   logic [NUM_HIGH_W-1:0] num_high_carry6_r;
-  xexp_t                 exp6_r;
+  lexp_t                 exp6_r;
   logic                  mask6_r;
 
   always_ff @(posedge i_clk) begin
@@ -501,7 +506,7 @@ module cpr_lut_lane
   ) u_round (
     .i_clk   (i_clk),
     .i_num   (num),
-    .i_exp   (exp6_r),
+    .i_exp   (xexp_t'(exp6_r)),
     .i_mask  (mask6_r),
     .o_result(o_result)
   );
