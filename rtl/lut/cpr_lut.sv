@@ -121,38 +121,50 @@ module cpr_lut
   // Table view per group
   // ==========================================================================
   // The function of a group selects its table once for the eight lanes, in
-  // the cycle that its values read the tables.
+  // the cycle that its values read the tables. Places past the entries and
+  // groups of a shape are never read for it, so they keep the SiLU table,
+  // but the knots past the last cell of a row must read as zero.
   lut_view_t [LUT_GROUPS-1:0] view;
 
   always_comb begin
     for (int g = 0; g < LUT_GROUPS; g++) begin
-      view[g] = '0;
       for (int j = 0; j < 16; j++) begin
-        case (ctl_r[g][LUT_READ_AT].func)
-          FUNC_EXP: begin
-            view[g].entry[j] = tables.entry[ENTRY_BASE[0]+j/4];
-            for (int k = 1; k < 4; k++) begin
-              view[g].knot[j][k-1] = tables.slot[SLOT_BASE[0]+4*(j/8)+k];
-            end
-          end
-          FUNC_RECIP: begin
-            view[g].entry[j] = tables.entry[ENTRY_BASE[1]+j/4];
-            for (int k = 1; k < 4; k++) begin
-              view[g].knot[j][k-1] = tables.slot[SLOT_BASE[1]+4*(j/4)+k];
-            end
-          end
-          FUNC_RSQRT: begin
-            view[g].entry[j]     = tables.entry[ENTRY_BASE[2]+j/2];
-            view[g].knot[j][0]   = tables.slot[SLOT_BASE[2]+2*(j/2)+1];
-          end
-          default: begin
-            view[g].entry[j] = tables.entry[ENTRY_BASE[3]+j];
-            for (int k = 1; k < 8; k++) begin
-              view[g].knot[j][k-1] = tables.slot[SLOT_BASE[3]+8*j+k];
-            end
-          end
-        endcase
+        view[g].entry[j] = tables.entry[ENTRY_BASE[3]+j];
+        for (int k = 1; k < 8; k++) begin
+          view[g].knot[j][k-1] = tables.slot[SLOT_BASE[3]+8*j+k];
+        end
       end
+
+      case (ctl_r[g][LUT_READ_AT].func)
+        FUNC_EXP: begin
+          for (int j = 0; j < 4; j++) begin
+            view[g].entry[j] = tables.entry[ENTRY_BASE[0]+j];
+          end
+          for (int j = 0; j < 2; j++) begin
+            view[g].knot[j] = '0;
+            for (int k = 1; k < 4; k++) begin
+              view[g].knot[j][k-1] = tables.slot[SLOT_BASE[0]+4*j+k];
+            end
+          end
+        end
+        FUNC_RECIP: begin
+          for (int j = 0; j < 4; j++) begin
+            view[g].entry[j] = tables.entry[ENTRY_BASE[1]+j];
+            view[g].knot[j]  = '0;
+            for (int k = 1; k < 4; k++) begin
+              view[g].knot[j][k-1] = tables.slot[SLOT_BASE[1]+4*j+k];
+            end
+          end
+        end
+        FUNC_RSQRT: begin
+          for (int j = 0; j < 8; j++) begin
+            view[g].entry[j] = tables.entry[ENTRY_BASE[2]+j];
+            view[g].knot[j]  = '0;
+            view[g].knot[j][0] = tables.slot[SLOT_BASE[2]+2*j+1];
+          end
+        end
+        default: ;
+      endcase
     end
   end
 

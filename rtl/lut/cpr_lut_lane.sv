@@ -23,7 +23,7 @@ module cpr_lut_lane
 
   // Split of the two long additions between stages
   localparam int unsigned EXP_LOW_W = 26;
-  localparam int unsigned NUM_LOW_W = 26;
+  localparam int unsigned NUM_LOW_W = 24;
 
   // Carry-save rows, wide enough for both products
   localparam int unsigned ROW_W    = 48;
@@ -237,9 +237,9 @@ module cpr_lut_lane
   // The output product takes x for SiLU, whose fraction is still in the
   // shift operand, and the sign for the others. t is aligned to 14 bits so
   // that one product serves every shape, and w is taken from it in L4. The
-  // view of the tables holds every shape as 16 segments of eight knots, so
-  // u[15:12] selects the entry and the knots of the group, and the cell
-  // selects two of them. Knot c + 1 past the last cell is zero.
+  // view of the tables holds the entries and the residual groups of the
+  // function from place 0, the knots of a group in a row of eight. The cell
+  // selects two of them, and knot c + 1 past the last cell is zero.
   shift_t             shifted;
   logic signed [32:0] whole;
   logic signed [9:0]  mant_exp;
@@ -250,6 +250,8 @@ module cpr_lut_lane
   logic               frac_zero;
   logic               frac_neg;
   logic [FRAC_W-1:0]  factor;
+  logic [3:0]         entry_idx;
+  logic [3:0]         group_idx;
   logic [2:0]         cell_idx;
   knot_t [8:0]        row;
   logic [13:0]        t_align;
@@ -318,21 +320,33 @@ module cpr_lut_lane
     endcase
 
     case (i_func[2])
-      FUNC_EXP, FUNC_RECIP: begin
-        cell_idx = 3'(u[13:12]);
-        t_align  = u[13:0];
+      FUNC_EXP: begin
+        entry_idx = 4'(u[15:14]);
+        group_idx = 4'(u[15]);
+        cell_idx  = 3'(u[13:12]);
+        t_align   = u[13:0];
+      end
+      FUNC_RECIP: begin
+        entry_idx = 4'(u[15:14]);
+        group_idx = 4'(u[15:14]);
+        cell_idx  = 3'(u[13:12]);
+        t_align   = u[13:0];
       end
       FUNC_RSQRT: begin
-        cell_idx = 3'(u[12]);
-        t_align  = {u[12:0], 1'b0};
+        entry_idx = 4'(u[15:13]);
+        group_idx = 4'(u[15:13]);
+        cell_idx  = 3'(u[12]);
+        t_align   = {u[12:0], 1'b0};
       end
       default: begin
-        cell_idx = u[11:9];
-        t_align  = {u[11:0], 2'b0};
+        entry_idx = u[15:12];
+        group_idx = u[15:12];
+        cell_idx  = u[11:9];
+        t_align   = {u[11:0], 2'b0};
       end
     endcase
-    entry = i_view.entry[u[15:12]];
-    row   = {knot_t'(0), i_view.knot[u[15:12]], knot_t'(0)};
+    entry = i_view.entry[entry_idx];
+    row   = {knot_t'(0), i_view.knot[group_idx], knot_t'(0)};
   end
 
   lut_entry_t               entry3_r;

@@ -73,9 +73,8 @@ package cpr_lut_pkg;
     knot_t      [NUM_SLOTS-1:0]   slot;
   } lut_tables_t;
 
-  // Tables of one function as 16 segments, each with the entry and the
-  // knots 1 to 7 of its residual group. Shapes with fewer segments repeat
-  // each entry and group, and knots past the last cell are zero.
+  // Tables of one function: up to 16 entries, and up to 16 residual groups
+  // with their knots 1 to 7. Knots past the last cell of a shape are zero.
   typedef struct packed {
     lut_entry_t [15:0]      entry;
     knot_t      [15:0][6:0] knot;
