@@ -84,12 +84,6 @@ module cpr_lut_lane
     return rows[1:0];
   endfunction
 
-  function automatic shift_t select_shift(logic [3:0] sel, shift_t by0, shift_t by1,
-                                         shift_t by2, shift_t by3);
-    return ({SHIFT_W{sel[0]}} & by0) | ({SHIFT_W{sel[1]}} & by1) |
-           ({SHIFT_W{sel[2]}} & by2) | ({SHIFT_W{sel[3]}} & by3);
-  endfunction
-
   // ==========================================================================
   // L0: input
   // ==========================================================================
@@ -202,8 +196,6 @@ module cpr_lut_lane
   // ==========================================================================
   // L2: upper sum, shift operand
   // ==========================================================================
-  // The shift amount is registered as three one-hot digits of base 4, so
-  // that each level of the shifter in L3 is one AND-OR of four.
   // The product is below 2^47 in magnitude, so its bit 47 is the sign.
   logic [EXP_HIGH_W-1:0] high;
 
@@ -212,7 +204,7 @@ module cpr_lut_lane
   end
 
   shift_t                   shift_in2_r;
-  logic [2:0][3:0]          shift_sel2_r;
+  logic [5:0]               shift_amt2_r;
   logic                     frac_zero2_r;
   logic                     frac_neg2_r;
   logic signed [EXP_W-1:0]  exp2_r;
@@ -221,9 +213,7 @@ module cpr_lut_lane
 
   always_ff @(posedge i_clk) begin
     shift_in2_r  <= {(i_func[1] == FUNC_EXP) ? high[EXP_HIGH_W-1] : top1_r, high, low1_r};
-    for (int d = 0; d < 3; d++) begin
-      shift_sel2_r[d] <= 4'b0001 << shift_amt1_r[2*d+:2];
-    end
+    shift_amt2_r <= shift_amt1_r;
     frac_zero2_r <= frac_zero1_r;
     frac_neg2_r  <= frac_neg1_r;
     exp2_r       <= exp1_r;
@@ -258,11 +248,7 @@ module cpr_lut_lane
   lut_entry_t         entry;
 
   always_comb begin
-    shifted = shift_in2_r;
-    for (int d = 2; d >= 0; d--) begin
-      shifted = select_shift(shift_sel2_r[d], shifted, shifted >>> (1 << (2 * d)),
-                             shifted >>> (2 << (2 * d)), shifted >>> (3 << (2 * d)));
-    end
+    shifted = shift_in2_r >>> shift_amt2_r;
     whole     = shifted[48:16];
     mant_exp  = 10'(lead2_r) + 10'(exp2_r);
     frac_zero = frac_zero2_r;
