@@ -99,12 +99,12 @@ The targets of the specification below are missed or have not been measured.
        cells that the specification counts, and 36.26 % for cpr_mpa_array
        and cpr_acc alone (make synth, doc/synthesis.rst). The PPA is 33.52 %
        of the cell area. The second figure cannot be measured until cpr_lut
-       and cpr_red are in the design. A one-off synthesis of cpr_lut alone,
-       with the synthesis script's settings and the NPU's constraints, gave
-       14,069 um2 of standard cells; no make target runs it. Added to the
-       189,664 um2 of make synth it would be 6.9 % of the total for the
-       table engine alone, above the 6 % limit for it and cpr_red (see
-       Table engine area below).
+       and cpr_red are in the design. A synthesis of cpr_lut alone, with
+       the settings of make synth and the NPU's constraints, gives
+       13,340.6 um2 of standard cells (doc/synthesis.rst, section 3.4). No
+       make target runs it. Added to the 190,150.6 um2 of make synth it
+       would be 6.6 % of the total for the table engine alone, above the
+       6 % limit for it and cpr_red (see Table engine area below).
    * - 90 % line and branch coverage
      - Measured on the unit testbenches by make coverage (doc/coverage.rst).
        Not part of CI yet. The test plan's cover points are not written.
@@ -159,16 +159,19 @@ probes of the testbenches, and are open.
        words of register-file macros. The PPA is 31,865 um2 of standard
        cells per core by make synth, which brings the MAC arrays and
        accumulators below the 55 % target (section 3 above).
-   * - Table engine area and timing
-     - Each of the 16 lanes of cpr_lut has the exp constant product, a
-       49-bit shifter, the entry and knot multiplexers, the 12 x 14 and
-       9 x 12 products, the 24 x 17 SiLU product and an FI32 rounding unit,
-       with 11 stages of flops. In the one-off synthesis of the unit alone a
-       lane takes 803 um2 (146 um2 of it the rounding unit, and about
-       210 um2 flops), the table flops 849 um2 and the lane grant and
-       result routing 378 um2. The path report misses by 148 ps from the input
-       register to the shift operand (the exp product of x and log2 e and its
-       multiplexer). The layout estimate meets the clock by 5 ps.
+   * - Table engine area
+     - Each of the 16 lanes of cpr_lut has the exp product of x and log2 e,
+       a 49-bit shifter, the entry and knot multiplexers, the 12 x 14 and
+       9 x 12 products, the 24 x 16 output product and an FI32 rounding
+       unit, with ten stages of flops. In the synthesis of the unit alone
+       (doc/synthesis.rst, section 3.4) a lane takes 747 um2 with its
+       rounding unit, of which the output product takes about 148 um2, the
+       table selection 89 um2, the slope and residual products 74 um2 and
+       the exp product 70 um2. The table flops take 850 um2, and the lane
+       grant, the two group views of the tables and the result routing
+       535 um2. The unit is 13,340.6 um2, against about 9,000 um2 that would
+       leave room for cpr_red within the 6 % limit. The path report of the
+       same run meets the clock with 82.1 ps to spare.
    * - Table loads and lookups
      - The engine requires that no table word arrives while a lookup that
        has been taken has not yet read the tables (two cycles), and that no

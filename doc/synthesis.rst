@@ -143,7 +143,8 @@ part of ``u_core``.
 
 The design has 1,289,709 cells, of which 268,504 are flip-flops, and 192
 macros. The specification's units ``cpr_lut``, ``cpr_red`` and ``cpr_tmu``
-are not yet in the RTL, so their area is missing from the table. The
+are not yet in the design, so their area is missing from the table
+(section 3.4 gives ``cpr_lut`` alone). The
 remaining 2,386 um2 of ``cpr_mpa`` are its own queues and glue. The
 post-processing array is 31,865 um2 of standard cells per core. The timing
 changes of section 4.3 added 358 um2 to it (63,370.9 um2 for both cores in
@@ -189,6 +190,101 @@ endpoints, in the stall counters of ``u_csr`` (-34.3 ps, one endpoint) and
 from the read pointer of the MPA fetch engine to the row memory of its
 stream buffers (``read_ptr_r`` to ``row_mem_r``, -33.6 ps, 26 endpoints).
 No endpoint of ``u_cmd`` fails there. Its worst has +75.8 ps.
+
+3.4 Table Engine
+----------------
+
+``cpr_lut`` is not yet instantiated in ``cpr_npu``, so ``make synth`` does
+not see it. Its figures come from a synthesis of ``cpr_lut`` alone from the
+sources of ``dv/unit/lut/lut.f`` without the testbench, with the settings of
+``make synth`` and the constraints ``syn/cpr_npu.sdc``, which give its ports
+the NPU's input and output delays. The run used the synthesis script up to
+its reports, because the script's unit table needs the units of
+``cpr_npu``. No make target runs it. The area per module is given below.
+
+.. table:: Area of the table engine (synthesis of cpr_lut alone)
+
+   ==================================  ======  ================  ===========
+   Module                              Places  Each (um2)        Cells (um2)
+   ==================================  ======  ================  ===========
+   cpr_lut_lane, without rounding      16                 636.3     10,181.0
+   cpr_lut_round                       16                 111.0      1,775.5
+   cpr_lut_table                       1                  849.5        849.5
+   cpr_lut (grant, view, routing)      1                  534.6        534.6
+   Total                                                            13,340.6
+   ==================================  ======  ================  ===========
+
+The unit has 97,074 cells, of which 12,881 are flip-flops: 529 in each lane,
+142 in each rounding unit and 2,067 in the tables. The path report meets the
+clock with 82.1 ps to spare, on the sum of base, line and residual in the
+lanes, and the layout estimate with 25 ps. A synthesis of copies of the lane
+without one part each gives the cost of the largest parts per lane: the
+SiLU output product about 148 um2, the table selection 89 um2 (and 216 um2
+for both group views), the slope and residual products 74 um2 and the exp
+product 70 um2.
+
+The steps that brought the unit to these figures are listed below, each
+measured by the same synthesis on the tree after it.
+
+.. list-table:: Table engine steps (synthesis of cpr_lut alone)
+   :header-rows: 1
+   :widths: 50 15 15 20
+
+   * - Step
+     - Cells (um2)
+     - Worst slack
+     - Latency
+   * - Before the changes: 11 stages, FI32 rounding unit of the PPA
+     - 13,969.0
+     - -165.9 ps
+     - 11 cycles
+   * - The exp product and the SiLU output product in carry-save rows, each
+       final sum split over two stages, and the reduction shift moved into
+       the table stage
+     - 15,026.8
+     - +152.4 ps
+     - 11 cycles
+   * - x no longer carried past the input stage, w taken from t, log2 e in
+       signed digits (ten rows instead of thirteen)
+     - 14,775.2
+     - +94.2 ps
+     - 11 cycles
+   * - Rounding unit of three stages (``cpr_lut_round``)
+     - 14,393.5
+     - +108.3 ps
+     - 10 cycles
+   * - Table view per group of eight lanes
+     - 13,976.4
+     - +123.6 ps
+     - 10 cycles
+   * - Output exponent in 9 bits, lower sums of 26 and 24 bits
+     - 13,719.0
+     - +91.9 ps
+     - 10 cycles
+   * - Each function's table from place 0 of the view
+     - 13,547.5
+     - +118.1 ps
+     - 10 cycles
+   * - Binary amount for the reduction shifter
+     - 13,340.6
+     - +82.1 ps
+     - 10 cycles
+
+Before the changes the path report missed by 165.9 ps at 64 endpoints from
+the function of the stage control to the SiLU output product, by 97.2 ps at
+96 endpoints from the input register through the exp product to the shift
+operand, and by 45.8 ps at 28 endpoints on the sum. An earlier tree, before
+the knots of a group were selected ahead of the cell, had given 14,069 um2
+and a miss of 148 ps. The synthesis builds each sum as a ripple-carry adder
+where its timing estimate allows, so a product and its full final sum do not
+fit one stage in the path report. The split products keep the final sums
+within one stage each.
+
+The table engine alone is 6.6 % of the standard-cell area of section 3.1
+with it added, above the specification's limit of 6 % for it and
+``cpr_red`` together. A unit of about 9,000 um2 would leave room for
+``cpr_red``. The parts named above make up most of a lane, and each serves
+all 16 values of a cycle.
 
 4 Timing
 ========
