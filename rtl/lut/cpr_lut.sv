@@ -196,18 +196,40 @@ module cpr_lut
   // ==========================================================================
   // Results
   // ==========================================================================
+  // Half h of a port is served by group h, except when both ports request:
+  // group p then serves port p in either half. Only the two crossed halves
+  // need a select.
+  group_ctl_t [LUT_GROUPS-1:0] done;
+
   always_comb begin
     o_rsp_valid = '0;
-    for (int p = 0; p < LUT_PORTS; p++) begin
-      for (int h = 0; h < LUT_GROUPS; h++) begin
-        o_rsp_value[p][h*LUT_GROUP+:LUT_GROUP] = result[h];
+    for (int g = 0; g < LUT_GROUPS; g++) begin
+      done[g] = ctl_r[g][LUT_LAT-1];
+      if (done[g].valid) begin
+        o_rsp_valid[done[g].port][done[g].half] = 1'b1;
       end
     end
-    for (int g = 0; g < LUT_GROUPS; g++) begin
-      if (ctl_r[g][LUT_LAT-1].valid) begin
-        o_rsp_valid[ctl_r[g][LUT_LAT-1].port][ctl_r[g][LUT_LAT-1].half] = 1'b1;
-        o_rsp_value[ctl_r[g][LUT_LAT-1].port][ctl_r[g][LUT_LAT-1].half*LUT_GROUP+:LUT_GROUP] =
-          result[g];
+  end
+
+  if (LUT_PORTS == 2 && LUT_GROUPS == 2) begin : g_cross
+    logic [1:0] crossed;
+
+    always_comb begin
+      for (int g = 0; g < 2; g++) begin
+        crossed[g] = done[g].valid && (LUT_HALF_W'(done[g].port) != done[g].half);
+      end
+      for (int p = 0; p < 2; p++) begin
+        for (int h = 0; h < 2; h++) begin
+          o_rsp_value[p][h*LUT_GROUP+:LUT_GROUP] = (p != h && crossed[p]) ? result[p] : result[h];
+        end
+      end
+    end
+  end else begin : g_direct
+    always_comb begin
+      for (int p = 0; p < LUT_PORTS; p++) begin
+        for (int h = 0; h < LUT_GROUPS; h++) begin
+          o_rsp_value[p][h*LUT_GROUP+:LUT_GROUP] = result[h];
+        end
       end
     end
   end
