@@ -207,21 +207,21 @@ its reports, because the script's unit table needs the units of
    ==================================  ======  ================  ===========
    Module                              Places  Each (um2)        Cells (um2)
    ==================================  ======  ================  ===========
-   cpr_lut_lane, without rounding      16                 636.3     10,181.0
-   cpr_lut_round                       16                 111.0      1,775.5
-   cpr_lut_table                       1                  849.5        849.5
-   cpr_lut (grant, view, routing)      1                  534.6        534.6
-   Total                                                            13,340.6
+   cpr_lut_lane, without rounding      16                 637.0     10,192.7
+   cpr_lut_round                       16                 111.2      1,779.0
+   cpr_lut_table                       1                  850.0        850.0
+   cpr_lut (grant, view, routing)      1                  473.0        473.0
+   Total                                                            13,294.7
    ==================================  ======  ================  ===========
 
-The unit has 97,074 cells, of which 12,881 are flip-flops: 529 in each lane,
+The unit has 96,787 cells, of which 12,881 are flip-flops: 529 in each lane,
 142 in each rounding unit and 2,067 in the tables. The path report meets the
-clock with 82.1 ps to spare, on the sum of base, line and residual in the
-lanes, and the layout estimate with 25 ps. A synthesis of copies of the lane
-without one part each gives the cost of the largest parts per lane: the
-SiLU output product about 148 um2, the table selection 89 um2 (and 216 um2
-for both group views), the slope and residual products 74 um2 and the exp
-product 70 um2.
+clock with 103.6 ps to spare, on the sum of base, line and residual in the
+lanes, and the layout estimate with 121 ps. A synthesis of copies of the
+lane without one part each gives the cost of the largest parts per lane:
+the SiLU output product about 150 um2, the table selection 89 um2 (and
+216 um2 for both group views), the slope and residual products 75 um2 and
+the exp product 72 um2.
 
 The steps that brought the unit to these figures are listed below, each
 measured by the same synthesis on the tree after it.
@@ -269,6 +269,10 @@ measured by the same synthesis on the tree after it.
      - 13,340.6
      - +82.1 ps
      - 10 cycles
+   * - Result select only for the two crossed halves
+     - 13,294.7
+     - +103.6 ps
+     - 10 cycles
 
 Before the changes the path report missed by 165.9 ps at 64 endpoints from
 the function of the stage control to the SiLU output product, by 97.2 ps at
@@ -280,7 +284,7 @@ where its timing estimate allows, so a product and its full final sum do not
 fit one stage in the path report. The split products keep the final sums
 within one stage each.
 
-The table engine alone is 6.6 % of the standard-cell area of section 3.1
+The table engine alone is 6.5 % of the standard-cell area of section 3.1
 with it added, above the specification's limit of 6 % for it and
 ``cpr_red`` together. A unit of about 9,000 um2 would leave room for
 ``cpr_red``. The parts named above make up most of a lane, and each serves
