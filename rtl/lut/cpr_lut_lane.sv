@@ -40,8 +40,9 @@ module cpr_lut_lane
   typedef row_t [SUM_ROWS-1:0]       rows_t;
   typedef row_t [1:0]                pair_t;
 
-  // log2(e) in signed digits, 2^24 - 2^22 - 2^19 + 2^15 + 2^13 + 2^11 + 2^9
-  // + 2^6 - 2^2 - 1, which takes ten rows instead of thirteen
+  // L = 12,102,203 (2^23 log2 e) in signed digits, 2^24 - 2^22 - 2^19 +
+  // 2^15 + 2^13 + 2^11 + 2^9 + 2^6 - 2^2 - 1, which takes ten rows instead
+  // of thirteen
   localparam logic [24:0] LOG2E_PLUS  = 25'h100aa40;
   localparam logic [24:0] LOG2E_MINUS = 25'h0480005;
 
@@ -248,7 +249,7 @@ module cpr_lut_lane
   lut_entry_t         entry;
 
   always_comb begin
-    shifted = shift_in2_r >>> shift_amt2_r;
+    shifted   = shift_in2_r >>> shift_amt2_r;
     whole     = shifted[48:16];
     mant_exp  = 10'(lead2_r) + 10'(exp2_r);
     frac_zero = frac_zero2_r;
@@ -274,7 +275,7 @@ module cpr_lut_lane
       FUNC_RECIP: begin
         u       = shifted[22:7];
         exp_pre = -lexp_t'(mant_exp) - lexp_t'(15);
-        if (frac_neg) factor = '1;
+        if (frac_neg) factor = FRAC_W'(-1);
         if (mask2_r) begin
           special = SPECIAL_MASK;
         end else if (frac_zero) begin
