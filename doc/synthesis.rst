@@ -200,7 +200,8 @@ sources of ``dv/unit/lut/lut.f`` without the testbench, with the settings of
 ``make synth`` and the constraints ``syn/cpr_npu.sdc``, which give its ports
 the NPU's input and output delays. The run used the synthesis script up to
 its reports, because the script's unit table needs the units of
-``cpr_npu``. No make target runs it. The area per module is given below.
+``cpr_npu``, and two threads instead of eight. No make target runs it.
+The area per module is given below.
 
 .. table:: Area of the table engine (synthesis of cpr_lut alone)
 
