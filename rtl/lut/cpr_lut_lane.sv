@@ -378,7 +378,8 @@ module cpr_lut_lane
   lut_special_e             special4_r;
   logic                     pass4_r;
   logic signed [FRAC_W-1:0] factor4_r;
-  func_e                    func4_r;
+  logic [1:0]               line_sel4_r;
+  logic [1:0]               curve_sel4_r;
 
   always_comb begin
     case (func3_r)
@@ -401,7 +402,10 @@ module cpr_lut_lane
     special4_r <= special3_r;
     pass4_r    <= pass3_r;
     factor4_r  <= (special3_r == SPECIAL_LARGEST) ? FRAC_W'(1) : factor3_r;
-    func4_r    <= func3_r;
+    // Shifts of line and residual as one-hot selects: by 2 or 3, else 5,
+    // and by 3 or 4, else 8 (SiLU)
+    line_sel4_r  <= {func3_r inside {FUNC_EXP, FUNC_RECIP}, func3_r == FUNC_RSQRT};
+    curve_sel4_r <= {func3_r == FUNC_RECIP, func3_r inside {FUNC_EXP, FUNC_RSQRT}};
   end
 
   // ==========================================================================
@@ -422,11 +426,15 @@ module cpr_lut_lane
 
   always_comb begin
     residual = (22'(left4_r) <<< 12) + 22'(curve4_r);
-    case (func4_r)
-      FUNC_EXP:   begin line_term = 34'(line4_r) <<< 3; curve_term = 34'(residual) <<< 3; end
-      FUNC_RECIP: begin line_term = 34'(line4_r) <<< 3; curve_term = 34'(residual) <<< 4; end
-      FUNC_RSQRT: begin line_term = 34'(line4_r) <<< 2; curve_term = 34'(residual) <<< 3; end
-      default:    begin line_term = 34'(line4_r) <<< 5; curve_term = 34'(residual) <<< 8; end
+    unique case (1'b1)
+      line_sel4_r[0]: line_term = 34'(line4_r) <<< 2;
+      line_sel4_r[1]: line_term = 34'(line4_r) <<< 3;
+      default:        line_term = 34'(line4_r) <<< 5;
+    endcase
+    unique case (1'b1)
+      curve_sel4_r[0]: curve_term = 34'(residual) <<< 3;
+      curve_sel4_r[1]: curve_term = 34'(residual) <<< 4;
+      default:         curve_term = 34'(residual) <<< 8;
     endcase
     sum = (34'($signed({1'b0, base4_r})) <<< 14) + line_term + curve_term + 34'sd8192;
 
