@@ -21,8 +21,8 @@ package cpr_lut_pkg;
   localparam int unsigned LUT_PORT_W = (LUT_PORTS > 1) ? $clog2(LUT_PORTS) : 1;
 
   // Lane stages: input, two of the exp product, table read, products, sum,
-  // output product, and the three of the FI32 rounding unit
-  localparam int unsigned LUT_ROUND_LAT = 3;
+  // output product, and the two of the FI32 rounding unit
+  localparam int unsigned LUT_ROUND_LAT = 2;
   localparam int unsigned LUT_LAT       = 7 + LUT_ROUND_LAT;
   // Stage register whose value reads the tables in the following cycle
   localparam int unsigned LUT_READ_AT   = 2;

@@ -1,5 +1,5 @@
 // ============================================================================
-// cpr_lut_round.sv  Table engine result to FI32 in three stages
+// cpr_lut_round.sv  Table engine result to FI32 in two stages
 // ============================================================================
 module cpr_lut_round
   import cpr_pkg::*;
@@ -42,15 +42,16 @@ module cpr_lut_round
   localparam xexp_t EXP_CEIL    = xexp_t'(FI32_EXP_MAX);
 
   // ==========================================================================
-  // R1: leading sign bits, trailing zeros, shift to the floor exponent
+  // R1: leading sign bits, trailing zeros, shift amount
   // ==========================================================================
   // k is the larger of K_TOP - lead (the value's own window) and
   // -128 - exp (the floor window), and at most K_MAX. The floor term is
-  // taken here as a shift amount, limited to the range that can win.
+  // taken as a shift amount, limited to the range that can win.
   lead_t   lead;
   lead_t   trail;
   xexp_t   floor_k;
   amount_t floor_amount;
+  amount_t amount;
 
   always_comb begin
     lead    = lead_signs(LEAD_MAX_W'(i_num), NUM_W);
@@ -63,71 +64,48 @@ module cpr_lut_round
     end else begin
       floor_amount = amount_t'(floor_k - xexp_t'(K_MIN));
     end
+    amount = amount_t'(K_TOP - K_MIN) - amount_t'(lead);
+    if (floor_amount > amount) amount = floor_amount;
   end
 
   num_t    num1_r;
-  lead_t   lead1_r;
+  amount_t amount1_r;
   amount_t trail1_r;
-  amount_t floor_amount1_r;
+  lead_t   lead1_r;
   xexp_t   top1_r;
   logic    zero1_r;
   logic    mask1_r;
 
   always_ff @(posedge i_clk) begin
-    num1_r          <= i_num;
-    lead1_r         <= lead;
-    trail1_r        <= amount_t'(trail) + amount_t'(FRAC_W);
-    floor_amount1_r <= floor_amount;
-    top1_r          <= i_exp + xexp_t'(K_TOP);
-    zero1_r         <= (i_num == '0);
-    mask1_r         <= i_mask;
+    num1_r    <= i_num;
+    amount1_r <= amount;
+    trail1_r  <= amount_t'(trail) + amount_t'(FRAC_W);
+    lead1_r   <= lead;
+    top1_r    <= i_exp + xexp_t'(K_TOP);
+    zero1_r   <= (i_num == '0);
+    mask1_r   <= i_mask;
   end
 
   // ==========================================================================
-  // R2: result exponent, shift to the window with guard and sticky
+  // R2: shift to the window, round, renormalize and saturate
   // ==========================================================================
   // Bit 0 of the shifted vector is the guard. The sticky bit is set when a
   // one lies below it, that is when the trailing zeros are fewer than
-  // k - 1, compared here with both sides moved by FRAC_W.
-  amount_t                 amount;
-  xexp_t                   top_exp;
+  // k - 1, compared here with both sides moved by FRAC_W. A carry out of
+  // the fraction moves one exponent up. A negative value that rounds up to
+  // -2^22 is written as -2^23 one exponent lower. The special cases are
+  // decoded from the truncated fraction and the round bit in parallel with
+  // the increment.
   logic signed [WIN_W-1:0] wide;
   // Bits above the window are redundant sign bits
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [WIN_W-1:0] shifted;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  always_comb begin
-    amount = amount_t'(K_TOP - K_MIN) - amount_t'(lead1_r);
-    if (floor_amount1_r > amount) amount = floor_amount1_r;
-    top_exp = top1_r - xexp_t'(lead1_r);
-    wide    = {num1_r, {FRAC_W{1'b0}}};
-    shifted = wide >>> amount;
-  end
-
-  frac_t trunc2_r;
-  logic  guard2_r;
-  logic  sticky2_r;
-  xexp_t exp2_r;
-  logic  zero2_r;
-  logic  mask2_r;
-
-  always_ff @(posedge i_clk) begin
-    trunc2_r  <= shifted[FRAC_W:1];
-    guard2_r  <= shifted[0];
-    sticky2_r <= (trail1_r < amount);
-    exp2_r    <= (top_exp < EXP_FLOOR) ? EXP_FLOOR : top_exp;
-    zero2_r   <= zero1_r;
-    mask2_r   <= mask1_r;
-  end
-
-  // ==========================================================================
-  // R3: round, renormalize and saturate
-  // ==========================================================================
-  // A carry out of the fraction moves one exponent up. A negative value
-  // that rounds up to -2^22 is written as -2^23 one exponent lower. The
-  // special cases are decoded from the truncated fraction and the round bit
-  // in parallel with the increment.
+  frac_t trunc;
+  logic  guard;
+  logic  sticky;
+  xexp_t top_exp;
+  xexp_t res_exp;
   logic  round_up;
   frac_t rounded;
   logic  carry_out;
@@ -138,34 +116,42 @@ module cpr_lut_round
   fi32_t result;
 
   always_comb begin
-    round_up  = guard2_r && (sticky2_r || trunc2_r[0]);
-    rounded   = trunc2_r + frac_t'(round_up);
-    carry_out = round_up && (trunc2_r == ~FRAC_MIN);
-    half_neg  = (exp2_r > EXP_FLOOR) &&
-                (round_up ? (trunc2_r == FRAC_HALF_N - frac_t'(1)) : (trunc2_r == FRAC_HALF_N));
-    frac_zero = round_up ? (trunc2_r == '1) : (trunc2_r == '0);
-    frac_min  = !round_up && (trunc2_r == FRAC_MIN);
+    wide    = {num1_r, {FRAC_W{1'b0}}};
+    shifted = wide >>> amount1_r;
+    trunc   = shifted[FRAC_W:1];
+    guard   = shifted[0];
+    sticky  = (trail1_r < amount1_r);
+    top_exp = top1_r - xexp_t'(lead1_r);
+    res_exp = (top_exp < EXP_FLOOR) ? EXP_FLOOR : top_exp;
+
+    round_up  = guard && (sticky || trunc[0]);
+    rounded   = trunc + frac_t'(round_up);
+    carry_out = round_up && (trunc == ~FRAC_MIN);
+    half_neg  = (res_exp > EXP_FLOOR) &&
+                (round_up ? (trunc == FRAC_HALF_N - frac_t'(1)) : (trunc == FRAC_HALF_N));
+    frac_zero = round_up ? (trunc == '1) : (trunc == '0);
+    frac_min  = !round_up && (trunc == FRAC_MIN);
 
     if (carry_out) begin
-      saturate = (exp2_r >= EXP_CEIL);
+      saturate = (res_exp >= EXP_CEIL);
     end else if (half_neg) begin
-      saturate = (exp2_r > EXP_CEIL);
+      saturate = (res_exp > EXP_CEIL);
     end else begin
-      saturate = (exp2_r > EXP_CEIL) || (exp2_r == EXP_CEIL && frac_min);
+      saturate = (res_exp > EXP_CEIL) || (res_exp == EXP_CEIL && frac_min);
     end
 
-    if (mask2_r) begin
+    if (mask1_r) begin
       result = FI32_MASK;
-    end else if (zero2_r || frac_zero) begin
+    end else if (zero1_r || frac_zero) begin
       result = FI32_ZERO;
     end else if (saturate) begin
-      result = (trunc2_r[FRAC_W-1] && !carry_out) ? FI32_MAX_NEG : FI32_MAX_POS;
+      result = (trunc[FRAC_W-1] && !carry_out) ? FI32_MAX_NEG : FI32_MAX_POS;
     end else if (carry_out) begin
-      result = '{exp: EXP_W'(exp2_r + xexp_t'(1)), frac: FRAC_HALF_P};
+      result = '{exp: EXP_W'(res_exp + xexp_t'(1)), frac: FRAC_HALF_P};
     end else if (half_neg) begin
-      result = '{exp: EXP_W'(exp2_r - xexp_t'(1)), frac: FRAC_MIN};
+      result = '{exp: EXP_W'(res_exp - xexp_t'(1)), frac: FRAC_MIN};
     end else begin
-      result = '{exp: exp2_r[EXP_W-1:0], frac: rounded};
+      result = '{exp: res_exp[EXP_W-1:0], frac: rounded};
     end
   end
 
