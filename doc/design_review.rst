@@ -122,7 +122,7 @@ The findings of the first review are listed below.
      - high
      - Table sizes are set with the reference model before RTL.
      - Tables sized by the model (make lut-mape, 2,064 bits). A one-off
-       synthesis of cpr_lut alone still gives about 6.5 % of the design,
+       synthesis of cpr_lut alone still gives about 6.4 % of the design,
        listed in doc/known_issues.rst; cpr_red is not built.
    * - R11
      - With one operand per read port the streamed port needs 103 % of its

@@ -820,16 +820,17 @@ tables hold 2,064 bits of flops. The word counts are for the default build
 (8 items a word). The reduced build holds 2 items a word, so its tables take
 3, 4, 6 and 24 words.
 
-The work of a value splits into ten steps of about two 32-bit adds at
-2.22 ns, so a result returns ten cycles after its value is taken. The first
+The work of a value splits into nine steps of about two 32-bit adds at
+2.22 ns, so a result returns nine cycles after its value is taken. The first
 step registers the input. The exp product F x L takes the second and third
 steps, and the other functions pass their operand through them. The fourth
 step holds the shift of the reduction, the table and residual selection and
 the special inputs, the fifth the 12 x 14-bit slope product with the
 9 x 12-bit residual product, and the sixth their sum with the base. The
 24 x 16-bit output product (F x m for SiLU, the sign of the result for the
-others) takes the seventh step and part of the eighth, which also starts
-the output rounding of 3.2. The rounding ends in the tenth step.
+others) takes the seventh step and part of the eighth, which also finds the
+leading sign bits and the shift of the output rounding of 3.2. The ninth
+step shifts and rounds.
 
 5.10.2 Range Reduction
 ~~~~~~~~~~~~~~~~~~~~~~

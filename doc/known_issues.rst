@@ -101,9 +101,9 @@ The targets of the specification below are missed or have not been measured.
        of the cell area. The second figure cannot be measured until cpr_lut
        and cpr_red are in the design. A synthesis of cpr_lut alone, with
        the settings of make synth and the NPU's constraints, gives
-       13,294.7 um2 of standard cells (doc/synthesis.rst, section 3.4). No
+       13,079.2 um2 of standard cells (doc/synthesis.rst, section 3.4). No
        make target runs it. Added to the 190,150.6 um2 of make synth it
-       would be 6.5 % of the total for the table engine alone, above the
+       would be 6.4 % of the total for the table engine alone, above the
        6 % limit for it and cpr_red (see Table engine area below).
    * - 90 % line and branch coverage
      - Measured on the unit testbenches by make coverage (doc/coverage.rst).
@@ -163,15 +163,15 @@ probes of the testbenches, and are open.
      - Each of the 16 lanes of cpr_lut has the exp product of x and log2 e,
        a 49-bit shifter, the entry and knot multiplexers, the 12 x 14 and
        9 x 12 products, the 24 x 16 output product and an FI32 rounding
-       unit, with ten stages of flops. In the synthesis of the unit alone
-       (doc/synthesis.rst, section 3.4) a lane takes 748 um2 with its
-       rounding unit, of which the output product takes about 150 um2, the
-       table selection 89 um2, the slope and residual products 75 um2 and
-       the exp product 72 um2. The table flops take 850 um2, and the lane
+       unit, with nine stages of flops. In the synthesis of the unit alone
+       (doc/synthesis.rst, section 3.4) a lane takes 735 um2 with its
+       rounding unit, of which the output product takes about 152 um2, the
+       table selection 88 um2, the slope and residual products 75 um2 and
+       the exp product 70 um2. The table flops take 851 um2, and the lane
        grant, the two group views of the tables and the result routing
-       473 um2. The unit is 13,294.7 um2, against about 9,000 um2 that would
+       472 um2. The unit is 13,079.2 um2, against about 9,000 um2 that would
        leave room for cpr_red within the 6 % limit. The path report of the
-       same run meets the clock with 103.6 ps to spare.
+       same run meets the clock with 154.6 ps to spare.
    * - Table loads and lookups
      - The engine requires that no table word arrives while a lookup that
        has been taken has not yet read the tables (two cycles), and that no

@@ -208,21 +208,21 @@ The area per module is given below.
    ==================================  ======  ================  ===========
    Module                              Places  Each (um2)        Cells (um2)
    ==================================  ======  ================  ===========
-   cpr_lut_lane, without rounding      16                 637.0     10,192.7
-   cpr_lut_round                       16                 111.2      1,779.0
-   cpr_lut_table                       1                  850.0        850.0
-   cpr_lut (grant, view, routing)      1                  473.0        473.0
-   Total                                                            13,294.7
+   cpr_lut_lane, without rounding      16                 635.9     10,175.0
+   cpr_lut_round                       16                  98.8      1,581.2
+   cpr_lut_table                       1                  851.1        851.1
+   cpr_lut (grant, view, routing)      1                  472.0        472.0
+   Total                                                            13,079.2
    ==================================  ======  ================  ===========
 
-The unit has 96,787 cells, of which 12,881 are flip-flops: 529 in each lane,
-142 in each rounding unit and 2,067 in the tables. The path report meets the
-clock with 103.6 ps to spare, on the sum of base, line and residual in the
-lanes, and the layout estimate with 121 ps. A synthesis of copies of the
+The unit has 95,788 cells, of which 12,283 are flip-flops: 530 in each lane,
+104 in each rounding unit and 2,067 in the tables. The path report meets the
+clock with 154.6 ps to spare, on the lower sum of the exp product in the
+lanes, and the layout estimate with 83 ps. A synthesis of copies of the
 lane without one part each gives the cost of the largest parts per lane:
-the SiLU output product about 150 um2, the table selection 89 um2 (and
-216 um2 for both group views), the slope and residual products 75 um2 and
-the exp product 72 um2.
+the SiLU output product about 152 um2, the table selection 88 um2 (and
+217 um2 for both group views), the slope and residual products 75 um2 and
+the exp product 70 um2.
 
 The steps that brought the unit to these figures are listed below, each
 measured by the same synthesis on the tree after it.
@@ -274,6 +274,15 @@ measured by the same synthesis on the tree after it.
      - 13,294.7
      - +103.6 ps
      - 10 cycles
+   * - Shift selects of the sum registered one-hot
+     - 13,294.6
+     - +126.0 ps
+     - 10 cycles
+   * - Rounding unit of two stages, the shift amount formed beside the
+       leading sign count
+     - 13,079.2
+     - +154.6 ps
+     - 9 cycles
 
 Before the changes the path report missed by 165.9 ps at 64 endpoints from
 the function of the stage control to the SiLU output product, by 97.2 ps at
@@ -285,7 +294,7 @@ where its timing estimate allows, so a product and its full final sum do not
 fit one stage in the path report. The split products keep the final sums
 within one stage each.
 
-The table engine alone is 6.5 % of the standard-cell area of section 3.1
+The table engine alone is 6.4 % of the standard-cell area of section 3.1
 with it added, above the specification's limit of 6 % for it and
 ``cpr_red`` together. A unit of about 9,000 um2 would leave room for
 ``cpr_red``. The parts named above make up most of a lane, and each serves
