@@ -20,9 +20,9 @@ package cpr_lut_pkg;
   localparam int unsigned LUT_HALF_W = (LUT_GROUPS > 1) ? $clog2(LUT_GROUPS) : 1;
   localparam int unsigned LUT_PORT_W = (LUT_PORTS > 1) ? $clog2(LUT_PORTS) : 1;
 
-  // Lane stages: input, two of reduction, table read, products, sum,
-  // output product, and the four of the FI32 rounding unit
-  localparam int unsigned LUT_ROUND_LAT = 4;
+  // Lane stages: input, two of the exp product, table read, products, sum,
+  // output product, and the two of the FI32 rounding unit
+  localparam int unsigned LUT_ROUND_LAT = 2;
   localparam int unsigned LUT_LAT       = 7 + LUT_ROUND_LAT;
   // Stage register whose value reads the tables in the following cycle
   localparam int unsigned LUT_READ_AT   = 2;
@@ -72,6 +72,13 @@ package cpr_lut_pkg;
     lut_entry_t [NUM_ENTRIES-1:0] entry;
     knot_t      [NUM_SLOTS-1:0]   slot;
   } lut_tables_t;
+
+  // Tables of one function: up to 16 entries, and up to 16 residual groups
+  // with their knots 1 to 7. Knots past the last cell of a shape are zero.
+  typedef struct packed {
+    lut_entry_t [15:0]      entry;
+    knot_t      [15:0][6:0] knot;
+  } lut_view_t;
 
   // Exact results the reduction decides alone
   typedef enum logic [1:0] {
