@@ -8,6 +8,7 @@ rtl/pkg/cpr_core_pkg.sv
 rtl/core/cpr_mpa_pkg.sv
 rtl/core/cpr_ppa_pkg.sv
 rtl/lut/cpr_lut_pkg.sv
+rtl/red/cpr_red_pkg.sv
 rtl/mem/cpr_dma_pkg.sv
 rtl/tmu/cpr_tmu_pkg.sv
 rtl/common/cpr_fifo.sv
@@ -39,6 +40,9 @@ rtl/core/cpr_ppa_wrq.sv
 rtl/lut/cpr_lut.sv
 rtl/lut/cpr_lut_lane.sv
 rtl/lut/cpr_lut_table.sv
+rtl/red/cpr_red.sv
+rtl/red/cpr_red_ctx.sv
+rtl/red/cpr_red_word.sv
 rtl/ctrl/cpr_cmd.sv
 rtl/ctrl/cpr_cmd_buf.sv
 rtl/ctrl/cpr_cmd_decode.sv

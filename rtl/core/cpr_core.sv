@@ -38,24 +38,33 @@ module cpr_core
   output logic o_busy,
   output logic o_stall,
   output logic o_ppa_busy,
-  output logic o_ppa_stall
+  output logic o_ppa_stall,
+  output logic o_red_busy,
+  output logic o_red_stall
 );
 
   // ==========================================================================
   // Command routing
   // ==========================================================================
-  // The PPA takes every command in issue order. A TMATMUL also needs the
-  // MPA, and POST runs in the PPA alone.
+  // The PPA takes every TMATMUL and POST in issue order. A TMATMUL also
+  // needs the MPA, and POST runs in the PPA alone. A REDUCE waits until
+  // the PPA is idle and then holds the core until it completes.
   logic is_tmatmul;
+  logic is_reduce;
   logic mpa_ready;
   logic ppa_cmd_ready;
+  logic red_ready;
+  logic red_busy;
+  logic ppa_busy;
   logic take;
 
   assign is_tmatmul    = (i_issue.cmd[7:0] == OP_TMATMUL);
+  assign is_reduce     = i_issue_valid && (i_issue.cmd[7:0] == OP_REDUCE);
   // The opcode is read only with a valid command, so that the ready stays
   // known while the queue is empty
-  assign o_issue_ready = ppa_cmd_ready && !i_abort &&
-                         (mpa_ready || (i_issue_valid && !is_tmatmul));
+  assign o_issue_ready = !i_abort && !red_busy &&
+                         (is_reduce ? (red_ready && !ppa_busy) :
+                          (ppa_cmd_ready && (mpa_ready || (i_issue_valid && !is_tmatmul))));
   assign take          = i_issue_valid && o_issue_ready;
 
   // ==========================================================================
@@ -120,28 +129,35 @@ module cpr_core
   // ==========================================================================
   // Post-processing
   // ==========================================================================
-  logic       ppa_busy;
   gb_rd_req_t ppa_rd_req;
   logic       ppa_rd_ready;
   gb_rd_rsp_t ppa_rd_rsp;
+  gb_rd_req_t port_rd_req;
+  logic       port_rd_ready;
+  gb_rd_rsp_t port_rd_rsp;
+  gb_wr_req_t ppa_wr_req;
+  logic       ppa_wr_ready;
+  logic       ppa_wr_done;
+  tag_event_t ppa_release;
+  tag_event_t ppa_complete;
 
   cpr_ppa u_ppa (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
-    .i_cmd_valid  (take),
+    .i_cmd_valid  (take && !is_reduce),
     .i_cmd        ('{tag: i_issue.tag, cmd: i_issue.cmd}),
     .o_cmd_ready  (ppa_cmd_ready),
     .i_abort      (i_abort),
     .i_drain      (drain),
     .o_drain_ready(drain_ready),
-    .o_wr_req     (o_ppa_wr_req),
-    .i_wr_ready   (i_ppa_wr_ready),
-    .i_wr_done    (i_ppa_wr_done),
+    .o_wr_req     (ppa_wr_req),
+    .i_wr_ready   (ppa_wr_ready),
+    .i_wr_done    (ppa_wr_done),
     .o_rd_req     (ppa_rd_req),
     .i_rd_ready   (ppa_rd_ready),
     .i_rd_rsp     (ppa_rd_rsp),
-    .o_release    (o_release),
-    .o_complete   (o_complete),
+    .o_release    (ppa_release),
+    .o_complete   (ppa_complete),
     .o_busy       (ppa_busy)
   );
 
@@ -155,10 +171,55 @@ module cpr_core
     .i_ppa_req   (ppa_rd_req),
     .o_ppa_ready (ppa_rd_ready),
     .o_ppa_rsp   (ppa_rd_rsp),
-    .o_rd_req    (o_ppa_rd_req),
-    .i_rd_ready  (i_ppa_rd_ready),
-    .i_rd_rsp    (i_ppa_rd_rsp)
+    .o_rd_req    (port_rd_req),
+    .i_rd_ready  (port_rd_ready),
+    .i_rd_rsp    (port_rd_rsp)
   );
+
+  // ==========================================================================
+  // Reduction channel
+  // ==========================================================================
+  gb_rd_req_t red_rd_req;
+  gb_rd_rsp_t red_rd_rsp;
+  gb_wr_req_t red_wr_req;
+  tag_event_t red_release;
+  tag_event_t red_complete;
+  logic       red_stall;
+
+  cpr_red u_red (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_cmd_valid(take && is_reduce),
+    .i_cmd      (i_issue),
+    .o_cmd_ready(red_ready),
+    .i_abort    (i_abort),
+    .o_rd_req   (red_rd_req),
+    .i_rd_ready (i_ppa_rd_ready && red_busy),
+    .i_rd_rsp   (red_rd_rsp),
+    .o_wr_req   (red_wr_req),
+    .i_wr_ready (i_ppa_wr_ready && red_busy),
+    .i_wr_done  (i_ppa_wr_done && red_busy),
+    .o_release  (red_release),
+    .o_complete (red_complete),
+    .o_busy     (red_busy),
+    .o_stall    (red_stall)
+  );
+
+  // The channel holds the PPA's gbuf ports while it runs. The PPA is idle
+  // then, with no read or write of its own in flight.
+  always_comb begin
+    o_ppa_rd_req       = red_busy ? red_rd_req : port_rd_req;
+    port_rd_ready      = i_ppa_rd_ready && !red_busy;
+    port_rd_rsp        = i_ppa_rd_rsp;
+    port_rd_rsp.valid  = i_ppa_rd_rsp.valid && !red_busy;
+    red_rd_rsp         = i_ppa_rd_rsp;
+    red_rd_rsp.valid   = i_ppa_rd_rsp.valid && red_busy;
+    o_ppa_wr_req       = red_busy ? red_wr_req : ppa_wr_req;
+    ppa_wr_ready       = i_ppa_wr_ready && !red_busy;
+    ppa_wr_done        = i_ppa_wr_done && !red_busy;
+    o_release          = red_release.valid ? red_release : ppa_release;
+    o_complete         = red_complete.valid ? red_complete : ppa_complete;
+  end
 
   // The array is busy while the MPA runs or an ACC buffer holds a tile. The
   // PPA stalls while one of its gbuf requests waits for its bank; a preload
@@ -166,7 +227,20 @@ module cpr_core
   assign o_busy      = mpa_busy || acc_busy;
   assign o_stall     = mpa_stall;
   assign o_ppa_busy  = ppa_busy;
-  assign o_ppa_stall = ppa_busy && ((o_ppa_rd_req.valid && !i_ppa_rd_ready) ||
-                                    (o_ppa_wr_req.valid && !i_ppa_wr_ready));
+  assign o_ppa_stall = ppa_busy && ((port_rd_req.valid && !port_rd_ready) ||
+                                    (ppa_wr_req.valid && !ppa_wr_ready));
+  assign o_red_busy  = red_busy;
+  assign o_red_stall = red_stall;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  a_red_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    red_busy |-> !ppa_busy && !port_rd_req.valid && !ppa_wr_req.valid);
+
+  a_one_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(red_release.valid && ppa_release.valid) && !(red_complete.valid && ppa_complete.valid));
 
 endmodule

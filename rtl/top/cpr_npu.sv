@@ -145,6 +145,8 @@ module cpr_npu
   logic         core_stall       [NUM_CORES];
   logic         ppa_busy         [NUM_CORES];
   logic         ppa_stall        [NUM_CORES];
+  logic [NUM_CORES-1:0] red_busy;
+  logic [NUM_CORES-1:0] red_stall;
 
   logic         tmu_issue_valid;
   tmu_issue_t   tmu_issue;
@@ -406,7 +408,9 @@ module cpr_npu
       .o_busy         (core_busy[c]),
       .o_stall        (core_stall[c]),
       .o_ppa_busy     (ppa_busy[c]),
-      .o_ppa_stall    (ppa_stall[c])
+      .o_ppa_stall    (ppa_stall[c]),
+      .o_red_busy     (red_busy[c]),
+      .o_red_stall    (red_stall[c])
     );
 
     assign engine_busy[5+2*c]  = core_busy[c];
@@ -447,10 +451,12 @@ module cpr_npu
   assign engine_busy[2]  = tmu_busy;
   assign engine_stall[2] = tmu_stall;
 
-  // Table engine and reduction unit, not built
+  // Table engine, not built
   assign engine_busy[3]  = 1'b0;
   assign engine_stall[3] = 1'b0;
-  assign engine_busy[4]  = 1'b0;
-  assign engine_stall[4] = 1'b0;
+
+  // Reduction unit: the channels of all cores
+  assign engine_busy[4]  = |red_busy;
+  assign engine_stall[4] = |red_stall;
 
 endmodule
