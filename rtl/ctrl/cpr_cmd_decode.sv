@@ -505,7 +505,8 @@ module cpr_cmd_decode
       OP_REDUCE: begin
         in_tile = red.in_fi32 ? TILE_FI32 : TILE_MX8;
         field_bad = (|red.rsvd_hi) || (|red.rsvd1b) || (|red.rsvd1a) || (|red.rsvd0) ||
-          core_bad(red.core) || (red.kind == reduce_e'(2'd3)) || rows_bad(16'(red.rows)) ||
+          core_bad(red.core) || (red.kind == reduce_e'(2'd3)) ||
+          (red.in_fi32 && (red.kind != RED_MAX)) || rows_bad(16'(red.rows)) ||
           blocks_bad(16'(red.blocks)) ||
           pitch_bad(16'(red.rows), 16'(red.blocks), red.in_pitch_g, red.in_pitch_k, in_tile);
         span[SPAN_IN0] = tensor_span(
@@ -528,7 +529,6 @@ module cpr_cmd_decode
           pitch_b: '0,
           size: (16'(red.rows) + 16'(FI32_PER_WORD - 1)) >> $clog2(FI32_PER_WORD)
         };
-        unsupported = 1'b1;
       end
 
       // ------------------------------------------------------------------

@@ -422,8 +422,8 @@ package cmd_ref_pkg;
         int blocks;
         rows   = int'(fld(c, 1, 0, 13));
         blocks = int'(fld(c, 1, 16, 8));
-        unsup  = 1;
         if (fld(c, 0, 8, 1) >= NUM_CORES || fld(c, 0, 9, 2) == 3) bad = 1;
+        if (fld(c, 0, 11, 1) == 1 && fld(c, 0, 9, 2) != 0) bad = 1;
         if (rows < 1 || rows > 4096 || blocks < 1 || blocks > 128) bad = 1;
         if (!bad) begin
           e = tensor(

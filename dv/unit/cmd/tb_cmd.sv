@@ -1250,12 +1250,15 @@ module tb_cmd;
       cmd_t c;
       c = cmds[4];
       if (unsupported) begin
-        // REDUCE of one row and one block, well formed but not built
+        // TMATMUL of one row, one block and no output with a function,
+        // well formed but not built
         c = '0;
-        put(c, 0, 0, 8, 8'h05);
+        put(c, 0, 0, 8, 8'h03);
+        put(c, 0, 15, 2, 2);
         put(c, 1, 0, 13, 1);
+        put(c, 1, 13, 3, 1);
         put(c, 1, 16, 8, 1);
-        put(c, 3, 16, 16, 64);
+        put(c, 7, 0, 13, 1);
       end else begin
         put(c, 0, 0, 8, 8'h00);
       end
@@ -1937,9 +1940,9 @@ module tb_cmd;
     reset_all(6, 6);
   endtask
 
-  // Unsupported REDUCE command in the middle of a job (the reduction unit is
-  // not built)
-  task automatic test_unsupported_reduce();
+  // Unsupported command in the middle of a job (a TMATMUL with a function,
+  // which the table engine does not run yet)
+  task automatic test_unsupported_cmd();
     cmd_t     cmds[$];
     cmd_t     c;
     verdict_t v;
@@ -1948,7 +1951,8 @@ module tb_cmd;
     reset_all(6, 6);
     jn = make_job(0, 5, 0, 0, cmds);
     do begin
-      c = gen_reduce();
+      c = gen_tmatmul();
+      put(c, 1, 13, 3, 1);
       v = check(c, 0);
     end while (v.malformed || !v.unsupported);
     cmds[2] = c;
@@ -1959,11 +1963,11 @@ module tb_cmd;
     wait_jobs(20000);
     foreach (jobs[jn].ids[i]) begin
       if (info[jobs[jn].ids[i]].pos > 2 && info[jobs[jn].ids[i]].pushed) begin
-        fail("command after the REDUCE command issued");
+        fail("command after the unsupported command issued");
       end
     end
     check_all_issued(jn2);
-    check_counts("unsupported REDUCE");
+    check_counts("unsupported command");
   endtask
 
   // Malformed JOB: the whole job is skipped by its length
@@ -2150,9 +2154,9 @@ module tb_cmd;
     $display("tb_cmd: read and write one region done, %0d errors", errors);
     test_abort_held();
     $display("tb_cmd: abort with held regions done, %0d errors", errors);
-    test_unsupported_reduce();
+    test_unsupported_cmd();
     test_bad_job();
-    $display("tb_cmd: unsupported REDUCE and malformed JOB done, %0d errors", errors);
+    $display("tb_cmd: unsupported command and malformed JOB done, %0d errors", errors);
     test_fetch_poison();
     test_fetch_beat_error();
     $display("tb_cmd: queued-job and first-beat fetch errors done, %0d errors", errors);
