@@ -91,7 +91,7 @@ lut-mape:
 # ----------------------------------------------------------------------------
 # Unit testbenches
 # ----------------------------------------------------------------------------
-UNITS       := csr gbuf ram fifo dma cmd cmddec acc tmu ppaarith lut
+UNITS       := csr gbuf ram fifo dma cmd cmddec acc tmu ppaarith lut red
 UNIT_TOP_csr  := tb_csr
 UNIT_TOP_gbuf := tb_gbuf
 UNIT_TOP_ram  := tb_ram
@@ -104,6 +104,7 @@ UNIT_TOP_core := tb_core
 UNIT_TOP_tmu  := tb_tmu
 UNIT_TOP_ppaarith := tb_ppa_arith
 UNIT_TOP_lut  := tb_lut
+UNIT_TOP_red  := tb_red
 UNIT_F_csr    := dv/unit/csr/csr.f
 UNIT_F_gbuf   := dv/unit/gbuf/gbuf.f
 UNIT_F_ram    := dv/unit/gbuf/ram.f
@@ -116,6 +117,7 @@ UNIT_F_core   := dv/unit/core/core.f
 UNIT_F_tmu    := dv/unit/tmu/tmu.f
 UNIT_F_ppaarith := dv/unit/ppa/arith.f
 UNIT_F_lut    := dv/unit/lut/lut.f
+UNIT_F_red    := dv/unit/red/red.f
 UNIT_EXTRA_csr := $(CURDIR)/dv/unit/csr/csr_header.c -CFLAGS -I$(CURDIR)/include
 
 # Inputs written when the test runs, and the plusargs that name them
@@ -126,6 +128,14 @@ UNIT_ARGS_lut := +case=$(LUT_CASE)
 $(LUT_CASE)/vectors.hex: dv/unit/lut/gen_lut_vectors.py dv/model/cprmodel/lut.py \
                          dv/model/cprmodel/formats.py dv/model/tables/cpr_tables.hex
 	$(PYTHON) dv/unit/lut/gen_lut_vectors.py --out $(LUT_CASE)
+
+# Both build sizes' vectors are written together
+RED_CASE      := $(BUILD)/unit/red-cases
+UNIT_DEPS_red := $(RED_CASE)/cmds_32.hex
+UNIT_ARGS_red := +case=$(RED_CASE)
+
+$(RED_CASE)/cmds_32.hex: dv/unit/red/gen_red_vectors.py dv/model/cprmodel/formats.py
+	$(PYTHON) dv/unit/red/gen_red_vectors.py --out $(RED_CASE)
 
 define unit_rules
 $(BUILD)/unit/$(1)/V$(UNIT_TOP_$(1)): $$(wildcard rtl/*/*.sv $$(dir $(UNIT_F_$(1)))*) $(UNIT_F_$(1))
@@ -141,7 +151,7 @@ endef
 $(foreach u,$(UNITS),$(eval $(call unit_rules,$(u))))
 
 # Reduced builds of the units whose logic changes with the build size
-UNITS_RED   := gbuf dma cmd cmddec acc tmu lut
+UNITS_RED   := gbuf dma cmd cmddec acc tmu lut red
 
 define unit_red_rules
 $(BUILD)/unit-reduced/$(1)/V$(UNIT_TOP_$(1)): $$(wildcard rtl/*/*.sv $$(dir $(UNIT_F_$(1)))*) $(UNIT_F_$(1))
