@@ -35,6 +35,7 @@ UNITS = [
     ("mpa",  ["rtl/core/cpr_mpa*.sv", "rtl/core/cpr_core.sv"],  ["core_*"],              "test-unit-core"),
     ("acc",  ["rtl/core/cpr_acc*.sv"],                          ["unit-acc"],            "test-unit-acc"),
     ("ppa",  ["rtl/core/cpr_ppa*.sv"],                          ["unit-acc"],            "test-unit-acc"),
+    ("red",  ["rtl/red/cpr_red*.sv"],                           ["unit-red"],            "test-unit-red"),
     ("top",  ["rtl/top/*.sv"],                                  ["top-*", "reduced-*"],  "test-top, test-reduced"),
     ("pkg",  ["rtl/pkg/*.sv"],                                  [],                      "none"),
 ]

@@ -48,7 +48,7 @@ module cpr_core
   // ==========================================================================
   // The PPA takes every TMATMUL and POST in issue order. A TMATMUL also
   // needs the MPA, and POST runs in the PPA alone. A REDUCE waits until
-  // the PPA is idle and then holds the core until it completes.
+  // the core is idle and then holds it until the REDUCE completes.
   logic is_tmatmul;
   logic is_reduce;
   logic mpa_ready;
@@ -56,14 +56,22 @@ module cpr_core
   logic red_ready;
   logic red_busy;
   logic ppa_busy;
+  logic mpa_busy;
+  logic acc_busy;
+  logic core_idle;
   logic take;
+
+  // After an abort the MPA and the preload can still have reads in flight
+  // once the PPA is idle, and the preload reads on the PPA's port, so a
+  // REDUCE also waits for them.
+  assign core_idle     = !ppa_busy && !mpa_busy && !acc_busy;
 
   assign is_tmatmul    = (i_issue.cmd[7:0] == OP_TMATMUL);
   assign is_reduce     = i_issue_valid && (i_issue.cmd[7:0] == OP_REDUCE);
   // The opcode is read only with a valid command, so that the ready stays
   // known while the queue is empty
   assign o_issue_ready = !i_abort && !red_busy &&
-                         (is_reduce ? (red_ready && !ppa_busy) :
+                         (is_reduce ? (red_ready && core_idle) :
                           (ppa_cmd_ready && (mpa_ready || (i_issue_valid && !is_tmatmul))));
   assign take          = i_issue_valid && o_issue_ready;
 
@@ -73,7 +81,6 @@ module cpr_core
   mac_row_t       mac_row;
   logic     [1:0] row_free;
   logic     [1:0] buf_done;
-  logic           mpa_busy;
   logic           mpa_stall;
   acc_load_t      load;
   logic           load_ready;
@@ -107,7 +114,6 @@ module cpr_core
   gb_rd_req_t load_rd_req;
   logic       load_rd_ready;
   gb_rd_rsp_t load_rd_rsp;
-  logic       acc_busy;
 
   cpr_acc u_acc (
     .i_clk        (i_clk),

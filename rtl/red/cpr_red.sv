@@ -45,7 +45,7 @@ module cpr_red
   // ==========================================================================
   // Command
   // ==========================================================================
-  // Fields are read only with a valid command
+  // The opcode, the core and the reserved fields are not read
   /* verilator lint_off UNUSEDSIGNAL */
   cmd_reduce_t cmd;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -80,6 +80,8 @@ module tb_core;
   logic                       stall;
   logic                       ppa_busy;
   logic                       ppa_stall;
+  logic                       red_busy;
+  logic                       red_stall;
 
   cpr_core dut (
     .i_clk         (clk),
@@ -102,7 +104,9 @@ module tb_core;
     .o_busy        (busy),
     .o_stall       (stall),
     .o_ppa_busy    (ppa_busy),
-    .o_ppa_stall   (ppa_stall)
+    .o_ppa_stall   (ppa_stall),
+    .o_red_busy    (red_busy),
+    .o_red_stall   (red_stall)
   );
 
   // ==========================================================================
@@ -728,5 +732,9 @@ module tb_core;
   // busy count
   a_ppa_stall_busy :
   assert property (@(posedge clk) ppa_stall |-> ppa_busy);
+
+  // The cases hold no REDUCE, so the reduction channel stays idle
+  a_red_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !red_busy && !red_stall);
 
 endmodule
