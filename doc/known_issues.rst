@@ -23,16 +23,16 @@ command that needs them as unsupported (error cause 4), which aborts the job.
 
    * - Feature
      - State
-   * - REDUCE, table load and the function stage
-     - cpr_red does not exist. cpr_lut is built and passes its unit test
+   * - Table load and the function stage
+     - cpr_lut is built and passes its unit test
        (test-unit-lut, test-unit-reduced-lut), but no core instantiates it
        yet: the PPA has no function stage, the table load from core 0 and
        the table pseudo-region of the scoreboard are missing. A TMATMUL or
        POST with a function, and a POST with table_load, are rejected as
        unsupported.
-   * - Activity counters of the table engine and the reduction unit
-     - Engines 3 and 4 are not connected and read zero, because their units
-       are not in the design.
+   * - Activity counters of the table engine
+     - Engine 3 is not connected and reads zero, because its unit is not in
+       the design.
    * - Decoder-layer run, MAC-utilization and decode-step performance runs
      - Not written. They need REDUCE and the table engine.
 
@@ -61,6 +61,12 @@ The tests below run in ``make test`` and fail.
        and the lanes win that port. Passing the last rows from the loader
        straight into the first K step would hide the preload from K = 4.
        K = 5 and K = 6 reach 1.0000 (core_preload_rate and a probe).
+   * - abort_unsup_reduce and abort_log_overflow (test-top, their
+       backpressure modes and the second simulator)
+     - Their jobs are meant to end on an unsupported REDUCE, which the
+       reference model still rejects. REDUCE now runs, so the jobs do not
+       abort. The cases need another unsupported command from the model
+       (dv/tests/mk/red.mk lists them).
 
 3 Targets Missed or Not Measured
 ================================
