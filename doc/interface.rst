@@ -686,6 +686,23 @@ completed, so REDUCE commands of one core run one at a time and the other
 core runs in parallel. The reduction unit's busy and stall counters (engine
 4, section 8) count either channel.
 
+**Rate.** The channel takes one word a cycle. A maximum updates its row
+context in the cycle it arrives. A sum or sum of squares adds each block
+value to its row context through one FI32 adder, and a row context takes its
+next block value at the earliest 11 cycles after the last one. The tiles of a
+sum or sum of squares with fewer than 10 rows (fewer than 11 words) are
+therefore read at one tile per 11 cycles. The group's vector words are
+written once the last adds of the group have been made, which costs about
+15 cycles per row group, and the next group's words wait until then. A full
+group of K blocks takes about 33 x K cycles (make test-unit-red, rate
+cases).
+
+**Events and abort.** Release and completion are given together, once the
+last vector word has been written in its bank. On an abort the channel
+issues no further read, drops the words that it has read and finishes the
+vector word that it is writing, if any, before it gives its events. The
+vector words of row groups that were not finished are not written.
+
 5.9 TMU
 -------
 
@@ -1228,14 +1245,14 @@ which gives 9 engines in the default build and 7 in the reduced build.
                                    transfer is in progress                     a row waits for a gbuf port
    2         Tensor unit           A TMU command is in progress                A gbuf access waits for its bank
    3         Table engine          A table load or lookup is in progress       A lookup waits for the table
-   4         Reduction unit        A REDUCE command is in progress             A read waits for its bank
+   4         Reduction unit        A REDUCE command is in progress on a core   A read of a channel waits for its bank
    5 + 2c    Array of core c       A TMATMUL holds the array, its operand      A K step waits for operand rows, the
                                    fetch or an accumulator buffer              stationary tile or accumulator room
    6 + 2c    PPA of core c         An output tile or POST input is in the PPA  A PPA read or write waits for its bank
    ========  ====================  ==========================================  ==========================================
 
-Engines whose flags are not connected read zero. In this build these are
-engines 3 and 4, whose units are not in the design yet.
+Engines whose flags are not connected read zero. In this build this is
+engine 3, whose unit is not in the design yet.
 
 9 Reset and Quiesce
 ===================
