@@ -701,7 +701,10 @@ cases).
 last vector word has been written in its bank. On an abort the channel
 issues no further read, drops the words that it has read and finishes the
 vector word that it is writing, if any, before it gives its events. The
-vector words of row groups that were not finished are not written.
+vector words of row groups that were not finished are not written. A core
+also holds a REDUCE back until the operand and partial-sum reads of an
+aborted TMATMUL have ended, which can be after that TMATMUL has left the
+PPA.
 
 5.9 TMU
 -------
