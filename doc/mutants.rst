@@ -183,6 +183,22 @@ testbench.
    $D --unit accinit test-unit-acc rtl/core/cpr_acc.sv rtl/core/cpr_acc_lane.sv \
       rtl/core/cpr_acc_load.sv rtl/core/cpr_acc_port.sv
 
+The reduction channel got three rows once its unit test had passed, drawn
+at commit c32725d with the command below.
+
+.. code-block:: sh
+
+   dv/mutants/draw_mutants.py --rev c32725d --seed 7 --count 3 --status ci --append \
+     --unit red test-unit-red rtl/red/cpr_red.sv rtl/red/cpr_red_ctx.sv \
+     rtl/red/cpr_red_word.sv
+
+The three rows were run alone with ``run_mutants.py --ids M54,M55,M56`` and
+are all killed by ``test-unit-red``: M54 (the count of vector writes not yet
+performed never leaves reset) by the assertion ``a_done_owed``, M55 (every
+word classified as row 0 of block 0) by the rate check of the testbench, and
+M56 (a word stage valid out of reset) by the credit assertion
+``a_credit_bound``.
+
 The 30 rows of the earlier draws are shared out by the candidate lines
 counted in the table below. The seed 6 rows are four for each unit, and
 their counts are those of commit c4cb6e2 without the lines already in the
@@ -744,6 +760,30 @@ the last run of ``.ci/run`` on a clean clone (45 of 45 killed).
      - datapath
      - stuck-at
      - ``test-unit-acc``
+     - ci
+     - killed
+   * - M54
+     - red
+     - ``cpr_red.sv:300``
+     - control
+     - invert-condition
+     - ``test-unit-red``
+     - ci
+     - killed
+   * - M55
+     - red
+     - ``cpr_red_word.sv:91``
+     - datapath
+     - stuck-at
+     - ``test-unit-red``
+     - ci
+     - killed
+   * - M56
+     - red
+     - ``cpr_red_word.sv:252``
+     - datapath
+     - off-by-one
+     - ``test-unit-red``
      - ci
      - killed
 
