@@ -197,7 +197,8 @@ are all killed by ``test-unit-red``: M54 (the count of vector writes not yet
 performed never leaves reset) by the assertion ``a_done_owed``, M55 (every
 word classified as row 0 of block 0) by the rate check of the testbench, and
 M56 (a word stage valid out of reset) by the credit assertion
-``a_credit_bound``.
+``a_credit_bound``. M55 and M56 moved down one line after the draw, when the
+FI32 key comparison of the word stages was spread over three stages.
 
 The 30 rows of the earlier draws are shared out by the candidate lines
 counted in the table below. The seed 6 rows are four for each unit, and
@@ -772,7 +773,7 @@ the last run of ``.ci/run`` on a clean clone (45 of 45 killed).
      - killed
    * - M55
      - red
-     - ``cpr_red_word.sv:91``
+     - ``cpr_red_word.sv:92``
      - datapath
      - stuck-at
      - ``test-unit-red``
@@ -780,7 +781,7 @@ the last run of ``.ci/run`` on a clean clone (45 of 45 killed).
      - killed
    * - M56
      - red
-     - ``cpr_red_word.sv:252``
+     - ``cpr_red_word.sv:253``
      - datapath
      - off-by-one
      - ``test-unit-red``

@@ -31,12 +31,13 @@ module cpr_red_word
   // Widths
   // ==========================================================================
   // Elements are reduced in pairs (S1), groups of four pairs (S2) and the
-  // rest (S3). FI32 lanes are keyed in S1 and compared in S2 and S3.
+  // rest (S3). FI32 lanes are keyed in S1 and compared in pairs after.
   localparam int unsigned N1     = BLOCK / 2;
   localparam int unsigned N2     = (N1 + 3) / 4;
   localparam int unsigned P1_W   = 2 * ELEM_W + 1;
   localparam int unsigned P2_W   = P1_W + 2;
-  localparam int unsigned K2     = (FI32_PER_WORD + 3) / 4;
+  localparam int unsigned K2     = (FI32_PER_WORD + 1) / 2;
+  localparam int unsigned K3     = (K2 + 1) / 2;
   localparam int unsigned S1_W   = (N1 * P1_W > FI32_PER_WORD * KEY_W) ?
                                    N1 * P1_W : FI32_PER_WORD * KEY_W;
   localparam int unsigned S2_W   = (N2 * P2_W > K2 * KEY_W) ? N2 * P2_W : K2 * KEY_W;
@@ -190,14 +191,14 @@ module cpr_red_word
 
   always_comb begin
     for (int g = 0; g < int'(K2); g++) begin
-      key_t key [4];
-      for (int q = 0; q < 4; q++) begin
+      key_t key [2];
+      for (int q = 0; q < 2; q++) begin
         key[q] = KEY_MASK;
-        if (4 * g + q < int'(FI32_PER_WORD)) begin
-          key[q] = part1_r[(4*g+q)*KEY_W+:KEY_W];
+        if (2 * g + q < int'(FI32_PER_WORD)) begin
+          key[q] = part1_r[(2*g+q)*KEY_W+:KEY_W];
         end
       end
-      group_key[g] = key_max(key_max(key[0], key[1]), key_max(key[2], key[3]));
+      group_key[g] = key_max(key[0], key[1]);
     end
     for (int g = 0; g < int'(N2); g++) begin
       p2_t value [4];
@@ -245,7 +246,7 @@ module cpr_red_word
   cls_t  cls3_r;
   bexp_t exp3_r;
   sum_t  total3_r;
-  key_t  key3_r;
+  key_t  key3_r [K3];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -256,12 +257,12 @@ module cpr_red_word
   end
 
   always_ff @(posedge i_clk) begin
-    key_t best;
     sum_t acc;
     p2_t  total [4];
-    best = KEY_MASK;
-    for (int g = 0; g < int'(K2); g++) begin
-      best = key_max(best, part2_r[g*KEY_W+:KEY_W]);
+    for (int g = 0; g < int'(K3); g++) begin
+      key3_r[g] <= (2 * g + 1 < int'(K2)) ?
+          key_max(part2_r[2*g*KEY_W+:KEY_W], part2_r[(2*g+1)*KEY_W+:KEY_W]) :
+          part2_r[2*g*KEY_W+:KEY_W];
     end
     for (int g = 0; g < 4; g++) begin
       if (g < int'(N2)) begin
@@ -274,7 +275,6 @@ module cpr_red_word
     cls3_r   <= cls2_r;
     exp3_r   <= exp2_r;
     total3_r <= acc;
-    key3_r   <= best;
   end
 
   // ==========================================================================
@@ -286,6 +286,7 @@ module cpr_red_word
   cand_t    cand4_r;
   sum_pay_t sum_pay;
   key_t     mx_key;
+  key_t     fi_key;
 
   always_comb begin
     sum_pay.sum  = total3_r;
@@ -298,6 +299,11 @@ module cpr_red_word
       mx_key = KEY_ZERO;
     end else begin
       mx_key = key_of(fi32_normalize(FRAC_W'(total3_r), exp3_r));
+    end
+
+    fi_key = key3_r[0];
+    for (int g = 1; g < int'(K3); g++) begin
+      fi_key = key_max(fi_key, key3_r[g]);
     end
   end
 
@@ -312,7 +318,7 @@ module cpr_red_word
   always_ff @(posedge i_clk) begin
     cand4_r.cls <= cls3_r;
     if (i_fi32) begin
-      cand4_r.pay <= PAY_W'(key3_r);
+      cand4_r.pay <= PAY_W'(fi_key);
     end else if (is_max) begin
       cand4_r.pay <= PAY_W'(mx_key);
     end else begin
