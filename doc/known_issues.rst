@@ -104,13 +104,18 @@ The targets of the specification below are missed or have not been measured.
      - Missed. 44.91 % for cpr_mpa_array, cpr_mpa_stat and cpr_acc, the
        cells that the specification counts, and 36.26 % for cpr_mpa_array
        and cpr_acc alone (make synth, doc/synthesis.rst). The PPA is 33.52 %
-       of the cell area. The second figure cannot be measured until cpr_lut
-       and cpr_red are in the design. A one-off synthesis of cpr_lut alone,
+       of the cell area. The second figure cannot be measured by make synth
+       until cpr_lut is in the design. A one-off synthesis of cpr_lut alone,
        with the synthesis script's settings and the NPU's constraints, gave
        14,069 um2 of standard cells; no make target runs it. Added to the
        189,664 um2 of make synth it would be 6.9 % of the total for the
        table engine alone, above the 6 % limit for it and cpr_red (see
-       Table engine area below).
+       Table engine area below). A one-off synthesis of one cpr_red channel
+       alone, run the same way with two threads, gave 2,941.5 um2, so the
+       two channels add 5,883 um2. The figures before the cores gained the
+       channels then put the table engine and the reduction unit together
+       at about 9.5 % (19,952 of 209,616 um2), and the channels alone at
+       2.8 %. make synth has not been run with the channels.
    * - 90 % line and branch coverage
      - Measured on the unit testbenches by make coverage (doc/coverage.rst).
        Not part of CI yet. The test plan's cover points are not written.
@@ -175,6 +180,16 @@ probes of the testbenches, and are open.
        result routing 378 um2. The path report misses by 148 ps from the input
        register to the shift operand (the exp product of x and log2 e and its
        multiplexer). The layout estimate meets the clock by 5 ps.
+   * - Reduction channel area and timing
+     - Per channel, the one-off synthesis gives 1,332 um2 for the word
+       stages (the exponent and data words, 32 squarers and the sum trees,
+       eight FI32 normalizers), 967 um2 for the 32 row contexts in flops
+       with the vector-word mux, 262 um2 for the FI32 adder and its rounding
+       unit and 244 um2 for the candidate queue of 12 entries. Its path
+       report misses by 16.6 ps at 20 endpoints (the FI32 lead count and
+       shift of the first word stage), and its layout estimate meets the
+       clock by 2 ps. The contexts could move into the 32 x 46 register-file
+       macro, with the read a cycle ahead and a bypass for the maximum.
    * - Table loads and lookups
      - The engine requires that no table word arrives while a lookup that
        has been taken has not yet read the tables (two cycles), and that no
