@@ -34,8 +34,8 @@ module cpr_red
 );
 
   // Words between read issue and candidate intake. The loop from issue to
-  // intake is about ten cycles, so this depth keeps one word a cycle.
-  localparam int unsigned CAND_DEPTH = 12;
+  // intake is about eleven cycles, so this depth keeps one word a cycle.
+  localparam int unsigned CAND_DEPTH = 16;
   localparam int unsigned CREDIT_W   = $clog2(CAND_DEPTH + 1);
   localparam int unsigned WR_CNT_W   = 4;
 
@@ -103,14 +103,14 @@ module cpr_red
     logic last_group;
   } walk_end_t;
 
-  function automatic walk_end_t walk_end(walk_t walk);
+  function automatic walk_end_t walk_end(walk_t walk, logic fi32, logic [KBLK_W-1:0] blocks);
     rows_t             rows;
     logic [TILE_W-1:0] words;
     walk_end_t         ends;
     rows  = (walk.rows_left >= ROWS_W'(BLOCK)) ? rows_t'(BLOCK) : rows_t'(walk.rows_left);
-    words = fi32_r ? TILE_W'(rows) * TILE_W'(FI32_ROW_WORDS) : TILE_W'(rows) + TILE_W'(1);
+    words = fi32 ? TILE_W'(rows) * TILE_W'(FI32_ROW_WORDS) : TILE_W'(rows) + TILE_W'(1);
     ends.last_word  = (walk.word == words - TILE_W'(1));
-    ends.last_block = (walk.block == blocks_r - KBLK_W'(1));
+    ends.last_block = (walk.block == blocks - KBLK_W'(1));
     ends.last_group = (walk.rows_left <= ROWS_W'(BLOCK));
     return ends;
   endfunction
@@ -152,7 +152,7 @@ module cpr_red
   logic      exp_back;
   logic      cand_pop;
 
-  assign rd_end = walk_end(rd_walk_r);
+  assign rd_end = walk_end(rd_walk_r, fi32_r, blocks_r);
   assign issue  = active_r && !rd_done_r && !i_abort && (credit_r < credit_t'(CAND_DEPTH)) &&
                   (!req_valid_r || i_rd_ready);
 
@@ -207,7 +207,7 @@ module cpr_red
   logic      rt_exp;
   cls_t      rt_cls;
 
-  assign rt_end   = walk_end(rt_walk_r);
+  assign rt_end   = walk_end(rt_walk_r, fi32_r, blocks_r);
   assign rt_exp   = !fi32_r && (rt_walk_r.word == '0);
   assign exp_back = i_rd_rsp.valid && rt_exp;
 
