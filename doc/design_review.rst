@@ -124,7 +124,7 @@ The findings of the first review are listed below.
      - Tables sized by the model (make lut-mape, 2,064 bits). A one-off
        synthesis of cpr_lut alone still gives about 6.9 % of the design,
        listed in doc/known_issues.rst. A one-off synthesis of one cpr_red
-       channel gives 2,941.5 um2 more per core.
+       channel gives 3,036.7 um2 more per core.
    * - R11
      - With one operand per read port the streamed port needs 103 % of its
        cycles, and loading the whole input first costs about 5,000 cycles.

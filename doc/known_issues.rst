@@ -111,11 +111,11 @@ The targets of the specification below are missed or have not been measured.
        189,664 um2 of make synth it would be 6.9 % of the total for the
        table engine alone, above the 6 % limit for it and cpr_red (see
        Table engine area below). A one-off synthesis of one cpr_red channel
-       alone, run the same way with two threads, gave 2,941.5 um2, so the
-       two channels add 5,883 um2. The figures before the cores gained the
+       alone, run the same way with two threads, gave 3,036.7 um2, so the
+       two channels add 6,073 um2. The figures before the cores gained the
        channels then put the table engine and the reduction unit together
-       at about 9.5 % (19,952 of 209,616 um2), and the channels alone at
-       2.8 %. make synth has not been run with the channels.
+       at about 9.6 % (20,142 of 209,806 um2), and the channels alone at
+       2.9 %. make synth has not been run with the channels.
    * - 90 % line and branch coverage
      - Measured on the unit testbenches by make coverage (doc/coverage.rst).
        Not part of CI yet. The test plan's cover points are not written.
@@ -181,14 +181,14 @@ probes of the testbenches, and are open.
        register to the shift operand (the exp product of x and log2 e and its
        multiplexer). The layout estimate meets the clock by 5 ps.
    * - Reduction channel area and timing
-     - Per channel, the one-off synthesis gives 1,332 um2 for the word
+     - Per channel, the one-off synthesis gives 1,330 um2 for the word
        stages (the exponent and data words, 32 squarers and the sum trees,
-       eight FI32 normalizers), 967 um2 for the 32 row contexts in flops
-       with the vector-word mux, 262 um2 for the FI32 adder and its rounding
-       unit and 244 um2 for the candidate queue of 12 entries. Its path
-       report misses by 16.6 ps at 20 endpoints (the FI32 lead count and
-       shift of the first word stage), and its layout estimate meets the
-       clock by 2 ps. The contexts could move into the 32 x 46 register-file
+       eight FI32 normalizers), 979 um2 for the 32 row contexts in flops
+       with the vector-word mux, 263 um2 for the FI32 adder and its rounding
+       unit and 326 um2 for the candidate queue of 16 entries. Its path
+       report meets the clock by 18.6 ps and its layout estimate by 1 ps,
+       on the path from the candidate queue through a maximum's context
+       update. The contexts could move into the 32 x 46 register-file
        macro, with the read a cycle ahead and a bypass for the maximum.
    * - Table loads and lookups
      - The engine requires that no table word arrives while a lookup that
