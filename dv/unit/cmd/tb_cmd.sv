@@ -1948,13 +1948,20 @@ module tb_cmd;
     verdict_t v;
     int       jn;
     int       jn2;
+    int       tries;
     reset_all(6, 6);
-    jn = make_job(0, 5, 0, 0, cmds);
+    jn    = make_job(0, 5, 0, 0, cmds);
+    tries = 0;
     do begin
       c = gen_tmatmul();
       put(c, 1, 13, 3, 1);
       v = check(c, 0);
-    end while (v.malformed || !v.unsupported);
+      tries++;
+    end while ((v.malformed || !v.unsupported) && tries < 100000);
+    if (v.malformed || !v.unsupported) begin
+      fail("no well-formed unsupported TMATMUL found");
+      return;
+    end
     cmds[2] = c;
     write_ring(0, cmds);
     set_tail(0, cmds.size());
