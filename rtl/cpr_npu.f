@@ -27,13 +27,16 @@ rtl/core/cpr_mpa_stat.sv
 rtl/core/cpr_mpa_stream.sv
 rtl/core/cpr_ppa.sv
 rtl/core/cpr_ppa_fetch.sv
+rtl/core/cpr_ppa_func.sv
 rtl/core/cpr_ppa_fi32_add.sv
 rtl/core/cpr_ppa_fi32_mul.sv
 rtl/core/cpr_ppa_fi32_round.sv
 rtl/core/cpr_ppa_in.sv
 rtl/core/cpr_ppa_lane.sv
 rtl/core/cpr_ppa_requant.sv
+rtl/core/cpr_ppa_share.sv
 rtl/core/cpr_ppa_stream.sv
+rtl/core/cpr_ppa_tload.sv
 rtl/core/cpr_ppa_wrq.sv
 rtl/lut/cpr_lut.sv
 rtl/lut/cpr_lut_lane.sv

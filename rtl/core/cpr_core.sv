@@ -5,6 +5,7 @@ module cpr_core
   import cpr_pkg::*;
   import cpr_cmd_pkg::*;
   import cpr_core_pkg::*;
+  import cpr_lut_pkg::*;
   import cpr_ppa_pkg::*;
 (
   input logic i_clk,
@@ -28,6 +29,22 @@ module cpr_core
   input  logic       i_ppa_wr_ready,
   input  logic       i_ppa_wr_done,
 
+  // Table engine: lookup port, share and table load
+  output logic  [LUT_GROUPS-1:0] o_lut_req_valid,
+  input  logic  [LUT_GROUPS-1:0] i_lut_req_ready,
+  output func_e                  o_lut_req_func,
+  output fi32_t [LUT_LANES-1:0]  o_lut_req_value,
+  input  logic  [LUT_GROUPS-1:0] i_lut_rsp_valid,
+  input  fi32_t [LUT_LANES-1:0]  i_lut_rsp_value,
+  input  logic                   i_lut_alone,
+  input  logic                   i_lut_block,
+  output logic                   o_lut_want,
+  output logic                   o_lut_full,
+  output logic                   o_load_valid,
+  output logic                   o_load_first,
+  output func_e                  o_load_func,
+  output word_t                  o_load_data,
+
   // Tag events
   output tag_event_t o_release,
   output tag_event_t o_complete,
@@ -38,7 +55,9 @@ module cpr_core
   output logic o_busy,
   output logic o_stall,
   output logic o_ppa_busy,
-  output logic o_ppa_stall
+  output logic o_ppa_stall,
+  output logic o_lut_busy,
+  output logic o_lut_stall
 );
 
   // ==========================================================================
@@ -140,9 +159,25 @@ module cpr_core
     .o_rd_req     (ppa_rd_req),
     .i_rd_ready   (ppa_rd_ready),
     .i_rd_rsp     (ppa_rd_rsp),
+    .o_lut_req_valid(o_lut_req_valid),
+    .i_lut_req_ready(i_lut_req_ready),
+    .o_lut_req_func (o_lut_req_func),
+    .o_lut_req_value(o_lut_req_value),
+    .i_lut_rsp_valid(i_lut_rsp_valid),
+    .i_lut_rsp_value(i_lut_rsp_value),
+    .i_lut_alone  (i_lut_alone),
+    .i_lut_block  (i_lut_block),
+    .o_lut_want   (o_lut_want),
+    .o_lut_full   (o_lut_full),
+    .o_load_valid (o_load_valid),
+    .o_load_first (o_load_first),
+    .o_load_func  (o_load_func),
+    .o_load_data  (o_load_data),
     .o_release    (o_release),
     .o_complete   (o_complete),
-    .o_busy       (ppa_busy)
+    .o_busy       (ppa_busy),
+    .o_lut_busy   (o_lut_busy),
+    .o_lut_stall  (o_lut_stall)
   );
 
   // The preload shares the PPA's read port

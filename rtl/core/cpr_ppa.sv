@@ -5,6 +5,7 @@ module cpr_ppa
   import cpr_pkg::*;
   import cpr_cmd_pkg::*;
   import cpr_core_pkg::*;
+  import cpr_lut_pkg::*;
   import cpr_ppa_pkg::*;
 (
   input logic i_clk,
@@ -30,11 +31,34 @@ module cpr_ppa
   input  logic       i_rd_ready,
   input  gb_rd_rsp_t i_rd_rsp,
 
+  // Lookup port of the table engine
+  output logic  [LUT_GROUPS-1:0] o_lut_req_valid,
+  input  logic  [LUT_GROUPS-1:0] i_lut_req_ready,
+  output func_e                  o_lut_req_func,
+  output fi32_t [LUT_LANES-1:0]  o_lut_req_value,
+  input  logic  [LUT_GROUPS-1:0] i_lut_rsp_valid,
+  input  fi32_t [LUT_LANES-1:0]  i_lut_rsp_value,
+
+  // Share of the engine: this PPA holds it alone, or must wait for the
+  // other PPA's full-rate lookups; want and full go to the other PPA
+  input  logic i_lut_alone,
+  input  logic i_lut_block,
+  output logic o_lut_want,
+  output logic o_lut_full,
+
+  // Table load (core 0)
+  output logic  o_load_valid,
+  output logic  o_load_first,
+  output func_e o_load_func,
+  output word_t o_load_data,
+
   // Tag events
   output tag_event_t o_release,
   output tag_event_t o_complete,
 
-  output logic o_busy
+  output logic o_busy,
+  output logic o_lut_busy,
+  output logic o_lut_stall
 );
 
   // ==========================================================================
@@ -52,7 +76,13 @@ module cpr_ppa
   localparam int unsigned WRQ_CNT_W = $clog2(WRQ_DEPTH + 1);
   localparam int unsigned EVQ_CNT_W = $clog2(EVQ_DEPTH + 1);
   localparam int unsigned EVENT_W = TAG_W + CNT_W;
-  localparam int unsigned FLOW_W = $clog2(LANE_LAT + 2);
+  // A beat with a function takes FUNC_LAT cycles more. FUNC_SPAN covers a
+  // beat from acceptance until its last lookup is taken.
+  localparam int unsigned FUNC_LAT = LUT_LAT + LUT_GROUPS - 1;
+  localparam int unsigned CTL_LAT = LANE_LAT + FUNC_LAT;
+  localparam int unsigned FUNC_SPAN = LANE_LAT + LUT_GROUPS + 1;
+  localparam int unsigned SPAN_W = $clog2(FUNC_SPAN + 1);
+  localparam int unsigned FLOW_W = $clog2(CTL_LAT + 2);
   localparam int unsigned CFG_CNT_W = $clog2(CFG_DEPTH + 1);
 
   typedef logic [CNT_W-1:0] cnt_t;
@@ -61,6 +91,7 @@ module cpr_ppa
   typedef logic [EVQ_CNT_W:0] ev_credit_t;
   typedef logic [DRAIN_BEAT_W-1:0] beat_idx_t;
   typedef logic [FLOW_W-1:0] flow_t;
+  typedef logic [SPAN_W-1:0] span_t;
 
   typedef struct packed {
     tag_t tag;
@@ -112,13 +143,30 @@ module cpr_ppa
   logic     [          1:0] aux_pop;
   logic                     fetch_busy;
 
+  // A table load at the head of the queue goes to the load unit instead,
+  // which owns the read port while it runs
+  /* verilator lint_off UNUSEDSIGNAL */
+  cmd_post_t  head_post;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       head_load;
+  logic       fetch_pop;
+  logic       load_pop;
+  logic       load_busy;
+  gb_rd_req_t fetch_rd_req;
+  gb_rd_req_t load_rd_req;
+  gb_rd_rsp_t fetch_rd_rsp;
+
+  assign head_post = cmd_post_t'(cmd_head.cmd);
+  assign head_load = cmd_valid && (head_post.opcode == OP_POST) && head_post.table_load;
+  assign cmd_pop   = fetch_pop || load_pop;
+
   cpr_ppa_fetch u_fetch (
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
     .i_abort    (i_abort),
-    .i_cmd_valid(cmd_valid),
+    .i_cmd_valid(cmd_valid && !head_load),
     .i_cmd      (cmd_head),
-    .o_cmd_pop  (cmd_pop),
+    .o_cmd_pop  (fetch_pop),
     .o_rec_valid(rec_valid),
     .o_rec      (rec),
     .o_rec_words(rec_words),
@@ -131,9 +179,9 @@ module cpr_ppa
     .o_aux_head (aux_head),
     .o_aux_count(aux_count),
     .i_aux_pop  (aux_pop),
-    .o_rd_req   (o_rd_req),
-    .i_rd_ready (i_rd_ready),
-    .i_rd_rsp   (i_rd_rsp),
+    .o_rd_req   (fetch_rd_req),
+    .i_rd_ready (i_rd_ready && !load_busy),
+    .i_rd_rsp   (fetch_rd_rsp),
     .o_busy     (fetch_busy)
   );
 
@@ -188,8 +236,38 @@ module cpr_ppa
     end
   end
 
-  assign room   = wr_room[need_writes] && ev_room[need_event] &&
-                  ((next.desc.fmt == mode_r) || (flow_r == '0 && !requant_busy));
+  // Function beats of one route and format share the pipeline. A PPA that
+  // holds the table engine alone takes a beat a cycle, and one cycle is
+  // left free where the function changes, so that the port presents one
+  // function at a time. A PPA that shares it takes a function beat every
+  // other cycle, and none while the other PPA's full-rate lookups are on
+  // their way.
+  func_route_e next_route;
+  func_route_e route_r;
+  logic        func_gap_r;
+  func_e       func_last_r;
+  logic        func_ok;
+  logic        mode_ok;
+  span_t       func_span_r;
+  span_t       full_span_r;
+
+  always_comb begin
+    next_route = ROUTE_NONE;
+    if (rec.func != FUNC_NONE) begin
+      next_route = rec.rotary ? ROUTE_POST : ROUTE_PRE;
+    end
+    if (next_route == ROUTE_NONE) begin
+      func_ok = 1'b1;
+    end else if (i_lut_alone) begin
+      func_ok = !func_gap_r || (func_last_r == rec.func);
+    end else begin
+      func_ok = !func_gap_r && !i_lut_block;
+    end
+    mode_ok = ((next.desc.fmt == mode_r) && (next_route == route_r)) ||
+              (flow_r == '0 && !requant_busy);
+  end
+
+  assign room   = wr_room[need_writes] && ev_room[need_event] && mode_ok && func_ok;
   assign accept = next.valid && room;
 
   // ==========================================================================
@@ -199,6 +277,7 @@ module cpr_ppa
   fi32_t      [DRAIN_LANES-1:0] in_value;
   fi32_t      [DRAIN_LANES-1:0] in_bias;
   logic                         in_negate;
+  func_e                        in_func;
   fi32_t      [DRAIN_LANES-1:0] in_scale;
   comb_mode_e                   in_comb_mode;
   elem_t      [DRAIN_LANES-1:0] in_comb_elem;
@@ -228,6 +307,7 @@ module cpr_ppa
     .o_value      (in_value),
     .o_bias       (in_bias),
     .o_negate     (in_negate),
+    .o_func       (in_func),
     .o_scale      (in_scale),
     .o_comb_mode  (in_comb_mode),
     .o_comb_elem  (in_comb_elem),
@@ -240,17 +320,42 @@ module cpr_ppa
       reserved_r    <= '0;
       ev_reserved_r <= '0;
       mode_r        <= OUT_NONE;
+      route_r       <= ROUTE_NONE;
       flow_r        <= '0;
+      func_gap_r    <= 1'b0;
+      func_span_r   <= '0;
+      full_span_r   <= '0;
     end else begin
       reserved_r <= reserved_r + (accept ? credit_t'(need_writes) : '0) - credit_t'(wr_pop);
       ev_reserved_r <= ev_reserved_r + ev_credit_t'(accept && need_event) -
                        ev_credit_t'(event_fire);
       flow_r <= flow_r + flow_t'(accept) - flow_t'(out_beat.valid);
       if (accept) begin
-        mode_r <= next.desc.fmt;
+        mode_r  <= next.desc.fmt;
+        route_r <= next_route;
+      end
+      func_gap_r <= accept && (next_route != ROUTE_NONE);
+      if (accept && next_route != ROUTE_NONE) begin
+        func_span_r <= span_t'(FUNC_SPAN);
+      end else if (func_span_r != '0) begin
+        func_span_r <= func_span_r - span_t'(1);
+      end
+      if (accept && next_route != ROUTE_NONE && i_lut_alone) begin
+        full_span_r <= span_t'(FUNC_SPAN);
+      end else if (full_span_r != '0) begin
+        full_span_r <= full_span_r - span_t'(1);
       end
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      func_last_r <= rec.func;
+    end
+  end
+
+  assign o_lut_want = (next.valid && next_route != ROUTE_NONE) || (func_span_r != '0);
+  assign o_lut_full = (full_span_r != '0);
 
   // ==========================================================================
   // Lanes: bias, rescale, rotary and combine
@@ -258,24 +363,38 @@ module cpr_ppa
   // Every lane has one 24 x 24 multiplier for rescale and one 24 x 9
   // multiplier that rotary and combine share, since a command never enables
   // both. Rescale and combine multiply may run together at full rate.
-  beat_ctl_t                    ctl_r       [LANE_LAT];
+  // Beats with a function run FUNC_LAT cycles longer, and those ahead of
+  // combine carry its operands that much further. The stages past the lanes
+  // drop the beats of a route without a function.
+  beat_ctl_t                    ctl_r       [CTL_LAT];
+  func_e                        func_r      [LANE_LAT];
   comb_mode_e                   comb_mode_r [COMB_AT];
   elem_t      [DRAIN_LANES-1:0] comb_elem_r [COMB_AT];
   bexp_t      [            1:0] comb_exp_r  [COMB_AT];
+  comb_mode_e                   cmb_mode_x  [FUNC_LAT];
+  elem_t      [DRAIN_LANES-1:0] cmb_elem_x  [FUNC_LAT];
+  bexp_t                        cmb_exp_x   [FUNC_LAT];
   logic       [    COMB_AT:0]   rot_valid_r;
   fi32_t      [DRAIN_LANES-1:0] scaled;
   fi32_t      [DRAIN_LANES-1:0] result;
+  fi32_t      [DRAIN_LANES-1:0] func_value;
+  logic                         func_pre;
+  comb_mode_e                   lane_mode;
+  elem_t      [DRAIN_LANES-1:0] lane_elem;
+  bexp_t      [            1:0] lane_exp;
+
+  assign func_pre = (route_r == ROUTE_PRE);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int s = 0; s < LANE_LAT; s++) begin
+      for (int s = 0; s < CTL_LAT; s++) begin
         ctl_r[s].valid <= 1'b0;
       end
       rot_valid_r <= '0;
     end else begin
       ctl_r[0].valid <= in_beat.valid;
-      for (int s = 1; s < LANE_LAT; s++) begin
-        ctl_r[s].valid <= ctl_r[s-1].valid;
+      for (int s = 1; s < CTL_LAT; s++) begin
+        ctl_r[s].valid <= ctl_r[s-1].valid && (s != LANE_LAT || route_r != ROUTE_NONE);
       end
       rot_valid_r <= {rot_valid_r[COMB_AT-1:0],
                       in_beat.valid && in_comb_mode == COMB_MODE_ROT};
@@ -285,9 +404,13 @@ module cpr_ppa
   always_ff @(posedge i_clk) begin
     {ctl_r[0].row, ctl_r[0].beat, ctl_r[0].last, ctl_r[0].desc} <=
         {in_beat.row, in_beat.beat, in_beat.last, in_beat.desc};
-    for (int s = 1; s < LANE_LAT; s++) begin
+    for (int s = 1; s < CTL_LAT; s++) begin
       {ctl_r[s].row, ctl_r[s].beat, ctl_r[s].last, ctl_r[s].desc} <=
           {ctl_r[s-1].row, ctl_r[s-1].beat, ctl_r[s-1].last, ctl_r[s-1].desc};
+    end
+    func_r[0] <= in_func;
+    for (int s = 1; s < LANE_LAT; s++) begin
+      func_r[s] <= func_r[s-1];
     end
     comb_mode_r[0] <= in_comb_mode;
     comb_elem_r[0] <= in_comb_elem;
@@ -296,6 +419,26 @@ module cpr_ppa
       comb_mode_r[s] <= comb_mode_r[s-1];
       comb_elem_r[s] <= comb_elem_r[s-1];
       comb_exp_r[s]  <= comb_exp_r[s-1];
+    end
+    cmb_mode_x[0] <= comb_mode_r[COMB_AT-1];
+    cmb_elem_x[0] <= comb_elem_r[COMB_AT-1];
+    cmb_exp_x[0]  <= comb_exp_r[COMB_AT-1][0];
+    for (int s = 1; s < FUNC_LAT; s++) begin
+      cmb_mode_x[s] <= cmb_mode_x[s-1];
+      cmb_elem_x[s] <= cmb_elem_x[s-1];
+      cmb_exp_x[s]  <= cmb_exp_x[s-1];
+    end
+  end
+
+  always_comb begin
+    if (func_pre) begin
+      lane_mode = cmb_mode_x[FUNC_LAT-1];
+      lane_elem = cmb_elem_x[FUNC_LAT-1];
+      lane_exp  = {cmb_exp_x[FUNC_LAT-1], cmb_exp_x[FUNC_LAT-1]};
+    end else begin
+      lane_mode = comb_mode_r[COMB_AT-1];
+      lane_elem = comb_elem_r[COMB_AT-1];
+      lane_exp  = comb_exp_r[COMB_AT-1];
     end
   end
 
@@ -308,11 +451,11 @@ module cpr_ppa
     // Combine takes the lane's own element. Rotary takes the pair's cos
     // (even lane) and sin (odd lane) elements with their exponents.
     always_comb begin
-      if (comb_mode_r[COMB_AT-1] == COMB_MODE_ROT) begin
-        comb_t = '{elem: comb_elem_r[COMB_AT-1][EVEN_L], exp: comb_exp_r[COMB_AT-1][0]};
-        comb_s = '{elem: comb_elem_r[COMB_AT-1][EVEN_L+1], exp: comb_exp_r[COMB_AT-1][1]};
+      if (lane_mode == COMB_MODE_ROT) begin
+        comb_t = '{elem: lane_elem[EVEN_L], exp: lane_exp[0]};
+        comb_s = '{elem: lane_elem[EVEN_L+1], exp: lane_exp[1]};
       end else begin
-        comb_t = '{elem: comb_elem_r[COMB_AT-1][l], exp: comb_exp_r[COMB_AT-1][0]};
+        comb_t = '{elem: lane_elem[l], exp: lane_exp[0]};
         comb_s = comb_t;
       end
     end
@@ -325,32 +468,82 @@ module cpr_ppa
       .i_bias       (in_bias[l]),
       .i_negate     (in_negate),
       .i_scale      (in_scale[l]),
-      .i_comb_mode  (comb_mode_r[COMB_AT-1]),
+      .i_comb_mode  (lane_mode),
       .i_comb_second(rot_valid_r[COMB_AT]),
       .i_comb_t     (comb_t),
       .i_comb_s     (comb_s),
       .i_pair       (scaled[PAIR]),
       .o_scaled     (scaled[l]),
+      .i_func_sel   (func_pre),
+      .i_func_value (func_value[l]),
       .o_result     (result[l])
     );
   end
 
   // ==========================================================================
+  // Function stage
+  // ==========================================================================
+  // Ahead of combine the stage takes the rescaled values, after rotary the
+  // lane results
+  logic                         func_valid;
+  func_e                        func_in;
+  fi32_t      [DRAIN_LANES-1:0] func_arg;
+  fi32_t      [DRAIN_LANES-1:0] func_result;
+
+  always_comb begin
+    func_valid = 1'b0;
+    func_in    = func_r[COMB_AT-1];
+    func_arg   = scaled;
+    case (route_r)
+      ROUTE_PRE: begin
+        func_valid = ctl_r[COMB_AT-1].valid;
+      end
+      ROUTE_POST: begin
+        func_valid = ctl_r[LANE_LAT-1].valid;
+        func_in    = func_r[LANE_LAT-1];
+        func_arg   = result;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  cpr_ppa_func u_func (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_valid    (func_valid),
+    .i_func     (func_in),
+    .i_value    (func_arg),
+    .o_value    (func_result),
+    .o_req_valid(o_lut_req_valid),
+    .i_req_ready(i_lut_req_ready),
+    .o_req_func (o_lut_req_func),
+    .o_req_value(o_lut_req_value),
+    .i_rsp_valid(i_lut_rsp_valid),
+    .i_rsp_value(i_lut_rsp_value)
+  );
+
+  assign func_value = func_result;
+
+  // ==========================================================================
   // Output beat
   // ==========================================================================
   // Lanes at and above the tile's lanes leave as zero
+  beat_ctl_t out_ctl;
+
+  assign out_ctl = (route_r == ROUTE_NONE) ? ctl_r[LANE_LAT-1] : ctl_r[CTL_LAT-1];
 
   always_comb begin
     out_beat       = '0;
-    out_beat.valid = ctl_r[LANE_LAT-1].valid;
-    out_beat.row   = ctl_r[LANE_LAT-1].row;
-    out_beat.beat  = ctl_r[LANE_LAT-1].beat;
-    out_beat.last  = ctl_r[LANE_LAT-1].last;
-    out_beat.desc  = ctl_r[LANE_LAT-1].desc;
+    out_beat.valid = out_ctl.valid;
+    out_beat.row   = out_ctl.row;
+    out_beat.beat  = out_ctl.beat;
+    out_beat.last  = out_ctl.last;
+    out_beat.desc  = out_ctl.desc;
     for (int l = 0; l < DRAIN_LANES; l++) begin
-      if ((BLOCK_W + 1)'(ctl_r[LANE_LAT-1].beat) * (BLOCK_W + 1)'(DRAIN_LANES) +
-          (BLOCK_W + 1)'(l) < ctl_r[LANE_LAT-1].desc.lanes) begin
-        out_beat.value[l] = result[l];
+      if ((BLOCK_W + 1)'(out_ctl.beat) * (BLOCK_W + 1)'(DRAIN_LANES) +
+          (BLOCK_W + 1)'(l) < out_ctl.desc.lanes) begin
+        out_beat.value[l] = (route_r == ROUTE_POST) ? func_result[l] : result[l];
       end
     end
   end
@@ -514,11 +707,16 @@ module cpr_ppa
   assign event_wait = event_head.target - done_r;
   assign event_fire = event_valid && (event_wait == '0 || event_wait[CNT_W-1]);
 
+  tag_event_t load_done;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       event_r <= '0;
     end else begin
       event_r <= '{valid: event_fire, tag: event_head.tag};
+      if (load_done.valid) begin
+        event_r <= load_done;
+      end
     end
   end
 
@@ -528,9 +726,42 @@ module cpr_ppa
   // ==========================================================================
   // Activity
   // ==========================================================================
-  assign o_busy = (cmd_count != '0) || fetch_busy || in_busy || (flow_r != '0) ||
-                  requant_busy || wrq_count != '0 || outstanding_r != '0 ||
-                  ev_reserved_r != '0 || event_r.valid;
+  logic idle;
+
+  assign idle   = !fetch_busy && !in_busy && (flow_r == '0) && !requant_busy &&
+                  (wrq_count == '0) && (outstanding_r == '0) && (ev_reserved_r == '0) &&
+                  !event_r.valid;
+  assign o_busy = (cmd_count != '0) || !idle || load_busy;
+
+  // The engine counts a PPA's lookups from acceptance to their last result,
+  // and a function beat that waits only for its share of the engine
+  assign o_lut_busy  = (func_span_r != '0) || (flow_r != '0 && route_r != ROUTE_NONE) ||
+                       load_busy;
+  assign o_lut_stall = next.valid && next_route != ROUTE_NONE && mode_ok && !func_ok;
+
+  // ==========================================================================
+  // Table load
+  // ==========================================================================
+  cpr_ppa_tload u_tload (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_cmd_valid (head_load),
+    .i_cmd       (cmd_head),
+    .i_idle      (idle),
+    .o_cmd_pop   (load_pop),
+    .o_rd_req    (load_rd_req),
+    .i_rd_ready  (i_rd_ready),
+    .i_rd_rsp    (i_rd_rsp),
+    .o_load_valid(o_load_valid),
+    .o_load_first(o_load_first),
+    .o_load_func (o_load_func),
+    .o_load_data (o_load_data),
+    .o_done      (load_done),
+    .o_busy      (load_busy)
+  );
+
+  assign o_rd_req     = load_busy ? load_rd_req : fetch_rd_req;
+  assign fetch_rd_rsp = '{valid: i_rd_rsp.valid && !load_busy, data: i_rd_rsp.data};
 
   // ==========================================================================
   // Assertions
@@ -642,6 +873,14 @@ module cpr_ppa
     rot_valid_r[COMB_AT] |-> !ctl_r[COMB_AT-1].valid);
 
   a_flow_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) flow_r <= flow_t'(LANE_LAT + 1));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flow_r <= flow_t'(CTL_LAT + 1));
+
+  a_load_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load_busy |-> idle && !fetch_rd_req.valid && !(load_done.valid && event_fire));
+
+  a_route_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accept && next_route != route_r |-> flow_r == '0);
 
 endmodule

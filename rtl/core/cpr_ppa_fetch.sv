@@ -240,6 +240,7 @@ module cpr_ppa_fetch
                            offset: scale_place.offset, imm: mm.scale_arg};
     rec.combine        = pp.combine;
     rec.rotary         = rotary;
+    rec.func           = is_post ? post.func : mm.func;
 
     job.post      = is_post;
     job.in_fi32   = is_post && post.in_fi32;

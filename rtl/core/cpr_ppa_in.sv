@@ -43,6 +43,7 @@ module cpr_ppa_in
   output fi32_t     [DRAIN_LANES-1:0] o_value,
   output fi32_t     [DRAIN_LANES-1:0] o_bias,
   output logic                        o_negate,
+  output func_e                       o_func,
   output fi32_t     [DRAIN_LANES-1:0] o_scale,
   output comb_mode_e                  o_comb_mode,
   output elem_t     [DRAIN_LANES-1:0] o_comb_elem,
@@ -301,6 +302,7 @@ module cpr_ppa_in
       o_beat.beat <= next.beat;
       o_beat.last <= next.last;
       o_beat.desc <= next.desc;
+      o_func      <= i_rec.func;
     end
     o_value     <= value;
     o_bias      <= bias;

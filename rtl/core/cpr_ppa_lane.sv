@@ -26,6 +26,10 @@ module cpr_ppa_lane
   input fi32_t      i_pair,
   output fi32_t     o_scaled,
 
+  // Function result, which replaces the rescaled value ahead of combine
+  input logic  i_func_sel,
+  input fi32_t i_func_value,
+
   output fi32_t o_result
 );
 
@@ -122,10 +126,13 @@ module cpr_ppa_lane
   mx_value_t second_b;
   logic      own_mask;
 
+  fi32_t comb_in;
+
+  assign comb_in  = i_func_sel ? i_func_value : scaled;
   assign x_value  = EVEN ? scaled : i_pair;
   assign y_value  = EVEN ? i_pair : scaled;
   assign pass     = (x_value == FI32_MASK) || (y_value == FI32_MASK);
-  assign own_mask = (scaled == FI32_MASK);
+  assign own_mask = (comb_in == FI32_MASK);
 
   always_comb begin
     first_b  = MX_ONE;
@@ -180,7 +187,7 @@ module cpr_ppa_lane
       mul_b     = negate_hold_r ? -cb_t'(second_hold_r.elem) : cb_t'(second_hold_r.elem);
       mul_b_exp = second_hold_r.exp;
     end else begin
-      mul_a     = (i_comb_mode == COMB_MODE_ROT) ? x_value : scaled;
+      mul_a     = (i_comb_mode == COMB_MODE_ROT) ? x_value : comb_in;
       mul_b     = cb_t'(first_b.elem);
       mul_b_exp = first_b.exp;
     end

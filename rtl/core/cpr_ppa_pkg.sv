@@ -82,6 +82,13 @@ package cpr_ppa_pkg;
     COMB_MODE_ROT  = 2'd3
   } comb_mode_e;
 
+  // Place of the function stage: none, ahead of combine, or after rotary
+  typedef enum logic [1:0] {
+    ROUTE_NONE = 2'd0,
+    ROUTE_PRE  = 2'd1,
+    ROUTE_POST = 2'd2
+  } func_route_e;
+
   // Rescale operand of a command without rescale
   localparam fi32_t FI32_ONE = '{exp: 8'sd0, frac: 24'sd1};
 
@@ -167,6 +174,7 @@ package cpr_ppa_pkg;
     vec_sel_t   scale;
     combine_e   combine;
     logic       rotary;
+    func_e      func;
   } tile_rec_t;
 
   // Row fetch job of one tile

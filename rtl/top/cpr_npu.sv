@@ -4,6 +4,7 @@
 module cpr_npu
   import cpr_pkg::*;
   import cpr_cmd_pkg::*;
+  import cpr_lut_pkg::*;
 #(
   parameter int unsigned P_BLOCK     = cpr_pkg::BLOCK,
   parameter int unsigned P_NUM_CORES = cpr_pkg::NUM_CORES,
@@ -145,6 +146,8 @@ module cpr_npu
   logic         core_stall       [NUM_CORES];
   logic         ppa_busy         [NUM_CORES];
   logic         ppa_stall        [NUM_CORES];
+  logic [NUM_CORES-1:0] lut_busy;
+  logic [NUM_CORES-1:0] lut_stall;
 
   logic         tmu_issue_valid;
   tmu_issue_t   tmu_issue;
@@ -379,6 +382,52 @@ module cpr_npu
   );
 
   // ==========================================================================
+  // Table engine
+  // ==========================================================================
+  // Port c serves core c. Table loads come from core 0 only.
+  logic  [LUT_PORTS-1:0][LUT_GROUPS-1:0] lut_req_valid;
+  logic  [LUT_PORTS-1:0][LUT_GROUPS-1:0] lut_req_ready;
+  func_e [LUT_PORTS-1:0]                 lut_req_func;
+  fi32_t [LUT_PORTS-1:0][LUT_LANES-1:0]  lut_req_value;
+  logic  [LUT_PORTS-1:0][LUT_GROUPS-1:0] lut_rsp_valid;
+  fi32_t [LUT_PORTS-1:0][LUT_LANES-1:0]  lut_rsp_value;
+  logic  [NUM_CORES-1:0]                 lut_want;
+  logic  [NUM_CORES-1:0]                 lut_full;
+  logic  [NUM_CORES-1:0]                 lut_alone;
+  logic  [NUM_CORES-1:0]                 lut_block;
+  // The load outputs of the other cores stay idle
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  [NUM_CORES-1:0]                 load_valid;
+  logic  [NUM_CORES-1:0]                 load_first;
+  func_e [NUM_CORES-1:0]                 load_func;
+  word_t [NUM_CORES-1:0]                 load_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cpr_lut u_lut (
+    .i_clk       (i_clk),
+    .i_rst_n     (rst_n_q),
+    .i_load_valid(load_valid[0]),
+    .i_load_first(load_first[0]),
+    .i_load_func (load_func[0]),
+    .i_load_data (load_data[0]),
+    .i_req_valid (lut_req_valid),
+    .o_req_ready (lut_req_ready),
+    .i_req_func  (lut_req_func),
+    .i_req_value (lut_req_value),
+    .o_rsp_valid (lut_rsp_valid),
+    .o_rsp_value (lut_rsp_value)
+  );
+
+  cpr_ppa_share u_lut_share (
+    .i_clk  (i_clk),
+    .i_rst_n(rst_n_q),
+    .i_want (lut_want),
+    .i_full (lut_full),
+    .o_alone(lut_alone),
+    .o_block(lut_block)
+  );
+
+  // ==========================================================================
   // Matrix cores
   // ==========================================================================
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
@@ -400,13 +449,29 @@ module cpr_npu
       .o_ppa_wr_req   (gb_wr_req[WR]),
       .i_ppa_wr_ready (gb_wr_ready[WR]),
       .i_ppa_wr_done  (gb_wr_done[WR]),
+      .o_lut_req_valid(lut_req_valid[c]),
+      .i_lut_req_ready(lut_req_ready[c]),
+      .o_lut_req_func (lut_req_func[c]),
+      .o_lut_req_value(lut_req_value[c]),
+      .i_lut_rsp_valid(lut_rsp_valid[c]),
+      .i_lut_rsp_value(lut_rsp_value[c]),
+      .i_lut_alone    (lut_alone[c]),
+      .i_lut_block    (lut_block[c]),
+      .o_lut_want     (lut_want[c]),
+      .o_lut_full     (lut_full[c]),
+      .o_load_valid   (load_valid[c]),
+      .o_load_first   (load_first[c]),
+      .o_load_func    (load_func[c]),
+      .o_load_data    (load_data[c]),
       .o_release      (core_release[c]),
       .o_complete     (core_complete[c]),
       .i_abort        (abort),
       .o_busy         (core_busy[c]),
       .o_stall        (core_stall[c]),
       .o_ppa_busy     (ppa_busy[c]),
-      .o_ppa_stall    (ppa_stall[c])
+      .o_ppa_stall    (ppa_stall[c]),
+      .o_lut_busy     (lut_busy[c]),
+      .o_lut_stall    (lut_stall[c])
     );
 
     assign engine_busy[5+2*c]  = core_busy[c];
@@ -447,9 +512,11 @@ module cpr_npu
   assign engine_busy[2]  = tmu_busy;
   assign engine_stall[2] = tmu_stall;
 
-  // Table engine and reduction unit, not built
-  assign engine_busy[3]  = 1'b0;
-  assign engine_stall[3] = 1'b0;
+  // The table engine is busy or stalled for either core
+  assign engine_busy[3]  = |lut_busy;
+  assign engine_stall[3] = |lut_stall;
+
+  // Reduction unit, not built
   assign engine_busy[4]  = 1'b0;
   assign engine_stall[4] = 1'b0;
 

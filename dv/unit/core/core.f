@@ -3,6 +3,7 @@ rtl/pkg/cpr_cmd_pkg.sv
 rtl/pkg/cpr_core_pkg.sv
 rtl/core/cpr_mpa_pkg.sv
 rtl/core/cpr_ppa_pkg.sv
+rtl/lut/cpr_lut_pkg.sv
 rtl/common/cpr_fifo.sv
 rtl/common/cpr_ram_1r1w.sv
 dv/macro/fakeregfile_32x46.sv
@@ -28,5 +29,7 @@ rtl/core/cpr_ppa_fi32_mul.sv
 rtl/core/cpr_ppa_fi32_round.sv
 rtl/core/cpr_ppa_in.sv
 rtl/core/cpr_ppa_lane.sv
+rtl/core/cpr_ppa_func.sv
+rtl/core/cpr_ppa_tload.sv
 rtl/core/cpr_core.sv
 dv/unit/core/tb_core.sv

@@ -12,6 +12,7 @@ module tb_core;
   import cpr_pkg::*;
   import cpr_cmd_pkg::*;
   import cpr_core_pkg::*;
+  import cpr_lut_pkg::*;
 
   localparam int unsigned MAX_CMDS = 64;
   localparam int unsigned RD_PORTS = 3;
@@ -81,6 +82,19 @@ module tb_core;
   logic                       ppa_busy;
   logic                       ppa_stall;
 
+  // The cases here use no function, so the table engine is left out
+  logic  [LUT_GROUPS-1:0] lut_req_valid;
+  func_e                  lut_req_func;
+  fi32_t [LUT_LANES-1:0]  lut_req_value;
+  logic                   lut_want;
+  logic                   lut_full;
+  logic                   load_valid;
+  logic                   load_first;
+  func_e                  load_func;
+  word_t                  load_data;
+  logic                   lut_busy;
+  logic                   lut_stall;
+
   cpr_core dut (
     .i_clk         (clk),
     .i_rst_n       (rst_n),
@@ -96,13 +110,29 @@ module tb_core;
     .o_ppa_wr_req  (wr_req),
     .i_ppa_wr_ready(wr_ready),
     .i_ppa_wr_done (wr_done),
+    .o_lut_req_valid(lut_req_valid),
+    .i_lut_req_ready('1),
+    .o_lut_req_func (lut_req_func),
+    .o_lut_req_value(lut_req_value),
+    .i_lut_rsp_valid('0),
+    .i_lut_rsp_value('0),
+    .i_lut_alone    (1'b1),
+    .i_lut_block    (1'b0),
+    .o_lut_want     (lut_want),
+    .o_lut_full     (lut_full),
+    .o_load_valid   (load_valid),
+    .o_load_first   (load_first),
+    .o_load_func    (load_func),
+    .o_load_data    (load_data),
     .o_release     (release_event),
     .o_complete    (complete_event),
     .i_abort       (abort),
     .o_busy        (busy),
     .o_stall       (stall),
     .o_ppa_busy    (ppa_busy),
-    .o_ppa_stall   (ppa_stall)
+    .o_ppa_stall   (ppa_stall),
+    .o_lut_busy    (lut_busy),
+    .o_lut_stall   (lut_stall)
   );
 
   // ==========================================================================
@@ -728,5 +758,8 @@ module tb_core;
   // busy count
   a_ppa_stall_busy :
   assert property (@(posedge clk) ppa_stall |-> ppa_busy);
+
+  a_no_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) lut_req_valid == '0 && !load_valid);
 
 endmodule
