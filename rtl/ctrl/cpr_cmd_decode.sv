@@ -4,6 +4,7 @@
 module cpr_cmd_decode
   import cpr_pkg::*;
   import cpr_cmd_pkg::*;
+  import cpr_lut_pkg::*;
 #(
   parameter int unsigned META_W = 1
 ) (
@@ -165,6 +166,16 @@ module cpr_cmd_decode
 
   function automatic tile_e out_tile(out_fmt_e fmt);
     return (fmt == OUT_FI32) ? TILE_FI32 : TILE_MX8;
+  endfunction
+
+  // Words of a function's table image in this build
+  function automatic logic [15:0] load_words(func_e func);
+    case (func)
+      FUNC_EXP:   return 16'(table_words(0));
+      FUNC_RECIP: return 16'(table_words(1));
+      FUNC_RSQRT: return 16'(table_words(2));
+      default:    return 16'(table_words(3));
+    endcase
   endfunction
 
   function automatic tile_e op_tile(op_fmt_e fmt);
@@ -375,7 +386,6 @@ module cpr_cmd_decode
                                              mm.init_b, mm.init_a, TILE_FI32);
         end
 
-        unsupported = (mm.func != FUNC_NONE);
         table_rd = mm.func != FUNC_NONE;
 
         span[SPAN_IN0] = tensor_span(
@@ -437,8 +447,9 @@ module cpr_cmd_decode
         field_bad = (|post.rsvd_mid) || (|post.rsvd0) || post.pp.rsvd || core_bad(post.core) ||
           (post.func > FUNC_SILU);
         if (post.table_load) begin
+          // A table load writes nothing, so it names no output
           field_bad = field_bad || (post.core != 1'b0) || (post.func == FUNC_NONE) ||
-            addr_bad(post.in_base);
+            (post.out_fmt != OUT_NONE) || addr_bad(post.in_base);
           table_wr = 1'b1;
           span[SPAN_IN0] = '{
             rd: 1'b1,
@@ -448,7 +459,7 @@ module cpr_cmd_decode
             pitch_a: '0,
             count_b_m1: '0,
             pitch_b: '0,
-            size: 16'd1
+            size: load_words(post.func)
           };
         end else begin
           // A POST without an output has no effect and is malformed
@@ -497,8 +508,6 @@ module cpr_cmd_decode
               post.out_fmt)
           );
         end
-        // The table engine is not built
-        unsupported = post.table_load || (post.func != FUNC_NONE);
       end
 
       // ------------------------------------------------------------------

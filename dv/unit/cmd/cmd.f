@@ -1,5 +1,7 @@
 rtl/pkg/cpr_pkg.sv
 rtl/pkg/cpr_cmd_pkg.sv
+rtl/pkg/cpr_core_pkg.sv
+rtl/lut/cpr_lut_pkg.sv
 rtl/common/cpr_fifo.sv
 rtl/common/cpr_ram_1r1w.sv
 dv/macro/fakeregfile_32x46.sv

@@ -111,6 +111,16 @@ package cmd_ref_pkg;
     endcase
   endfunction
 
+  // Words of a function's table image: 2^K entries and 2^(A + B) / 4 knot
+  // items, BLOCK / 4 items a word (Interface Specification, 5.10.1)
+  function automatic int table_words(int func);
+    int shape_k[4] = '{2, 2, 3, 4};
+    int shape_ab[4] = '{3, 4, 4, 7};
+    int items;
+    items = (1 << shape_k[func-1]) + (1 << shape_ab[func-1]) / 4;
+    return (items + BLOCK / 4 - 1) / (BLOCK / 4);
+  endfunction
+
   function automatic region_set_t range_set(longint lo, longint hi);
     region_set_t s;
     s = '0;
@@ -290,7 +300,6 @@ package cmd_ref_pkg;
         if (vec_bad(bias, fld(c, 13, 0, 32)) || vec_bad(scale, fld(c, 14, 0, 32))) bad = 1;
         if ((rotary || combine != 0) && fld(c, 15, 0, 16) >= GBUF_WORDS) bad = 1;
         if (rotary && fld(c, 15, 16, 16) >= GBUF_WORDS) bad = 1;
-        unsup = func != 0;
         if (!bad) begin
           e = tensor(fld(c, 2, 0, 16), m, k, fld(c, 3, 0, 16), fld(c, 2, 16, 16), in0_kind);
           bad |= e.bad;
@@ -360,11 +369,15 @@ package cmd_ref_pkg;
         blocks  = int'(fld(c, 1, 16, 8));
         out_fmt = int'(fld(c, 0, 12, 2));
         combine = int'(fld(c, 1, 29, 2));
-        unsup   = fld(c, 0, 9, 1) == 1 || func != 0;
         if (fld(c, 0, 8, 1) >= NUM_CORES || func > 4) bad = 1;
         if (fld(c, 0, 9, 1) == 1) begin
-          if (fld(c, 0, 8, 1) != 0 || func == 0 || fld(c, 2, 0, 16) >= GBUF_WORDS) bad = 1;
-          v.rd = range_set(fld(c, 2, 0, 16) % GBUF_WORDS, fld(c, 2, 0, 16) % GBUF_WORDS);
+          if (fld(c, 0, 8, 1) != 0 || func == 0 || out_fmt != 2) bad = 1;
+          if (!bad) begin
+            longint last;
+            last = longint'(fld(c, 2, 0, 16)) + table_words(func) - 1;
+            if (last >= GBUF_WORDS) bad = 1;
+            else v.rd = range_set(fld(c, 2, 0, 16), last);
+          end
           v.wr[NUM_REGIONS] = 1;
         end else begin
           if (out_fmt == 3 || out_fmt == 2 || combine == 3 || rows < 1 || rows > 4096 ||
