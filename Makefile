@@ -41,8 +41,8 @@ KNOWN_FAIL  ?= core_rate_k2 core_preload_k4
 
 expect = $(if $(filter $(1),$(KNOWN_FAIL)),xfail,pass)
 
-.PHONY: all lint elab test test-model lut-mape test-units test-top test-top-sim2 \
-        test-reduced clean help
+.PHONY: all lint elab test test-model lut-mape test-units test-unit-core test-unit-func \
+        test-top test-top-sim2 test-reduced clean help
 
 all: lint elab test
 
@@ -160,8 +160,12 @@ $(foreach u,$(UNITS_RED),$(eval $(call unit_red_rules,$(u))))
 test-unit-core:
 	@KNOWN_FAIL="$(KNOWN_FAIL)" dv/unit/core/run_core.sh $(abspath $(BUILD))/unit/core
 
+# The function-stage cases run two cores on one table engine
+test-unit-func:
+	@KNOWN_FAIL="$(KNOWN_FAIL)" dv/unit/func/run_func.sh $(abspath $(BUILD))/unit/func
+
 test-units: $(foreach u,$(UNITS),test-unit-$(u)) $(foreach u,$(UNITS_RED),test-unit-reduced-$(u)) \
-            test-unit-core
+            test-unit-core test-unit-func
 
 # ----------------------------------------------------------------------------
 # Top level

@@ -1,0 +1,59 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run_func.sh  Build the function-stage testbench and run its cases
+# ============================================================================
+# Usage: run_func.sh [BUILD_DIR] [CASE...]
+# Builds the full and the reduced (CPR_REDUCED) testbench and runs each
+# dv/tests/cases/func_* case on the build its tb.args names. Cases named in
+# the KNOWN_FAIL environment variable run as known issues.
+set -uo pipefail
+
+repo=$(cd "$(dirname "$0")/../../.." && pwd)
+build=${1:-$repo/build/func}
+shift || true
+cd "$repo"
+
+build_tb() {
+  local name=$1
+  shift
+  verilator --binary --timing --assert -Wall -j "${VL_JOBS:-2}" --Mdir "$build/obj_$name" -o tb \
+    -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
+    --top-module tb_func -f dv/unit/func/func.f "$@" >"$build/build_$name.log" 2>&1 || {
+    echo "FAIL   build $name, $build/build_$name.log"
+    tail -n 20 "$build/build_$name.log"
+    exit 1
+  }
+}
+
+mkdir -p "$build"
+build_tb full
+build_tb reduced +define+CPR_REDUCED
+
+if [[ $# -gt 0 ]]; then
+  cases=("$@")
+else
+  cases=()
+  for dir in dv/tests/cases/func_*; do
+    cases+=("$(basename "$dir")")
+  done
+fi
+
+status=0
+for name in "${cases[@]}"; do
+  dir=dv/tests/cases/$name
+  variant=$(awk '$1 == "build" { print $2 }' "$dir/tb.args")
+  args=$(awk '$1 == "args" { $1 = ""; print }' "$dir/tb.args")
+  if [[ -z $variant ]]; then
+    echo "FAIL   $name: no build line in $dir/tb.args"
+    status=1
+    continue
+  fi
+  expect=pass
+  if [[ " ${KNOWN_FAIL:-} " == *" $name "* ]]; then
+    expect=xfail
+  fi
+  # shellcheck disable=SC2086
+  dv/bin/run_test "$name" "$build/log/$name.log" "$expect" \
+    "$build/obj_$variant/tb" "+case=$dir" +verilator+seed+1 $args || status=1
+done
+exit $status
