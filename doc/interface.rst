@@ -261,8 +261,8 @@ job. The opcodes are listed below.
    0x00    (invalid)  none           Always malformed
    0x01    JOB        command        yes
    0x02    DMA        DMA            yes
-   0x03    TMATMUL    core           yes, all inits and segments, no function
-   0x04    POST       core (PPA)     yes, no table load, no function
+   0x03    TMATMUL    core           yes, all inits, segments and functions
+   0x04    POST       core (PPA)     yes, with functions and table load
    0x05    REDUCE     core (RED)     yes
    0x06    TMU        tensor unit    yes
    0x07    SYNC       command        yes
@@ -551,6 +551,23 @@ stationary, where the output is blocked along N, and with init 0.
 **Rates.** The PPA takes 16 values a cycle through bias, rescale, function,
 combine and MXINT8 output, and eight a cycle with rotary or FI32 output.
 
+**Function stage.** The table engine (5.10) is shared by the PPAs of both
+cores. A PPA that alone has function values takes all 16 lanes of the
+engine. While both have function values, each takes eight values a cycle,
+and a PPA that was running at 16 falls to eight by taking a beat of 16
+values every other cycle. No value is lost or reordered. A POST with a
+function measures 16.00 values a cycle alone and 8.00 on each core when both
+run one (make test-unit-func, cases func_rate_one and func_rate_two).
+
+A command without a function does not pass the stage, adds no latency and
+keeps its rate. With a function, every value takes LUT_LAT + 1 cycles more
+through the PPA (12 cycles, from the engine's 11), and LUT_LAT in the
+reduced build, whose engine has a single group of eight lanes. The stage
+sits ahead of combine when rotary is off, and behind rotary when it is on. A
+PPA changes between these two places, or to and from a command without a
+function, only when its pipeline is empty, and it leaves one cycle free
+where the function changes between two commands.
+
 The vector words, combine rows and cos and sin rows come through the core's
 single PPA read port at one word a cycle, one tile ahead of the values that
 use them. The table below gives the reads of a full tile (BLOCK = 32) against
@@ -615,8 +632,18 @@ POST unless table_load is set. A POST whose output is its input, with the
 same base, pitches and format, runs in place; any other overlap of input and
 output gives results that are not specified.
 
-A table load is issued to core 0 only. It reads the table's words from
-in_base (the count of words is fixed per function).
+A table load is issued to core 0 only, and is malformed with core 1, with a
+func of none or with an out_fmt other than none. It reads the function's
+table image of 5.10.5 from in_base, the Words column of 5.10.1 for the
+build, and a word of it beyond the gbuf makes the command malformed. The
+fields other than core, table_load, func, out_fmt and in_base are not used
+and not checked, except that the reserved bits must be zero. The PPA of
+core 0 starts the load when every earlier command of that PPA has finished,
+reads the words on its read port and writes them to the engine in order.
+The load completes and releases its regions after the last word is in the
+tables. A table load writes the table pseudo-region of the scoreboard and a
+command with a function reads it, so a load waits for earlier lookups to
+release and later lookups wait for the load.
 
 5.8 REDUCE
 ----------
@@ -1227,15 +1254,17 @@ which gives 9 engines in the default build and 7 in the reduced build.
    1         DMA                   A command, row, burst or outstanding        A burst or beat waits for AXI ready, or
                                    transfer is in progress                     a row waits for a gbuf port
    2         Tensor unit           A TMU command is in progress                A gbuf access waits for its bank
-   3         Table engine          A table load or lookup is in progress       A lookup waits for the table
+   3         Table engine          A table load runs, or a PPA holds values    A PPA's function value waits for its
+                                   with a function between acceptance and      share of the engine (5.6.1)
+                                   output
    4         Reduction unit        A REDUCE command is in progress             A read waits for its bank
    5 + 2c    Array of core c       A TMATMUL holds the array, its operand      A K step waits for operand rows, the
                                    fetch or an accumulator buffer              stationary tile or accumulator room
    6 + 2c    PPA of core c         An output tile or POST input is in the PPA  A PPA read or write waits for its bank
    ========  ====================  ==========================================  ==========================================
 
-Engines whose flags are not connected read zero. In this build these are
-engines 3 and 4, whose units are not in the design yet.
+Engines whose flags are not connected read zero. In this build this is
+engine 4, whose unit is not in the design yet.
 
 9 Reset and Quiesce
 ===================

@@ -23,18 +23,13 @@ command that needs them as unsupported (error cause 4), which aborts the job.
 
    * - Feature
      - State
-   * - REDUCE, table load and the function stage
-     - cpr_red does not exist. cpr_lut is built and passes its unit test
-       (test-unit-lut, test-unit-reduced-lut), but no core instantiates it
-       yet: the PPA has no function stage, the table load from core 0 and
-       the table pseudo-region of the scoreboard are missing. A TMATMUL or
-       POST with a function, and a POST with table_load, are rejected as
-       unsupported.
-   * - Activity counters of the table engine and the reduction unit
-     - Engines 3 and 4 are not connected and read zero, because their units
-       are not in the design.
+   * - REDUCE
+     - cpr_red does not exist.
+   * - Activity counters of the reduction unit
+     - Engine 4 is not connected and reads zero, because its unit is not in
+       the design.
    * - Decoder-layer run, MAC-utilization and decode-step performance runs
-     - Not written. They need REDUCE and the table engine.
+     - Not written. They need REDUCE.
 
 2 Failing Tests
 ===============
@@ -92,14 +87,15 @@ The targets of the specification below are missed or have not been measured.
      - Measured on the reference model by make lut-mape (Cupar-NPU
        Interface Specification, section 5.10.4). The table engine gives the
        model's results bit for bit on the unit test's vectors
-       (test-unit-lut), but it is not yet reachable from a command.
+       (test-unit-lut), and the function stage of both cores gives them on
+       TMATMUL and POST outputs (test-unit-func).
    * - MAC arrays and accumulators at least 55 % of cell area, table engine
        and reduction unit at most 6 %
      - Missed. 44.91 % for cpr_mpa_array, cpr_mpa_stat and cpr_acc, the
        cells that the specification counts, and 36.26 % for cpr_mpa_array
        and cpr_acc alone (make synth, doc/synthesis.rst). The PPA is 33.52 %
-       of the cell area. The second figure cannot be measured until cpr_lut
-       and cpr_red are in the design. A one-off synthesis of cpr_lut alone,
+       of the cell area. The second figure cannot be measured until cpr_red is
+       in the design, and make synth has not been run since cpr_lut was. A one-off synthesis of cpr_lut alone,
        with the synthesis script's settings and the NPU's constraints, gave
        14,069 um2 of standard cells; no make target runs it. Added to the
        189,664 um2 of make synth it would be 6.9 % of the total for the
@@ -173,8 +169,31 @@ probes of the testbenches, and are open.
      - The engine requires that no table word arrives while a lookup that
        has been taken has not yet read the tables (two cycles), and that no
        lookup is taken while a table load is incomplete. Assertions in
-       cpr_lut check both. The table pseudo-region of the scoreboard must
-       guarantee it once the engine is integrated.
+       cpr_lut check both, and the table pseudo-region of the scoreboard
+       orders loads against lookups. The function-stage testbench issues
+       its lookups only after the loads complete, in place of the
+       scoreboard, so no test yet runs a load behind lookups.
+   * - FI32 output with a function
+     - The PPA reserves its write-queue words when it takes a beat, and a
+       function adds 12 cycles to the loop from acceptance to the write, so
+       the 32-word queue limits a POST with FI32 output and a function to
+       5.97 values a cycle against the specification's eight (a one-off run
+       of the function-stage testbench, not a make target). A queue of
+       about 44 words would remove the limit. In the reduced build the same
+       limit holds MXINT8 output with a function to 5.11 values a cycle
+       against 6.42 without (func_r8_long, test-unit-func, printed only).
+   * - Function stage area
+     - Each core's PPA carries the combine operands (138 bits) and the beat
+       control through the 12 extra stages of a value with a function, and
+       holds half a beat for one cycle on each side of the engine, about
+       2,900 flops a core in all by count of the used bits (not
+       synthesized). A PPA with a function keeps one route
+       until its pipeline is empty, so that the two places of the stage
+       (ahead of combine, behind rotary) share these flops.
+   * - Table load start
+     - A table load waits until core 0's PPA has finished every earlier
+       command, and an abort does not stop a load that has started, which
+       runs to its last word (at most 24 words).
    * - Abort of a core with two started commands
      - Each started TMATMUL ends on its tile in progress, or on its first
        tile. Steps fetched past the closing tile are still read from the
