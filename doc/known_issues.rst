@@ -56,6 +56,14 @@ The tests below run in ``make test`` and fail.
        and the lanes win that port. Passing the last rows from the loader
        straight into the first K step would hide the preload from K = 4.
        K = 5 and K = 6 reach 1.0000 (core_preload_rate and a probe).
+   * - abort_unsup_post, abort_unsup_tmatmul, abort_unsup_busy and
+       pp_err_function (top-level, both simulators, with backpressure)
+     - Their jobs hold a TMATMUL or POST with a function as the unsupported
+       command and expect an abort with cause 4. The function stage is now
+       built, so the command runs and the job completes. The reference
+       model's decoder still calls these commands unsupported, so the cases
+       must be written again from it, with another unsupported command,
+       once the model has the function stage.
 
 3 Targets Missed or Not Measured
 ================================
