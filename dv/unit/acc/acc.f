@@ -2,6 +2,7 @@ rtl/pkg/cpr_pkg.sv
 rtl/pkg/cpr_cmd_pkg.sv
 rtl/pkg/cpr_core_pkg.sv
 rtl/core/cpr_ppa_pkg.sv
+rtl/lut/cpr_lut_pkg.sv
 rtl/common/cpr_fifo.sv
 rtl/common/cpr_ram_1r1w.sv
 dv/macro/fakeregfile_32x46.sv
@@ -18,5 +19,7 @@ rtl/core/cpr_ppa_fi32_mul.sv
 rtl/core/cpr_ppa_lane.sv
 rtl/core/cpr_ppa_fetch.sv
 rtl/core/cpr_ppa_in.sv
+rtl/core/cpr_ppa_func.sv
+rtl/core/cpr_ppa_tload.sv
 rtl/core/cpr_ppa.sv
 dv/unit/acc/tb_acc.sv

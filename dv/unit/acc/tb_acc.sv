@@ -82,6 +82,19 @@ module tb_acc;
     .o_busy       (load_busy)
   );
 
+  // The commands here use no function, so the table engine is left out
+  logic  [cpr_lut_pkg::LUT_GROUPS-1:0] lut_req_valid;
+  func_e                               lut_req_func;
+  fi32_t [cpr_lut_pkg::LUT_LANES-1:0]  lut_req_value;
+  logic                                lut_want;
+  logic                                lut_full;
+  logic                                load_valid;
+  logic                                load_first;
+  func_e                               load_func;
+  word_t                               load_data;
+  logic                                lut_busy;
+  logic                                lut_stall;
+
   cpr_ppa u_ppa (
     .i_clk        (clk),
     .i_rst_n      (rst_n),
@@ -97,10 +110,29 @@ module tb_acc;
     .o_rd_req     (rd_req),
     .i_rd_ready   (1'b1),
     .i_rd_rsp     (rd_rsp),
+    .o_lut_req_valid(lut_req_valid),
+    .i_lut_req_ready('1),
+    .o_lut_req_func (lut_req_func),
+    .o_lut_req_value(lut_req_value),
+    .i_lut_rsp_valid('0),
+    .i_lut_rsp_value('0),
+    .i_lut_alone    (1'b1),
+    .i_lut_block    (1'b0),
+    .o_lut_want     (lut_want),
+    .o_lut_full     (lut_full),
+    .o_load_valid   (load_valid),
+    .o_load_first   (load_first),
+    .o_load_func    (load_func),
+    .o_load_data    (load_data),
     .o_release    (release_event),
     .o_complete   (complete_event),
-    .o_busy       (ppa_busy)
+    .o_busy       (ppa_busy),
+    .o_lut_busy   (lut_busy),
+    .o_lut_stall  (lut_stall)
   );
+
+  a_no_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) lut_req_valid == '0 && !load_valid);
 
   assign rd_rsp = '0;
 
