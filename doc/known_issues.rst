@@ -195,7 +195,12 @@ probes of the testbenches, and are open.
        control through the 12 extra stages of a value with a function, and
        holds half a beat for one cycle on each side of the engine, about
        2,900 flops a core in all by count of the used bits (not
-       synthesized). A PPA with a function keeps one route
+       synthesized). A one-off synthesis of the reduced build (the synthesis
+       script at two threads, not a make target) showed no failing endpoint
+       in the function stage or the table load once each lane took the
+       stage's select from its own flop. Its failing paths were all in the
+       cpr_lut lanes (worst -82 ps). The full-size build has not been
+       synthesized with the function stage. A PPA with a function keeps one route
        until its pipeline is empty, so that the two places of the stage
        (ahead of combine, behind rotary) share these flops.
    * - Table load start

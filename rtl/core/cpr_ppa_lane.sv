@@ -126,9 +126,17 @@ module cpr_ppa_lane
   mx_value_t second_b;
   logic      own_mask;
 
+  // The select changes only while the pipeline is empty, so each lane takes
+  // it from its own flop, which keeps the PPA-wide select off the
+  // multiplier path
+  logic  func_sel_r;
   fi32_t comb_in;
 
-  assign comb_in  = i_func_sel ? i_func_value : scaled;
+  always_ff @(posedge i_clk) begin
+    func_sel_r <= i_func_sel;
+  end
+
+  assign comb_in  = func_sel_r ? i_func_value : scaled;
   assign x_value  = EVEN ? scaled : i_pair;
   assign y_value  = EVEN ? i_pair : scaled;
   assign pass     = (x_value == FI32_MASK) || (y_value == FI32_MASK);
