@@ -34,6 +34,7 @@ rtl/core/cpr_ppa_share.sv
 rtl/core/cpr_ppa_tload.sv
 rtl/lut/cpr_lut_table.sv
 rtl/lut/cpr_lut_lane.sv
+rtl/lut/cpr_lut_round.sv
 rtl/lut/cpr_lut.sv
 rtl/core/cpr_core.sv
 dv/unit/func/tb_func.sv
