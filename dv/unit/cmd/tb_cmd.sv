@@ -1239,39 +1239,24 @@ module tb_cmd;
     check_counts("host abort");
   endtask
 
-  // Malformed and unsupported commands
-  task automatic test_bad_command(bit unsupported);
+  // Invalid opcode in the middle of a job
+  task automatic test_bad_command();
     cmd_t cmds[$];
+    cmd_t c;
     int   jn;
     int   jn2;
     reset_all(6, 6);
     jn = make_job(1, 6, 0, 0, cmds);
-    begin
-      cmd_t c;
-      c = cmds[4];
-      if (unsupported) begin
-        // TMATMUL of one row, one block and no output with a function,
-        // well formed but not built
-        c = '0;
-        put(c, 0, 0, 8, 8'h03);
-        put(c, 0, 15, 2, 2);
-        put(c, 1, 0, 13, 1);
-        put(c, 1, 13, 3, 1);
-        put(c, 1, 16, 8, 1);
-        put(c, 7, 0, 13, 1);
-      end else begin
-        put(c, 0, 0, 8, 8'h00);
-      end
-      cmds[4] = c;
-    end
+    c = cmds[4];
+    put(c, 0, 0, 8, 8'h00);
+    cmds[4] = c;
     write_ring(1, cmds);
     set_tail(1, cmds.size());
-    expect_errs.push_back(entry(
-                          unsupported ? ERR_UNSUPPORTED : ERR_MALFORMED, 1, 4, '0, AXI_RESP_OKAY));
+    expect_errs.push_back(entry(ERR_MALFORMED, 1, 4, '0, AXI_RESP_OKAY));
     post_job(1, 4, 0, jn2);
     wait_jobs(20000);
     check_all_issued(jn2);
-    check_counts(unsupported ? "unsupported" : "malformed");
+    check_counts("malformed");
   endtask
 
   // ==========================================================================
@@ -1940,9 +1925,10 @@ module tb_cmd;
     reset_all(6, 6);
   endtask
 
-  // Unsupported command in the middle of a job (a TMATMUL with a function,
-  // which the table engine does not run yet)
-  task automatic test_unsupported_cmd();
+  // Malformed TMATMUL in the middle of a job, after well-formed commands
+  // that are still in flight. Every command of the design is built, so no
+  // well-formed command is unsupported.
+  task automatic test_malformed_cmd();
     cmd_t     cmds[$];
     cmd_t     c;
     verdict_t v;
@@ -1954,27 +1940,26 @@ module tb_cmd;
     tries = 0;
     do begin
       c = gen_tmatmul();
-      put(c, 1, 13, 3, 1);
       v = check(c, 0);
       tries++;
-    end while ((v.malformed || !v.unsupported) && tries < 100000);
-    if (v.malformed || !v.unsupported) begin
-      fail("no well-formed unsupported TMATMUL found");
+    end while (!v.malformed && tries < 100000);
+    if (!v.malformed) begin
+      fail("no malformed TMATMUL found");
       return;
     end
     cmds[2] = c;
     write_ring(0, cmds);
     set_tail(0, cmds.size());
-    expect_errs.push_back(entry(ERR_UNSUPPORTED, 0, 2, '0, AXI_RESP_OKAY));
+    expect_errs.push_back(entry(ERR_MALFORMED, 0, 2, '0, AXI_RESP_OKAY));
     post_job(0, 3, 0, jn2);
     wait_jobs(20000);
     foreach (jobs[jn].ids[i]) begin
       if (info[jobs[jn].ids[i]].pos > 2 && info[jobs[jn].ids[i]].pushed) begin
-        fail("command after the unsupported command issued");
+        fail("command after the malformed command issued");
       end
     end
     check_all_issued(jn2);
-    check_counts("unsupported command");
+    check_counts("malformed command");
   endtask
 
   // Malformed JOB: the whole job is skipped by its length
@@ -2150,8 +2135,7 @@ module tb_cmd;
     $display("tb_cmd: framing done, %0d errors", errors);
     test_host_abort();
     $display("tb_cmd: host abort done, %0d errors", errors);
-    test_bad_command(0);
-    test_bad_command(1);
+    test_bad_command();
     $display("tb_cmd: bad commands done, %0d errors", errors);
     test_hazard_pairs();
     $display("tb_cmd: hazard pairs done, %0d errors", errors);
@@ -2161,9 +2145,9 @@ module tb_cmd;
     $display("tb_cmd: read and write one region done, %0d errors", errors);
     test_abort_held();
     $display("tb_cmd: abort with held regions done, %0d errors", errors);
-    test_unsupported_cmd();
+    test_malformed_cmd();
     test_bad_job();
-    $display("tb_cmd: unsupported command and malformed JOB done, %0d errors", errors);
+    $display("tb_cmd: malformed command and malformed JOB done, %0d errors", errors);
     test_fetch_poison();
     test_fetch_beat_error();
     $display("tb_cmd: queued-job and first-beat fetch errors done, %0d errors", errors);
