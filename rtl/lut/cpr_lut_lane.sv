@@ -426,16 +426,22 @@ module cpr_lut_lane
 
   always_comb begin
     residual = (22'(left4_r) <<< 12) + 22'(curve4_r);
-    unique case (1'b1)
-      line_sel4_r[0]: line_term = 34'(line4_r) <<< 2;
-      line_sel4_r[1]: line_term = 34'(line4_r) <<< 3;
-      default:        line_term = 34'(line4_r) <<< 5;
-    endcase
-    unique case (1'b1)
-      curve_sel4_r[0]: curve_term = 34'(residual) <<< 3;
-      curve_sel4_r[1]: curve_term = 34'(residual) <<< 4;
-      default:         curve_term = 34'(residual) <<< 8;
-    endcase
+    // The selects are one-hot or zero while a value is valid. They are
+    // datapath flops without reset, so no unique check is placed on them.
+    if (line_sel4_r[0]) begin
+      line_term = 34'(line4_r) <<< 2;
+    end else if (line_sel4_r[1]) begin
+      line_term = 34'(line4_r) <<< 3;
+    end else begin
+      line_term = 34'(line4_r) <<< 5;
+    end
+    if (curve_sel4_r[0]) begin
+      curve_term = 34'(residual) <<< 3;
+    end else if (curve_sel4_r[1]) begin
+      curve_term = 34'(residual) <<< 4;
+    end else begin
+      curve_term = 34'(residual) <<< 8;
+    end
     sum = (34'($signed({1'b0, base4_r})) <<< 14) + line_term + curve_term + 34'sd8192;
 
     value     = sum[29:14];
