@@ -173,7 +173,7 @@ TMU_CASES   := tmu_heads tmu_concat tmu_zero_fill tmu_k_append tmu_v_append tmu_
 SB_CASES    := sb_chain sb_war sb_waw sb_tmu sb_decode
 ABORT_CASES := abort_dma_slverr abort_dma_decerr abort_store_bresp abort_host_dma abort_host_store \
                abort_host_core0 abort_host_core1 abort_host_tmu abort_fetch_ring1 \
-               abort_unsup_reduce abort_unsup_post abort_unsup_tmatmul abort_unsup_busy \
+               abort_malf_reduce abort_malf_post abort_malf_tmatmul abort_malf_busy \
                abort_log_overflow cnt_cores cnt_tmu
 RESET_MODES := mm_i8i8_in1stat--reset_idle mm_i8i8_in1stat--reset_mid_doorbell \
                mm_i8i8_in1stat--quiesce_idle mm_i8i4_in0stat--quiesce_reset_doorbell

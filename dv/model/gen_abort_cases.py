@@ -9,10 +9,10 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from cprmodel.commands import (OK, UNSUPPORTED, decode, dma_sys_addr, encode_dma,  # noqa: E402
+from cprmodel.commands import (MALFORMED, OK, decode, dma_sys_addr, encode_dma,  # noqa: E402
                                encode_fence, encode_job, encode_post, encode_reduce,
                                encode_tmatmul, encode_tmu)
-from cprmodel.npu import CAUSE_AXI_DATA, CAUSE_HOST_ABORT, CAUSE_UNSUPPORTED  # noqa: E402
+from cprmodel.npu import CAUSE_AXI_DATA, CAUSE_HOST_ABORT, CAUSE_MALFORMED  # noqa: E402
 from cprmodel.tmatmul import (MXINT4, MXINT8, OUT_FI32, OUT_MXINT8, TmatmulFields,  # noqa: E402
                               groups)
 from gen_cases import AXI_BEAT, RING0, RING1, Case, random_operand  # noqa: E402
@@ -366,84 +366,86 @@ def abort_fetch_ring1(out_dir):
 
 
 # ----------------------------------------------------------------------------
-# Unsupported commands
+# Malformed REDUCE, POST and TMATMUL
 # ----------------------------------------------------------------------------
 
-def unsupported(out_dir, name, seed, kind):
-    """A command of an engine or feature that is not built (REDUCE, or a
-    POST or TMATMUL with a function), behind a load of its input. The job aborts with cause 4 at that command."""
+def malformed(out_dir, name, seed, kind):
+    """A REDUCE with FI32 input to a sum, or a POST or TMATMUL with a
+    reserved function, behind a load of its input. The job aborts with cause
+    3 at that command."""
     case = AbortCase(name, seed)
     loads, mm, stores, fields = case.matmul(32, 32, 2, 0)
     if kind == "reduce":
-        bad = encode_reduce(core=0, kind=1, rows=32, blocks=2, in_base=fields.in0_base,
-                            in_pitch_k=fields.in0_pitch_k, in_pitch_g=fields.in0_pitch_g,
+        bad = encode_reduce(core=0, kind=1, in_fi32=1, rows=32, blocks=2,
+                            in_base=fields.in0_base, in_pitch_k=128, in_pitch_g=256,
                             out_base=case.gbuf_alloc(8))
     elif kind == "post":
         out = case.gbuf_alloc(2 * TILE8)
-        bad = encode_post(core=1, rows=32, blocks=2, func=1, in_base=fields.in0_base,
+        bad = encode_post(core=1, rows=32, blocks=2, func=5, in_base=fields.in0_base,
                           in_pitch_k=fields.in0_pitch_k, in_pitch_g=fields.in0_pitch_g,
                           out_base=out, out_pitch_k=TILE8, out_pitch_g=2 * TILE8)
     else:
-        bad = encode_tmatmul(fields, core=1, func=1)
-    require_status(bad, UNSUPPORTED)
+        bad = encode_tmatmul(fields, core=1, func=6)
+    require_status(bad, MALFORMED)
     start = case.job(0, loads + [encode_fence(), bad, mm, encode_fence()] + stores)
     case.job(0, loads + [encode_fence(), mm, encode_fence()] + stores)
     case.rings[0]["jobs"] -= 1
-    case.errors, case.error_cause = 1, CAUSE_UNSUPPORTED
-    case.entry(0, CAUSE_UNSUPPORTED, 0, start + 4)
+    case.errors, case.error_cause = 1, CAUSE_MALFORMED
+    case.entry(0, CAUSE_MALFORMED, 0, start + 4)
     case.extra_lines.append(f"ring_end 0 {case.pointer(0)} 1")
     return case.write(out_dir, {0: RING0})
 
 
-def abort_unsup_busy(out_dir):
-    """An unsupported TMATMUL for core 0 reaches issue while both cores run
-    a TMATMUL. Both end at their tile in progress and the job aborts."""
-    case = AbortCase("abort_unsup_busy", 239)
+def abort_malf_busy(out_dir):
+    """A TMATMUL for core 0 with a reserved function reaches issue while both
+    cores run a TMATMUL. Both end at their tile in progress and the job
+    aborts."""
+    case = AbortCase("abort_malf_busy", 239)
     loads0, mm0, stores0, fields = case.matmul(64, 64, 16, 0)
     loads1, mm1, stores1, _ = case.matmul(64, 32, 16, 1)
-    bad = encode_tmatmul(fields, core=0, func=1)
-    require_status(bad, UNSUPPORTED)
+    bad = encode_tmatmul(fields, core=0, func=7)
+    require_status(bad, MALFORMED)
     loads = loads0 + loads1
     start = case.job(0, loads + [encode_fence(), mm0, mm1, bad, encode_fence()]
                      + stores0 + stores1)
     case.job(0, loads + [encode_fence(), mm0, mm1, encode_fence()] + stores0 + stores1)
     case.rings[0]["jobs"] -= 1
-    case.errors, case.error_cause = 1, CAUSE_UNSUPPORTED
-    case.entry(0, CAUSE_UNSUPPORTED, 0, start + len(loads) + 4)
+    case.errors, case.error_cause = 1, CAUSE_MALFORMED
+    case.entry(0, CAUSE_MALFORMED, 0, start + len(loads) + 4)
     case.extra_lines.append(f"ring_end 0 {case.pointer(0)} 1")
     return case.write(out_dir, {0: RING0})
 
 
-def abort_unsup_reduce(out_dir):
-    return unsupported(out_dir, "abort_unsup_reduce", 227, "reduce")
+def abort_malf_reduce(out_dir):
+    return malformed(out_dir, "abort_malf_reduce", 227, "reduce")
 
 
-def abort_unsup_post(out_dir):
-    return unsupported(out_dir, "abort_unsup_post", 229, "post")
+def abort_malf_post(out_dir):
+    return malformed(out_dir, "abort_malf_post", 229, "post")
 
 
-def abort_unsup_tmatmul(out_dir):
-    return unsupported(out_dir, "abort_unsup_tmatmul", 233, "tmatmul")
+def abort_malf_tmatmul(out_dir):
+    return malformed(out_dir, "abort_malf_tmatmul", 233, "tmatmul")
 
 
 def abort_log_overflow(out_dir):
-    """Five jobs that each end on an unsupported command, then a clean one.
+    """Five jobs that each end on a malformed command, then a clean one.
     The log keeps the first four in order and flags the fifth as dropped."""
     case = AbortCase("abort_log_overflow", 237)
     loads, mm, stores, fields = case.matmul(32, 32, 1, 0)
-    bad = encode_reduce(core=0, kind=0, rows=32, blocks=1, in_base=fields.in0_base,
+    bad = encode_reduce(core=0, kind=3, rows=32, blocks=1, in_base=fields.in0_base,
                         in_pitch_k=fields.in0_pitch_k, in_pitch_g=fields.in0_pitch_g,
                         out_base=case.gbuf_alloc(8))
-    require_status(bad, UNSUPPORTED)
+    require_status(bad, MALFORMED)
     for slot in range(5):
         # Odd jobs fail on their first command, even ones behind the loads
         body = [bad] * (slot % 2) + loads + [encode_fence(), bad]
         start = case.job(0, body)
         if slot < 4:
-            case.entry(slot, CAUSE_UNSUPPORTED, 0, start + 1 + body.index(bad))
+            case.entry(slot, CAUSE_MALFORMED, 0, start + 1 + body.index(bad))
     case.job(0, loads + [encode_fence(), mm, encode_fence()] + stores)
     case.rings[0]["jobs"] -= 5
-    case.errors, case.error_cause = 5, CAUSE_UNSUPPORTED
+    case.errors, case.error_cause = 5, CAUSE_MALFORMED
     case.extra_lines.append(f"ring_end 0 {case.pointer(0)} 1")
     return case.write(out_dir, {0: RING0})
 
@@ -502,10 +504,10 @@ CASES = {
     "abort_host_core1": abort_host_core1,
     "abort_host_tmu": abort_host_tmu,
     "abort_fetch_ring1": abort_fetch_ring1,
-    "abort_unsup_reduce": abort_unsup_reduce,
-    "abort_unsup_post": abort_unsup_post,
-    "abort_unsup_tmatmul": abort_unsup_tmatmul,
-    "abort_unsup_busy": abort_unsup_busy,
+    "abort_malf_reduce": abort_malf_reduce,
+    "abort_malf_post": abort_malf_post,
+    "abort_malf_tmatmul": abort_malf_tmatmul,
+    "abort_malf_busy": abort_malf_busy,
     "abort_log_overflow": abort_log_overflow,
     "cnt_cores": cnt_cores,
     "cnt_tmu": cnt_tmu,

@@ -655,10 +655,10 @@ def err_malformed(case):
 
 
 def err_function(case):
-    """The function stage and the table load are rejected as unsupported."""
-    case.run([matmul(case, 20, [(20, 0, 0)], 1, func=1)], UNSUPPORTED)
+    """Reserved function codes on TMATMUL and POST are malformed."""
+    case.run([matmul(case, 20, [(20, 0, 0)], 1, func=5)], MALFORMED)
     bad = post_command(case, 20, 1)
-    case.run([set_bits(bad, 0, 9, 1, 1)], UNSUPPORTED)
+    case.run([set_bits(bad, 1, 13, 3, 7)], MALFORMED)
     return [post_command(case, 20, 1, bias_mode=3)]
 
 

@@ -4,6 +4,7 @@
 
 from dataclasses import dataclass, field
 
+from .lut import table_words
 from .tmatmul import (MXINT8, OUT_FI32, OUT_NONE, TmatmulFields,
                       ceil_div, fi32_lanes, fi32_tile_words, group_rows,
                       groups, mx_tile_words)
@@ -405,7 +406,9 @@ def check_post(v, build):
     reads = check_pp(v, build, v["blocks"] * build.block, v["rows"],
                      [(v["rows"], v["blocks"] * build.block)])
     if v["table_load"]:
-        return reads + [(v["in_base"], v["in_base"])], [(None, None)]
+        require(v["func"] != 0, "table load without a function")
+        last = v["in_base"] + table_words(v["func"], build.block) - 1
+        return reads + [(v["in_base"], last)], [(None, None)]
     in_words = fi32_tile_words if v["in_fi32"] else mx_words(MXINT8)
     reads.append(tensor_range(v["in_base"], v["in_pitch_k"], v["in_pitch_g"], v["rows"],
                               v["blocks"], in_words, build.block))
@@ -420,6 +423,7 @@ def check_post(v, build):
 def check_reduce(v, build):
     require(v["core"] < build.num_cores, "core not present")
     require(v["kind"] != 3, "reserved kind")
+    require(not v["in_fi32"] or v["kind"] == 0, "FI32 input to a sum")
     require(1 <= v["rows"] <= 4096, "rows out of range")
     require(1 <= v["blocks"] <= 128, "blocks out of range")
     in_words = fi32_tile_words if v["in_fi32"] else mx_words(MXINT8)
@@ -472,29 +476,10 @@ CHECKS = {OP_JOB: check_job, OP_FENCE: check_fence, OP_SYNC: check_sync, OP_DMA:
 
 
 # ----------------------------------------------------------------------------
-# Engines and features that are not built
+# Engines and features that are not built (none at present)
 # ----------------------------------------------------------------------------
 
-def tmatmul_unsupported(v):
-    if v["func"]:
-        return "function stage not built"
-    return ""
-
-
-def post_unsupported(v):
-    if v["table_load"]:
-        return "table load not built"
-    if v["func"]:
-        return "function stage not built"
-    return ""
-
-
-UNSUPPORTED_RULES = {
-    OP_JOB: lambda v: "", OP_FENCE: lambda v: "", OP_DMA: lambda v: "",
-    OP_SYNC: lambda v: "", OP_TMATMUL: tmatmul_unsupported,
-    OP_POST: post_unsupported, OP_REDUCE: lambda v: "REDUCE not built",
-    OP_TMU: lambda v: "",
-}
+UNSUPPORTED_RULES = {opcode: (lambda v: "") for opcode in FIELDS}
 
 
 def tmatmul_fields(values):

@@ -4,9 +4,11 @@
 
 from dataclasses import dataclass, field
 
-from .commands import (MALFORMED, OK, OP_DMA, OP_FENCE, OP_JOB, OP_POST, OP_SYNC,
-                       OP_TMATMUL, OP_TMU, Build, decode, dma_sys_addr)
-from .ppa import post, tmatmul_command
+from .commands import (MALFORMED, OK, OP_DMA, OP_FENCE, OP_JOB, OP_POST, OP_REDUCE,
+                       OP_SYNC, OP_TMATMUL, OP_TMU, Build, decode, dma_sys_addr)
+from .lut import NAMES
+from .ppa import load_table, post, tmatmul_command
+from .red import reduce_command
 from .tmatmul import ceil_div
 from .tmu import tmu
 
@@ -70,6 +72,7 @@ class Npu:
     trace: list = field(default_factory=list)
     read_faults: list = field(default_factory=list)
     host_aborts: set = field(default_factory=set)
+    tables: dict = field(default_factory=dict)
 
     def __post_init__(self):
         self.build = Build(self.block)
@@ -167,12 +170,20 @@ class Npu:
     # ------------------------------------------------------------------------
 
     def execute(self, decoded):
+        v = decoded.fields
+        if decoded.opcode in (OP_TMATMUL, OP_POST) and v["func"] and \
+                not v.get("table_load") and v["func"] not in self.tables:
+            raise ModelError(f"{NAMES[v['func']]} used before its table was loaded")
         if decoded.opcode == OP_DMA:
-            self.dma(decoded.fields)
+            self.dma(v)
         elif decoded.opcode == OP_TMATMUL:
-            tmatmul_command(self.gbuf, decoded.fields, self.block)
+            tmatmul_command(self.gbuf, v, self.block, self.tables)
+        elif decoded.opcode == OP_POST and v["table_load"]:
+            self.tables[v["func"]] = load_table(self.gbuf, v, self.block)
         elif decoded.opcode == OP_POST:
-            post(self.gbuf, decoded.fields, self.block)
+            post(self.gbuf, v, self.block, self.tables)
+        elif decoded.opcode == OP_REDUCE:
+            reduce_command(self.gbuf, v, self.block)
         elif decoded.opcode == OP_TMU:
             tmu(self.gbuf, decoded.fields, self.block)
         elif decoded.opcode not in (OP_FENCE, OP_SYNC):

@@ -6,6 +6,7 @@ from dataclasses import dataclass
 
 from .formats import (FI32_MASK, FI32_ZERO, fi32_round, fi32_unpack, mx_to_fi32,
                       requant_block, sign_extend)
+from .lut import lut_eval, table_words, unpack_items, words_to_items
 from .tmatmul import (MXINT8, OUT_FI32, OUT_NONE, fi32_lanes, fi32_tile,
                       group_rows, groups, matmul_fi32, mx_tile, read_mx_tensor, tile_base,
                       unpack_fi32_tile)
@@ -116,16 +117,16 @@ class PpaControls:
 
 
 def run_stages(image, values, m_coords, n_coords, ppa, block, combine_tensor=None,
-               rotary=None):
-    """Runs bias, rescale, rotary and combine on a grid values[m][n] in place.
+               rotary=None, tables=None):
+    """Runs bias, rescale, rotary, function and combine on values[m][n] in place.
 
     m_coords and n_coords give the M and N coordinates of the rows and
     columns. combine_tensor(m, n) returns the combine element and exponent.
     rotary is (first_row, pitch_g) of the cos and sin tables, whose columns
-    are the grid's own columns.
+    are the grid's own columns. tables holds the loaded function tables.
     """
-    if ppa.func:
-        raise NotImplementedError("the function stage is not modelled")
+    if ppa.func and (tables is None or ppa.func not in tables):
+        raise KeyError(f"function {ppa.func} used before its table was loaded")
     for r, m in enumerate(m_coords):
         row = values[r]
         for c, n in enumerate(n_coords):
@@ -145,6 +146,10 @@ def run_stages(image, values, m_coords, n_coords, ppa, block, combine_tensor=Non
                 cos = read_table_element(image, ppa.aux_a, pitch_g, first_row + r, c, block)
                 sin = read_table_element(image, ppa.aux_b, pitch_g, first_row + r, c, block)
                 row[c], row[c + 1] = rotary_stage(row[c], row[c + 1], cos, sin)
+
+        if ppa.func:
+            for c in range(len(n_coords)):
+                row[c] = lut_eval(ppa.func, row[c], tables)
 
         if ppa.combine:
             for c, n in enumerate(n_coords):
@@ -212,10 +217,10 @@ def transpose(grid):
 # POST
 # ----------------------------------------------------------------------------
 
-def post(image, v, block):
+def post(image, v, block, tables=None):
     """Runs a POST command (decoded field values) on a word image."""
     if v["table_load"]:
-        raise NotImplementedError("table load is not modelled")
+        raise ValueError("a table load is run by load_table")
     rows, ncols = v["rows"], v["blocks"] * block
     if v["in_fi32"]:
         values = read_fi32_tiles(image, v["in_base"], v["in_pitch_k"], v["in_pitch_g"],
@@ -231,10 +236,17 @@ def post(image, v, block):
         table = read_mx_grid(image, ppa.aux_a, v["out_pitch_k"], v["out_pitch_g"],
                              rows, ncols, block)
         combine_tensor = lambda r, c: table[r][c]
-    run_stages(image, values, range(rows), range(ncols), ppa, block, combine_tensor)
+    run_stages(image, values, range(rows), range(ncols), ppa, block, combine_tensor,
+               tables=tables)
     write_tiles(image, values, v["out_base"], v["out_pitch_k"], v["out_pitch_g"],
                 v["out_fmt"], v["out_masked"], block)
     return values
+
+
+def load_table(image, v, block):
+    """Table of func read from in_base by a POST with table_load (5.10.5)."""
+    words = [image[v["in_base"] + w] for w in range(table_words(v["func"], block))]
+    return unpack_items(v["func"], words_to_items(words, v["func"], block))
 
 
 # ----------------------------------------------------------------------------
@@ -250,7 +262,7 @@ def segment_count(v):
     return v["nseg_m1"] + 1
 
 
-def tmatmul_command(image, v, block):
+def tmatmul_command(image, v, block, tables=None):
     """Runs a TMATMUL command (decoded field values); returns OUT per segment."""
     m, k = v["m"], v["k"]
     a, ea = read_mx_tensor(image, v["in0_base"], v["in0_pitch_k"], v["in0_pitch_g"],
@@ -281,7 +293,7 @@ def tmatmul_command(image, v, block):
             combine_tensor = lambda r, c, table=table: table[r][c]
         rotary = (v["init_a"], v["init_b"]) if v[f"seg{s}_rotary"] else None
         run_stages(image, out, range(m), range(n_offset, n_offset + n), ppa, block,
-                   combine_tensor, rotary)
+                   combine_tensor, rotary, tables)
 
         write_tiles(image, orient(out), v[f"seg{s}_out_base"], v["out_pitch_k"],
                     v["out_pitch_g"], v["out_fmt"], v["out_masked"], block)

@@ -8,7 +8,7 @@ import pytest
 
 from cprmodel.commands import (FIELDS, MALFORMED, OK, OP_DMA, OP_FENCE, OP_JOB, OP_POST,
                                OP_REDUCE, OP_SYNC, OP_TMATMUL, OP_TMU, TABLE_REGION,
-                               UNSUPPORTED, decode, encode, encode_dma, encode_fence,
+                               decode, encode, encode_dma, encode_fence,
                                encode_job, encode_tmatmul, get_bits, set_bits)
 from cprmodel.tmatmul import MXINT4, OUT_FI32, OUT_NONE, TmatmulFields
 
@@ -68,10 +68,8 @@ def test_round_trip(opcode):
 # ----------------------------------------------------------------------------
 
 def test_valid_commands():
-    for opcode in (OP_JOB, OP_FENCE, OP_DMA, OP_TMATMUL, OP_POST, OP_TMU, OP_SYNC):
+    for opcode in (OP_JOB, OP_FENCE, OP_DMA, OP_TMATMUL, OP_POST, OP_REDUCE, OP_TMU, OP_SYNC):
         assert decode(VALID[opcode]).status == OK, opcode
-    for opcode in (OP_REDUCE,):
-        assert decode(VALID[opcode]).status == UNSUPPORTED, opcode
 
 
 @pytest.mark.parametrize("opcode", sorted(VALID))
@@ -138,7 +136,7 @@ def test_tmatmul_ranges():
     for (dword, lsb, width, value), status in [
         ((0, 11, 2, 3), MALFORMED), ((1, 13, 3, 5), MALFORMED), ((1, 29, 2, 3), MALFORMED),
         ((0, 9, 2, 3), MALFORMED), ((9, 0, 13, 5), MALFORMED), ((10, 0, 16, 7), MALFORMED),
-        ((0, 11, 2, 1), OK), ((0, 11, 2, 2), MALFORMED), ((1, 13, 3, 1), UNSUPPORTED),
+        ((0, 11, 2, 1), OK), ((0, 11, 2, 2), MALFORMED), ((1, 13, 3, 1), OK),
         ((1, 24, 2, 3), OK), ((1, 26, 1, 1), OK), ((1, 27, 2, 3), OK),
         ((1, 29, 2, 2), OK), ((7, 14, 1, 1), MALFORMED), ((0, 8, 1, 1), OK),
         ((0, 17, 1, 1), OK), ((1, 24, 2, 1), OK),
@@ -184,12 +182,12 @@ def test_other_classes():
     assert decode(set_bits(post, 1, 16, 8, 129)).status == MALFORMED
     assert decode(set_bits(post, 0, 12, 2, 3)).status == MALFORMED
     assert decode(set_bits(post, 1, 13, 3, 6)).status == MALFORMED
-    assert decode(set_bits(post, 1, 13, 3, 1)).status == UNSUPPORTED
+    assert decode(set_bits(post, 1, 13, 3, 1)).status == OK
     assert decode(set_bits(post, 0, 12, 2, 2)).status == MALFORMED
     assert decode(set_bits(post, 1, 31, 1, 1)).status == MALFORMED
     assert decode(set_bits(post, 1, 29, 2, 2)).status == OK
     assert decode(set_bits(VALID[OP_REDUCE], 0, 9, 2, 3)).status == MALFORMED
-    assert decode(set_bits(VALID[OP_REDUCE], 0, 9, 2, 2)).status == UNSUPPORTED
+    assert decode(set_bits(VALID[OP_REDUCE], 0, 9, 2, 2)).status == OK
     assert decode(set_bits(VALID[OP_TMU], 0, 8, 2, 3)).status == MALFORMED
     assert decode(set_bits(VALID[OP_TMU], 1, 21, 6, 33)).status == MALFORMED
     assert decode(set_bits(VALID[OP_TMU], 3, 0, 16, 0)).status == MALFORMED

@@ -100,12 +100,12 @@ def test_jobs_and_abort():
     assert npu.rings[0].fetch == 8 and npu.rings[0].jobs == 1
 
 
-def test_unsupported_and_inner_job():
+def test_reserved_kind_and_inner_job():
     npu = Npu(32)
-    job = [encode_job(3), encode_fence(), encode(0x05, rows=1, blocks=1)]
+    job = [encode_job(3), encode_fence(), encode(0x05, kind=3, rows=1, blocks=1)]
     post(npu, 0, 0x1000, job + [encode_job(2), encode_job(1)])
     npu.run()
-    assert [e.cause for e in npu.errors] == [4, 3]
+    assert [e.cause for e in npu.errors] == [3, 3]
     assert npu.rings[0].fetch == 5
 
 
