@@ -42,6 +42,10 @@
   int unsigned     cnt_min_engine [$];
   bit              cnt_min_stall [$];
   longint unsigned cnt_min_value [$];
+  int unsigned     cnt_rate_engine [$];
+  longint unsigned cnt_rate_values [$];
+  real             cnt_rate_low [$];
+  real             cnt_rate_high [$];
 
   // Counter snapshots taken while the job runs
   longint unsigned snap_cycle = 0;
@@ -110,6 +114,18 @@
       cnt_min_engine.push_back(int'(to_num(fields[1], line)));
       cnt_min_stall.push_back(fields[0] == "cnt_stall_min");
       cnt_min_value.push_back(to_num(fields[2], line));
+      return 1'b1;
+    end
+    if (fields[0] == "cnt_rate" && fields.size() == 5) begin
+      real low;
+      real high;
+      if ($sscanf(fields[3], "%f", low) != 1 || $sscanf(fields[4], "%f", high) != 1) begin
+        $fatal(1, "tb_top: bad rate bounds in: %s", line);
+      end
+      cnt_rate_engine.push_back(int'(to_num(fields[1], line)));
+      cnt_rate_values.push_back(to_num(fields[2], line));
+      cnt_rate_low.push_back(low);
+      cnt_rate_high.push_back(high);
       return 1'b1;
     end
     return 1'b0;
@@ -413,6 +429,19 @@
                        cnt_min_stall[i] ? "stall" : "busy",
                        cnt_min_stall[i] ? stall[cnt_min_engine[i]] : busy[cnt_min_engine[i]],
                        cnt_min_value[i]));
+      end
+    end
+
+    // Values a cycle of an engine over its busy cycles
+    foreach (cnt_rate_engine[i]) begin
+      real rate;
+      rate = busy[cnt_rate_engine[i]] == 0 ? 0.0 : real'(cnt_rate_values[i]) / real'(busy[cnt_rate_engine[i]]);
+      $display("NOTE rate engine %0d: %0d values in %0d busy cycles, %.3f a cycle, bounds %.2f to %.2f",
+               cnt_rate_engine[i], cnt_rate_values[i], busy[cnt_rate_engine[i]], rate,
+               cnt_rate_low[i], cnt_rate_high[i]);
+      if (rate < cnt_rate_low[i] || rate > cnt_rate_high[i]) begin
+        fail($sformatf("engine %0d ran %.3f values a cycle, outside %.2f to %.2f", cnt_rate_engine[i],
+                       rate, cnt_rate_low[i], cnt_rate_high[i]));
       end
     end
 
