@@ -365,6 +365,32 @@ module cpr_axi_mem #(
     $fclose(fd);
   endtask
 
+  // The lines of an expect file as they are in memory, unwritten bytes zero
+  task automatic dump_hex(input string expect_path, input string out_path);
+    int    fd;
+    int    out;
+    string line;
+    logic [63:0]  addr;
+    logic [255:0] data;
+    logic [31:0]  mask;
+    fd = $fopen(expect_path, "r");
+    if (fd == 0) $fatal(1, "cpr_axi_mem: cannot open %s", expect_path);
+    out = $fopen(out_path, "w");
+    if (out == 0) $fatal(1, "cpr_axi_mem: cannot write %s", out_path);
+    while ($fgets(line, fd) > 0) begin
+      if (is_blank(line)) continue;
+      if ($sscanf(line, "%h %h %h", addr, data, mask) != 3) begin
+        $fatal(1, "cpr_axi_mem: bad line in %s: %s", expect_path, line);
+      end
+      for (int b = 0; b < 32; b++) begin
+        data[8*b+:8] = mem.exists(addr_t'(addr) + addr_t'(b)) ? mem[addr_t'(addr) + addr_t'(b)] : 8'h00;
+      end
+      $fwrite(out, "%010h %064h\n", addr[39:0], data);
+    end
+    $fclose(fd);
+    $fclose(out);
+  endtask
+
   function automatic bit is_blank(input string line);
     for (int i = 0; i < line.len(); i++) begin
       if (line[i] == "#") return 1'b1;

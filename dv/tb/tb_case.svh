@@ -358,6 +358,7 @@
     logic [31:0] irq_status;
     logic [31:0] irq_enable;
     int unsigned mismatches;
+    string       dump_path;
     int unsigned checked;
 
     // Error log
@@ -408,6 +409,7 @@
 
     // Memory
     u_mem.compare_hex({case_dir, "/expect.hex"}, mismatches, checked);
+    if ($value$plusargs("dump=%s", dump_path)) u_mem.dump_hex({case_dir, "/expect.hex"}, dump_path);
     if (checked == 0 && case_errors == 0) fail("expect.hex checks no byte");
     if (mismatches != 0) fail($sformatf("%0d of %0d checked bytes differ", mismatches, checked));
   endtask

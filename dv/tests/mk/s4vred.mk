@@ -13,3 +13,25 @@ RED_FN_MODES := reduce_rand_s1--backpressure reduce_long--backpressure \
 TOP_CASES    += $(RED_FN_CASES)
 TOP_MODES    += $(RED_FN_MODES)
 RED_CASES    += reduced_reduce reduced_fn
+
+# ============================================================================
+# Function sweep through the top level against the model and float64
+# ============================================================================
+# Outside CI: each function's run takes one to two minutes at full size.
+LUT_RTL_DIR    := $(BUILD)/lut-mape-rtl
+LUT_RTL_POINTS ?= 32768
+LUT_RTL_FUNCS  := exp recip rsqrt silu
+
+.PHONY: lut-mape-rtl
+lut-mape-rtl: $(TOP_BIN)
+	$(PYTHON) dv/model/lut_mape_rtl.py write --out $(LUT_RTL_DIR) --points $(LUT_RTL_POINTS)
+	rm -f $(foreach f,$(LUT_RTL_FUNCS),$(LUT_RTL_DIR)/lut_rtl_$(f)/seen.hex)
+	@$(MAKE) --no-print-directory -k -j2 $(addprefix lut-rtl-run-,$(LUT_RTL_FUNCS)); \
+	runs=$$?; \
+	set -o pipefail; $(PYTHON) dv/model/lut_mape_rtl.py check --out $(LUT_RTL_DIR) \
+	  | tee $(BUILD)/logs/lut-mape-rtl.log && [ $$runs -eq 0 ]
+
+lut-rtl-run-%: $(TOP_BIN)
+	@$(RUN) lut-rtl-$* $(BUILD)/logs/lut-rtl-$*.log pass \
+	  $(TOP_BIN) +case=$(LUT_RTL_DIR)/lut_rtl_$* +mode=normal +verilator+seed+1 \
+	  +dump=$(LUT_RTL_DIR)/lut_rtl_$*/seen.hex
