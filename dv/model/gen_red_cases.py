@@ -21,7 +21,8 @@ from cprmodel.commands import (MALFORMED, decode, encode_post, encode_reduce,  #
 from cprmodel.formats import (FI32_MASK, FI32_MAX_NEG, FI32_MAX_POS, FI32_ZERO,  # noqa: E402
                               fi32_pack, fi32_to_float)
 from cprmodel.lut import (FUNC_EXP, FUNC_RECIP, FUNC_RSQRT, FUNC_SILU, RANGES,  # noqa: E402
-                          Table, items_to_words, load_tables, pack_items, to_fi32)
+                          Table, interpolate, items_to_words, load_tables, pack_items,
+                          to_fi32)
 from cprmodel.npu import Npu  # noqa: E402
 from cprmodel.ppa import read_mx_grid  # noqa: E402
 from cprmodel.tmatmul import (MXINT8, OUT_FI32, OUT_MXINT8, OUT_NONE, fi32_lanes,  # noqa: E402
@@ -332,15 +333,20 @@ def fn_case(func):
 
 
 def shifted_table(func, step):
+    """Another valid image: every base moved by step, each table value kept
+    within the 16 bits that 5.10.1 allows."""
     table = TABLES[func]
-    return Table([min(max(b + step, 1), 0xFFF0) for b in table.base], list(table.slope),
-                 list(table.scale), list(table.residual))
+    shifted = Table([b + step for b in table.base], list(table.slope), list(table.scale),
+                    list(table.residual))
+    values = [interpolate(func, shifted, u)[0] for u in range(1 << 16)]
+    assert 1 <= min(values) and max(values) <= 0xFFFF, (func, step)
+    return shifted
 
 
 def fn_table_order(case):
     """Load, use, reload another image, use; ordered by the scoreboard alone."""
     cols = case.block
-    other = shifted_table(FUNC_EXP, 1500)
+    other = shifted_table(FUNC_EXP, -1500)
     inputs = grid_of(range_inputs(case, FUNC_EXP, 32 * cols), cols)
     silu_inputs = grid_of(range_inputs(case, FUNC_SILU, 32 * cols), cols)
     return [case.table_load(FUNC_EXP), fi32_post(case, inputs, func=FUNC_EXP),
