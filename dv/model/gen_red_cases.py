@@ -369,8 +369,10 @@ def fn_two_cores(case):
     values = m * n
     for core in (0, 1):
         case.cfg_lines.append(f"cnt_rate {ENG_PPA[core]} {values} 7.0 8.5")
+    case.cfg_lines.append(f"cnt_rate {ENG_TABLE} {2 * values} 14.0 16.5")
     case.cfg_lines.insert(0, "counters")
-    case.report.append(f"{values} values a core, PPA rate asserted within 7.0 to 8.5 a cycle")
+    case.report.append(f"{values} values a core, PPA rate asserted within 7.0 to 8.5 a cycle, "
+                       f"table engine 14.0 to 16.5")
     return commands
 
 
