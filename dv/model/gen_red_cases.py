@@ -111,9 +111,13 @@ class RedCase(PpCase):
 
     def finish(self, out_dir, ring_bases=None):
         result = super().finish(out_dir, ring_bases)
-        if self.cfg_lines:
-            path = out_dir / self.name / "case.cfg"
-            path.write_text(path.read_text() + "\n".join(self.cfg_lines) + "\n")
+        for name in ("case.cfg", "mem.hex", "expect.hex"):
+            path = out_dir / self.name / name
+            lines = path.read_text().split("\n")
+            lines[0] = HEADER
+            if name == "case.cfg" and self.cfg_lines:
+                lines = lines[:-1] + self.cfg_lines + [""]
+            path.write_text("\n".join(lines))
         return result
 
 
