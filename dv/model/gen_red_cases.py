@@ -362,6 +362,24 @@ def fn_table_order(case):
                    out_fmt=OUT_FI32)]
 
 
+def fn_malformed(case):
+    """Table loads on core 1, without a function, with an output or reaching
+    beyond the gbuf, and reserved function codes, each abort their job."""
+    good = case.table_load(FUNC_SILU)
+    end = case.gbuf_words - 5
+    bad = [set_bits(good, 0, 8, 1, 1), set_bits(good, 1, 13, 3, 0),
+           set_bits(good, 0, 12, 2, OUT_MXINT8), set_bits(good, 0, 12, 2, OUT_FI32),
+           set_bits(good, 2, 0, 16, end), set_bits(good, 1, 13, 3, 5)]
+    for cmd in bad:
+        case.run([case.table_load(FUNC_EXP), cmd], MALFORMED)
+    cols = case.block
+    inputs = grid_of(range_inputs(case, FUNC_SILU, 8 * cols), cols)
+    reserved = fi32_post(case, inputs, func=FUNC_SILU)
+    case.run([case.table_load(FUNC_SILU), set_bits(reserved, 1, 13, 3, 6)], MALFORMED)
+    return [case.table_load(FUNC_SILU), fi32_post(case, inputs, func=FUNC_SILU),
+            case.table_load(FUNC_EXP, core=0), fi32_post(case, inputs, func=FUNC_EXP, core=1)]
+
+
 def fn_two_cores(case):
     """A fused exp on each core at once: eight values a cycle each."""
     m, n = 256, 256
@@ -606,6 +624,7 @@ CASES = {
     "fn_recip": case_of("fn_recip", 522, fn_case(FUNC_RECIP)),
     "fn_rsqrt": case_of("fn_rsqrt", 523, fn_case(FUNC_RSQRT)),
     "fn_silu": case_of("fn_silu", 524, fn_case(FUNC_SILU)),
+    "fn_malformed": case_of("fn_malformed", 527, fn_malformed),
     "fn_table_order": case_of("fn_table_order", 525, fn_table_order, fence_each=False),
     "fn_two_cores": case_of("fn_two_cores", 526, fn_two_cores, fence_each=False),
     "softmax_causal": case_of("softmax_causal", 531, softmax_causal),

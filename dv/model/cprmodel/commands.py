@@ -399,16 +399,19 @@ def check_tmatmul(v, build):
 
 def check_post(v, build):
     require(v["core"] < build.num_cores, "core not present")
+    if v["table_load"]:
+        # The other fields of a table load are not used and not checked
+        require(v["core"] == 0, "table load on core 1")
+        require(1 <= v["func"] <= 4, "table load without a function")
+        require(v["out_fmt"] == OUT_NONE, "table load with an output")
+        last = v["in_base"] + table_words(v["func"], build.block) - 1
+        return [(v["in_base"], last)], [(None, None)]
     require(1 <= v["rows"] <= 4096, "rows out of range")
     require(1 <= v["blocks"] <= 128, "blocks out of range")
     require(v["out_fmt"] != 3, "reserved out_fmt")
     require(v["out_fmt"] != OUT_NONE or v["table_load"], "POST without an output")
     reads = check_pp(v, build, v["blocks"] * build.block, v["rows"],
                      [(v["rows"], v["blocks"] * build.block)])
-    if v["table_load"]:
-        require(v["func"] != 0, "table load without a function")
-        last = v["in_base"] + table_words(v["func"], build.block) - 1
-        return reads + [(v["in_base"], last)], [(None, None)]
     in_words = fi32_tile_words if v["in_fi32"] else mx_words(MXINT8)
     reads.append(tensor_range(v["in_base"], v["in_pitch_k"], v["in_pitch_g"], v["rows"],
                               v["blocks"], in_words, build.block))

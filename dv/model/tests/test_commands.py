@@ -218,7 +218,8 @@ def test_region_sets():
     reduced = decode(encode_dma(0, 0, 60, 16 * 8), 8)
     assert reduced.writes == 0b11
 
-    table = decode(encode(OP_POST, table_load=1, rows=1, blocks=1, func=1, in_base=700))
+    table = decode(encode(OP_POST, table_load=1, rows=1, blocks=1, func=1, in_base=700,
+                          out_fmt=2))
     assert table.writes == 1 << TABLE_REGION
-    assert table.reads & (1 << TABLE_REGION)
+    assert table.reads == 1 << 1
     assert decode(encode_fence()).reads == decode(encode_fence()).writes == 0

@@ -171,19 +171,33 @@ def test_reduce_regions():
     assert decoded.writes == 1 << 5 and decoded.reads == (1 << 1) | (1 << 2)
 
 
+def table_load(**changes):
+    fields = dict(table_load=1, func=FUNC_SILU, rows=1, blocks=1, in_base=1020, out_fmt=2)
+    fields.update(changes)
+    return encode_post(**fields)
+
+
 def test_table_load_reads_the_function_word_count():
     for func, words in [(FUNC_EXP, 1), (FUNC_RECIP, 1), (FUNC_RSQRT, 2), (FUNC_SILU, 6)]:
-        load = decode(encode_post(table_load=1, func=func, rows=1, blocks=1, in_base=1020))
+        load = decode(table_load(func=func))
         assert load.status == OK
-        assert (1020, 1019 + words) in load.read_ranges
+        assert load.read_ranges == [(1020, 1019 + words)]
         assert load.writes == 1 << TABLE_REGION
-    silu = decode(encode_post(table_load=1, func=FUNC_SILU, rows=1, blocks=1, in_base=1020))
-    assert silu.reads & (1 << 2)
-    reduced = decode(encode_post(table_load=1, func=FUNC_SILU, rows=1, blocks=1, in_base=20), 8)
-    assert (20, 43) in reduced.read_ranges
-    end = decode(encode_post(table_load=1, func=FUNC_SILU, rows=1, blocks=1, in_base=16379))
-    assert end.status == MALFORMED
-    assert decode(encode_post(table_load=1, func=0, rows=1, blocks=1)).status == MALFORMED
+        assert load.reads == (1 << 1) | ((1 << 2) if words > 4 else 0)
+    assert decode(table_load(in_base=20), 8).read_ranges == [(20, 43)]
+    assert decode(table_load(in_base=16378)).status == OK
+    assert decode(table_load(in_base=16379)).status == MALFORMED
+
+
+def test_table_load_checks():
+    for changes in [dict(func=0), dict(func=5), dict(core=1), dict(out_fmt=0),
+                    dict(out_fmt=1), dict(out_fmt=3)]:
+        assert decode(table_load(**changes)).status == MALFORMED, changes
+    # The other fields are not used and not checked
+    for changes in [dict(rows=0), dict(blocks=0), dict(in_pitch_k=1), dict(bias_mode=1,
+                    bias_arg=16383), dict(out_base=16383, out_pitch_g=9000)]:
+        assert decode(table_load(**changes)).status == OK, changes
+    assert decode(table_load(core=1), 8).status == MALFORMED
 
 
 def test_function_reads_the_table_region():
@@ -256,7 +270,7 @@ def test_table_load_from_gbuf_words(block):
     for offset, word in enumerate(words):
         npu.gbuf[40 + offset] = word
     npu.execute(decode(encode_post(table_load=1, func=FUNC_RECIP, rows=1, blocks=1,
-                                   in_base=40), block))
+                                   in_base=40, out_fmt=2), block))
     assert npu.tables[FUNC_RECIP] == TABLES[FUNC_RECIP]
     assert FUNC_EXP not in npu.tables
 
@@ -269,7 +283,7 @@ def test_reload_replaces_the_table():
         npu.gbuf[addr] = items_to_words(items)[0]
     for addr in (40, 60):
         npu.execute(decode(encode_post(table_load=1, func=FUNC_EXP, rows=1, blocks=1,
-                                       in_base=addr)))
+                                       in_base=addr, out_fmt=2)))
     assert npu.tables[FUNC_EXP].base[0] == 0x4000
 
 
