@@ -688,6 +688,26 @@ completed, so REDUCE commands of one core run one at a time and the other
 core runs in parallel. The reduction unit's busy and stall counters (engine
 4, section 8) count either channel.
 
+**Rate.** The channel takes one word a cycle. A maximum updates its row
+context in the cycle it arrives. A sum or sum of squares adds each block
+value to its row context through one FI32 adder, and a row context takes its
+next block value at the earliest 11 cycles after the last one. The tiles of a
+sum or sum of squares with fewer than 10 rows (fewer than 11 words) are
+therefore read at one tile per 11 cycles. The group's vector words are
+written once the last adds of the group have been made, which costs about
+15 cycles per row group, and the next group's words wait until then. A full
+group of K blocks takes about 33 x K cycles (make test-unit-red, rate
+cases).
+
+**Events and abort.** Release and completion are given together, once the
+last vector word has been written in its bank. On an abort the channel
+issues no further read, drops the words that it has read and finishes the
+vector word that it is writing, if any, before it gives its events. The
+vector words of row groups that were not finished are not written. A core
+also holds a REDUCE back until the operand and partial-sum reads of an
+aborted TMATMUL have ended, which can be after that TMATMUL has left the
+PPA.
+
 5.9 TMU
 -------
 
@@ -822,11 +842,17 @@ tables hold 2,064 bits of flops. The word counts are for the default build
 (8 items a word). The reduced build holds 2 items a word, so its tables take
 3, 4, 6 and 24 words.
 
-The work of a value splits into steps of about two 32-bit adds at 2.22 ns:
-the reduction (exp has a 24 x 24-bit multiply over two steps), the table
-and residual selection, the 12 x 14-bit slope product with the 9 x 12-bit
-residual product, their sum with the base, and the output rounding of 3.2
-(SiLU adds a 24 x 16-bit product before it).
+The work of a value splits into nine steps of about two 32-bit adds at
+2.22 ns, so a result returns nine cycles after its value is taken. The first
+step registers the input. The exp product F x L takes the second and third
+steps, and the other functions pass their operand through them. The fourth
+step holds the shift of the reduction, the table and residual selection and
+the special inputs, the fifth the 12 x 14-bit slope product with the
+9 x 12-bit residual product, and the sixth their sum with the base. The
+24 x 16-bit output product (F x m for SiLU, the sign of the result for the
+others) takes the seventh step and part of the eighth, which also finds the
+leading sign bits and the shift of the output rounding of 3.2. The ninth
+step shifts and rounds.
 
 5.10.2 Range Reduction
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1230,14 +1256,14 @@ which gives 9 engines in the default build and 7 in the reduced build.
                                    transfer is in progress                     a row waits for a gbuf port
    2         Tensor unit           A TMU command is in progress                A gbuf access waits for its bank
    3         Table engine          A table load or lookup is in progress       A lookup waits for the table
-   4         Reduction unit        A REDUCE command is in progress             A read waits for its bank
+   4         Reduction unit        A REDUCE command is in progress on a core   A read of a channel waits for its bank
    5 + 2c    Array of core c       A TMATMUL holds the array, its operand      A K step waits for operand rows, the
                                    fetch or an accumulator buffer              stationary tile or accumulator room
    6 + 2c    PPA of core c         An output tile or POST input is in the PPA  A PPA read or write waits for its bank
    ========  ====================  ==========================================  ==========================================
 
-Engines whose flags are not connected read zero. In this build these are
-engines 3 and 4, whose units are not in the design yet.
+Engines whose flags are not connected read zero. In this build this is
+engine 3, whose unit is not in the design yet.
 
 9 Reset and Quiesce
 ===================

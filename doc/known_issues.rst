@@ -23,16 +23,16 @@ command that needs them as unsupported (error cause 4), which aborts the job.
 
    * - Feature
      - State
-   * - REDUCE, table load and the function stage
-     - cpr_red does not exist. cpr_lut is built and passes its unit test
+   * - Table load and the function stage
+     - cpr_lut is built and passes its unit test
        (test-unit-lut, test-unit-reduced-lut), but no core instantiates it
        yet: the PPA has no function stage, the table load from core 0 and
        the table pseudo-region of the scoreboard are missing. A TMATMUL or
        POST with a function, and a POST with table_load, are rejected as
        unsupported.
-   * - Activity counters of the table engine and the reduction unit
-     - Engines 3 and 4 are not connected and read zero, because their units
-       are not in the design.
+   * - Activity counters of the table engine
+     - Engine 3 is not connected and reads zero, because its unit is not in
+       the design.
    * - Decoder-layer run, MAC-utilization and decode-step performance runs
      - Not written. They need REDUCE and the table engine.
 
@@ -53,6 +53,12 @@ The tests below run in ``make test`` and fail.
        read ports give 64 words in 32 cycles, so the rate cannot pass 0.97
        with one-word ports. Its MXINT8 x MXINT4 command reaches 1.0000,
        which shows that the drain is hidden at K = 2.
+   * - abort_unsup_reduce and abort_log_overflow (test-top, their
+       backpressure modes and the second simulator)
+     - Their jobs are meant to end on an unsupported REDUCE, which the
+       reference model still rejects. REDUCE now runs, so the jobs do not
+       abort. The cases need another unsupported command from the model
+       (dv/tests/mk/red.mk lists them).
 
 3 Targets Missed or Not Measured
 ================================
@@ -90,13 +96,18 @@ The targets of the specification below are missed or have not been measured.
      - Missed. 44.91 % for cpr_mpa_array, cpr_mpa_stat and cpr_acc, the
        cells that the specification counts, and 36.26 % for cpr_mpa_array
        and cpr_acc alone (make synth, doc/synthesis.rst). The PPA is 33.52 %
-       of the cell area. The second figure cannot be measured until cpr_lut
-       and cpr_red are in the design. A one-off synthesis of cpr_lut alone,
-       with the synthesis script's settings and the NPU's constraints, gave
-       14,069 um2 of standard cells; no make target runs it. Added to the
-       189,664 um2 of make synth it would be 6.9 % of the total for the
-       table engine alone, above the 6 % limit for it and cpr_red (see
-       Table engine area below).
+       of the cell area. The second figure cannot be measured by make synth
+       until cpr_lut is in the design. A synthesis of cpr_lut alone, with
+       the settings of make synth and the NPU's constraints, gives
+       13,079.2 um2 of standard cells (doc/synthesis.rst, section 3.4). No
+       make target runs it. Added to the 190,150.6 um2 of make synth it
+       would be 6.4 % of the total for the table engine alone, above the
+       6 % limit for it and cpr_red (see Table engine area below).
+       A one-off synthesis of one cpr_red channel alone, run the same way
+       with two threads, gave 3,036.7 um2, so the two channels add
+       6,073 um2, and the table engine and the reduction unit together
+       come to about 9.7 % of the design. make synth has not been run with
+       the channels.
    * - 90 % line and branch coverage
      - Measured on the unit testbenches by make coverage (doc/coverage.rst).
        Not part of CI yet. The test plan's cover points are not written.
@@ -128,10 +139,15 @@ probes of the testbenches, and are open.
        built.
    * - Partial-sum preload at K = 4
      - The reads of a full tile take all 128 cycles of the tile before it,
-       so a read that the gbuf grants late delays the later tiles of the
-       command as well. Rows passed to the lanes absorb part of the delay.
-       How much was not measured, because the core testbench's rate cases
-       run with a ready port.
+       so a read that the port does not take at once delays the rest of the
+       command. With the PPA read port ready in 98 % of cycles the preload
+       command reaches 0.9006 streamed rows a cycle (make test-unit-core,
+       case core_preload_k4_ppa98) where the port would allow 0.98. A row
+       that arrives after the lanes have taken the buffer's write port
+       waits in one of the loader's four slot rows until it is passed, and
+       the rows of the next tile queue behind it, so the reads stop until
+       the pass. More slot rows or slots taken out of order would shorten
+       the stop.
    * - FI32 output at K = 2
      - The PPA writes 128 words a tile on one port against 64 cycles of
        compute, so the array ran at 0.59 rows a cycle when this was measured,
@@ -157,16 +173,29 @@ probes of the testbenches, and are open.
        words of register-file macros. The PPA is 31,865 um2 of standard
        cells per core by make synth, which brings the MAC arrays and
        accumulators below the 55 % target (section 3 above).
-   * - Table engine area and timing
-     - Each of the 16 lanes of cpr_lut has the exp constant product, a
-       49-bit shifter, the entry and knot multiplexers, the 12 x 14 and
-       9 x 12 products, the 24 x 17 SiLU product and an FI32 rounding unit,
-       with 11 stages of flops. In the one-off synthesis of the unit alone a
-       lane takes 803 um2 (146 um2 of it the rounding unit, and about
-       210 um2 flops), the table flops 849 um2 and the lane grant and
-       result routing 378 um2. The path report misses by 148 ps from the input
-       register to the shift operand (the exp product of x and log2 e and its
-       multiplexer). The layout estimate meets the clock by 5 ps.
+   * - Table engine area
+     - Each of the 16 lanes of cpr_lut has the exp product of x and log2 e,
+       a 49-bit shifter, the entry and knot multiplexers, the 12 x 14 and
+       9 x 12 products, the 24 x 16 output product and an FI32 rounding
+       unit, with nine stages of flops. In the synthesis of the unit alone
+       (doc/synthesis.rst, section 3.4) a lane takes 735 um2 with its
+       rounding unit, of which the output product takes about 152 um2, the
+       table selection 88 um2, the slope and residual products 75 um2 and
+       the exp product 70 um2. The table flops take 851 um2, and the lane
+       grant, the two group views of the tables and the result routing
+       472 um2. The unit is 13,079.2 um2, against about 9,000 um2 that would
+       leave room for cpr_red within the 6 % limit. The path report of the
+       same run meets the clock with 154.6 ps to spare.
+   * - Reduction channel area and timing
+     - Per channel, the one-off synthesis gives 1,330 um2 for the word
+       stages (the exponent and data words, 32 squarers and the sum trees,
+       eight FI32 normalizers), 979 um2 for the 32 row contexts in flops
+       with the vector-word mux, 263 um2 for the FI32 adder and its rounding
+       unit and 326 um2 for the candidate queue of 16 entries. Its path
+       report meets the clock by 18.6 ps and its layout estimate by 1 ps,
+       on the path from the candidate queue through a maximum's context
+       update. The contexts could move into the 32 x 46 register-file
+       macro, with the read a cycle ahead and a bypass for the maximum.
    * - Table loads and lookups
      - The engine requires that no table word arrives while a lookup that
        has been taken has not yet read the tables (two cycles), and that no

@@ -118,15 +118,66 @@ module cpr_lut
   );
 
   // ==========================================================================
+  // Table view per group
+  // ==========================================================================
+  // The function of a group selects its table once for the eight lanes, in
+  // the cycle that its values read the tables. Places past the entries and
+  // groups of a shape are never read for it, so they keep the SiLU table,
+  // but the knots past the last cell of a row must read as zero.
+  lut_view_t [LUT_GROUPS-1:0] view;
+
+  always_comb begin
+    for (int g = 0; g < LUT_GROUPS; g++) begin
+      for (int j = 0; j < 16; j++) begin
+        view[g].entry[j] = tables.entry[ENTRY_BASE[3]+j];
+        for (int k = 1; k < 8; k++) begin
+          view[g].knot[j][k-1] = tables.slot[SLOT_BASE[3]+8*j+k];
+        end
+      end
+
+      case (ctl_r[g][LUT_READ_AT].func)
+        FUNC_EXP: begin
+          for (int j = 0; j < 4; j++) begin
+            view[g].entry[j] = tables.entry[ENTRY_BASE[0]+j];
+          end
+          for (int j = 0; j < 2; j++) begin
+            view[g].knot[j] = '0;
+            for (int k = 1; k < 4; k++) begin
+              view[g].knot[j][k-1] = tables.slot[SLOT_BASE[0]+4*j+k];
+            end
+          end
+        end
+        FUNC_RECIP: begin
+          for (int j = 0; j < 4; j++) begin
+            view[g].entry[j] = tables.entry[ENTRY_BASE[1]+j];
+            view[g].knot[j]  = '0;
+            for (int k = 1; k < 4; k++) begin
+              view[g].knot[j][k-1] = tables.slot[SLOT_BASE[1]+4*j+k];
+            end
+          end
+        end
+        FUNC_RSQRT: begin
+          for (int j = 0; j < 8; j++) begin
+            view[g].entry[j] = tables.entry[ENTRY_BASE[2]+j];
+            view[g].knot[j]  = '0;
+            view[g].knot[j][0] = tables.slot[SLOT_BASE[2]+2*j+1];
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // ==========================================================================
   // Lanes
   // ==========================================================================
   fi32_t [LUT_GROUPS-1:0][LUT_GROUP-1:0] result;
 
   for (genvar g = 0; g < LUT_GROUPS; g++) begin : g_group
-    func_e [5:0] stage_func;
+    func_e [2:0] stage_func;
 
     always_comb begin
-      for (int s = 0; s < 6; s++) begin
+      for (int s = 0; s < 3; s++) begin
         stage_func[s] = ctl_r[g][s].func;
       end
     end
@@ -136,7 +187,7 @@ module cpr_lut
         .i_clk   (i_clk),
         .i_value (source[g][l]),
         .i_func  (stage_func),
-        .i_tables(tables),
+        .i_view  (view[g]),
         .o_result(result[g][l])
       );
     end
@@ -145,18 +196,40 @@ module cpr_lut
   // ==========================================================================
   // Results
   // ==========================================================================
+  // Half h of a port is served by group h, except when both ports request:
+  // group p then serves port p in either half. Only the two crossed halves
+  // need a select.
+  group_ctl_t [LUT_GROUPS-1:0] done;
+
   always_comb begin
     o_rsp_valid = '0;
-    for (int p = 0; p < LUT_PORTS; p++) begin
-      for (int h = 0; h < LUT_GROUPS; h++) begin
-        o_rsp_value[p][h*LUT_GROUP+:LUT_GROUP] = result[h];
+    for (int g = 0; g < LUT_GROUPS; g++) begin
+      done[g] = ctl_r[g][LUT_LAT-1];
+      if (done[g].valid) begin
+        o_rsp_valid[done[g].port][done[g].half] = 1'b1;
       end
     end
-    for (int g = 0; g < LUT_GROUPS; g++) begin
-      if (ctl_r[g][LUT_LAT-1].valid) begin
-        o_rsp_valid[ctl_r[g][LUT_LAT-1].port][ctl_r[g][LUT_LAT-1].half] = 1'b1;
-        o_rsp_value[ctl_r[g][LUT_LAT-1].port][ctl_r[g][LUT_LAT-1].half*LUT_GROUP+:LUT_GROUP] =
-          result[g];
+  end
+
+  if (LUT_PORTS == 2 && LUT_GROUPS == 2) begin : g_cross
+    logic [1:0] crossed;
+
+    always_comb begin
+      for (int g = 0; g < 2; g++) begin
+        crossed[g] = done[g].valid && (LUT_HALF_W'(done[g].port) != done[g].half);
+      end
+      for (int p = 0; p < 2; p++) begin
+        for (int h = 0; h < 2; h++) begin
+          o_rsp_value[p][h*LUT_GROUP+:LUT_GROUP] = (p != h && crossed[p]) ? result[p] : result[h];
+        end
+      end
+    end
+  end else begin : g_direct
+    always_comb begin
+      for (int p = 0; p < LUT_PORTS; p++) begin
+        for (int h = 0; h < LUT_GROUPS; h++) begin
+          o_rsp_value[p][h*LUT_GROUP+:LUT_GROUP] = result[h];
+        end
       end
     end
   end

@@ -29,6 +29,7 @@ module tb_core;
 
   string  case_dir;
   int     rd_ready_pct;
+  int     ppa_ready_pct;
   int     max_grant_delay;
   int     wr_ready_pct;
   int     issue_gap_max;
@@ -44,6 +45,7 @@ module tb_core;
       $fatal(1, "tb_core: +case=<directory> is required");
     end
     if (!$value$plusargs("rd_ready_pct=%d", rd_ready_pct)) rd_ready_pct = 75;
+    if (!$value$plusargs("ppa_ready_pct=%d", ppa_ready_pct)) ppa_ready_pct = rd_ready_pct;
     if (!$value$plusargs("max_grant_delay=%d", max_grant_delay)) max_grant_delay = 3;
     if (!$value$plusargs("wr_ready_pct=%d", wr_ready_pct)) wr_ready_pct = 75;
     if (!$value$plusargs("issue_gap_max=%d", issue_gap_max)) issue_gap_max = 4;
@@ -80,6 +82,8 @@ module tb_core;
   logic                       stall;
   logic                       ppa_busy;
   logic                       ppa_stall;
+  logic                       red_busy;
+  logic                       red_stall;
 
   cpr_core dut (
     .i_clk         (clk),
@@ -102,7 +106,9 @@ module tb_core;
     .o_busy        (busy),
     .o_stall       (stall),
     .o_ppa_busy    (ppa_busy),
-    .o_ppa_stall   (ppa_stall)
+    .o_ppa_stall   (ppa_stall),
+    .o_red_busy    (red_busy),
+    .o_red_stall   (red_stall)
   );
 
   // ==========================================================================
@@ -120,7 +126,8 @@ module tb_core;
   longint      last_grant    [RD_PORTS];
 
   // Read ports: random ready, a random grant delay, fixed latency after
-  // the grant and in-order return per port
+  // the grant and in-order return per port. The PPA read port, port 2, may
+  // take its own ready rate.
   always_ff @(posedge clk) begin
     for (int p = 0; p < RD_PORTS; p++) begin
       if (!rst_n) begin
@@ -130,7 +137,7 @@ module tb_core;
         rd_queue[p].delete();
         operand_words = 0;
       end else begin
-        rd_ready[p] <= ($urandom_range(99) < 32'(rd_ready_pct));
+        rd_ready[p] <= ($urandom_range(99) < 32'((p == 2) ? ppa_ready_pct : rd_ready_pct));
         if (rd_req[p].valid && rd_ready[p]) begin
           rd_pending_t pend;
           longint      grant;
@@ -728,5 +735,9 @@ module tb_core;
   // busy count
   a_ppa_stall_busy :
   assert property (@(posedge clk) ppa_stall |-> ppa_busy);
+
+  // The cases hold no REDUCE, so the reduction channel stays idle
+  a_red_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !red_busy && !red_stall);
 
 endmodule
