@@ -53,12 +53,6 @@ The tests below run in ``make test`` and fail.
        read ports give 64 words in 32 cycles, so the rate cannot pass 0.97
        with one-word ports. Its MXINT8 x MXINT4 command reaches 1.0000,
        which shows that the drain is hidden at K = 2.
-   * - abort_unsup_reduce and abort_log_overflow (test-top, their
-       backpressure modes and the second simulator)
-     - Their jobs are meant to end on an unsupported REDUCE, which the
-       reference model still rejects. REDUCE now runs, so the jobs do not
-       abort. The cases need another unsupported command from the model
-       (dv/tests/mk/red.mk lists them).
 
 3 Targets Missed or Not Measured
 ================================
