@@ -54,6 +54,15 @@ The tests below run in ``make test`` and fail.
        with one-word ports. Its MXINT8 x MXINT4 command reaches 1.0000,
        which shows that the drain is hidden at K = 2.
 
+   * - fn_exp, fn_recip, fn_rsqrt, fn_silu, fn_malformed, fn_table_order,
+       fn_two_cores, softmax_causal, rmsnorm_512 and reduced_fn (test-top,
+       test-reduced, their backpressure modes and the second simulator)
+     - They use a function or a table load, which the decoder rejects as
+       unsupported until the function stage is built, so their jobs abort.
+       A case that expects no error stops at the first log entry, and
+       fn_malformed runs to its watchdog (dv/tests/mk/s4vred.mk lists
+       them).
+
 3 Targets Missed or Not Measured
 ================================
 

@@ -293,6 +293,18 @@
         if (data > ring_jobs[r]) fail($sformatf("ring %0d completed %0d jobs, expected %0d", r, data, ring_jobs[r]));
         if (data != ring_jobs[r]) done = 1'b0;
       end
+      // A case that expects no error stops at the first log entry, rather
+      // than waiting for jobs that the abort has ended to the watchdog
+      if (!done && case_errors == 0 && !sync_case) begin
+        reg_read(REG_ERR_STATUS, data);
+        poll_err = data;
+        if (data[2:0] != 3'd0) begin
+          reg_read(REG_ERR_CAUSE, data);
+          fail($sformatf("unexpected error log entry: cause %0d, ring %0d, command %0d",
+                         data[3:0], data[5:4], data[31:16]));
+          break;
+        end
+      end
       if (done) begin
         reg_read(REG_ERR_STATUS, data);
         poll_err = data;

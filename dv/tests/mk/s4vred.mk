@@ -35,3 +35,14 @@ lut-rtl-run-%: $(TOP_BIN)
 	@$(RUN) lut-rtl-$* $(BUILD)/logs/lut-rtl-$*.log pass \
 	  $(TOP_BIN) +case=$(LUT_RTL_DIR)/lut_rtl_$* +mode=normal +verilator+seed+1 \
 	  +dump=$(LUT_RTL_DIR)/lut_rtl_$*/seen.hex
+
+# ============================================================================
+# Cases that need the function stage and the table load
+# ============================================================================
+# The decoder still rejects a function or a table load as unsupported, so
+# these jobs abort (doc/known_issues.rst).
+FN_PENDING   := fn_exp fn_recip fn_rsqrt fn_silu fn_malformed fn_table_order fn_two_cores \
+                softmax_causal rmsnorm_512
+KNOWN_FAIL   += $(foreach c,$(FN_PENDING),top-$(c) sim2-$(c)) \
+                $(foreach m,$(RED_FN_MODES),$(if $(filter $(word 1,$(subst --, ,$(m))),$(FN_PENDING)),top-$(m))) \
+                reduced-reduced_fn sim2-reduced-reduced_fn
