@@ -293,6 +293,18 @@
         if (data > ring_jobs[r]) fail($sformatf("ring %0d completed %0d jobs, expected %0d", r, data, ring_jobs[r]));
         if (data != ring_jobs[r]) done = 1'b0;
       end
+      // A case that expects no error stops at the first log entry, rather
+      // than waiting for jobs that the abort has ended to the watchdog
+      if (!done && case_errors == 0 && !sync_case) begin
+        reg_read(REG_ERR_STATUS, data);
+        poll_err = data;
+        if (data[2:0] != 3'd0) begin
+          reg_read(REG_ERR_CAUSE, data);
+          fail($sformatf("unexpected error log entry: cause %0d, ring %0d, command %0d",
+                         data[3:0], data[5:4], data[31:16]));
+          break;
+        end
+      end
       if (done) begin
         reg_read(REG_ERR_STATUS, data);
         poll_err = data;
@@ -358,6 +370,7 @@
     logic [31:0] irq_status;
     logic [31:0] irq_enable;
     int unsigned mismatches;
+    string       dump_path;
     int unsigned checked;
 
     // Error log
@@ -408,6 +421,7 @@
 
     // Memory
     u_mem.compare_hex({case_dir, "/expect.hex"}, mismatches, checked);
+    if ($value$plusargs("dump=%s", dump_path)) u_mem.dump_hex({case_dir, "/expect.hex"}, dump_path);
     if (checked == 0 && case_errors == 0) fail("expect.hex checks no byte");
     if (mismatches != 0) fail($sformatf("%0d of %0d checked bytes differ", mismatches, checked));
   endtask
