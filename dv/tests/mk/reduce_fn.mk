@@ -1,5 +1,5 @@
 # ============================================================================
-# reduce_fn.mk REDUCE, function, softmax and RMSNorm case lists
+# reduce_fn.mk  REDUCE, function, softmax and RMSNorm case lists
 # ============================================================================
 
 RED_FN_CASES := reduce_max_fi32 reduce_max_mx8 reduce_sum reduce_sumsq reduce_masked \
