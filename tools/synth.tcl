@@ -264,6 +264,9 @@ set unit_rows {
   issue  g_core[*].u_core.u_mpa.u_issue  cpr_mpa_issue
   acc    g_core[*].u_core.u_acc  cpr_acc
   ppa    g_core[*].u_core.u_ppa  cpr_ppa
+  red    g_core[*].u_core.u_red  cpr_red
+  lut    u_lut                   cpr_lut
+  tmu    u_tmu                   cpr_tmu
 }
 
 # Units counted by the specification's area share of the MAC arrays and
@@ -272,6 +275,7 @@ set unit_rows {
 # leaves out the stationary registers.
 set mac_units    {array stat acc}
 set narrow_units {array acc}
+set table_units  {lut red}
 
 lassign [hier_area $top] total_cells total_macros
 set total_std [expr {$total_cells - $total_macros}]
@@ -320,11 +324,14 @@ set mac_std      [unit_sum $mac_units]
 set narrow_std   [unit_sum $narrow_units]
 set mac_share    [expr {100.0 * $mac_std / $total_std}]
 set narrow_share [expr {100.0 * $narrow_std / $total_std}]
+set table_std    [unit_sum $table_units]
+set table_share  [expr {100.0 * $table_std / $total_std}]
 set share_format "share %-7s %-16s %13.1f %7.2f"
 puts $channel "=== area share"
 puts $channel [format "%-13s %-16s %13s %7s" figure units std_cell_um2 std_pct]
 puts $channel [format $share_format mac [join $mac_units +] $mac_std $mac_share]
 puts $channel [format $share_format narrow [join $narrow_units +] $narrow_std $narrow_share]
+puts $channel [format $share_format table [join $table_units +] $table_std $table_share]
 close $channel
 
 # ============================================================================
@@ -441,6 +448,7 @@ puts $channel [format "%-34s %.1f" "standard-cell area um2" $total_std]
 puts $channel [format "%-34s %.1f" "macro area um2" $total_macros]
 puts $channel [format "%-34s %.2f" "share array+stat+acc %" $mac_share]
 puts $channel [format "%-34s %.2f" "share array+acc %" $narrow_share]
+puts $channel [format "%-34s %.2f" "share lut+red %" $table_share]
 puts $channel [format "%-34s %.1f" "worst slack ps (report_checks)" $worst_slack]
 puts $channel [format "%-34s %.1f" "total negative slack ps" $tns]
 puts $channel [format "%-34s %d" "failing endpoints" $failing]
