@@ -3,6 +3,7 @@ rtl/pkg/cpr_cmd_pkg.sv
 rtl/pkg/cpr_core_pkg.sv
 rtl/core/cpr_mpa_pkg.sv
 rtl/core/cpr_ppa_pkg.sv
+rtl/red/cpr_red_pkg.sv
 rtl/lut/cpr_lut_pkg.sv
 rtl/common/cpr_fifo.sv
 rtl/common/cpr_ram_1r1w.sv
@@ -36,5 +37,8 @@ rtl/lut/cpr_lut_table.sv
 rtl/lut/cpr_lut_lane.sv
 rtl/lut/cpr_lut_round.sv
 rtl/lut/cpr_lut.sv
+rtl/red/cpr_red_word.sv
+rtl/red/cpr_red_ctx.sv
+rtl/red/cpr_red.sv
 rtl/core/cpr_core.sv
 dv/unit/func/tb_func.sv
