@@ -67,11 +67,12 @@ module cpr_ppa
   localparam int unsigned FI32_BEAT_WORDS = DRAIN_LANES / FI32_PER_WORD;
   localparam int unsigned PUSH = (FI32_BEAT_WORDS > 2) ? FI32_BEAT_WORDS : 2;
   // The write queue holds every word that the beats in the lanes can
-  // still produce, so that the lanes never stall: about one word a cycle
-  // over the 30-cycle loop from acceptance to the queue.
-  localparam int unsigned WRQ_DEPTH = 32;
+  // still produce, so that the lanes never stall. At one word a cycle that
+  // is the 40-cycle loop of a beat with a function, from acceptance through
+  // the queue. The full build's banks fill their macros at this depth.
+  localparam int unsigned WRQ_DEPTH = 64;
   localparam int unsigned EVQ_DEPTH = 4;
-  localparam int unsigned CNT_W = 8;
+  localparam int unsigned CNT_W = 9;
   localparam int unsigned PUSH_W = $clog2(PUSH + 1);
   localparam int unsigned WRQ_CNT_W = $clog2(WRQ_DEPTH + 1);
   localparam int unsigned EVQ_CNT_W = $clog2(EVQ_DEPTH + 1);
