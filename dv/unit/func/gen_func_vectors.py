@@ -248,6 +248,17 @@ def fixed_cases():
         "rate_one": (FULL, 63, [
             (P, dict(rows=256, blocks=4, func=SILU)),
         ], FAST + " +min_rate0=15.5"),
+        # FI32 output with a function keeps the write port's eight values a
+        # cycle
+        "rate_fi32": (FULL, 69, [
+            (P, dict(rows=256, blocks=4, func=RECIP, out_fmt=FI32)),
+        ], FAST + " +min_rate0=7.8"),
+        # MXINT8 output with a function on TMATMUL output, one core on the
+        # engine
+        "rate_mx8": (FULL, 70, [
+            (T, dict(m=256, n=128, k=1, in0_fmt=core.I8, in1_fmt=core.I8, func=EXP,
+                     out_fmt=MX8, scale_mode=3, exp_range=(-10, -6))),
+        ], FAST + " +min_rate0=15.5"),
         # Both PPAs on the engine at once fall to eight values a cycle each
         "rate_two": (FULL, 64, [
             (P, dict(rows=256, blocks=4, func=EXP)),
@@ -273,7 +284,7 @@ def fixed_cases():
                      rotary=3, exp_range=(-8, -5))),
         ], ""),
         # A long run at the reduced build's eight values a cycle, whose rate
-        # is bound by the write queue and not checked
+        # is printed and not checked
         "r8_long": (REDUCED, 68, [
             (P, dict(rows=128, blocks=4, func=EXP)),
         ], FAST),
