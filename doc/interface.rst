@@ -559,7 +559,10 @@ engine. While both have function values, each takes eight values a cycle,
 and a PPA that was running at 16 falls to eight by taking a beat of 16
 values every other cycle. No value is lost or reordered. A POST with a
 function measures 16.00 values a cycle alone and 8.00 on each core when both
-run one (make test-unit-func, cases func_rate_one and func_rate_two).
+run one (make test-unit-func, cases func_rate_one and func_rate_two). With
+FI32 output a POST with a function measures 8.05 values a cycle
+(func_rate_fi32), and a TMATMUL with a function and MXINT8 output 16.00
+(func_rate_mx8).
 
 A command without a function does not pass the stage, adds no latency and
 keeps its rate. With a function, every value takes LUT_LAT + 1 cycles more

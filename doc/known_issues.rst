@@ -168,10 +168,12 @@ probes of the testbenches, and are open.
    * - PPA area and timing
      - Each of the 16 lanes of a core has a 24 x 24 rescale multiplier and
        a 24 x 9 multiplier that rotary and combine share, two FI32 adders
-       and 25 pipeline stages, and the write queue takes 32
-       words of register-file macros. The PPA is 31,865 um2 of standard
-       cells per core by make synth, which brings the MAC arrays and
-       accumulators below the 55 % target (section 3 above).
+       and 25 pipeline stages. The write queue holds 64 words in twelve
+       32 x 46 register-file macros, which it filled only half at 32 words.
+       In the reduced build it holds them in 4,800 bits of flops. The PPA
+       is 31,865 um2 of standard cells per core by make synth, which brings
+       the MAC arrays and accumulators below the 55 % target (section 3
+       above). make synth has not been run since the queue was deepened.
    * - Table engine area
      - Each of the 16 lanes of cpr_lut has the exp product of x and log2 e,
        a 49-bit shifter, the entry and knot multiplexers, the 12 x 14 and
@@ -203,15 +205,13 @@ probes of the testbenches, and are open.
        orders loads against lookups. The function-stage testbench issues
        its lookups only after the loads complete, in place of the
        scoreboard, so no test yet runs a load behind lookups.
-   * - FI32 output with a function
-     - The PPA reserves its write-queue words when it takes a beat, and a
-       function adds 12 cycles to the loop from acceptance to the write, so
-       the 32-word queue limits a POST with FI32 output and a function to
-       5.97 values a cycle against the specification's eight (a one-off run
-       of the function-stage testbench, not a make target). A queue of
-       about 44 words would remove the limit. In the reduced build the same
-       limit holds MXINT8 output with a function to 5.11 values a cycle
-       against 6.42 without (func_r8_long, test-unit-func, printed only).
+   * - POST MXINT8 rate in the reduced build
+     - A long POST with MXINT8 output and a function measures 6.42 values
+       a cycle (func_r8_long, test-unit-func, printed only), as did a
+       one-off run of the same POST without a function. Both are below the
+       7.11 that the tile's exponent word on the single write port would
+       allow. The cause has not been analysed. The
+       specification gives no rate for the reduced build.
    * - Function stage area
      - Each core's PPA carries the combine operands (138 bits) and the beat
        control through the 12 extra stages of a value with a function, and

@@ -925,10 +925,12 @@ M47 (``cpr_ppa_wrq.sv:91``, the read enable of every bank of the PPA write
 queue raised on each read) loads the read register of banks that are not
 read. The output buffer takes only the data of the bank read in the cycle
 before, whose enable and address are the same in both designs, and both
-designs write their banks alike. ``M47.eqy`` checks the write queue at the
-parameters of the full build (depth 32, two banks of register-file macros),
-with the read enables and the read data of the banks left unmatched, so that
+designs write their banks alike. ``M47.eqy`` checks the write queue at its
+default parameters (depth 32, two banks of register-file macros), which the
+full build used until its queue was deepened to 64 words, with the read
+enables and the read data of the banks left unmatched, so that
 the output buffer is proven by induction over them. With the read enables
 matched, eqy reports their partitions not equivalent, as it must. Every
 partition is proven equal (``make mutants-equiv EQUIV_IDS=M47``, 489 s). The
-queue of the reduced build, four banks of flops, was not checked.
+queue at depth 64, and that of the reduced build in four banks of flops,
+were not checked.
