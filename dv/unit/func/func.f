@@ -3,6 +3,7 @@ rtl/pkg/cpr_cmd_pkg.sv
 rtl/pkg/cpr_core_pkg.sv
 rtl/core/cpr_mpa_pkg.sv
 rtl/core/cpr_ppa_pkg.sv
+rtl/red/cpr_red_pkg.sv
 rtl/lut/cpr_lut_pkg.sv
 rtl/red/cpr_red_pkg.sv
 rtl/common/cpr_fifo.sv
