@@ -566,7 +566,7 @@ FI32 output a POST with a function measures 8.05 values a cycle
 
 A command without a function does not pass the stage, adds no latency and
 keeps its rate. With a function, every value takes LUT_LAT + 1 cycles more
-through the PPA (12 cycles, from the engine's 11), and LUT_LAT in the
+through the PPA (10 cycles, from the engine's 9), and LUT_LAT in the
 reduced build, whose engine has a single group of eight lanes. The stage
 sits ahead of combine when rotary is off, and behind rotary when it is on. A
 PPA changes between these two places, or to and from a command without a

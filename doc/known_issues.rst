@@ -200,7 +200,7 @@ probes of the testbenches, and are open.
        specification gives no rate for the reduced build.
    * - Function stage area
      - Each core's PPA carries the combine operands (138 bits) and the beat
-       control through the 12 extra stages of a value with a function, and
+       control through the 10 extra stages of a value with a function, and
        holds half a beat for one cycle on each side of the engine, about
        2,900 flops a core in all by count of the used bits (not
        synthesized). A one-off synthesis of the reduced build (the synthesis
