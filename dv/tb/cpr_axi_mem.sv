@@ -236,6 +236,15 @@ module cpr_axi_mem #(
     if (b_lat_max < b_lat_min) b_lat_max = b_lat_min;
   endfunction
 
+  // Fixed read latency from the case; a plusarg still takes precedence
+  function automatic void set_read_latency(input int unsigned cycles);
+    rd_lat_min = cycles;
+    rd_lat_max = cycles;
+    rd_lat_long_pct = 0;
+    apply_plusargs();
+    $display("NOTE memory read latency %0d-%0d", rd_lat_min, rd_lat_max);
+  endfunction
+
   function automatic void set_error_read(input int unsigned nth, input logic [1:0] resp);
     err_read_nth  = nth;
     err_read_resp = resp;

@@ -20,6 +20,14 @@
   bit              seen_cycles = 1'b0;
   bit              seen_errors = 1'b0;
 
+  // Memory settings and performance targets of the case
+  string           case_memory = "";
+  int              case_rd_latency = -1;
+  longint unsigned perf_mac_rows = 0;
+  real             perf_mac_target = 0.0;
+  real             perf_bus_target = 0.0;
+  bit              perf_case = 1'b0;
+
   // Sync cases, see the program writer of the SIGNAL and WAIT cases
   bit              sync_case = 1'b0;
   int unsigned     sync_signals = 0;
@@ -136,6 +144,18 @@
         abort_delay   = int'(to_num(fields[2], line));
       end else if (fields[0] == "apb_sync" && fields.size() >= 2) begin
         for (int i = 1; i < fields.size(); i++) apb_sync_ids.push_back(int'(to_num(fields[i], line)));
+      end else if (fields[0] == "memory" && fields.size() == 2) begin
+        case_memory = fields[1];
+      end else if (fields[0] == "read_latency" && fields.size() == 2) begin
+        case_rd_latency = int'(to_num(fields[1], line));
+      end else if (fields[0] == "perf_mac" && fields.size() == 3) begin
+        // Streamed-row cycles of the work, and the utilization target in percent
+        perf_mac_rows   = to_num(fields[1], line);
+        perf_mac_target = real'(to_num(fields[2], line)) / 100.0;
+        perf_case       = 1'b1;
+      end else if (fields[0] == "perf_bus" && fields.size() == 2) begin
+        perf_bus_target = real'(to_num(fields[1], line)) / 100.0;
+        perf_case       = 1'b1;
       end else if (abort_cfg_line(fields, line)) begin
       end else begin
         $fatal(1, "tb_top: unknown line in %s/case.cfg: %s", case_dir, line);
@@ -627,14 +647,16 @@
       "reset_idle", "quiesce_idle": memory_mode = "simple";
       default: $fatal(1, "tb_top: unknown mode %s", test_mode);
     endcase
+    read_cfg();
+    if (test_mode == "normal" && case_memory != "") memory_mode = case_memory;
     void'($value$plusargs("axi=%s", memory_mode));
     u_mem.set_mode(memory_mode);
-    read_cfg();
+    if (case_rd_latency >= 0) u_mem.set_read_latency(case_rd_latency);
     $display("NOTE case %s mode %s memory %s", case_name, test_mode, memory_mode);
 
     apply_reset(1'b1, 1'b1, RESET_CYCLES);
     run_checked(cycles);
-    if (test_mode == "fixed") report_perf(cycles);
+    if (test_mode == "fixed" || perf_case) report_perf(cycles);
 
     if (test_mode == "reset_mid") begin
       doorbell_cycle = 0;
@@ -722,4 +744,33 @@
              case_name, cycles, ar_bursts - mark.ar_bursts, ar_beats - mark.ar_beats, beats,
              r_last - r_first_mark + 1, occupancy, aw_bursts - mark.aw_bursts,
              w_beats - mark.w_beats, b_count - mark.b_count);
+    if (perf_case) check_perf(cycles, beats);
+  endtask
+
+  // MAC utilization is the work in streamed-row cycles over the cycles of
+  // every core from the doorbell to completion. Read-bus occupancy is the R
+  // beats over the same cycles.
+  task automatic check_perf(input longint unsigned cycles, input longint unsigned beats);
+    real utilization;
+    real occupancy;
+    if (cycles == 0) begin
+      fail("no cycles counted for the performance figures");
+      return;
+    end
+    if (perf_mac_rows != 0) begin
+      utilization = real'(perf_mac_rows) / (real'(NUM_CORES) * real'(cycles));
+      $display("PERF case=%s mac_utilization=%.4f target=%.2f mac_rows=%0d cores=%0d cycles=%0d",
+               case_name, utilization, perf_mac_target, perf_mac_rows, NUM_CORES, cycles);
+      if (utilization < perf_mac_target) begin
+        fail($sformatf("MAC utilization %.4f below the target %.2f", utilization, perf_mac_target));
+      end
+    end
+    if (perf_bus_target > 0.0) begin
+      occupancy = real'(beats) / real'(cycles);
+      $display("PERF case=%s read_bus_occupancy=%.4f target=%.2f r_beats=%0d cycles=%0d",
+               case_name, occupancy, perf_bus_target, beats, cycles);
+      if (occupancy < perf_bus_target) begin
+        fail($sformatf("read-bus occupancy %.4f below the target %.2f", occupancy, perf_bus_target));
+      end
+    end
   endtask
