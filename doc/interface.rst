@@ -1268,3 +1268,30 @@ is sampled. Counting from the first edge that samples ``i_stop_req`` high as
 edge 0, an AR or AW can still be raised at edge 0 but at no later edge, and
 ``o_idle_ack`` rises at edge 1 at the earliest. ``o_idle_ack`` falls at the
 first edge that samples ``i_stop_req`` low.
+
+10 Performance Figures
+======================
+
+The figures below are measured in the top-level testbench. Cycles are
+counted from the doorbell write to the cycle in which the testbench sees
+every job of the case completed. The memory model answers every read
+burst 180 cycles after its AR handshake and then returns one 32-byte beat a
+cycle, so the read bus carries at most 32 bytes a cycle.
+
+10.1 MAC Utilization
+--------------------
+
+A TMATMUL of M streamed rows, N stationary rows and K elements does
+M x N x K / (BLOCK x BLOCK) streamed-row cycles of work, each of which keeps
+the whole array busy for one cycle. The MAC utilization of a program is the
+sum of that work over all of its TMATMUL commands, divided by NUM_CORES times
+the measured cycles. The target is at least 85 % for a 128 x 1024 by
+1024 x 1024 projection with MXINT4 weights on both cores, whose weights are
+streamed into the gbuf in chunks by DMA (make perf-mac).
+
+10.2 Read-Bus Occupancy
+-----------------------
+
+The read-bus occupancy is the number of R beats taken at the AXI port
+divided by the measured cycles. The target is at least 90 % for a decode
+step of 1 x 2048 by 2048 x 2048 with MXINT4 weights (make perf-bus).
