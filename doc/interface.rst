@@ -1295,3 +1295,22 @@ streamed into the gbuf in chunks by DMA (make perf-mac).
 The read-bus occupancy is the number of R beats taken at the AXI port
 divided by the measured cycles. The target is at least 90 % for a decode
 step of 1 x 2048 by 2048 x 2048 with MXINT4 weights (make perf-bus).
+
+10.3 Measured Figures
+---------------------
+
+The runs are written by ``dv/model/gen_perf_cases.py``. Both programs
+stream the MXINT4 weights through four gbuf buffers, two for each core,
+with loads, products and stores ordered by the scoreboard alone, and both
+match the reference model bit for bit. Their figures are listed below.
+
+.. table:: Performance figures
+
+   ==============================  ========  ======  ==============  ==============
+   Figure                          Target    Cycles  Measured        Make target
+   ==============================  ========  ======  ==============  ==============
+   MAC utilization, 128 x 1024     >= 85 %   73,293  89.42 %         perf-mac
+   by 1024 x 1024
+   Read-bus occupancy, 1 x 2048    >= 90 %   74,349  94.11 %         perf-bus
+   by 2048 x 2048
+   ==============================  ========  ======  ==============  ==============

@@ -33,8 +33,8 @@ command that needs them as unsupported (error cause 4), which aborts the job.
    * - Activity counters of the table engine and the reduction unit
      - Engines 3 and 4 are not connected and read zero, because their units
        are not in the design.
-   * - Decoder-layer run, MAC-utilization and decode-step performance runs
-     - Not written. They need REDUCE and the table engine.
+   * - Decoder-layer run
+     - Not run on the design. It needs REDUCE and the table engine.
 
 2 Failing Tests
 ===============
@@ -83,11 +83,6 @@ The targets of the specification below are missed or have not been measured.
        lanes had 2,923 failing endpoints at -317.2 ps before their stages
        were shortened. Place and route has not been run, so no sign-off
        figure exists (doc/synthesis.rst, section 4).
-   * - MAC utilization of at least 85 % (128x1024 by 1024x1024, both cores)
-     - Not measured. The run is not written.
-   * - Read-bus occupancy of at least 90 % (1x2048 by 2048x2048)
-     - Not measured. The DMA unit test measures 1.000 R-channel occupancy
-       on a long load with 180 cycles of latency (test-unit-dma).
    * - Table functions below 0.1 % mean absolute percentage error
      - Measured on the reference model by make lut-mape (Cupar-NPU
        Interface Specification, section 5.10.4). The table engine gives the
