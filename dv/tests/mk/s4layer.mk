@@ -25,3 +25,33 @@ perf-bus: $(TOP_BIN) $(PERF_DIR)/perf_bus/case.cfg
 	  status=$$?; grep '^PERF.*target' $(BUILD)/logs/perf-bus.log; exit $$status
 
 perf: perf-mac perf-bus
+
+# ----------------------------------------------------------------------------
+# Decoder layer
+# ----------------------------------------------------------------------------
+# The layer cases are written into the build folder with their cosine
+# similarity against the float64 layer and onnxruntime (about two minutes).
+# layer_prompt is the 127-token prompt whose caches layer_decode starts
+# from. The top-level runs take tens of minutes and are not in the CI lists.
+LAYER_DIR   := $(BUILD)/layer-cases
+LAYER_CASES := layer_prefill layer_prompt layer_decode
+LAYER_DEPS  := dv/model/gen_layer.py dv/model/layer_ref.py dv/model/layer_onnx.py \
+               dv/model/gen_cases.py dv/model/tables/cpr_tables.hex \
+               $(wildcard dv/model/cprmodel/*.py)
+
+.PHONY: layer-top $(addprefix layer-top-,$(LAYER_CASES))
+
+$(LAYER_DIR)/cosine.log: $(LAYER_DEPS)
+	@mkdir -p $(LAYER_DIR)
+	set -o pipefail; $(PYTHON) dv/model/gen_layer.py --out $(LAYER_DIR) | tee $@.part
+	@mv $@.part $@
+
+layer-cosine:
+	@rm -f $(LAYER_DIR)/cosine.log
+	@$(MAKE) --no-print-directory BUILD=$(BUILD) $(LAYER_DIR)/cosine.log
+
+layer-top-%: $(TOP_BIN) $(LAYER_DIR)/cosine.log
+	@$(RUN) layer-$* $(BUILD)/logs/layer-$*.log pass \
+	  $(TOP_BIN) +case=$(LAYER_DIR)/$* +mode=normal +verilator+seed+1
+
+layer-top: $(addprefix layer-top-,$(LAYER_CASES))
