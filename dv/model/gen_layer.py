@@ -277,7 +277,7 @@ def rms_norm(case, shape, source, out, ss, r):
                               scale_arg=r + first // LANES))
 
 
-def load_constants(case, params):
+def load_constants(case, params, tables_wanted=True):
     """Rotary tables, QKV bias and scale vectors, function tables."""
     (cos_e, cos_x, _), (sin_e, sin_x, _) = rope_tables()
     case.load(COS, mx_words(cos_e, cos_x, MXINT8, MX8, 2 * MX8))
@@ -296,10 +296,32 @@ def load_constants(case, params):
     case.load(VECTORS, dict(enumerate([0] * (QKV_BIAS - VECTORS) + vectors)))
     case.load(ATT_VEC, dict(enumerate([0] * (ATTN - ATT_VEC))))
     table_base = TABLES
-    for func in (FUNC_EXP, FUNC_RECIP, FUNC_RSQRT, FUNC_SILU):
+    for func in (FUNC_EXP, FUNC_RECIP, FUNC_RSQRT, FUNC_SILU) if tables_wanted else ():
         case.emit(encode_post(core=0, table_load=1, func=func, rows=1, blocks=1,
                               in_base=table_base, out_fmt=OUT_NONE))
         table_base += TABLE_WORDS[func]
+
+
+def clear_caches(case):
+    groups = CAPACITY // BLOCK
+    case.emit(encode_tmu(kind=1, dst_base=K_CACHE, dst_row=0, rows=BLOCK, count1=DB,
+                         count2=groups, dst_stride1=MX8, dst_stride2=K_CACHE_PITCH))
+    case.emit(encode_tmu(kind=1, dst_base=V_CACHE, dst_row=0, rows=BLOCK, count1=groups,
+                         count2=2 * HEADS, dst_stride1=MX8, dst_stride2=V_PITCH))
+
+
+def qkv_program(case, params, x_q):
+    """The batched Q, K and V projections and cache writes alone, on rows
+    taken as already normalized: no REDUCE and no function."""
+    x_elems, x_exps, _ = x_q
+    shape = Shape(x_exps.shape[0], 0)
+    case.load(H_AREA, mx_words(x_elems, x_exps, MXINT8, shape.tile, shape.pitch_g))
+    load_constants(case, params, tables_wanted=False)
+    clear_caches(case)
+    qkv(case, params, shape, False)
+    case.store("q", Q_AREA, shape.span)
+    case.store("k_cache", K_CACHE, (CAPACITY // BLOCK) * K_CACHE_PITCH)
+    case.store("v_cache", V_CACHE, HEADS * V_HEAD)
 
 
 def layer_program(case, params, x_q, first_pos, caches=None):
@@ -319,21 +341,30 @@ def layer_program(case, params, x_q, first_pos, caches=None):
 
     capacity_groups = CAPACITY // BLOCK
     if caches is None:
-        case.emit(encode_tmu(kind=1, dst_base=K_CACHE, dst_row=0, rows=BLOCK, count1=DB,
-                             count2=capacity_groups, dst_stride1=MX8, dst_stride2=K_CACHE_PITCH))
-        case.emit(encode_tmu(kind=1, dst_base=V_CACHE, dst_row=0, rows=BLOCK,
-                             count1=capacity_groups, count2=2 * HEADS, dst_stride1=MX8,
-                             dst_stride2=V_PITCH))
+        clear_caches(case)
     else:
         case.load(K_CACHE, caches[0])
         case.load(V_CACHE, caches[1])
 
     rms_norm(case, shape, X_AREA, H_AREA, SS1, R1)
 
+    qkv(case, params, shape, caches is not None)
+
+    attention(case, shape, Q_AREA, ATTN)
+    case.store("k_cache", K_CACHE, capacity_groups * K_CACHE_PITCH)
+    case.store("v_cache", V_CACHE, HEADS * V_HEAD)
+
+    # The residual input again, since its area held the V staging
+    case.load(X_AREA, x_image)
+    ffn_and_output(case, params, shape, ATTN)
+
+
+def qkv(case, params, shape, single):
+    """Q, K and V into the caches, or into staging areas for one token."""
     # Q, K and V of each head in one batched command: Q scaled by 1/8, Q and
     # K rotated
+    rows, tile, pitch_g, first_pos = shape.rows, shape.tile, shape.pitch_g, shape.first_pos
     head_words = 2 * DB * MX4
-    single = caches is not None
     k_out = K_STAGE if single else K_CACHE
     for h in range(HEADS):
         buf = W_BUF[h % 2]
@@ -373,14 +404,6 @@ def layer_program(case, params, x_q, first_pos, caches=None):
         case.emit(encode_tmu(kind=2, src_base=V_STAGE[0], src_row=0, rows=BLOCK,
                              dst_base=V_CACHE + group * MX8, dst_row=row, count1=DB,
                              count2=1, src_stride1=tile, dst_stride1=V_PITCH))
-
-    attention(case, shape, Q_AREA, ATTN)
-    case.store("k_cache", K_CACHE, capacity_groups * K_CACHE_PITCH)
-    case.store("v_cache", V_CACHE, HEADS * V_HEAD)
-
-    # The residual input again, since its area held the V staging
-    case.load(X_AREA, x_image)
-    ffn_and_output(case, params, shape, ATTN)
 
 
 def attention(case, shape, q_base, attn_base):
@@ -535,6 +558,14 @@ def build_prefill(out_dir, seed=SEED):
     return params, x_q, out
 
 
+def build_qkv(out_dir, seed=SEED):
+    params = make_params(seed)
+    case = LayerCase("layer_qkv", seed + 3)
+    qkv_program(case, params, make_inputs(seed, TOKENS))
+    case.add_job(0, case.commands)
+    finish(case, out_dir)
+
+
 def build_decode(out_dir, seed=SEED):
     """One token at position 127 over the cache of a 127-token prompt.
 
@@ -580,7 +611,7 @@ def main():
     parser = argparse.ArgumentParser(description="Writes the decoder-layer cases and "
                                      "prints their cosine similarity.")
     parser.add_argument("--out", required=True, help="case folder root")
-    parser.add_argument("cases", nargs="*", default=["prefill", "decode"])
+    parser.add_argument("cases", nargs="*", default=["prefill", "decode", "qkv"])
     args = parser.parse_args()
     out_dir = Path(args.out)
     failed = False
@@ -599,6 +630,9 @@ def main():
         failed |= raised == 0
         failed |= report("layer_decode", out, ref, params, token[2], [DECODE_POS],
                          k_cache, v_cache)
+    if "qkv" in args.cases:
+        build_qkv(out_dir)
+        print("layer_qkv written")
     return 1 if failed else 0
 
 

@@ -32,9 +32,11 @@ perf: perf-mac perf-bus
 # The layer cases are written into the build folder with their cosine
 # similarity against the float64 layer and onnxruntime (about two minutes).
 # layer_prompt is the 127-token prompt whose caches layer_decode starts
-# from. The top-level runs take tens of minutes and are not in the CI lists.
+# from. layer_qkv is the batched Q, K and V projection and the cache writes
+# alone, without REDUCE or a function. The top-level runs take from minutes
+# to tens of minutes and are not in the CI lists.
 LAYER_DIR   := $(BUILD)/layer-cases
-LAYER_CASES := layer_prefill layer_prompt layer_decode
+LAYER_CASES := layer_qkv layer_prefill layer_prompt layer_decode
 LAYER_DEPS  := dv/model/gen_layer.py dv/model/layer_ref.py dv/model/layer_onnx.py \
                dv/model/gen_cases.py dv/model/tables/cpr_tables.hex \
                $(wildcard dv/model/cprmodel/*.py)
