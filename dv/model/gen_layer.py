@@ -29,11 +29,12 @@ TOKENS = 128
 DECODE_POS = 127
 SEED = 7
 COSINE_TARGET = 0.999
-CAPACITY = 160
+CAPACITY = 128
 MX8 = 1 + BLOCK
 MX4 = 1 + BLOCK // 2
 LANES = BLOCK // 4
 ROW_WORDS = 1024
+REGION = 512
 
 FUNC_EXP, FUNC_RECIP, FUNC_RSQRT, FUNC_SILU = 1, 2, 3, 4
 TABLE_WORDS = {FUNC_EXP: 1, FUNC_RECIP: 1, FUNC_RSQRT: 2, FUNC_SILU: 6}
@@ -42,53 +43,58 @@ ALONG_N, ALONG_M, IMMEDIATE = 1, 2, 3
 MULTIPLY, ADD = 1, 2
 KIND_MAX, KIND_SUM, KIND_SQUARES = 0, 1, 2
 
-# Hidden row blocks, FFN chunks and the G tensor, which keeps three spare
-# blocks after its 48 for the up projection of the chunk in progress
+# Hidden row blocks, chunk rows of the streamed weights, and the G tensor,
+# which keeps spare blocks after its 48 for the up projection in progress
 DB = HIDDEN // BLOCK
 FB = FFN // BLOCK
-UP_ROWS = 96
-DOWN_ROWS = 64
-OUT_ROWS = 128
-G_PITCH = (FB + UP_ROWS // BLOCK) * MX8
+UP_ROWS = 64
+DOWN_ROWS = 32
+OUT_ROWS = 64
 X_PITCH = DB * MX8
+G_PITCH = (FB + UP_ROWS // BLOCK) * MX8
 
 
 # ----------------------------------------------------------------------------
 # gbuf map (word addresses)
 # ----------------------------------------------------------------------------
-# Areas are reused once their last reader is done; the scoreboard orders it.
-X_AREA = 0
-H_AREA = 2112
-Q_AREA = 4224
-K_CACHE = 6336
-V_CACHE = 8976
-W_BUF = (11616, 13248)
-COS = 14880
-SIN = 15210
-VECTORS = 15540
-SS1, R1, SS2, R2 = (VECTORS + 16 * i for i in range(4))
-QKV_BIAS = VECTORS + 64
+# Each core works on its own half of the rows. A row tensor of 128 rows
+# starts 32 words below a region boundary, so that its two halves of 1,056
+# words lie in separate regions and the cores do not wait on each other at
+# the scoreboard; G starts where its halves do the same. Areas are reused
+# once their last reader is done, which the scoreboard orders.
+X_AREA = 480
+COS = 2592
+H_AREA = 3040
+SIN = 5152
+Q_AREA = 5600
+VECTORS = 7712
+SS1, R1 = VECTORS, VECTORS + 16
+QKV_BIAS = VECTORS + 32
 QKV_SCALE = QKV_BIAS + 3 * HIDDEN // LANES
 TABLES = QKV_SCALE + 3 * HEAD_DIM // LANES
+K_CACHE = 8160
+V_CACHE = 10272
+W_BUF = (12384, 14016)
+ATT_VEC = (15648, 15872)
+SS2, R2 = 15968, 15984
+K_STAGE = 16000
 
-V_STAGE = (0, 660)
-K_STAGE = 1320
-SCORES = (2112, 3168)
-PROBS = (2640, 3696)
-ATT_VEC = 11616
-ATTN = 11712
-WO_BUF = (2112, 3200)
-X1_AREA = 6336
-H2_AREA = 0
-G_AREA = 8448
-WU_BUF = (2112, 3744)
-WG_BUF = (2928, 4560)
-WD_BUF = (2112, 3744)
-OUT_AREA = 0
+V_STAGE = (480, 1536)
+SCORES = (3072, 4096)
+PROBS = (3336, 4360)
+ATTN = 12768
+WO_BUF = (2592, 3136)
+X1_AREA = 5088
+H2_AREA = 2528
+WU_BUF = (0, 1088)
+WG_BUF = (544, 1632)
+G_AREA = 7452
+WD_BUF = (0, 816)
+OUT_AREA = 2528
 
 K_CACHE_PITCH = X_PITCH
-V_HEAD = 2 * (CAPACITY // BLOCK) * MX8
 V_PITCH = (CAPACITY // BLOCK) * MX8
+V_HEAD = 2 * V_PITCH
 
 
 # ----------------------------------------------------------------------------
@@ -243,7 +249,7 @@ def mx8_tile(rows):
 
 
 class Shape:
-    """Tile size and pitches of the row tensors of a run of rows."""
+    """Tile size, pitches and the halves of the rows that the cores take."""
 
     def __init__(self, rows, first_pos):
         self.rows, self.first_pos = rows, first_pos
@@ -255,26 +261,42 @@ class Shape:
         self.score_pitch = self.key_blocks * self.tile
         self.g_pitch = (FB + UP_ROWS // BLOCK) * self.tile
         self.span = (self.groups - 1) * self.pitch_g + DB * self.tile
+        half = (self.groups // 2) * BLOCK
+        if half == 0:
+            self.halves = [Half(0, 0, rows, self)]
+        else:
+            self.halves = [Half(0, 0, half, self), Half(1, half, rows - half, self)]
+
+
+class Half:
+    """The rows of one core: core, first row, count, group offset."""
+
+    def __init__(self, core, first, count, shape):
+        self.core, self.first, self.count = core, first, count
+        self.group = first // BLOCK
+        self.row_offset = self.group * shape.pitch_g
+        self.g_offset = self.group * shape.g_pitch
+        self.groups = -(-count // BLOCK)
 
 
 def rms_norm(case, shape, source, out, ss, r):
-    """Sum of squares, 1 / sqrt(mean + eps), rows scaled on both cores."""
-    rows, tile, pitch_g = shape.rows, shape.tile, shape.pitch_g
-    case.emit(encode_reduce(core=0, kind=KIND_SQUARES, rows=rows, blocks=DB, in_base=source,
-                            in_pitch_k=tile, in_pitch_g=pitch_g, out_base=ss))
-    case.emit(encode_post(core=0, in_fi32=1, out_fmt=OUT_FI32, rows=-(-rows // BLOCK),
+    """Sums of squares per half, 1 / sqrt(mean + eps), rows scaled per half."""
+    tile, pitch_g = shape.tile, shape.pitch_g
+    for part in shape.halves:
+        case.emit(encode_reduce(core=part.core, kind=KIND_SQUARES, rows=part.count, blocks=DB,
+                                in_base=source + part.row_offset, in_pitch_k=tile,
+                                in_pitch_g=pitch_g, out_base=ss + part.first // LANES))
+    case.emit(encode_post(core=0, in_fi32=1, out_fmt=OUT_FI32, rows=shape.groups,
                           blocks=1, func=FUNC_RSQRT, in_base=ss, out_base=r,
                           bias_mode=IMMEDIATE, bias_arg=to_fi32(EPS * HIDDEN),
                           scale_mode=IMMEDIATE, scale_arg=to_fi32(1.0 / HIDDEN)))
-    half = (shape.groups // 2) * BLOCK
-    parts = [(0, rows)] if half == 0 else [(0, half), (half, rows - half)]
-    for core, (first, count) in enumerate(parts):
-        group = first // BLOCK
-        case.emit(encode_post(core=core, rows=count, blocks=DB, in_base=source + group * pitch_g,
-                              in_pitch_k=tile, in_pitch_g=pitch_g, out_fmt=OUT_MX8,
-                              out_base=out + group * pitch_g, out_pitch_k=tile,
+    for part in shape.halves:
+        case.emit(encode_post(core=part.core, rows=part.count, blocks=DB,
+                              in_base=source + part.row_offset, in_pitch_k=tile,
+                              in_pitch_g=pitch_g, out_fmt=OUT_MX8,
+                              out_base=out + part.row_offset, out_pitch_k=tile,
                               out_pitch_g=pitch_g, scale_mode=ALONG_M,
-                              scale_arg=r + first // LANES))
+                              scale_arg=r + part.first // LANES))
 
 
 def load_constants(case, params, tables_wanted=True):
@@ -291,10 +313,13 @@ def load_constants(case, params, tables_wanted=True):
     vectors = vector_words(bias) + vector_words(scale)
     for func in (FUNC_EXP, FUNC_RECIP, FUNC_RSQRT, FUNC_SILU):
         vectors += tables[func]
+
     # The vectors of a single row fill one word of the four that the FI32
     # tile of a POST reads, so their areas start as zero
     case.load(VECTORS, dict(enumerate([0] * (QKV_BIAS - VECTORS) + vectors)))
-    case.load(ATT_VEC, dict(enumerate([0] * (ATTN - ATT_VEC))))
+    for base in ATT_VEC:
+        case.load(base, dict(enumerate([0] * 48)))
+    case.load(SS2, dict(enumerate([0] * 32)))
     table_base = TABLES
     for func in (FUNC_EXP, FUNC_RECIP, FUNC_RSQRT, FUNC_SILU) if tables_wanted else ():
         case.emit(encode_post(core=0, table_load=1, func=func, rows=1, blocks=1,
@@ -334,12 +359,9 @@ def layer_program(case, params, x_q, first_pos, caches=None):
     """
     x_elems, x_exps, _ = x_q
     shape = Shape(x_exps.shape[0], first_pos)
-    rows, tile, pitch_g = shape.rows, shape.tile, shape.pitch_g
-    x_image = mx_words(x_elems, x_exps, MXINT8, tile, pitch_g)
+    x_image = mx_words(x_elems, x_exps, MXINT8, shape.tile, shape.pitch_g)
     case.load(X_AREA, x_image)
     load_constants(case, params)
-
-    capacity_groups = CAPACITY // BLOCK
     if caches is None:
         clear_caches(case)
     else:
@@ -347,57 +369,69 @@ def layer_program(case, params, x_q, first_pos, caches=None):
         case.load(V_CACHE, caches[1])
 
     rms_norm(case, shape, X_AREA, H_AREA, SS1, R1)
-
     qkv(case, params, shape, caches is not None)
-
-    attention(case, shape, Q_AREA, ATTN)
-    case.store("k_cache", K_CACHE, capacity_groups * K_CACHE_PITCH)
+    attention(case, shape)
+    case.store("k_cache", K_CACHE, (CAPACITY // BLOCK) * K_CACHE_PITCH)
     case.store("v_cache", V_CACHE, HEADS * V_HEAD)
 
     # The residual input again, since its area held the V staging
     case.load(X_AREA, x_image)
-    ffn_and_output(case, params, shape, ATTN)
+    ffn_and_output(case, params, shape)
 
 
 def qkv(case, params, shape, single):
-    """Q, K and V into the caches, or into staging areas for one token."""
-    # Q, K and V of each head in one batched command: Q scaled by 1/8, Q and
-    # K rotated
-    rows, tile, pitch_g, first_pos = shape.rows, shape.tile, shape.pitch_g, shape.first_pos
+    """Q, K and V of each head in one batched command per half: Q scaled by
+    1/8, Q and K rotated, V written transposed and moved into the cache by
+    the TMU."""
+    tile, pitch_g = shape.tile, shape.pitch_g
     head_words = 2 * DB * MX4
     k_out = K_STAGE if single else K_CACHE
-    for h in range(HEADS):
-        buf = W_BUF[h % 2]
+
+    def weights(h):
         image = {}
         for s, name in enumerate(("wq", "wk", "wv")):
             for offset, word in case.weight_groups(params[name], h * HEAD_DIM,
                                                    HEAD_DIM).items():
                 image[s * head_words + offset] = word
-        case.load(buf, image)
-        v_out = V_STAGE[0] + 2 * h * tile if single else V_STAGE[h % 2]
-        case.emit(encode_tmatmul(
-            core=h % 2, nseg_m1=2, in0_fmt=MXINT8, in1_fmt=MXINT4, out_fmt=OUT_MX8,
-            m=rows, k=DB, in0_base=H_AREA, in0_pitch_k=tile, in0_pitch_g=pitch_g,
-            in1_pitch_k=MX4, in1_pitch_g=DB * MX4, out_pitch_k=tile,
-            out_pitch_g=MX8 if single else pitch_g, init_a=first_pos, init_b=2 * MX8,
-            seg0_n=HEAD_DIM, seg0_rotary=1, seg0_in1_base=buf,
-            seg0_out_base=Q_AREA + 2 * h * tile,
-            seg1_n=HEAD_DIM, seg1_rotary=1, seg1_in1_base=buf + head_words,
-            seg1_out_base=k_out + 2 * h * tile,
-            seg2_n=HEAD_DIM, seg2_in0_stat=0 if single else 1,
-            seg2_in1_base=buf + 2 * head_words, seg2_out_base=v_out,
-            bias_mode=ALONG_N, bias_arg=QKV_BIAS + h * 3 * HEAD_DIM // LANES,
-            scale_mode=ALONG_N, scale_arg=QKV_SCALE, aux_a=COS, aux_b=SIN))
-        if not single:
-            case.emit(encode_tmu(kind=0, src_base=v_out, src_row=0, rows=BLOCK,
-                                 dst_base=V_CACHE + h * V_HEAD, dst_row=0,
-                                 count1=shape.groups, count2=2, src_stride1=MX8,
-                                 src_stride2=pitch_g, dst_stride1=MX8, dst_stride2=V_PITCH))
+        case.load(W_BUF[h % 2], image)
+
+    weights(0)
+    for h in range(HEADS):
+        if h + 1 < HEADS:
+            weights(h + 1)
+        buf = W_BUF[h % 2]
+        moves = []
+        for part in shape.halves:
+            if single:
+                v_out = V_STAGE[0] + 2 * h * tile
+            else:
+                v_out = V_STAGE[part.core]
+            case.emit(encode_tmatmul(
+                core=part.core, nseg_m1=2, in0_fmt=MXINT8, in1_fmt=MXINT4, out_fmt=OUT_MX8,
+                m=part.count, k=DB, in0_base=H_AREA + part.row_offset, in0_pitch_k=tile,
+                in0_pitch_g=pitch_g, in1_pitch_k=MX4, in1_pitch_g=DB * MX4,
+                out_pitch_k=tile, out_pitch_g=MX8 if single else pitch_g,
+                init_a=shape.first_pos + part.first, init_b=2 * MX8,
+                seg0_n=HEAD_DIM, seg0_rotary=1, seg0_in1_base=buf,
+                seg0_out_base=Q_AREA + part.row_offset + 2 * h * tile,
+                seg1_n=HEAD_DIM, seg1_rotary=1, seg1_in1_base=buf + head_words,
+                seg1_out_base=k_out + part.row_offset + 2 * h * tile,
+                seg2_n=HEAD_DIM, seg2_in0_stat=0 if single else 1,
+                seg2_in1_base=buf + 2 * head_words, seg2_out_base=v_out,
+                bias_mode=ALONG_N, bias_arg=QKV_BIAS + h * 3 * HEAD_DIM // LANES,
+                scale_mode=ALONG_N, scale_arg=QKV_SCALE, aux_a=COS, aux_b=SIN))
+            if not single:
+                moves.append(encode_tmu(kind=0, src_base=v_out, src_row=0, rows=BLOCK,
+                                        dst_base=V_CACHE + h * V_HEAD + part.group * MX8,
+                                        dst_row=0, count1=part.groups, count2=2,
+                                        src_stride1=MX8, src_stride2=pitch_g,
+                                        dst_stride1=MX8, dst_stride2=V_PITCH))
+        case.emit(*moves)
 
     # The token's K row into the cache and its V row appended, every head
     # and channel group in one command each
     if single:
-        group, row = divmod(first_pos, BLOCK)
+        group, row = divmod(shape.first_pos, BLOCK)
         case.emit(encode_tmu(kind=0, src_base=K_STAGE, src_row=0, rows=1,
                              dst_base=K_CACHE + group * K_CACHE_PITCH, dst_row=row,
                              count1=DB, count2=1, src_stride1=tile, dst_stride1=MX8))
@@ -406,83 +440,120 @@ def qkv(case, params, shape, single):
                              count2=1, src_stride1=tile, dst_stride1=V_PITCH))
 
 
-def attention(case, shape, q_base, attn_base):
-    """Causal scores, softmax and product with V for every head."""
-    rows, tile = shape.rows, shape.tile
+def attention(case, shape):
+    """Causal scores, softmax and product with V for every head, each core
+    on its half of the query rows. The two cores' commands alternate, so
+    that a command waiting for its predecessor holds up no other core."""
+    tile = shape.tile
     for h in range(HEADS):
-        core = h % 2
-        scores, probs = SCORES[core], PROBS[core]
-        top, total, inverse = (ATT_VEC + 48 * core + 16 * i for i in range(3))
-        grid = dict(in_pitch_k=tile, in_pitch_g=shape.score_pitch)
-        case.emit(encode_tmatmul(
-            core=core, init=1, out_masked=1, in0_fmt=MXINT8, in1_fmt=MXINT8, out_fmt=OUT_MX8,
-            m=rows, k=2, in0_base=q_base + 2 * h * tile, in0_pitch_k=tile,
-            in0_pitch_g=shape.pitch_g, in1_pitch_k=MX8, in1_pitch_g=K_CACHE_PITCH,
-            out_pitch_k=tile, out_pitch_g=shape.score_pitch, init_a=shape.first_pos,
-            init_b=0, seg0_n=shape.keys, seg0_in1_base=K_CACHE + 2 * h * MX8,
-            seg0_out_base=scores))
-        case.emit(encode_reduce(core=core, kind=KIND_MAX, in_masked=1, rows=rows,
-                                blocks=shape.key_blocks, in_base=scores, out_base=top, **grid))
-        case.emit(encode_post(core=core, in_masked=1, out_fmt=OUT_MX8, rows=rows,
-                              blocks=shape.key_blocks, func=FUNC_EXP, in_base=scores,
-                              out_base=probs, out_pitch_k=tile, out_pitch_g=shape.score_pitch,
-                              bias_mode=ALONG_M, bias_negate=1, bias_arg=top, **grid))
-        case.emit(encode_reduce(core=core, kind=KIND_SUM, rows=rows, blocks=shape.key_blocks,
-                                in_base=probs, out_base=total, **grid))
-        case.emit(encode_post(core=core, in_fi32=1, out_fmt=OUT_FI32, rows=shape.groups,
-                              blocks=1, func=FUNC_RECIP, in_base=total, out_base=inverse))
-        case.emit(encode_tmatmul(
-            core=core, in0_fmt=MXINT8, in1_fmt=MXINT8, out_fmt=OUT_MX8, m=rows,
-            k=shape.key_blocks, in0_base=probs, in0_pitch_k=tile,
-            in0_pitch_g=shape.score_pitch, in1_pitch_k=MX8, in1_pitch_g=V_PITCH,
-            out_pitch_k=tile, out_pitch_g=shape.pitch_g, seg0_n=HEAD_DIM,
-            seg0_in1_base=V_CACHE + h * V_HEAD, seg0_out_base=attn_base + 2 * h * tile,
-            scale_mode=ALONG_M, scale_arg=inverse))
+        steps = []
+        for part in shape.halves:
+            core = part.core
+            scores, probs = SCORES[core], PROBS[core]
+            top, total, inverse = (ATT_VEC[core] + 16 * i for i in range(3))
+            grid = dict(in_pitch_k=tile, in_pitch_g=shape.score_pitch)
+            steps.append([
+                encode_tmatmul(
+                    core=core, init=1, out_masked=1, in0_fmt=MXINT8, in1_fmt=MXINT8,
+                    out_fmt=OUT_MX8, m=part.count, k=2,
+                    in0_base=Q_AREA + part.row_offset + 2 * h * tile, in0_pitch_k=tile,
+                    in0_pitch_g=shape.pitch_g, in1_pitch_k=MX8, in1_pitch_g=K_CACHE_PITCH,
+                    out_pitch_k=tile, out_pitch_g=shape.score_pitch,
+                    init_a=shape.first_pos + part.first, init_b=0, seg0_n=shape.keys,
+                    seg0_in1_base=K_CACHE + 2 * h * MX8, seg0_out_base=scores),
+                encode_reduce(core=core, kind=KIND_MAX, in_masked=1, rows=part.count,
+                              blocks=shape.key_blocks, in_base=scores, out_base=top, **grid),
+                encode_post(core=core, in_masked=1, out_fmt=OUT_MX8, rows=part.count,
+                            blocks=shape.key_blocks, func=FUNC_EXP, in_base=scores,
+                            out_base=probs, out_pitch_k=tile, out_pitch_g=shape.score_pitch,
+                            bias_mode=ALONG_M, bias_negate=1, bias_arg=top, **grid),
+                encode_reduce(core=core, kind=KIND_SUM, rows=part.count,
+                              blocks=shape.key_blocks, in_base=probs, out_base=total, **grid),
+                encode_post(core=core, in_fi32=1, out_fmt=OUT_FI32, rows=part.groups,
+                            blocks=1, func=FUNC_RECIP, in_base=total, out_base=inverse),
+                encode_tmatmul(
+                    core=core, in0_fmt=MXINT8, in1_fmt=MXINT8, out_fmt=OUT_MX8, m=part.count,
+                    k=shape.key_blocks, in0_base=probs, in0_pitch_k=tile,
+                    in0_pitch_g=shape.score_pitch, in1_pitch_k=MX8, in1_pitch_g=V_PITCH,
+                    out_pitch_k=tile, out_pitch_g=shape.pitch_g, seg0_n=HEAD_DIM,
+                    seg0_in1_base=V_CACHE + h * V_HEAD,
+                    seg0_out_base=ATTN + part.row_offset + 2 * h * tile,
+                    scale_mode=ALONG_M, scale_arg=inverse)])
+        for step in zip(*steps):
+            case.emit(*step)
 
 
-def ffn_and_output(case, params, shape, attn_base):
+def ffn_and_output(case, params, shape):
     """Output projection and residual, RMSNorm, gated FFN and residual."""
-    rows, tile, pitch_g = shape.rows, shape.tile, shape.pitch_g
-    for j in range(HIDDEN // OUT_ROWS):
-        buf = WO_BUF[j % 2]
-        case.load(buf, case.weight_groups(params["wo"], j * OUT_ROWS, OUT_ROWS))
-        blocks = j * OUT_ROWS // BLOCK
-        case.emit(encode_tmatmul(
-            core=j % 2, in0_fmt=MXINT8, in1_fmt=MXINT4, out_fmt=OUT_MX8, m=rows, k=DB,
-            in0_base=attn_base, in0_pitch_k=tile, in0_pitch_g=pitch_g, in1_pitch_k=MX4,
-            in1_pitch_g=DB * MX4, out_pitch_k=tile, out_pitch_g=pitch_g, seg0_n=OUT_ROWS,
-            seg0_in1_base=buf, seg0_out_base=X1_AREA + blocks * tile, combine=ADD,
-            aux_a=X_AREA + blocks * tile))
+    tile, pitch_g = shape.tile, shape.pitch_g
 
+    def chunked(count, load, run):
+        load(0)
+        for c in range(count):
+            if c + 1 < count:
+                load(c + 1)
+            run(c)
+
+    # Output projection with the residual, each core on its rows
+    def wo_load(j):
+        case.load(WO_BUF[j % 2], case.weight_groups(params["wo"], j * OUT_ROWS, OUT_ROWS))
+
+    def wo_run(j):
+        blocks = j * OUT_ROWS // BLOCK
+        for part in shape.halves:
+            case.emit(encode_tmatmul(
+                core=part.core, in0_fmt=MXINT8, in1_fmt=MXINT4, out_fmt=OUT_MX8,
+                m=part.count, k=DB, in0_base=ATTN + part.row_offset, in0_pitch_k=tile,
+                in0_pitch_g=pitch_g, in1_pitch_k=MX4, in1_pitch_g=DB * MX4, out_pitch_k=tile,
+                out_pitch_g=pitch_g, seg0_n=OUT_ROWS, seg0_in1_base=WO_BUF[j % 2],
+                seg0_out_base=X1_AREA + part.row_offset + blocks * tile, combine=ADD,
+                aux_a=X_AREA + part.row_offset + blocks * tile))
+
+    chunked(HIDDEN // OUT_ROWS, wo_load, wo_run)
     rms_norm(case, shape, X1_AREA, H2_AREA, SS2, R2)
 
     # Up and gate projections per chunk: U goes to the spare blocks of G,
     # and the gate's SiLU output is multiplied by it on the way out
-    spare = G_AREA + FB * tile
-    for c in range(FFN // UP_ROWS):
-        buf = c % 2
-        case.load(WU_BUF[buf], case.weight_groups(params["wu"], c * UP_ROWS, UP_ROWS))
-        case.load(WG_BUF[buf], case.weight_groups(params["wg"], c * UP_ROWS, UP_ROWS))
-        common = dict(core=buf, in0_fmt=MXINT8, in1_fmt=MXINT4, out_fmt=OUT_MX8, m=rows, k=DB,
-                      in0_base=H2_AREA, in0_pitch_k=tile, in0_pitch_g=pitch_g,
-                      in1_pitch_k=MX4, in1_pitch_g=DB * MX4, out_pitch_k=tile,
-                      out_pitch_g=shape.g_pitch, seg0_n=UP_ROWS)
-        case.emit(encode_tmatmul(seg0_in1_base=WU_BUF[buf], seg0_out_base=spare, **common))
-        case.emit(encode_tmatmul(seg0_in1_base=WG_BUF[buf],
-                                 seg0_out_base=G_AREA + c * UP_ROWS // BLOCK * tile,
-                                 func=FUNC_SILU, combine=MULTIPLY, aux_a=spare, **common))
+    def ffn_load(c):
+        case.load(WU_BUF[c % 2], case.weight_groups(params["wu"], c * UP_ROWS, UP_ROWS))
+        case.load(WG_BUF[c % 2], case.weight_groups(params["wg"], c * UP_ROWS, UP_ROWS))
+
+    def ffn_run(c):
+        ups, gates = [], []
+        for part in shape.halves:
+            spare = G_AREA + part.g_offset + FB * tile
+            common = dict(core=part.core, in0_fmt=MXINT8, in1_fmt=MXINT4, out_fmt=OUT_MX8,
+                          m=part.count, k=DB, in0_base=H2_AREA + part.row_offset,
+                          in0_pitch_k=tile, in0_pitch_g=pitch_g, in1_pitch_k=MX4,
+                          in1_pitch_g=DB * MX4, out_pitch_k=tile, out_pitch_g=shape.g_pitch,
+                          seg0_n=UP_ROWS)
+            ups.append(encode_tmatmul(seg0_in1_base=WU_BUF[c % 2], seg0_out_base=spare,
+                                      **common))
+            gates.append(encode_tmatmul(
+                seg0_in1_base=WG_BUF[c % 2],
+                seg0_out_base=G_AREA + part.g_offset + c * UP_ROWS // BLOCK * tile,
+                func=FUNC_SILU, combine=MULTIPLY, aux_a=spare, **common))
+        case.emit(*ups, *gates)
+
+    chunked(FFN // UP_ROWS, ffn_load, ffn_run)
 
     # Down projection with the residual
-    for j in range(HIDDEN // DOWN_ROWS):
-        buf = WD_BUF[j % 2]
-        case.load(buf, case.weight_groups(params["wd"], j * DOWN_ROWS, DOWN_ROWS))
+    def down_load(j):
+        case.load(WD_BUF[j % 2], case.weight_groups(params["wd"], j * DOWN_ROWS, DOWN_ROWS))
+
+    def down_run(j):
         blocks = j * DOWN_ROWS // BLOCK
-        case.emit(encode_tmatmul(
-            core=j % 2, in0_fmt=MXINT8, in1_fmt=MXINT4, out_fmt=OUT_MX8, m=rows, k=FB,
-            in0_base=G_AREA, in0_pitch_k=tile, in0_pitch_g=shape.g_pitch, in1_pitch_k=MX4,
-            in1_pitch_g=FB * MX4, out_pitch_k=tile, out_pitch_g=pitch_g, seg0_n=DOWN_ROWS,
-            seg0_in1_base=buf, seg0_out_base=OUT_AREA + blocks * tile, combine=ADD,
-            aux_a=X1_AREA + blocks * tile))
+        for part in shape.halves:
+            case.emit(encode_tmatmul(
+                core=part.core, in0_fmt=MXINT8, in1_fmt=MXINT4, out_fmt=OUT_MX8,
+                m=part.count, k=FB, in0_base=G_AREA + part.g_offset, in0_pitch_k=tile,
+                in0_pitch_g=shape.g_pitch, in1_pitch_k=MX4, in1_pitch_g=FB * MX4,
+                out_pitch_k=tile, out_pitch_g=pitch_g, seg0_n=DOWN_ROWS,
+                seg0_in1_base=WD_BUF[j % 2],
+                seg0_out_base=OUT_AREA + part.row_offset + blocks * tile, combine=ADD,
+                aux_a=X1_AREA + part.row_offset + blocks * tile))
+
+    chunked(HIDDEN // DOWN_ROWS, down_load, down_run)
     case.store("out", OUT_AREA, shape.span, shape)
 
 
