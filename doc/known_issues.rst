@@ -34,7 +34,11 @@ command that needs them as unsupported (error cause 4), which aborts the job.
      - Engines 3 and 4 are not connected and read zero, because their units
        are not in the design.
    * - Decoder-layer run
-     - Not run on the design. It needs REDUCE and the table engine.
+     - The layer's cases (make layer-cosine) run on the reference model
+       only. layer_prefill, layer_prompt and layer_decode need REDUCE and
+       the function stage, which the design rejects as unsupported.
+       layer_qkv, the batched Q, K and V projections with rotary and the
+       cache writes, runs bit-exact on the design (make layer-top-layer_qkv).
 
 2 Failing Tests
 ===============
