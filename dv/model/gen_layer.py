@@ -349,6 +349,18 @@ def qkv_program(case, params, x_q):
     case.store("v_cache", V_CACHE, HEADS * V_HEAD)
 
 
+def ffn_program(case, params, x_q):
+    """The FFN with its residual alone, without the function, on rows taken
+    as both the normalized input and the residual: no REDUCE and no
+    function."""
+    x_elems, x_exps, _ = x_q
+    shape = Shape(x_exps.shape[0], 0)
+    image = mx_words(x_elems, x_exps, MXINT8, shape.tile, shape.pitch_g)
+    case.load(H2_AREA, image)
+    case.load(X1_AREA, image)
+    ffn(case, params, shape, func=0)
+
+
 def layer_program(case, params, x_q, first_pos, caches=None):
     """The layer over the rows of x_q at positions first_pos onward.
 
@@ -487,13 +499,6 @@ def ffn_and_output(case, params, shape):
     """Output projection and residual, RMSNorm, gated FFN and residual."""
     tile, pitch_g = shape.tile, shape.pitch_g
 
-    def chunked(count, load, run):
-        load(0)
-        for c in range(count):
-            if c + 1 < count:
-                load(c + 1)
-            run(c)
-
     # Output projection with the residual, each core on its rows
     def wo_load(j):
         case.load(WO_BUF[j % 2], case.weight_groups(params["wo"], j * OUT_ROWS, OUT_ROWS))
@@ -511,6 +516,20 @@ def ffn_and_output(case, params, shape):
 
     chunked(HIDDEN // OUT_ROWS, wo_load, wo_run)
     rms_norm(case, shape, X1_AREA, H2_AREA, SS2, R2)
+    ffn(case, params, shape)
+
+
+def chunked(count, load, run):
+    load(0)
+    for c in range(count):
+        if c + 1 < count:
+            load(c + 1)
+        run(c)
+
+
+def ffn(case, params, shape, func=FUNC_SILU):
+    """Gated FFN on H2 and its residual X1 into OUT."""
+    tile, pitch_g = shape.tile, shape.pitch_g
 
     # Up and gate projections per chunk: U goes to the spare blocks of G,
     # and the gate's SiLU output is multiplied by it on the way out
@@ -532,7 +551,7 @@ def ffn_and_output(case, params, shape):
             gates.append(encode_tmatmul(
                 seg0_in1_base=WG_BUF[c % 2],
                 seg0_out_base=G_AREA + part.g_offset + c * UP_ROWS // BLOCK * tile,
-                func=FUNC_SILU, combine=MULTIPLY, aux_a=spare, **common))
+                func=func, combine=MULTIPLY, aux_a=spare, **common))
         case.emit(*ups, *gates)
 
     chunked(FFN // UP_ROWS, ffn_load, ffn_run)
@@ -637,6 +656,14 @@ def build_qkv(out_dir, seed=SEED):
     finish(case, out_dir)
 
 
+def build_ffn(out_dir, seed=SEED):
+    params = make_params(seed)
+    case = LayerCase("layer_ffn", seed + 4)
+    ffn_program(case, params, make_inputs(seed, TOKENS))
+    case.add_job(0, case.commands)
+    finish(case, out_dir)
+
+
 def build_decode(out_dir, seed=SEED):
     """One token at position 127 over the cache of a 127-token prompt.
 
@@ -682,7 +709,7 @@ def main():
     parser = argparse.ArgumentParser(description="Writes the decoder-layer cases and "
                                      "prints their cosine similarity.")
     parser.add_argument("--out", required=True, help="case folder root")
-    parser.add_argument("cases", nargs="*", default=["prefill", "decode", "qkv"])
+    parser.add_argument("cases", nargs="*", default=["prefill", "decode", "qkv", "ffn"])
     args = parser.parse_args()
     out_dir = Path(args.out)
     failed = False
@@ -704,6 +731,9 @@ def main():
     if "qkv" in args.cases:
         build_qkv(out_dir)
         print("layer_qkv written")
+    if "ffn" in args.cases:
+        build_ffn(out_dir)
+        print("layer_ffn written")
     return 1 if failed else 0
 
 
