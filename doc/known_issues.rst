@@ -38,7 +38,9 @@ command that needs them as unsupported (error cause 4), which aborts the job.
        only. layer_prefill, layer_prompt and layer_decode need REDUCE and
        the function stage, which the design rejects as unsupported.
        layer_qkv, the batched Q, K and V projections with rotary and the
-       cache writes, runs bit-exact on the design (make layer-top-layer_qkv).
+       cache writes, and layer_ffn, the FFN and its residual with the gate
+       taken without SiLU, run bit-exact on the design in 82,335 and
+       202,719 cycles (make layer-top-layer_qkv, make layer-top-layer_ffn).
 
 2 Failing Tests
 ===============
