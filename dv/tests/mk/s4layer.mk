@@ -29,8 +29,9 @@ perf: perf-mac perf-bus
 # ----------------------------------------------------------------------------
 # Decoder layer
 # ----------------------------------------------------------------------------
-# The layer cases are written into the build folder with their cosine
-# similarity against the float64 layer and onnxruntime (about two minutes).
+# The layer cases are written into the build folder, and make layer-cosine
+# prints the cosine similarity of the model's output against the float64
+# layer and onnxruntime (about two minutes).
 # layer_prompt is the 127-token prompt whose caches layer_decode starts
 # from. layer_qkv is the batched Q, K and V projection and the cache writes
 # alone, and layer_ffn the FFN and its residual with the gate taken without
@@ -42,19 +43,21 @@ LAYER_DEPS  := dv/model/gen_layer.py dv/model/layer_ref.py dv/model/layer_onnx.p
                dv/model/gen_cases.py dv/model/tables/cpr_tables.hex \
                $(wildcard dv/model/cprmodel/*.py)
 
-.PHONY: layer-top $(addprefix layer-top-,$(LAYER_CASES))
+.PHONY: layer-top
 
-$(LAYER_DIR)/cosine.log: $(LAYER_DEPS)
+# Case name to the writer's argument; layer_prompt comes with layer_decode
+layer_arg = $(patsubst layer_%,%,$(subst layer_prompt,layer_decode,$(1)))
+
+$(LAYER_DIR)/%/case.cfg: $(LAYER_DEPS)
 	@mkdir -p $(LAYER_DIR)
-	set -o pipefail; $(PYTHON) dv/model/gen_layer.py --out $(LAYER_DIR) | tee $@.part
-	@mv $@.part $@
+	$(PYTHON) dv/model/gen_layer.py --out $(LAYER_DIR) $(call layer_arg,$*)
 
 layer-cosine:
-	@rm -f $(LAYER_DIR)/cosine.log
-	@$(MAKE) --no-print-directory BUILD=$(BUILD) $(LAYER_DIR)/cosine.log
+	@mkdir -p $(LAYER_DIR)
+	$(PYTHON) dv/model/gen_layer.py --out $(LAYER_DIR) prefill decode
 
-layer-top-%: $(TOP_BIN) $(LAYER_DIR)/cosine.log
-	@$(RUN) layer-$* $(BUILD)/logs/layer-$*.log pass \
+layer-top-%: $(TOP_BIN) $(LAYER_DIR)/%/case.cfg
+	@$(RUN) $* $(BUILD)/logs/$*.log pass \
 	  $(TOP_BIN) +case=$(LAYER_DIR)/$* +mode=normal +verilator+seed+1
 
 layer-top: $(addprefix layer-top-,$(LAYER_CASES))
