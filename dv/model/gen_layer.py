@@ -349,16 +349,17 @@ def qkv_program(case, params, x_q):
     case.store("v_cache", V_CACHE, HEADS * V_HEAD)
 
 
-def ffn_program(case, params, x_q):
-    """The FFN with its residual alone, without the function, on rows taken
-    as both the normalized input and the residual: no REDUCE and no
-    function."""
+def ffn_program(case, params, x_q, func=0):
+    """The FFN with its residual alone, on rows taken as both the normalized
+    input and the residual: no REDUCE, and SiLU only when func asks."""
     x_elems, x_exps, _ = x_q
     shape = Shape(x_exps.shape[0], 0)
     image = mx_words(x_elems, x_exps, MXINT8, shape.tile, shape.pitch_g)
+    if func:
+        load_constants(case, params)
     case.load(H2_AREA, image)
     case.load(X1_AREA, image)
-    ffn(case, params, shape, func=0)
+    ffn(case, params, shape, func=func)
 
 
 def layer_program(case, params, x_q, first_pos, caches=None):
@@ -656,10 +657,10 @@ def build_qkv(out_dir, seed=SEED):
     finish(case, out_dir)
 
 
-def build_ffn(out_dir, seed=SEED):
+def build_ffn(out_dir, func=0, seed=SEED):
     params = make_params(seed)
-    case = LayerCase("layer_ffn", seed + 4)
-    ffn_program(case, params, make_inputs(seed, TOKENS))
+    case = LayerCase("layer_ffn_silu" if func else "layer_ffn", seed + 4)
+    ffn_program(case, params, make_inputs(seed, TOKENS), func)
     case.add_job(0, case.commands)
     finish(case, out_dir)
 
@@ -709,7 +710,8 @@ def main():
     parser = argparse.ArgumentParser(description="Writes the decoder-layer cases and "
                                      "prints their cosine similarity.")
     parser.add_argument("--out", required=True, help="case folder root")
-    parser.add_argument("cases", nargs="*", default=["prefill", "decode", "qkv", "ffn"])
+    parser.add_argument("cases", nargs="*",
+                        default=["prefill", "decode", "qkv", "ffn", "ffn_silu"])
     args = parser.parse_args()
     out_dir = Path(args.out)
     failed = False
@@ -734,6 +736,9 @@ def main():
     if "ffn" in args.cases:
         build_ffn(out_dir)
         print("layer_ffn written")
+    if "ffn_silu" in args.cases:
+        build_ffn(out_dir, FUNC_SILU)
+        print("layer_ffn_silu written")
     return 1 if failed else 0
 
 
