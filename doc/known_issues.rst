@@ -23,20 +23,20 @@ command that needs them as unsupported (error cause 4), which aborts the job.
 
    * - Feature
      - State
-   * - REDUCE, table load and the function stage
-     - cpr_red does not exist. cpr_lut is built and passes its unit test
+   * - Table load and the function stage
+     - cpr_lut is built and passes its unit test
        (test-unit-lut, test-unit-reduced-lut), but no core instantiates it
        yet: the PPA has no function stage, the table load from core 0 and
        the table pseudo-region of the scoreboard are missing. A TMATMUL or
        POST with a function, and a POST with table_load, are rejected as
        unsupported.
-   * - Activity counters of the table engine and the reduction unit
-     - Engines 3 and 4 are not connected and read zero, because their units
-       are not in the design.
+   * - Activity counters of the table engine
+     - Engine 3 is not connected and reads zero, because its unit is not in
+       the design.
    * - Decoder-layer run
      - The layer's cases (make layer-cosine) run on the reference model
-       only. layer_prefill, layer_prompt and layer_decode need REDUCE and
-       the function stage, which the design rejects as unsupported.
+       only. layer_prefill, layer_prompt, layer_decode and layer_ffn_silu
+       need the function stage, which the design rejects as unsupported.
        layer_qkv, the batched Q, K and V projections with rotary and the
        cache writes, and layer_ffn, the FFN and its residual with the gate
        taken without SiLU, run bit-exact on the design in 82,335 and
@@ -59,6 +59,12 @@ The tests below run in ``make test`` and fail.
        read ports give 64 words in 32 cycles, so the rate cannot pass 0.97
        with one-word ports. Its MXINT8 x MXINT4 command reaches 1.0000,
        which shows that the drain is hidden at K = 2.
+   * - abort_unsup_reduce and abort_log_overflow (test-top, their
+       backpressure modes and the second simulator)
+     - Their jobs are meant to end on an unsupported REDUCE, which the
+       reference model still rejects. REDUCE now runs, so the jobs do not
+       abort. The cases need another unsupported command from the model
+       (dv/tests/mk/red.mk lists them).
 
 3 Targets Missed or Not Measured
 ================================
@@ -91,13 +97,18 @@ The targets of the specification below are missed or have not been measured.
      - Missed. 44.91 % for cpr_mpa_array, cpr_mpa_stat and cpr_acc, the
        cells that the specification counts, and 36.26 % for cpr_mpa_array
        and cpr_acc alone (make synth, doc/synthesis.rst). The PPA is 33.52 %
-       of the cell area. The second figure cannot be measured until cpr_lut
-       and cpr_red are in the design. A synthesis of cpr_lut alone, with
+       of the cell area. The second figure cannot be measured by make synth
+       until cpr_lut is in the design. A synthesis of cpr_lut alone, with
        the settings of make synth and the NPU's constraints, gives
        13,079.2 um2 of standard cells (doc/synthesis.rst, section 3.4). No
        make target runs it. Added to the 190,150.6 um2 of make synth it
        would be 6.4 % of the total for the table engine alone, above the
        6 % limit for it and cpr_red (see Table engine area below).
+       A one-off synthesis of one cpr_red channel alone, run the same way
+       with two threads, gave 3,036.7 um2, so the two channels add
+       6,073 um2, and the table engine and the reduction unit together
+       come to about 9.7 % of the design. make synth has not been run with
+       the channels.
    * - 90 % line and branch coverage
      - Measured on the unit testbenches by make coverage (doc/coverage.rst).
        Not part of CI yet. The test plan's cover points are not written.
@@ -176,6 +187,16 @@ probes of the testbenches, and are open.
        472 um2. The unit is 13,079.2 um2, against about 9,000 um2 that would
        leave room for cpr_red within the 6 % limit. The path report of the
        same run meets the clock with 154.6 ps to spare.
+   * - Reduction channel area and timing
+     - Per channel, the one-off synthesis gives 1,330 um2 for the word
+       stages (the exponent and data words, 32 squarers and the sum trees,
+       eight FI32 normalizers), 979 um2 for the 32 row contexts in flops
+       with the vector-word mux, 263 um2 for the FI32 adder and its rounding
+       unit and 326 um2 for the candidate queue of 16 entries. Its path
+       report meets the clock by 18.6 ps and its layout estimate by 1 ps,
+       on the path from the candidate queue through a maximum's context
+       update. The contexts could move into the 32 x 46 register-file
+       macro, with the read a cycle ahead and a bypass for the maximum.
    * - Table loads and lookups
      - The engine requires that no table word arrives while a lookup that
        has been taken has not yet read the tables (two cycles), and that no
