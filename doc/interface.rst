@@ -1365,8 +1365,6 @@ match the reference model bit for bit. Their figures are listed below.
    ==============================  ========  ======  ==============  ==============
    Figure                          Target    Cycles  Measured        Make target
    ==============================  ========  ======  ==============  ==============
-   MAC utilization, 128 x 1024     >= 85 %   73,293  89.42 %         perf-mac
-   by 1024 x 1024
-   Read-bus occupancy, 1 x 2048    >= 90 %   74,349  94.11 %         perf-bus
-   by 2048 x 2048
+   MAC utilization (10.1)          >= 85 %   73,293  89.42 %         perf-mac
+   Read-bus occupancy (10.2)       >= 90 %   74,349  94.11 %         perf-bus
    ==============================  ========  ======  ==============  ==============
