@@ -24,16 +24,19 @@ command that needs them as unsupported (error cause 4), which aborts the job.
    * - Feature
      - State
    * - Decoder-layer run
-     - Being run on the design. layer_qkv, the batched Q, K and V
-       projections with rotary and the cache writes, and layer_ffn, the FFN
-       and its residual with the gate taken without SiLU, run bit-exact on
-       the design in 82,335 and 202,719 cycles (make layer-top-layer_qkv,
-       make layer-top-layer_ffn).
+     - layer_qkv, the batched Q, K and V projections with rotary and the
+       cache writes, and layer_ffn, the FFN and its residual with the gate
+       taken without SiLU, run bit-exact on the design in 82,335 and
+       202,719 cycles (make layer-top-layer_qkv, make layer-top-layer_ffn).
+       layer_decode fails (section 2). layer_prompt and layer_ffn_silu have
+       not been run on the design, and the layer cases need the model of
+       REDUCE and the function stage to be written.
 
 2 Failing Tests
 ===============
 
-The tests below run in ``make test`` and fail.
+The tests below run in ``make test`` and fail, except the layer runs, which
+are outside CI.
 
 .. list-table:: Failing tests
    :header-rows: 1
@@ -41,6 +44,14 @@ The tests below run in ``make test`` and fail.
 
    * - Test
      - Reason
+   * - layer_decode (make layer-top-layer_decode)
+     - 1,559 of 2,119,488 checked bytes differ. The first is row 31 of the
+       K cache tile of group 3 and block 0, the token's K row that the TMU
+       copies from the staging area, so the token's K differs before its
+       copy. Its elements differ in (2i, 2i + 1) pairs and still correlate
+       0.93 with the expected rotated row, which points at the single-row
+       batched TMATMUL with rotary at position 127 (init_a 127, the last row
+       of the cos and sin tables). Not analysed further.
    * - core_rate_k2 (test-unit-core)
      - Its MXINT8 x MXINT8 command reaches 0.9446 MAC rows a cycle against
        the test's 0.99. A K step needs 33 + 33 operand words and the two
