@@ -335,15 +335,16 @@ def clear_caches(case):
                          count2=2 * HEADS, dst_stride1=MX8, dst_stride2=V_PITCH))
 
 
-def qkv_program(case, params, x_q):
+def qkv_program(case, params, x_q, first_pos=0):
     """The batched Q, K and V projections and cache writes alone, on rows
-    taken as already normalized: no REDUCE and no function."""
+    taken as already normalized: no REDUCE and no function. A single row
+    goes through the staging areas into cleared caches."""
     x_elems, x_exps, _ = x_q
-    shape = Shape(x_exps.shape[0], 0)
+    shape = Shape(x_exps.shape[0], first_pos)
     case.load(H_AREA, mx_words(x_elems, x_exps, MXINT8, shape.tile, shape.pitch_g))
     load_constants(case, params, tables_wanted=False)
     clear_caches(case)
-    qkv(case, params, shape, False)
+    qkv(case, params, shape, first_pos != 0)
     case.store("q", Q_AREA, shape.span)
     case.store("k_cache", K_CACHE, (CAPACITY // BLOCK) * K_CACHE_PITCH)
     case.store("v_cache", V_CACHE, HEADS * V_HEAD)
@@ -649,10 +650,16 @@ def build_prefill(out_dir, seed=SEED):
     return params, x_q, out
 
 
-def build_qkv(out_dir, seed=SEED):
+def build_qkv(out_dir, single=False, seed=SEED):
     params = make_params(seed)
-    case = LayerCase("layer_qkv", seed + 3)
-    qkv_program(case, params, make_inputs(seed, TOKENS))
+    x_q = make_inputs(seed, TOKENS)
+    if single:
+        case = LayerCase("layer_qkv_token", seed + 5)
+        qkv_program(case, params, tuple(part[DECODE_POS:DECODE_POS + 1] for part in x_q),
+                    DECODE_POS)
+    else:
+        case = LayerCase("layer_qkv", seed + 3)
+        qkv_program(case, params, x_q)
     case.add_job(0, case.commands)
     finish(case, out_dir)
 
@@ -711,7 +718,8 @@ def main():
                                      "prints their cosine similarity.")
     parser.add_argument("--out", required=True, help="case folder root")
     parser.add_argument("cases", nargs="*",
-                        default=["prefill", "decode", "qkv", "ffn", "ffn_silu"])
+                        default=["prefill", "decode", "qkv", "qkv_token", "ffn",
+                                 "ffn_silu"])
     args = parser.parse_args()
     out_dir = Path(args.out)
     failed = False
@@ -733,6 +741,9 @@ def main():
     if "qkv" in args.cases:
         build_qkv(out_dir)
         print("layer_qkv written")
+    if "qkv_token" in args.cases:
+        build_qkv(out_dir, single=True)
+        print("layer_qkv_token written")
     if "ffn" in args.cases:
         build_ffn(out_dir)
         print("layer_ffn written")
