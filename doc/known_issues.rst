@@ -28,6 +28,7 @@ command that needs them as unsupported (error cause 4), which aborts the job.
        cache writes, and layer_ffn, the FFN and its residual with the gate
        taken without SiLU, run bit-exact on the design in 82,335 and
        202,719 cycles (make layer-top-layer_qkv, make layer-top-layer_ffn).
+       layer_qkv_token, the same for the decode token, passes.
        layer_decode fails (section 2). layer_prompt and layer_ffn_silu have
        not been run on the design, and the layer cases need the model of
        REDUCE and the function stage to be written.
@@ -48,10 +49,15 @@ are outside CI.
      - 1,559 of 2,119,488 checked bytes differ. The first is row 31 of the
        K cache tile of group 3 and block 0, the token's K row that the TMU
        copies from the staging area, so the token's K differs before its
-       copy. Its elements differ in (2i, 2i + 1) pairs and still correlate
-       0.93 with the expected rotated row, which points at the single-row
-       batched TMATMUL with rotary at position 127 (init_a 127, the last row
-       of the cos and sin tables). Not analysed further.
+       copy. Its elements differ in (2i, 2i + 1) pairs and correlate 0.93
+       with the expected rotated row. The same token's batched projection
+       with rotary at position 127, K copy and V append, run on a loaded
+       normalized row, is bit-exact (layer_qkv_token), so the fault lies in
+       what comes before it in layer_decode: the single-row RMSNorm (REDUCE
+       of one row, POST rsqrt on a one-row FI32 tile, POST rescale along M)
+       or the V staging area, which the projection writes over the input
+       rows that the RMSNorm POST reads (a WAR hazard in one region). Not
+       analysed further.
    * - core_rate_k2 (test-unit-core)
      - Its MXINT8 x MXINT8 command reaches 0.9446 MAC rows a cycle against
        the test's 0.99. A K step needs 33 + 33 operand words and the two
