@@ -29,7 +29,7 @@ command that needs them as unsupported (error cause 4), which aborts the job.
        taken without SiLU, run bit-exact on the design in 82,335 and
        202,719 cycles (make layer-top-layer_qkv, make layer-top-layer_ffn).
        layer_qkv_token, the same for the decode token, passes.
-       layer_decode fails (section 2). layer_prompt and layer_ffn_silu have
+       layer_prefill and layer_decode fail (section 2). layer_prompt and layer_ffn_silu have
        not been run on the design, and the layer cases need the model of
        REDUCE and the function stage to be written.
 
@@ -45,6 +45,15 @@ are outside CI.
 
    * - Test
      - Reason
+   * - layer_prefill (make layer-top-layer_prefill)
+     - 91,470 of 2,192,640 checked bytes differ. The first are the exponent
+       bytes of rows 16 to 31 of the first K cache tile (0xfb for 0xfa and
+       the reverse), while rows 0 to 15 match, and the rows after them
+       differ. The same projection on a loaded normalized input is
+       bit-exact (layer_qkv), so the fault lies in the RMSNorm before it
+       (REDUCE sum of squares, POST rsqrt on the FI32 vector, POST rescale
+       along M), where rows 16 to 31 of a tile take a different scale.
+       Not analysed further.
    * - layer_decode (make layer-top-layer_decode)
      - 1,559 of 2,119,488 checked bytes differ. The first is row 31 of the
        K cache tile of group 3 and block 0, the token's K row that the TMU
