@@ -28,10 +28,11 @@ command that needs them as unsupported (error cause 4), which aborts the job.
        cache writes, and layer_ffn, the FFN and its residual with the gate
        taken without SiLU, run bit-exact on the design in 82,335 and
        202,719 cycles (make layer-top-layer_qkv, make layer-top-layer_ffn).
-       layer_qkv_token, the same for the decode token, passes.
-       layer_prefill and layer_decode fail (section 2). layer_prompt and layer_ffn_silu have
-       not been run on the design, and the layer cases need the model of
-       REDUCE and the function stage to be written.
+       layer_qkv_token, the same for the decode token, and layer_ffn_silu,
+       the FFN with SiLU (206,052 cycles), pass. layer_prefill and
+       layer_decode fail (section 2). layer_prompt has not been run on the
+       design. The layer cases need the model of REDUCE and the function
+       stage to be written.
 
 2 Failing Tests
 ===============
