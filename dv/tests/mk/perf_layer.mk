@@ -1,5 +1,5 @@
 # ============================================================================
-# s4layer.mk  Performance runs and decoder-layer checks
+# perf_layer.mk  Performance runs and decoder-layer checks
 # ============================================================================
 # The performance cases are written into the build folder when they run,
 # because their weight images take several megabytes. Each takes a few
