@@ -236,6 +236,11 @@ KNOWN_FAIL    += $(foreach c,$(filter $(PP_XFAIL),$(PP_CASES)),top-$(c)) \
                  $(foreach c,$(filter $(PP_XFAIL),pp_reduced init_reduced),reduced-$(c)) \
                  $(foreach c,$(filter $(PP_XFAIL_SIM2),pp_reduced init_reduced),sim2-reduced-$(c))
 
+# Simulator builds of the top level, named here so that the includes below
+# can depend on them
+TOP_BIN     := $(BUILD)/top/Vtb_top
+TOP_RED_BIN := $(BUILD)/top-reduced/Vtb_top
+
 # Case lists of the table engine, the reduction unit, the decoder layer and
 # the performance runs, one make include each
 include $(sort $(wildcard dv/tests/mk/*.mk))
@@ -249,8 +254,6 @@ SIM2_MODES  := mm_i8i8_in1stat--reset_mid mm_i8i4_in0stat--quiesce_reset \
                cnt_cores--backpressure cnt_tmu--backpressure $(PP_MODES)
 SIM2_RANDOM := mm_partial tmu_rand_s3
 
-TOP_BIN     := $(BUILD)/top/Vtb_top
-TOP_RED_BIN := $(BUILD)/top-reduced/Vtb_top
 
 $(TOP_BIN): $(wildcard rtl/*/*.sv dv/tb/*) $(RTL_F) $(TB_F)
 	@mkdir -p $(@D)

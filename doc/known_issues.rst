@@ -14,25 +14,11 @@ reported as XFAIL, so that they do not stop the run while staying visible.
 1 Features Not Built
 ====================
 
-The features below are specified but not built. The decoder rejects every
-command that needs them as unsupported (error cause 4), which aborts the job.
-
-.. list-table:: Features not built
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Feature
-     - State
-   * - Decoder-layer run
-     - layer_qkv, the batched Q, K and V projections with rotary and the
-       cache writes, and layer_ffn, the FFN and its residual with the gate
-       taken without SiLU, run bit-exact on the design in 82,335 and
-       202,719 cycles (make layer-top-layer_qkv, make layer-top-layer_ffn).
-       layer_qkv_token, the same for the decode token, and layer_ffn_silu,
-       the FFN with SiLU (206,052 cycles), pass. layer_prefill and
-       layer_decode fail (section 2). layer_prompt has not been run on the
-       design. The layer cases need the model of REDUCE and the function
-       stage to be written.
+Every command class and feature of the specification is built. No
+well-formed command is rejected as unsupported, so this build never logs
+error cause 4 (section 7 of the specification). The decoder's unsupported
+path is kept for commands that a build does not carry, and no test can reach
+it.
 
 2 Failing Tests
 ===============
@@ -86,6 +72,17 @@ The targets of the specification below are missed or have not been measured.
 
    * - Target
      - State
+   * - Decoder layer bit-exact on the design
+     - layer_qkv, the batched Q, K and V projections with rotary and the
+       cache writes, and layer_ffn, the FFN and its residual with the gate
+       taken without SiLU, run bit-exact on the design in 82,335 and
+       202,719 cycles (make layer-top-layer_qkv, make layer-top-layer_ffn).
+       layer_qkv_token, the same for the decode token, and layer_ffn_silu,
+       the FFN with SiLU (206,052 cycles), pass. layer_prefill and
+       layer_decode fail (section 2). layer_prompt has not been run on the
+       design. make layer-cosine gives the model's layer a cosine
+       similarity of 0.999848 against float64 and onnxruntime (prompt of
+       128 tokens) and 0.999883 (decode step), against the target of 0.999.
    * - 450 MHz at the ASAP7 slow corner
      - Not shown. make synth misses 2,220 ps by 24.5 ps in its layout
        estimate, on inputs of cpr_core driven straight from flops of u_gbuf

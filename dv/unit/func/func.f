@@ -5,7 +5,6 @@ rtl/core/cpr_mpa_pkg.sv
 rtl/core/cpr_ppa_pkg.sv
 rtl/red/cpr_red_pkg.sv
 rtl/lut/cpr_lut_pkg.sv
-rtl/red/cpr_red_pkg.sv
 rtl/common/cpr_fifo.sv
 rtl/common/cpr_ram_1r1w.sv
 dv/macro/fakeregfile_32x46.sv

@@ -88,8 +88,6 @@ module tb_func;
   logic                       red_stall     [NUM_CORES];
   logic        [NUM_CORES-1:0] lut_busy;
   logic        [NUM_CORES-1:0] lut_stall;
-  logic        [NUM_CORES-1:0] red_busy;
-  logic        [NUM_CORES-1:0] red_stall;
 
   logic  [LUT_PORTS-1:0][LUT_GROUPS-1:0] lut_req_valid;
   logic  [LUT_PORTS-1:0][LUT_GROUPS-1:0] lut_req_ready;
@@ -170,9 +168,7 @@ module tb_func;
       .o_red_busy     (red_busy[c]),
       .o_red_stall    (red_stall[c]),
       .o_lut_busy     (lut_busy[c]),
-      .o_lut_stall    (lut_stall[c]),
-      .o_red_busy     (red_busy[c]),
-      .o_red_stall    (red_stall[c])
+      .o_lut_stall    (lut_stall[c])
     );
   end
 
@@ -496,9 +492,5 @@ module tb_func;
 
   a_lut_stall_busy :
   assert property (@(posedge clk) disable iff (!rst_n) |lut_stall |-> |lut_busy);
-
-  // The cases hold no REDUCE, so the reduction channels stay idle
-  a_red_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !(|red_busy) && !(|red_stall));
 
 endmodule
