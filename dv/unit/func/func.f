@@ -3,6 +3,7 @@ rtl/pkg/cpr_cmd_pkg.sv
 rtl/pkg/cpr_core_pkg.sv
 rtl/core/cpr_mpa_pkg.sv
 rtl/core/cpr_ppa_pkg.sv
+rtl/red/cpr_red_pkg.sv
 rtl/lut/cpr_lut_pkg.sv
 rtl/common/cpr_fifo.sv
 rtl/common/cpr_ram_1r1w.sv
@@ -29,6 +30,9 @@ rtl/core/cpr_ppa_fi32_mul.sv
 rtl/core/cpr_ppa_fi32_round.sv
 rtl/core/cpr_ppa_in.sv
 rtl/core/cpr_ppa_lane.sv
+rtl/red/cpr_red_word.sv
+rtl/red/cpr_red_ctx.sv
+rtl/red/cpr_red.sv
 rtl/core/cpr_ppa_func.sv
 rtl/core/cpr_ppa_share.sv
 rtl/core/cpr_ppa_tload.sv

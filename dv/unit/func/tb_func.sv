@@ -84,6 +84,8 @@ module tb_func;
   logic                       stall         [NUM_CORES];
   logic                       ppa_busy      [NUM_CORES];
   logic                       ppa_stall     [NUM_CORES];
+  logic                       red_busy      [NUM_CORES];
+  logic                       red_stall     [NUM_CORES];
   logic        [NUM_CORES-1:0] lut_busy;
   logic        [NUM_CORES-1:0] lut_stall;
 
@@ -163,6 +165,8 @@ module tb_func;
       .o_stall        (stall[c]),
       .o_ppa_busy     (ppa_busy[c]),
       .o_ppa_stall    (ppa_stall[c]),
+      .o_red_busy     (red_busy[c]),
+      .o_red_stall    (red_stall[c]),
       .o_lut_busy     (lut_busy[c]),
       .o_lut_stall    (lut_stall[c])
     );
@@ -482,5 +486,11 @@ module tb_func;
 
   a_lut_stall_busy :
   assert property (@(posedge clk) disable iff (!rst_n) |lut_stall |-> |lut_busy);
+
+  // The cases hold no REDUCE, so the reduction channels stay idle
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_red_idle
+    a_red_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) !red_busy[c] && !red_stall[c]);
+  end
 
 endmodule
