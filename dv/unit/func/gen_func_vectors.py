@@ -84,7 +84,7 @@ def table_loads(build, alloc, image):
 
 def exp_range(func):
     # Element exponents that put the inputs where each function is of use
-    return {EXP: (-6, -3), RECIP: (-9, -4), RSQRT: (-9, -3), SILU: (-6, -3)}[func]
+    return {0: (-6, -3), EXP: (-6, -3), RECIP: (-9, -4), RSQRT: (-9, -3), SILU: (-6, -3)}[func]
 
 
 def post_command(build, rng, alloc, image, spec):
@@ -205,6 +205,7 @@ def add_rotary(build, rng, alloc, image, values, first_row):
 
 FULL, REDUCED = core.FULL, core.REDUCED
 P, T = "post", "tmatmul"
+A = "post ahead of the table loads"
 
 
 def fixed_cases():
@@ -263,6 +264,13 @@ def fixed_cases():
                      out_fmt=MX8, core=1, exp_range=(-9, -6))),
             (P, dict(rows=50, blocks=1, func=SILU)),
         ], ""),
+        # A POST without a function still reading its input on core 0 when
+        # the table loads arrive, which must wait for it to finish
+        "load_wait": (FULL, 69, [
+            (A, dict(rows=128, blocks=4, func=0, bias_mode=1)),
+            (P, dict(rows=40, blocks=2, func=RECIP)),
+            (P, dict(rows=33, blocks=1, func=EXP, core=1)),
+        ], ""),
         "r8": (REDUCED, 66, [
             (P, dict(rows=13, blocks=3, func=EXP, bias_mode=1)),
             (P, dict(rows=9, blocks=2, func=SILU, in_fi32=1, out_fmt=FI32, combine=1)),
@@ -288,16 +296,22 @@ def write_case(out_dir, name, build, seed, specs, args):
     rng = random.Random(seed)
     image = {}
     alloc = core.Allocator(build, rng, start=rng.randrange(0, 64))
-    cmds = table_loads(build, alloc, image)
+    cmds = [post_command(build, rng, alloc, image, spec) for kind, spec in specs if kind == A]
+    cmds += table_loads(build, alloc, image)
     loads = len(cmds)
     for kind, spec in specs:
-        maker = post_command if kind == P else tmatmul_command
-        cmds.append(maker(build, rng, alloc, image, spec))
+        if kind != A:
+            maker = post_command if kind == P else tmatmul_command
+            cmds.append(maker(build, rng, alloc, image, spec))
     initial = dict(image)
 
+    # The commands ahead of the loads count as loads for the testbench,
+    # which holds back the later commands until all of them complete
     expect = {}
     image = core.Recorder(image)
-    for unit, opcode, values in cmds[loads:]:
+    for unit, opcode, values in cmds:
+        if values.get("table_load"):
+            continue
         decoded = cm.decode(encode(opcode, values).to_bytes(64, "little"), build.block)
         if decoded.status == cm.MALFORMED:
             raise ValueError(f"case {name}: command is malformed: {decoded.reason}")
