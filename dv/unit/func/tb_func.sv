@@ -487,6 +487,29 @@ module tb_func;
   a_lut_stall_busy :
   assert property (@(posedge clk) disable iff (!rst_n) |lut_stall |-> |lut_busy);
 
+  // A core that has not yet been offered a command shows no activity and
+  // reads nothing. This ends a case at once when a unit starts out of reset,
+  // long before the time-out.
+  logic [NUM_CORES-1:0] offered_r;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (!rst_n) begin
+        offered_r[c] <= 1'b0;
+      end else if (issue_valid[c]) begin
+        offered_r[c] <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_quiet
+    a_quiet_before_issue :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !offered_r[c] && !issue_valid[c] |->
+        !busy[c] && !ppa_busy[c] && !lut_busy[c] && !load_valid[c] &&
+        !rd_req[3*c].valid && !rd_req[3*c+1].valid && !rd_req[3*c+2].valid);
+  end
+
   // The cases hold no REDUCE, so the reduction channels stay idle
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_red_idle
     a_red_idle :
