@@ -200,10 +200,79 @@ M56 (a word stage valid out of reset) by the credit assertion
 ``a_credit_bound``. M55 and M56 moved down one line after the draw, when the
 FI32 key comparison of the word stages was spread over three stages.
 
+The table engine and the function stage of the PPA got four rows each once
+their unit tests had passed, drawn at commit 9adc31c with the commands
+below. The engine's rows name ``test-unit-lut``, and those of the function
+stage name ``test-unit-func``, which runs the function-stage cases on two
+cores sharing one engine.
+
+.. code-block:: sh
+
+   D="dv/mutants/draw_mutants.py --rev 9adc31c --seed 8 --count 4 --status ci --append"
+   $D --unit lut test-unit-lut rtl/lut/cpr_lut.sv rtl/lut/cpr_lut_lane.sv \
+      rtl/lut/cpr_lut_pkg.sv rtl/lut/cpr_lut_round.sv rtl/lut/cpr_lut_table.sv
+   $D --unit func test-unit-func rtl/core/cpr_ppa_func.sv rtl/core/cpr_ppa_share.sv \
+      rtl/core/cpr_ppa_tload.sv
+
+Three rows of the function stage left the table because their copies did
+not build. The function-stage testbench is built with every lint warning
+fatal, and the simulator refuses a plain zero assigned to an enumerated type.
+The first was ``cpr_ppa_tload.sv:65`` (M63, drop-term, a table load taken
+without waiting for the earlier commands of its PPA), which leaves the input
+``i_idle`` unused. It was replaced by the command below with ``--seed 9``,
+which gave ``cpr_ppa_tload.sv:111`` (stuck-at, the table words written to the
+engine held at zero) and left the read data unused. The same command with
+``--seed 10``, run on the table without these two rows, gave
+``cpr_ppa_func.sv:57`` (stuck-at, ``upper_func_r <= '0``), which assigns a
+plain zero to the function type. Both replacements had been given the id
+M65 in turn.
+
+.. code-block:: sh
+
+   dv/mutants/draw_mutants.py --rev 9adc31c --seed 9 --count 1 --status ci --append \
+     --unit func test-unit-func rtl/core/cpr_ppa_func.sv rtl/core/cpr_ppa_share.sv \
+     rtl/core/cpr_ppa_tload.sv
+
+No further row was drawn, for lack of time, so these draws add the seven
+rows listed below with their changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 62
+
+   * - Id
+     - Line
+     - Change
+   * - M57
+     - ``cpr_lut_round.sv:84``
+     - The rounding unit takes the exponent of the input's top bit as the
+       input exponent minus the bit's position instead of plus
+   * - M58
+     - ``cpr_lut_lane.sv:352``
+     - The table entry registered for the interpolation is always zero
+   * - M59
+     - ``cpr_lut_lane.sv:261``
+     - The table argument, result exponent and special cases are decoded
+       with the function of the request one stage behind
+   * - M60
+     - ``cpr_lut_lane.sv:309``
+     - The entry, knot group and cell are chosen with the function of the
+       request one stage behind
+   * - M61
+     - ``cpr_ppa_share.sv:48``
+     - Both PPAs hold the engine alone out of reset
+   * - M62
+     - ``cpr_ppa_tload.sv:88``
+     - A table load reads from gbuf address zero instead of its in_base
+   * - M64
+     - ``cpr_ppa_tload.sv:72``
+     - The table load is active out of reset
+
 The 30 rows of the earlier draws are shared out by the candidate lines
 counted in the table below. The seed 6 rows are four for each unit, and
 their counts are those of commit c4cb6e2 without the lines already in the
-table.
+table. The seed 8 rows are also four for each unit, counted at commit
+9adc31c, and three of the function stage's remain.
 
 .. list-table::
    :header-rows: 1
@@ -272,6 +341,16 @@ table.
    * - accinit (ACC with init and preload)
      - 266
      - 116
+     - 4
+     - 4
+   * - lut (table engine)
+     - 274
+     - 51
+     - 4
+     - 4
+   * - func (PPA function stage, engine share, table load)
+     - 57
+     - 27
      - 4
      - 4
 
@@ -359,6 +438,42 @@ its first error until its watchdog of 2,000,000 cycles. The testbench now ends
 10,000 cycles after its first error: M11 is killed in 39 s by
 ``run_mutants.py --ids M11``, and the whole ``make mutants`` took 764 s in
 the last run of ``.ci/run`` on a clean clone (45 of 45 killed).
+
+The rows from M54 on were added after these runs and have not been part of
+a full ``make mutants``. Their outcomes are those of ``run_mutants.py --ids``
+runs on the committed tree, and their rows were added to the table below by
+hand. Each target passed on an unmodified copy in the run of its unit, and
+the function-stage rows were run with the testbench changes below in place.
+M54 to M56 are killed by ``test-unit-red`` as described in
+section 2. The table engine's rows are killed by the result checks of
+``test-unit-lut`` (M57 to M60), each in under three minutes of wall time
+with one build job. The function stage's rows are killed by
+``test-unit-func``: M61 (both PPAs hold the engine alone out of reset) by
+the assertion ``a_one_alone`` of the share, M62 (a table load read from
+address zero) by the output words of ``func_post``, and M64 (the table load
+active out of reset) by the testbench assertion ``a_quiet_before_issue``.
+M61 and M62 were run together without a baseline, after ``test-unit-func``
+had passed on an unmodified copy of the same commit in the run of M64. Each
+function-stage row took between 350 s and 400 s with one build job, almost
+all of it in the two builds of the testbench.
+
+The function-stage testbench was changed for these rows. Its file list and
+its instances of ``cpr_core`` now include the reduction channel, without
+which the testbench did not build, and an assertion checks that the
+reduction channels stay idle, as no case holds a REDUCE. In the first run of
+M64 no command completed, and the first case ran
+on toward the time-out of 100,000 cycles, about five minutes at full size,
+so that the row would have reached the wall-clock limit. That run was
+stopped. The assertion
+``a_quiet_before_issue`` now requires a core that has not yet been offered a
+command to be idle and to make no gbuf reads and no table writes, and M64
+fails it in the first cycle after reset. The case ``func_load_wait`` was
+added for the rule that a table load waits until every earlier command of
+core 0 has finished (Cupar-NPU Interface Specification, section 5.7). It
+issues a POST without a function of 128 rows by 4 blocks on core 0 just
+ahead of the table loads, with expected words from the model. It was
+written for the removed row at ``cpr_ppa_tload.sv:65``, whose copy did not
+build, so no mutant run shows that it catches that slip.
 
 .. list-table::
    :header-rows: 1
@@ -785,6 +900,62 @@ the last run of ``.ci/run`` on a clean clone (45 of 45 killed).
      - datapath
      - off-by-one
      - ``test-unit-red``
+     - ci
+     - killed
+   * - M57
+     - lut
+     - ``cpr_lut_round.sv:84``
+     - datapath
+     - swap-add-sub
+     - ``test-unit-lut``
+     - ci
+     - killed
+   * - M58
+     - lut
+     - ``cpr_lut_lane.sv:352``
+     - datapath
+     - stuck-at
+     - ``test-unit-lut``
+     - ci
+     - killed
+   * - M59
+     - lut
+     - ``cpr_lut_lane.sv:261``
+     - control
+     - bit-index
+     - ``test-unit-lut``
+     - ci
+     - killed
+   * - M60
+     - lut
+     - ``cpr_lut_lane.sv:309``
+     - control
+     - bit-index
+     - ``test-unit-lut``
+     - ci
+     - killed
+   * - M61
+     - func
+     - ``cpr_ppa_share.sv:48``
+     - datapath
+     - stuck-at
+     - ``test-unit-func``
+     - ci
+     - killed
+   * - M62
+     - func
+     - ``cpr_ppa_tload.sv:88``
+     - datapath
+     - stuck-at
+     - ``test-unit-func``
+     - ci
+     - killed
+   * - M64
+     - func
+     - ``cpr_ppa_tload.sv:72``
+     - control
+     - off-by-one
+     - ``test-unit-func``
      - ci
      - killed
 
