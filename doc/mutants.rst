@@ -441,9 +441,9 @@ the last run of ``.ci/run`` on a clean clone (45 of 45 killed).
 
 The rows from M54 on were added after these runs and have not been part of
 a full ``make mutants``. Their outcomes are those of ``run_mutants.py --ids``
-runs on the committed tree, and their rows were added to the table below by
-hand. Each target passed on an unmodified copy in the run of its unit, and
-the function-stage rows were run with the testbench changes below in place.
+runs on committed trees, and their rows were added to the table below by
+hand. The targets of M54 to M60 and M64 passed on an unmodified copy in the
+same run.
 M54 to M56 are killed by ``test-unit-red`` as described in
 section 2. The table engine's rows are killed by the result checks of
 ``test-unit-lut`` (M57 to M60), each in under three minutes of wall time
@@ -452,10 +452,12 @@ with one build job. The function stage's rows are killed by
 the assertion ``a_one_alone`` of the share, M62 (a table load read from
 address zero) by the output words of ``func_post``, and M64 (the table load
 active out of reset) by the testbench assertion ``a_quiet_before_issue``.
-M61 and M62 were run together without a baseline, after ``test-unit-func``
-had passed on an unmodified copy of the same commit in the run of M64. Each
-function-stage row took between 350 s and 400 s with one build job, almost
-all of it in the two builds of the testbench.
+M61 and M62 were killed in a run without a baseline at commit da5625a,
+before ``func_load_wait`` and ``a_quiet_before_issue`` were added, and
+``test-unit-func`` had passed on that commit when run alone. Their rerun on
+the final commit did not build, because the machine's disk was full, and
+was not repeated. Each function-stage row took between 350 s and 400 s with
+one build job, almost all of it in the two builds of the testbench.
 
 The function-stage testbench was changed for these rows. Its file list and
 its instances of ``cpr_core`` now include the reduction channel, without
