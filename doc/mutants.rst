@@ -455,8 +455,8 @@ active out of reset) by the testbench assertion ``a_quiet_before_issue``.
 M61 and M62 were killed in a run without a baseline at commit da5625a,
 before ``func_load_wait`` and ``a_quiet_before_issue`` were added, and
 ``test-unit-func`` had passed on that commit when run alone. Their rerun on
-the final commit did not build, because the machine's disk was full, and
-was not repeated. Each function-stage row took between 350 s and 400 s with
+the final commit failed twice in the build, because the machine's disk was full,
+and was not repeated. Each function-stage row took between 350 s and 400 s with
 one build job, almost all of it in the two builds of the testbench.
 
 The function-stage testbench was changed for these rows. Its file list and
