@@ -30,9 +30,6 @@ rtl/core/cpr_ppa_fi32_mul.sv
 rtl/core/cpr_ppa_fi32_round.sv
 rtl/core/cpr_ppa_in.sv
 rtl/core/cpr_ppa_lane.sv
-rtl/red/cpr_red_word.sv
-rtl/red/cpr_red_ctx.sv
-rtl/red/cpr_red.sv
 rtl/core/cpr_ppa_func.sv
 rtl/core/cpr_ppa_share.sv
 rtl/core/cpr_ppa_tload.sv

@@ -516,10 +516,4 @@ module tb_func;
         !rd_req[3*c].valid && !rd_req[3*c+1].valid && !rd_req[3*c+2].valid);
   end
 
-  // The cases hold no REDUCE, so the reduction channels stay idle
-  for (genvar c = 0; c < NUM_CORES; c++) begin : g_red_idle
-    a_red_idle :
-    assert property (@(posedge clk) disable iff (!rst_n) !red_busy[c] && !red_stall[c]);
-  end
-
 endmodule
