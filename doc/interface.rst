@@ -502,8 +502,7 @@ pitch below the tile size it holds, any tile of an operand, the output, the
 partial sum, a vector or a post-processing tensor reaching beyond the gbuf,
 init 1 or 2 with more than one segment, rotary on a segment with IN0
 stationary or with init other than 0, and rotary together with combine.
-Features that are specified but not built yet are rejected as unsupported;
-the table of 5.1 and the known-issues list say which.
+Every TMATMUL feature is built, so no well-formed TMATMUL is unsupported.
 
 5.6.1 Post-Processing Stages
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
