@@ -32,28 +32,15 @@ are outside CI.
 
    * - Test
      - Reason
-   * - layer_prefill (make layer-top-layer_prefill)
-     - 91,470 of 2,192,640 checked bytes differ. The first are the exponent
-       bytes of rows 16 to 31 of the first K cache tile (0xfb for 0xfa and
-       the reverse), while rows 0 to 15 match, and the rows after them
-       differ. The same projection on a loaded normalized input is
-       bit-exact (layer_qkv), so the fault lies in the RMSNorm before it
-       (REDUCE sum of squares, POST rsqrt on the FI32 vector, POST rescale
-       along M), where rows 16 to 31 of a tile take a different scale.
-       Not analysed further.
-   * - layer_decode (make layer-top-layer_decode)
-     - 1,559 of 2,119,488 checked bytes differ. The first is row 31 of the
-       K cache tile of group 3 and block 0, the token's K row that the TMU
-       copies from the staging area, so the token's K differs before its
-       copy. Its elements differ in (2i, 2i + 1) pairs and correlate 0.93
-       with the expected rotated row. The same token's batched projection
-       with rotary at position 127, K copy and V append, run on a loaded
-       normalized row, is bit-exact (layer_qkv_token), so the fault lies in
-       what comes before it in layer_decode: the single-row RMSNorm (REDUCE
-       of one row, POST rsqrt on a one-row FI32 tile, POST rescale along M)
-       or the V staging area, which the projection writes over the input
-       rows that the RMSNorm POST reads (a WAR hazard in one region). Not
-       analysed further.
+   * - layer_prefill and layer_decode (make layer-top-layer_prefill,
+       make layer-top-layer_decode)
+     - 91,470 of 2,192,640 and 1,559 of 2,119,488 checked bytes differ. The
+       cause is the scoreboard weakness below (operands of the
+       post-processing stages): the POST that rescales each row by the
+       inverse square root of its mean reads the FI32 vector before the POST
+       that writes it has finished, so rows 16 to 31 of a tile take a stale
+       scale. The batched projection on a loaded normalized input passes
+       (layer_qkv, layer_qkv_token), as do the FFN runs.
    * - core_rate_k2 (test-unit-core)
      - Its MXINT8 x MXINT8 command reaches 0.9446 MAC rows a cycle against
        the test's 0.99. A K step needs 33 + 33 operand words and the two
@@ -139,6 +126,15 @@ probes of the testbenches, and are open.
 
    * - Item
      - Reason
+   * - Scoreboard and the operands of the post-processing stages
+     - The decoder's region sets of TMATMUL and POST leave out the bias and
+       rescale vectors, the combine tensor and the rotary cos and sin
+       tables. A command can therefore read such an operand before an
+       earlier command that writes it has completed, against section 6.2 of
+       the specification. Until the sets include them, a program must put a
+       FENCE between the writer of such an operand and its reader. Found by
+       the decoder-layer runs. Whether the softmax and RMSNorm cases of make
+       test pass only by the timing of their commands has not been analysed.
    * - Partial-sum preload on the PPA read port
      - The preload shares the PPA's read port, where the PPA goes first.
        Bias, rescale and combine operands read by the PPA add their words
