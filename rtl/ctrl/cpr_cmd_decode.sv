@@ -37,7 +37,7 @@ module cpr_cmd_decode
   // b x pitch_b for a below count_a and b below count_b, the last tile being
   // size words long. Its bounding range ends at base + (count_a - 1) x
   // pitch_a + (count_b - 1) x pitch_b + size - 1, computed without wrap.
-  localparam int unsigned NUM_SPANS = 8;
+  localparam int unsigned NUM_SPANS = 13;
   localparam int unsigned PROD_W = 32;
   localparam int unsigned END_W = PROD_W + 2;
   localparam int unsigned TOP_W = 17;
@@ -50,6 +50,9 @@ module cpr_cmd_decode
   localparam int unsigned SPAN_IN1 = 2;
   localparam int unsigned SPAN_OUT1 = 5;
   localparam int unsigned SPAN_PSUM = 7;
+  localparam int unsigned SPAN_BIAS = 8;
+  localparam int unsigned SPAN_SCALE = 9;
+  localparam int unsigned SPAN_AUX = 10;
 
   localparam logic [15:0] GBUF_LIMIT = 16'(GBUF_WORDS);
   localparam int unsigned ROWS_LIMIT = MAX_ROWS;
@@ -158,6 +161,19 @@ module cpr_cmd_decode
   // Bias or rescale vector base, or an immediate that is not checked
   function automatic logic vec_bad(vec_mode_e mode, logic [31:0] arg);
     return ((mode == VEC_N) || (mode == VEC_M)) && ((arg[31:16] != '0) || addr_bad(arg[15:0]));
+  endfunction
+
+  // Bias or rescale vector of count values
+  function automatic span_t vec_span(vec_mode_e mode, logic [15:0] base, logic [15:0] n_count,
+                                     logic [15:0] m_count);
+    span_t       s;
+    logic [15:0] count;
+    count  = (mode == VEC_N) ? n_count : m_count;
+    s      = '0;
+    s.rd   = (mode == VEC_N) || (mode == VEC_M);
+    s.base = base;
+    s.size = (count + 16'(FI32_PER_WORD - 1)) / 16'(FI32_PER_WORD);
+    return s;
   endfunction
 
   function automatic logic core_bad(logic core);
@@ -427,6 +443,56 @@ module cpr_cmd_decode
               mm.out_fmt)
           );
         end
+        begin
+          logic [15:0] total_n;
+          logic [15:0] rot_n;
+          total_n = '0;
+          rot_n   = '0;
+          for (int s = 0; s < 3; s++) begin
+            if (seg_used[s]) begin
+              total_n = total_n + seg_n[s];
+              if (mm.seg[s].rotary && (seg_n[s] > rot_n)) begin
+                rot_n = seg_n[s];
+              end
+            end
+          end
+          span[SPAN_BIAS]  = vec_span(mm.pp.bias_mode, mm.bias_arg[15:0], total_n, 16'(mm.m));
+          span[SPAN_SCALE] = vec_span(mm.pp.scale_mode, mm.scale_arg[15:0], total_n, 16'(mm.m));
+
+          // Combine tensors on each segment's output grid; rotary, which
+          // excludes combine, takes the first two spans for the cos and sin
+          // tables. A table span starts at its base rather than at the
+          // command's first position, which only widens the range.
+          for (int s = 0; s < 3; s++) begin
+            span[SPAN_AUX+s] = tensor_span(
+              seg_used[s] && (mm.pp.combine != COMB_NONE),
+              1'b0,
+              mm.aux_a,
+              seg_streamed[s],
+              groups_m1(
+                seg_station[s]
+              ) + 16'd1,
+              mm.out_pitch_g,
+              mm.out_pitch_k,
+              TILE_MX8
+            );
+          end
+          if (any_rotary) begin
+            for (int t = 0; t < 2; t++) begin
+              span[SPAN_AUX+t] = '{
+                rd: 1'b1,
+                wr: 1'b0,
+                base: (t == 0) ? mm.aux_a : mm.aux_b,
+                count_a_m1: 16'((17'(mm.init_a) + 17'(mm.m) - 17'd1) >> BLOCK_W),
+                pitch_a: mm.init_b,
+                count_b_m1: groups_m1(rot_n),
+                pitch_b: 16'(BLOCK + 1),
+                size: 16'(BLOCK + 1)
+              };
+            end
+          end
+        end
+
         span[SPAN_PSUM] = tensor_span(
           mm.init == INIT_PSUM,
           1'b0,
@@ -495,6 +561,20 @@ module cpr_cmd_decode
             post.in_pitch_g,
             post.in_pitch_k,
             in_tile
+          );
+          span[SPAN_BIAS] = vec_span(post.pp.bias_mode, post.bias_arg[15:0],
+                                     16'(post.blocks) << BLOCK_W, 16'(post.rows));
+          span[SPAN_SCALE] = vec_span(post.pp.scale_mode, post.scale_arg[15:0],
+                                      16'(post.blocks) << BLOCK_W, 16'(post.rows));
+          span[SPAN_AUX] = tensor_span(
+            post.pp.combine != COMB_NONE,
+            1'b0,
+            post.aux_a,
+            16'(post.rows),
+            16'(post.blocks),
+            post.out_pitch_g,
+            post.out_pitch_k,
+            TILE_MX8
           );
           span[SPAN_OUT0] = tensor_span(
             1'b0,

@@ -193,6 +193,36 @@ package cmd_ref_pkg;
     return e;
   endfunction
 
+  function automatic extent_t span_of(longint lo, longint hi);
+    extent_t e;
+    e.bad = hi >= GBUF_WORDS;
+    e.set = e.bad ? '0 : range_set(lo, hi);
+    e.lo  = lo;
+    e.hi  = hi;
+    return e;
+  endfunction
+
+  // Bias or rescale vector, n_count or m_count values by its mode
+  function automatic extent_t vector(longint mode, longint arg, int n_count, int m_count);
+    extent_t e;
+    longint  base;
+    int      count;
+    e     = '{bad: 0, set: '0, lo: 0, hi: 0};
+    base  = arg & 16'hffff;
+    count = (mode == 1) ? n_count : m_count;
+    if (mode == 1 || mode == 2) e = span_of(base, base + (count + FI32_PER_WORD - 1) / FI32_PER_WORD - 1);
+    return e;
+  endfunction
+
+  // Combine tensor on an output grid; its pitches are those of the output,
+  // so only its reach is checked here
+  function automatic extent_t combine_tensor(longint base, int rows, int kcount, longint pitch_g,
+                                             longint pitch_k);
+    extent_t e;
+    e = tensor(base, rows, kcount, pitch_g, pitch_k, 0);
+    return span_of(e.lo, e.hi);
+  endfunction
+
   function automatic bit vec_bad(longint mode, longint arg);
     return (mode == 1 || mode == 2) && ((arg >> 16) != 0 || (arg & 16'hffff) >= GBUF_WORDS);
   endfunction
@@ -355,6 +385,48 @@ package cmd_ref_pkg;
               v.rd |= e.set;
             end
           end
+          if (!bad) begin
+            int total_n;
+            int rot_n;
+            total_n = 0;
+            rot_n   = 0;
+            for (int s = 0; s < nseg; s++) begin
+              int n;
+              n = int'(fld(c, 7 + 2 * s, 0, 13));
+              total_n += n;
+              if (fld(c, 7 + 2 * s, 14, 1) == 1 && n > rot_n) rot_n = n;
+            end
+            e = vector(bias, fld(c, 13, 0, 32), total_n, m);
+            bad |= e.bad;
+            v.rd |= e.set;
+            e = vector(scale, fld(c, 14, 0, 32), total_n, m);
+            bad |= e.bad;
+            v.rd |= e.set;
+            for (int s = 0; s < nseg && combine != 0; s++) begin
+              int n;
+              bit in0_stat;
+              n = int'(fld(c, 7 + 2 * s, 0, 13));
+              in0_stat = fld(c, 7 + 2 * s, 13, 1) == 1;
+              e = combine_tensor(fld(c, 15, 0, 16), in0_stat ? n : m,
+                                 ((in0_stat ? m : n) + BLOCK - 1) / BLOCK, fld(c, 5, 0, 16),
+                                 fld(c, 4, 16, 16));
+              bad |= e.bad;
+              v.rd |= e.set;
+            end
+            // cos and sin tables, counted from their bases
+            if (rotary) begin
+              longint last_group;
+              last_group = (fld(c, 6, 0, 16) + m - 1) / BLOCK;
+              for (int t = 0; t < 2; t++) begin
+                longint base;
+                base = fld(c, 15, 16 * t, 16);
+                e = span_of(base, base + last_group * fld(c, 6, 16, 16) +
+                            ((rot_n + BLOCK - 1) / BLOCK - 1) * (BLOCK + 1) + BLOCK);
+                bad |= e.bad;
+                v.rd |= e.set;
+              end
+            end
+          end
           v.rd[NUM_REGIONS] = func != 0;
         end
       end
@@ -425,6 +497,18 @@ package cmd_ref_pkg;
               );
               bad |= e.bad;
               v.wr = e.set;
+            end
+            e = vector(fld(c, 1, 24, 2), fld(c, 13, 0, 32), blocks * BLOCK, rows);
+            bad |= e.bad;
+            v.rd |= e.set;
+            e = vector(fld(c, 1, 27, 2), fld(c, 14, 0, 32), blocks * BLOCK, rows);
+            bad |= e.bad;
+            v.rd |= e.set;
+            if (combine != 0) begin
+              e = combine_tensor(fld(c, 15, 0, 16), rows, blocks, fld(c, 4, 16, 16),
+                                 fld(c, 3, 16, 16));
+              bad |= e.bad;
+              v.rd |= e.set;
             end
             v.rd[NUM_REGIONS] = func != 0;
           end
