@@ -335,15 +335,19 @@ def clear_caches(case):
                          count2=2 * HEADS, dst_stride1=MX8, dst_stride2=V_PITCH))
 
 
-def qkv_program(case, params, x_q, first_pos=0):
+def qkv_program(case, params, x_q, first_pos=0, norm=False):
     """The batched Q, K and V projections and cache writes alone, on rows
     taken as already normalized: no REDUCE and no function. A single row
     goes through the staging areas into cleared caches."""
     x_elems, x_exps, _ = x_q
     shape = Shape(x_exps.shape[0], first_pos)
-    case.load(H_AREA, mx_words(x_elems, x_exps, MXINT8, shape.tile, shape.pitch_g))
-    load_constants(case, params, tables_wanted=False)
+    image = mx_words(x_elems, x_exps, MXINT8, shape.tile, shape.pitch_g)
+    case.load(X_AREA if norm else H_AREA, image)
+    load_constants(case, params, tables_wanted=norm)
     clear_caches(case)
+    if norm:
+        rms_norm(case, shape, X_AREA, H_AREA, SS1, R1)
+        case.store("h", H_AREA, shape.span, shape)
     qkv(case, params, shape, first_pos != 0)
     case.store("q", Q_AREA, shape.span)
     case.store("k_cache", K_CACHE, (CAPACITY // BLOCK) * K_CACHE_PITCH)
@@ -650,16 +654,17 @@ def build_prefill(out_dir, seed=SEED):
     return params, x_q, out
 
 
-def build_qkv(out_dir, single=False, seed=SEED):
+def build_qkv(out_dir, single=False, norm=False, seed=SEED):
     params = make_params(seed)
     x_q = make_inputs(seed, TOKENS)
+    prefix = "layer_norm_qkv" if norm else "layer_qkv"
     if single:
-        case = LayerCase("layer_qkv_token", seed + 5)
+        case = LayerCase(prefix + "_token", seed + 5)
         qkv_program(case, params, tuple(part[DECODE_POS:DECODE_POS + 1] for part in x_q),
-                    DECODE_POS)
+                    DECODE_POS, norm)
     else:
-        case = LayerCase("layer_qkv", seed + 3)
-        qkv_program(case, params, x_q)
+        case = LayerCase(prefix, seed + 3)
+        qkv_program(case, params, x_q, norm=norm)
     case.add_job(0, case.commands)
     finish(case, out_dir)
 
@@ -744,6 +749,12 @@ def main():
     if "qkv_token" in args.cases:
         build_qkv(out_dir, single=True)
         print("layer_qkv_token written")
+    if "norm_qkv" in args.cases:
+        build_qkv(out_dir, norm=True)
+        print("layer_norm_qkv written")
+    if "norm_qkv_token" in args.cases:
+        build_qkv(out_dir, single=True, norm=True)
+        print("layer_norm_qkv_token written")
     if "ffn" in args.cases:
         build_ffn(out_dir)
         print("layer_ffn written")

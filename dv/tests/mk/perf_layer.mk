@@ -34,14 +34,16 @@ perf: perf-mac perf-bus
 # layer and onnxruntime (about two minutes).
 # layer_prompt is the 127-token prompt whose caches layer_decode starts
 # from. layer_qkv is the batched Q, K and V projection and the cache writes
-# alone (layer_qkv_token the same for the token at position 127), and
+# alone (layer_qkv_token the same for the token at position 127),
+# layer_norm_qkv and layer_norm_qkv_token the same after the RMSNorm, with
+# the normalized rows stored as well, and
 # layer_ffn the FFN and its residual with the gate taken without
 # SiLU, both without REDUCE or a function, and layer_ffn_silu the FFN with
 # SiLU but without REDUCE. The top-level runs take from minutes
 # to tens of minutes and are not in the CI lists.
 LAYER_DIR   := $(BUILD)/layer-cases
-LAYER_CASES := layer_qkv layer_qkv_token layer_ffn layer_ffn_silu layer_prefill layer_prompt \
-               layer_decode
+LAYER_CASES := layer_qkv layer_qkv_token layer_norm_qkv layer_norm_qkv_token layer_ffn \
+               layer_ffn_silu layer_prefill layer_prompt layer_decode
 LAYER_DEPS  := dv/model/gen_layer.py dv/model/layer_ref.py dv/model/layer_onnx.py \
                dv/model/gen_cases.py dv/model/tables/cpr_tables.hex \
                $(wildcard dv/model/cprmodel/*.py)

@@ -5,7 +5,7 @@
 RED_FN_CASES := reduce_max_fi32 reduce_max_mx8 reduce_sum reduce_sumsq reduce_masked \
                 reduce_long reduce_groups reduce_malformed reduce_rand_s1 reduce_rand_s2 \
                 fn_exp fn_recip fn_rsqrt fn_silu fn_malformed fn_table_order fn_two_cores \
-                softmax_causal rmsnorm_512
+                softmax_causal rmsnorm_512 rmsnorm_row operand_raw
 RED_FN_MODES := reduce_rand_s1--backpressure reduce_long--backpressure \
                 reduce_malformed--backpressure fn_table_order--backpressure \
                 softmax_causal--backpressure
