@@ -1063,8 +1063,11 @@ completion of every earlier command of the job.
 
 The decoder derives from each command the set of gbuf regions that it reads
 and the set that it writes, as the bounding word range of each operand
-divided into regions of 512 words. A 33rd pseudo-region stands for the
-function tables. The scoreboard orders every gbuf hazard between commands,
+divided into regions of 512 words. The operands include the bias and
+rescale vectors, the combine tensor and the cos and sin tables of rotary.
+The range of a cos or sin table is taken from the table's base rather than
+from the tile of the command's first position. A 33rd pseudo-region stands
+for the function tables. The scoreboard orders every gbuf hazard between commands,
 whether they run on one engine or on different ones. A program therefore
 needs no FENCE between a load and a TMATMUL on its data, between a TMATMUL
 and a store of its output, or between any two commands that read or write

@@ -30,7 +30,7 @@ command that needs them as unsupported (error cause 4), which aborts the job.
        202,719 cycles (make layer-top-layer_qkv, make layer-top-layer_ffn).
        layer_qkv_token, the same for the decode token, and layer_ffn_silu,
        the FFN with SiLU (206,052 cycles), pass. layer_prefill and
-       layer_decode fail (section 2). layer_prompt has not been run on the
+       layer_decode failed (section 2). layer_prompt has not been run on the
        design. The layer cases need the model of REDUCE and the function
        stage to be written.
 
@@ -47,27 +47,20 @@ are outside CI.
    * - Test
      - Reason
    * - layer_prefill (make layer-top-layer_prefill)
-     - 91,470 of 2,192,640 checked bytes differ. The first are the exponent
-       bytes of rows 16 to 31 of the first K cache tile (0xfb for 0xfa and
-       the reverse), while rows 0 to 15 match, and the rows after them
-       differ. The same projection on a loaded normalized input is
-       bit-exact (layer_qkv), so the fault lies in the RMSNorm before it
-       (REDUCE sum of squares, POST rsqrt on the FI32 vector, POST rescale
-       along M), where rows 16 to 31 of a tile take a different scale.
-       Not analysed further.
+     - 91,470 of 2,192,640 checked bytes differed before the decoder
+       counted the bias and rescale vectors, the combine tensor and the cos
+       and sin tables in its region sets (interface, section 6.2). The
+       rescale along M of the RMSNorm read its vector before the POST with
+       the inverse square root had written it. layer_norm_qkv, the RMSNorm
+       and the projection of the same rows, failed with that fault and
+       passes with the fix (94,902 cycles). The whole layer has not been
+       run since the fix.
    * - layer_decode (make layer-top-layer_decode)
-     - 1,559 of 2,119,488 checked bytes differ. The first is row 31 of the
-       K cache tile of group 3 and block 0, the token's K row that the TMU
-       copies from the staging area, so the token's K differs before its
-       copy. Its elements differ in (2i, 2i + 1) pairs and correlate 0.93
-       with the expected rotated row. The same token's batched projection
-       with rotary at position 127, K copy and V append, run on a loaded
-       normalized row, is bit-exact (layer_qkv_token), so the fault lies in
-       what comes before it in layer_decode: the single-row RMSNorm (REDUCE
-       of one row, POST rsqrt on a one-row FI32 tile, POST rescale along M)
-       or the V staging area, which the projection writes over the input
-       rows that the RMSNorm POST reads (a WAR hazard in one region). Not
-       analysed further.
+     - 1,559 of 2,119,488 checked bytes differed, from the same fault as
+       layer_prefill: the token's normalized row was read as zero.
+       layer_norm_qkv_token, the single-row RMSNorm and the token's
+       projection, failed with it and passes with the fix (30,348 cycles).
+       The whole layer has not been run to its end since the fix.
    * - core_rate_k2 (test-unit-core)
      - Its MXINT8 x MXINT8 command reaches 0.9446 MAC rows a cycle against
        the test's 0.99. A K step needs 33 + 33 operand words and the two
