@@ -29,8 +29,11 @@ command that needs them as unsupported (error cause 4), which aborts the job.
        taken without SiLU, run bit-exact on the design in 82,335 and
        202,719 cycles (make layer-top-layer_qkv, make layer-top-layer_ffn).
        layer_qkv_token, the same for the decode token, and layer_ffn_silu,
-       the FFN with SiLU (206,052 cycles), pass. layer_prefill and
-       layer_decode failed (section 2). layer_prompt has not been run on the
+       the FFN with SiLU (206,052 cycles), pass. layer_decode passes in
+       116,544 cycles (make layer-top-layer_decode) since the decoder counts
+       the vector, combine and rotary table operands in its region sets.
+       Before that its token's normalized row was read as zero. layer_prefill
+       has not been run since (section 2). layer_prompt has not been run on the
        design. The layer cases need the model of REDUCE and the function
        stage to be written.
 
@@ -55,12 +58,6 @@ are outside CI.
        and the projection of the same rows, failed with that fault and
        passes with the fix (94,902 cycles). The whole layer has not been
        run since the fix.
-   * - layer_decode (make layer-top-layer_decode)
-     - 1,559 of 2,119,488 checked bytes differed, from the same fault as
-       layer_prefill: the token's normalized row was read as zero.
-       layer_norm_qkv_token, the single-row RMSNorm and the token's
-       projection, failed with it and passes with the fix (30,348 cycles).
-       The whole layer has not been run to its end since the fix.
    * - core_rate_k2 (test-unit-core)
      - Its MXINT8 x MXINT8 command reaches 0.9446 MAC rows a cycle against
        the test's 0.99. A K step needs 33 + 33 operand words and the two
