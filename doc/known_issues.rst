@@ -32,15 +32,15 @@ are outside CI.
 
    * - Test
      - Reason
-   * - layer_prefill and layer_decode (make layer-top-layer_prefill,
-       make layer-top-layer_decode)
-     - 91,470 of 2,192,640 and 1,559 of 2,119,488 checked bytes differ. The
-       cause is the scoreboard weakness below (operands of the
-       post-processing stages): the POST that rescales each row by the
-       inverse square root of its mean reads the FI32 vector before the POST
-       that writes it has finished, so rows 16 to 31 of a tile take a stale
-       scale. The batched projection on a loaded normalized input passes
-       (layer_qkv, layer_qkv_token), as do the FFN runs.
+   * - layer_prefill (make layer-top-layer_prefill)
+     - 91,470 of 2,192,640 checked bytes differed before the decoder
+       counted the bias and rescale vectors, the combine tensor and the cos
+       and sin tables in its region sets (interface, section 6.2). The
+       rescale along M of the RMSNorm read its vector before the POST with
+       the inverse square root had written it. layer_norm_qkv, the RMSNorm
+       and the projection of the same rows, failed with that fault and
+       passes with the fix (94,902 cycles). The whole layer has not been
+       run since the fix.
    * - core_rate_k2 (test-unit-core)
      - Its MXINT8 x MXINT8 command reaches 0.9446 MAC rows a cycle against
        the test's 0.99. A K step needs 33 + 33 operand words and the two
@@ -65,11 +65,15 @@ The targets of the specification below are missed or have not been measured.
        taken without SiLU, run bit-exact on the design in 82,335 and
        202,719 cycles (make layer-top-layer_qkv, make layer-top-layer_ffn).
        layer_qkv_token, the same for the decode token, and layer_ffn_silu,
-       the FFN with SiLU (206,052 cycles), pass. layer_prefill and
-       layer_decode fail (section 2). layer_prompt has not been run on the
-       design. make layer-cosine gives the model's layer a cosine
-       similarity of 0.999848 against float64 and onnxruntime (prompt of
-       128 tokens) and 0.999883 (decode step), against the target of 0.999.
+       the FFN with SiLU (206,052 cycles), pass. The decode step,
+       layer_decode, passes in 116,544 cycles (make layer-top-layer_decode),
+       and so does layer_norm_qkv, the RMSNorm and projection of the 128
+       prompt rows (94,902 cycles). The whole 128-token layer, layer_prefill,
+       has not been run since the decoder's region sets were completed
+       (section 2), and layer_prompt has not been run on the design. make
+       layer-cosine gives the model's layer a cosine similarity of 0.999848
+       against float64 and onnxruntime (prompt of 128 tokens) and 0.999883
+       (decode step), against the target of 0.999.
    * - 450 MHz at the ASAP7 slow corner
      - Not shown. make synth misses 2,220 ps by 24.5 ps in its layout
        estimate, on inputs of cpr_core driven straight from flops of u_gbuf
@@ -126,15 +130,6 @@ probes of the testbenches, and are open.
 
    * - Item
      - Reason
-   * - Scoreboard and the operands of the post-processing stages
-     - The decoder's region sets of TMATMUL and POST leave out the bias and
-       rescale vectors, the combine tensor and the rotary cos and sin
-       tables. A command can therefore read such an operand before an
-       earlier command that writes it has completed, against section 6.2 of
-       the specification. Until the sets include them, a program must put a
-       FENCE between the writer of such an operand and its reader. Found by
-       the decoder-layer runs. Whether the softmax and RMSNorm cases of make
-       test pass only by the timing of their commands has not been analysed.
    * - Partial-sum preload on the PPA read port
      - The preload shares the PPA's read port, where the PPA goes first.
        Bias, rescale and combine operands read by the PPA add their words
