@@ -75,38 +75,28 @@ The targets of the specification below are missed or have not been measured.
        against float64 and onnxruntime (prompt of 128 tokens) and 0.999883
        (decode step), against the target of 0.999.
    * - 450 MHz at the ASAP7 slow corner
-     - Not shown. make synth misses 2,220 ps by 24.5 ps in its layout
-       estimate, on inputs of cpr_core driven straight from flops of u_gbuf
-       and u_cmd, and by 234.6 ps at 458 endpoints in its path report before
-       repair. The worst are the PPA fetch to the accumulator buffer read
-       enables, the broadcast combine mode to the lane multipliers, the
-       rescale product sum and the APB address decode of u_csr. The PPA
-       lanes had 2,923 failing endpoints at -317.2 ps before their stages
-       were shortened. Place and route has not been run, so no sign-off
-       figure exists (doc/synthesis.rst, section 4).
-   * - Table functions below 0.1 % mean absolute percentage error
-     - Measured on the reference model by make lut-mape (Cupar-NPU
-       Interface Specification, section 5.10.4). The table engine gives the
-       model's results bit for bit on the unit test's vectors
-       (test-unit-lut), and the function stage of both cores gives them on
-       TMATMUL and POST outputs (test-unit-func).
+     - Not shown. make synth misses 2,220 ps by 40.5 ps in its layout
+       estimate, on the issue valid of the core queues of u_cmd into
+       cpr_core, and by 195.2 ps at 3,046 endpoints in its path report
+       before repair (doc/synthesis.rst, section 4.5). The worst groups are
+       the PPA's function-stage route to the lane multiplier inputs, the
+       first stage of the reduction word pipeline (-189.8 ps), the APB
+       address decode of u_csr, and a table-engine lane stage (-93.7 ps).
+       A further round that closed the route, reduction-word, fetch and
+       table-lane groups moved the worst path to -322.3 ps and was not
+       taken. Place and route has not been run, so no sign-off figure
+       exists.
    * - MAC arrays and accumulators at least 55 % of cell area, table engine
        and reduction unit at most 6 %
-     - Missed. 44.91 % for cpr_mpa_array, cpr_mpa_stat and cpr_acc, the
-       cells that the specification counts, and 36.26 % for cpr_mpa_array
-       and cpr_acc alone (make synth, doc/synthesis.rst). The PPA is 33.52 %
-       of the cell area. The second figure cannot be measured by make synth
-       until cpr_lut is in the design. A synthesis of cpr_lut alone, with
-       the settings of make synth and the NPU's constraints, gives
-       13,079.2 um2 of standard cells (doc/synthesis.rst, section 3.4). No
-       make target runs it. Added to the 190,150.6 um2 of make synth it
-       would be 6.4 % of the total for the table engine alone, above the
-       6 % limit for it and cpr_red (see Table engine area below).
-       A one-off synthesis of one cpr_red channel alone, run the same way
-       with two threads, gave 3,036.7 um2, so the two channels add
-       6,073 um2, and the table engine and the reduction unit together
-       come to about 9.7 % of the design. make synth has not been run with
-       the channels.
+     - Both missed (make synth, doc/synthesis.rst, section 3). 40.64 % for
+       cpr_mpa_array, cpr_mpa_stat and cpr_acc, the cells that the
+       specification counts, and 32.94 % for cpr_mpa_array and cpr_acc
+       alone. The PPA is 30.76 % of the standard-cell area. The table
+       engine and the two reduction channels are 9.00 % (13,126.3 um2 and
+       6,114.3 um2 of 213,866.2 um2). The table engine was narrowed from
+       13,969 um2 in a second round (split products, its own two-stage
+       rounding, per-group table views), and its 16 lanes of products and
+       selection set the rest (see Table engine area below).
    * - 90 % line and branch coverage
      - Measured on the unit testbenches by make coverage (doc/coverage.rst).
        Not part of CI yet. The test plan's cover points are not written.

@@ -123,33 +123,32 @@ part of ``u_core``.
    ===============================  ==============  ======  ===========  ============  ========
    Instance                         Module          Places  Cells (um2)  Macros (um2)  Share
    ===============================  ==============  ======  ===========  ============  ========
-   u_cmd                            cpr_cmd         1           5,559.4         989.0    2.92 %
-   u_csr                            cpr_csr         1             686.0           0.0    0.36 %
-   u_dma                            cpr_dma         1           7,864.9           0.0    4.14 %
-   u_gbuf                           cpr_gbuf        1           7,926.1     176,120.5    4.17 %
-   g_core[*].u_core                 cpr_core        2         163,479.4       9,559.9   85.97 %
-   g_core[*].u_core.u_mpa           cpr_mpa         2          82,631.7           0.0   43.46 %
-   g_core[*].u_core.u_mpa.u_array   cpr_mpa_array   2          51,972.8           0.0   27.33 %
-   g_core[*].u_core.u_mpa.u_stat    cpr_mpa_stat    2          16,442.9           0.0    8.65 %
-   g_core[*].u_core.u_mpa.u_seq     cpr_mpa_seq     2             864.9           0.0    0.45 %
-   g_core[*].u_core.u_mpa.u_fetch   cpr_mpa_fetch   2           4,597.2           0.0    2.42 %
-   g_core[*].u_core.u_mpa.u_stream  cpr_mpa_stream  2           5,202.1           0.0    2.74 %
-   g_core[*].u_core.u_mpa.u_issue   cpr_mpa_issue   2           1,165.5           0.0    0.61 %
-   g_core[*].u_core.u_acc           cpr_acc         2          16,976.7       7,582.0    8.93 %
-   g_core[*].u_core.u_ppa           cpr_ppa         2          63,729.2       1,977.9   33.52 %
-   Top-level logic                  cpr_npu         1             330.4           0.0    0.17 %
-   Total                                                      190,150.6     186,669.4  100.00 %
+   u_cmd                            cpr_cmd         1           5,552.2         989.0    2.60 %
+   u_csr                            cpr_csr         1           1,004.0           0.0    0.47 %
+   u_dma                            cpr_dma         1           7,861.7           0.0    3.68 %
+   u_gbuf                           cpr_gbuf        1           7,975.8     176,120.5    3.73 %
+   g_core[*].u_core                 cpr_core        2         173,513.2       9,559.9   81.13 %
+   g_core[*].u_core.u_mpa           cpr_mpa         2          82,742.2           0.0   38.69 %
+   g_core[*].u_core.u_mpa.u_array   cpr_mpa_array   2          51,989.3           0.0   24.31 %
+   g_core[*].u_core.u_mpa.u_stat    cpr_mpa_stat    2          16,476.5           0.0    7.70 %
+   g_core[*].u_core.u_mpa.u_seq     cpr_mpa_seq     2             869.5           0.0    0.41 %
+   g_core[*].u_core.u_mpa.u_fetch   cpr_mpa_fetch   2           4,582.5           0.0    2.14 %
+   g_core[*].u_core.u_mpa.u_stream  cpr_mpa_stream  2           5,230.5           0.0    2.45 %
+   g_core[*].u_core.u_mpa.u_issue   cpr_mpa_issue   2           1,180.6           0.0    0.55 %
+   g_core[*].u_core.u_acc           cpr_acc         2          18,455.6       7,582.0    8.63 %
+   g_core[*].u_core.u_ppa           cpr_ppa         2          65,779.2       1,977.9   30.76 %
+   g_core[*].u_core.u_red           cpr_red         2           6,114.3           0.0    2.86 %
+   u_lut                            cpr_lut         1          13,126.3           0.0    6.14 %
+   u_tmu                            cpr_tmu         1           4,377.8           0.0    2.05 %
+   Top-level logic                  cpr_npu         1             454.1           0.0    0.21 %
+   Total                                                      213,866.2     186,669.4  100.00 %
    ===============================  ==============  ======  ===========  ============  ========
 
-The design has 1,289,709 cells, of which 268,504 are flip-flops, and 192
-macros. The specification's units ``cpr_lut``, ``cpr_red`` and ``cpr_tmu``
-are not yet in the design, so their area is missing from the table
-(section 3.4 gives ``cpr_lut`` alone). The
-remaining 2,386 um2 of ``cpr_mpa`` are its own queues and glue. The
-post-processing array is 31,865 um2 of standard cells per core. The timing
-changes of section 4.3 added 358 um2 to it (63,370.9 um2 for both cores in
-the run before them) and 802 flip-flops to the design, mostly in the
-partial products of the rescale multiplier.
+The design has 1,465,310 cells, of which 296,163 are registers, and 192
+macros. The post-processing array is 32,890 um2 of standard cells per core,
+the reduction channel 3,057 um2 per core and the table engine 13,126 um2.
+The run was made on the tree before the decoder's region sets took in the
+post-processing operands, a change of the command decoder alone.
 
 3.2 Share of the MAC Arrays and Accumulators
 --------------------------------------------
@@ -168,14 +167,15 @@ both.
    ============================================  ============  =======  ======
    Counted units                                 Cells (um2)   Share    Target
    ============================================  ============  =======  ======
-   cpr_mpa_array, cpr_mpa_stat and cpr_acc       85,392.3      44.91 %  missed
-   cpr_mpa_array and cpr_acc (narrow)            68,949.4      36.26 %  missed
+   cpr_mpa_array, cpr_mpa_stat and cpr_acc       86,921.4      40.64 %  missed
+   cpr_mpa_array and cpr_acc (narrow)            70,444.9      32.94 %  missed
    ============================================  ============  =======  ======
 
-Both figures miss the target. The post-processing array alone is a third of
-the standard-cell area, and both figures will fall further as ``cpr_lut``,
-``cpr_red`` and ``cpr_tmu`` are added. The specification's limit of 6 % for
-``cpr_lut`` with ``cpr_red`` cannot be measured until those units exist.
+Both figures miss the target. The post-processing array alone is almost a
+third of the standard-cell area. The specification also limits ``cpr_lut``
+with ``cpr_red`` to at most 6 %. ``make synth`` prints that share too, and
+it is missed: 19,240.6 um2, 9.00 % (13,126.3 um2 for the table engine and
+6,114.3 um2 for the two reduction channels).
 
 3.3 Reduced Build
 -----------------
@@ -530,6 +530,38 @@ The path groups below fail in the current path report and are left open.
      - ``u_in/o_bias`` to ``u_bias/b1_exp_r``
      - The count of -b and the exponent subtract remain in one stage.
 
+4.5 Run With the Table Engine and the Reduction Unit
+----------------------------------------------------
+
+A later run of ``make synth``, on the tree of section 3.1 with the function
+stage, the table engine and the reduction unit, misses the clock by
+195.2 ps in its path report at 3,046 endpoints (total negative slack
+-196,610 ps), and by 40.5 ps in its layout estimate, on the issue valid of
+the core queues of ``u_cmd`` into ``cpr_core``. The failing groups by unit
+are listed below. The table above (section 4.4) is of the run before these
+units.
+
+.. table:: Worst slack by unit (make synth, current run)
+
+   =============================  ==========  =========  ==================================================
+   Unit                           Slack       Endpoints  Worst group
+   =============================  ==========  =========  ==================================================
+   g_core[*].u_core/u_ppa         -195.2 ps   192        ``route_r`` to the lane multiplier inputs
+   g_core[*].u_core/u_red         -189.8 ps   2,224      ``u_word/data0_r`` to ``part1_r``; candidate queue
+                                                         pointer to the row contexts (-95.0 ps)
+   u_csr                          -119.3 ps   80         APB address to the error log
+   u_lut                          -93.7 ps    34         ``left3_r`` to ``curve4_r``
+   g_core[*].u_core/u_acc         -78.5 ps    516        preload slot to the first-step lanes; PPA fetch to
+                                                         the buffer read enables (-61.2 ps)
+   =============================  ==========  =========  ==================================================
+
+A further round on the first, second and fourth groups (per-lane copies of
+the route's combine mode and second-beat flag, one more stage in the
+reduction word pipeline, fetch row counters, kept table-lane selects) closed
+those groups in its own ``make synth`` run, but moved the worst path to the
+lane multiplier inputs from the per-lane flag at -322.3 ps with 2,373
+failing endpoints, so it was not taken.
+
 5 Checks
 ========
 
@@ -554,5 +586,5 @@ lanes. Layout repair is expected to buffer them.
   RTL, not by effort or by relaxing the clock.
 - Paths near the limit move by up to a few hundred picoseconds between runs
   on unrelated RTL changes, so a single run shows no margin below that.
-- The area target is measured without ``cpr_lut``, ``cpr_red`` and
-  ``cpr_tmu``.
+- The figures of sections 3.1 and 4.5 come from one run. Paths near the
+  limit move between runs, as noted above.
