@@ -103,10 +103,12 @@ The targets of the specification below are missed or have not been measured.
    * - Formal proofs, place and route, equivalence, gate-level simulation
      - Not run.
    * - CI time aim of ten minutes
-     - Missed: .ci/run took 25 min 4 s on a clean clone with 8 cores, of
-       which make mutants took 764 s (45 rows at four jobs). On a machine
-       with two cores it will take about four times as long, within the
-       120-minute limit of a landing run.
+     - Missed: .ci/run took 49 min 53 s on a clean clone with 8 cores shared
+       with other simulations and a synthesis run, of which make mutants
+       took 1,367 s (55 rows at four jobs; the function-stage rows take
+       about five minutes each). The new REDUCE, function, softmax and
+       RMSNorm cases add most of the rest. It stays within the 120-minute
+       limit of a landing run.
 
 4 Weaknesses
 ============
