@@ -439,25 +439,19 @@ its first error until its watchdog of 2,000,000 cycles. The testbench now ends
 ``run_mutants.py --ids M11``, and the whole ``make mutants`` took 764 s in
 the last run of ``.ci/run`` on a clean clone (45 of 45 killed).
 
-The rows from M54 on were added after these runs and have not been part of
-a full ``make mutants``. Their outcomes are those of ``run_mutants.py --ids``
-runs on committed trees, and their rows were added to the table below by
-hand. The targets of M54 to M60 and M64 passed on an unmodified copy in the
-same run.
-M54 to M56 are killed by ``test-unit-red`` as described in
+The rows from M54 on were added after these runs, and their rows were
+added to the table below by hand from ``run_mutants.py --ids`` runs. A later
+``make mutants`` in ``.ci/run`` on a clean clone ran every ``ci`` row, M54 to
+M64 included, and killed 55 of 55 in 1,367 s at four jobs on a machine shared
+with other runs. M54 to M56 are killed by ``test-unit-red`` as described in
 section 2. The table engine's rows are killed by the result checks of
-``test-unit-lut`` (M57 to M60), each in under three minutes of wall time
-with one build job. The function stage's rows are killed by
+``test-unit-lut`` (M57 to M60). The function stage's rows are killed by
 ``test-unit-func``: M61 (both PPAs hold the engine alone out of reset) by
 the assertion ``a_one_alone`` of the share, M62 (a table load read from
 address zero) by the output words of ``func_post``, and M64 (the table load
 active out of reset) by the testbench assertion ``a_quiet_before_issue``.
-M61 and M62 were killed in a run without a baseline at commit da5625a,
-before ``func_load_wait`` and ``a_quiet_before_issue`` were added, and
-``test-unit-func`` had passed on that commit when run alone. Their rerun on
-the final commit failed twice in the build, because the machine's disk was full,
-and was not repeated. Each function-stage row took between 350 s and 400 s with
-one build job, almost all of it in the two builds of the testbench.
+Each function-stage row takes about five minutes, almost all of it in the
+two builds of the testbench.
 
 The function-stage testbench was changed for these rows. Its file list and
 its instances of ``cpr_core`` now include the reduction channel, without
