@@ -153,6 +153,7 @@ module tb_core;
 
   rd_pending_t rd_queue      [RD_PORTS] [$];
   longint      operand_words;
+  longint      ppa_words;
   longint      last_grant    [RD_PORTS];
 
   // Read ports: random ready, a random grant delay, fixed latency after
@@ -166,6 +167,7 @@ module tb_core;
         last_grant[p] = 0;
         rd_queue[p].delete();
         operand_words = 0;
+        ppa_words = 0;
       end else begin
         rd_ready[p] <= ($urandom_range(99) < 32'((p == 2) ? ppa_ready_pct : rd_ready_pct));
         if (rd_req[p].valid && rd_ready[p]) begin
@@ -181,6 +183,8 @@ module tb_core;
           rd_queue[p].push_back(pend);
           if (p < 2) begin
             operand_words++;
+          end else begin
+            ppa_words++;
           end
         end
         if (rd_queue[p].size() != 0 && rd_queue[p][0].due <= cycle) begin
@@ -752,6 +756,8 @@ module tb_core;
     $display("tb_core: %0d operand words read, %0.4f a MAC row, %0.4f a cycle of the row window",
              operand_words, real'(operand_words) / real'(rows_checked),
              real'(operand_words) / real'(last_row_cycle - first_row_cycle + 1));
+    $display("tb_core: %0d PPA read words, %0.4f a cycle of the row window", ppa_words,
+             real'(ppa_words) / real'(last_row_cycle - first_row_cycle + 1));
     $display("tb_core: %0d stall cycles, %0d expected words, %0d errors", stall_cycles,
              expect_addr.size(), errors);
     if (errors != 0) begin
