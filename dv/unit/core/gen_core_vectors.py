@@ -47,6 +47,20 @@ QUICK_ARGS = "+rd_ready_pct=100 +max_grant_delay=0"
 # commands of the case, with and without the preload, must reach the rate
 # of rate_k2.
 PRELOAD_RATE_ARGS = RATE_K2_ARGS
+# A full tile's bias and rescale slices take four words each, or five where
+# a slice starts inside a word, and its combine tile 33, so a preloaded tile
+# needs up to 128 + 43 = 171 words of the PPA read port in the 32 x K cycles
+# of the tile before it. That holds from K = 6 on, where both commands keep
+# the rate of rate_k2. Below it the specification gives no rate, and the
+# cases at K = 4 and 5 print the rate only. Their slices are aligned, so the
+# port allows 32 x K / 169 rows a cycle (0.7574 and 0.9467).
+PRELOAD_PP_PRINT_ARGS = RATE_K2_ARGS.replace("+min_rate=0.99 ", "")
+PRELOAD_PP_ARGS = RATE_K2_ARGS
+# FI32 output leaves the PPA at eight values a cycle, so a full tile takes
+# 128 cycles there against 64 of compute at K = 2, and the array runs at
+# 64 / 128 = 0.5 rows a cycle. The bound is 0.99 of that, as for the rate of
+# one.
+RATE_K2_FI32_ARGS = RATE_K2_ARGS.replace("+min_rate=0.99 ", "+min_rate=0.495 ")
 # An aborted job leaves its outputs undefined, so that case checks the MAC
 # rows and the tag events only and has no expected words.
 ABORT_ARGS = "+abort_cycle=400"
@@ -354,6 +368,14 @@ I8, I4 = tm.MXINT8, tm.MXINT4
 FI32, MX8 = tm.OUT_FI32, tm.OUT_MXINT8
 
 
+def preload_pp(k, combine):
+    """The same command without and with the preload, both with bias,
+    rescale and combine operands on the PPA read port."""
+    plain = dict(m=64, n=256, k=k, in0_fmt=I8, in1_fmt=I4, out_fmt=MX8, bias_mode=1,
+                 bias_negate=1, scale_mode=2, combine=combine)
+    return [plain, dict(plain, init=2)]
+
+
 def fixed_cases():
     return {
         "in1s_8x4_fi32": (FULL, 11, [dict(m=40, n=50, k=3, in0_fmt=I8, in1_fmt=I4)], ""),
@@ -382,6 +404,15 @@ def fixed_cases():
         "rate_k2_pp": (FULL, 29, [dict(m=32, n=256, k=2, in0_fmt=I8, in1_fmt=I4, out_fmt=MX8,
                                        bias_mode=1, bias_negate=1, scale_mode=2)],
                        RATE_K2_ARGS),
+        # Every stage that keeps 16 values a cycle, combine included
+        "rate_k2_pp_combine": (FULL, 58, [dict(m=32, n=256, k=2, in0_fmt=I8, in1_fmt=I4,
+                                               out_fmt=MX8, bias_mode=2, scale_mode=1,
+                                               combine=1)], RATE_K2_ARGS),
+        # FI32 output at K = 2, plain and with bias, rescale and combine
+        "rate_k2_fi32": (FULL, 57, [dict(m=64, n=256, k=2, in0_fmt=I8, in1_fmt=I4),
+                                    dict(m=64, n=256, k=2, in0_fmt=I8, in1_fmt=I4,
+                                         bias_mode=2, scale_mode=1, combine=2)],
+                         RATE_K2_FI32_ARGS),
         "pp_mix": (FULL, 30, [dict(m=40, n=70, k=2, in0_fmt=I8, in1_fmt=I4, in0_stat=1,
                                    out_fmt=MX8, out_masked=1, bias_mode=2, bias_negate=1,
                                    scale_mode=3, combine=2),
@@ -449,6 +480,11 @@ def fixed_cases():
                                         dict(m=64, n=256, k=4, in0_fmt=I8, in1_fmt=I4,
                                              out_fmt=MX8, init=2)],
                              RATE_K2_ARGS.replace("+min_rate=0.99 ", "") + " +ppa_ready_pct=98"),
+        # Preload and PPA operands on the one read port
+        "preload_pp_k4": (FULL, 53, preload_pp(4, 2), PRELOAD_PP_PRINT_ARGS),
+        "preload_pp_k5": (FULL, 54, preload_pp(5, 1), PRELOAD_PP_PRINT_ARGS),
+        "preload_pp_k6": (FULL, 55, preload_pp(6, 2), PRELOAD_PP_ARGS),
+        "preload_pp_k8": (FULL, 56, preload_pp(8, 1), PRELOAD_PP_ARGS),
         "preload_k3": (FULL, 46, [dict(m=64, n=256, k=3, in0_fmt=I8, in1_fmt=I4,
                                        out_fmt=MX8),
                                   dict(m=64, n=256, k=3, in0_fmt=I8, in1_fmt=I4,
