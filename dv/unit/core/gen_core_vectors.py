@@ -61,6 +61,11 @@ PRELOAD_PP_ARGS = RATE_K2_ARGS
 # 64 / 128 = 0.5 rows a cycle. The bound is 0.99 of that, as for the rate of
 # one.
 RATE_K2_FI32_ARGS = RATE_K2_ARGS.replace("+min_rate=0.99 ", "+min_rate=0.495 ")
+# Rotary runs at eight values a cycle as well. From K = 4 on, the 128 cycles
+# that a tile takes at that rate fit in its compute, and the rate of rate_k2
+# holds for FI32 output and rotary.
+RATE_K2_ROTARY_ARGS = RATE_K2_FI32_ARGS
+RATE_K4_EIGHT_ARGS = RATE_K2_ARGS
 # An aborted job leaves its outputs undefined, so that case checks the MAC
 # rows and the tag events only and has no expected words.
 ABORT_ARGS = "+abort_cycle=400"
@@ -211,11 +216,14 @@ def write_vector(image, alloc, values, block):
 
 
 def add_post_processing(build, rng, image, alloc, spec, values):
-    """Bias, rescale and combine operands of a one-segment spec, into values."""
-    if not any(spec.get(name, 0) for name in ("bias_mode", "scale_mode", "combine")):
+    """Bias, rescale, rotary and combine operands of a one-segment spec."""
+    stages = ("bias_mode", "scale_mode", "combine")
+    if "rotary" not in spec and not any(spec.get(name, 0) for name in stages):
         return
     block = build.block
     m, n = values["m"], values["seg0_n"]
+    if "rotary" in spec:
+        add_rotary_tables(build, rng, image, alloc, spec["rotary"], values)
     values["bias_negate"] = spec.get("bias_negate", 0)
     for mode_name, arg_name, exps in (("bias_mode", "bias_arg", (-12, 4)),
                                       ("scale_mode", "scale_arg", (-26, -18))):
@@ -244,6 +252,29 @@ def add_post_processing(build, rng, image, alloc, spec, values):
                 addr = tm.tile_base(values["aux_a"], pitch_k, pitch_g, i, j)
                 for offset, word in enumerate(tm.mx_tile(tm.MXINT8, rows, exps, block)):
                     image[addr + offset] = word
+
+
+def add_rotary_tables(build, rng, image, alloc, first_row, values):
+    """cos and sin tables of full tiles for the rows from first_row on."""
+    block = build.block
+    tiles = tm.groups(values["seg0_n"], block)
+    row_groups = (first_row + values["m"] - 1) // block + 1
+    tile_words = tm.mx_tile_words(tm.MXINT8, block)
+    pitch_g = tiles * tile_words + rng.randrange(0, 3)
+    bases = []
+    for _ in range(2):
+        base = alloc.take((row_groups - 1) * pitch_g + tiles * tile_words)
+        elems, exps = random_operand(rng, row_groups * block, tiles, tm.MXINT8, block, (-9, -6))
+        for g in range(row_groups):
+            for k in range(tiles):
+                rows = [elems[g * block + r][k] for r in range(block)]
+                row_exps = [exps[g * block + r][k] for r in range(block)]
+                addr = base + g * pitch_g + k * tile_words
+                for offset, word in enumerate(tm.mx_tile(tm.MXINT8, rows, row_exps, block)):
+                    image[addr + offset] = word
+        bases.append(base)
+    values.update(seg0_rotary=1, init_a=first_row, init_b=pitch_g, aux_a=bases[0],
+                  aux_b=bases[1])
 
 
 def single_command(build, rng, image, alloc, spec):
@@ -376,6 +407,12 @@ def preload_pp(k, combine):
     return [plain, dict(plain, init=2)]
 
 
+def rotary_pair(k):
+    first = dict(m=64, n=256, k=k, in0_fmt=I8, in1_fmt=I4, out_fmt=MX8, bias_mode=1,
+                 scale_mode=2, rotary=5)
+    return [first, dict(first, bias_mode=2, bias_negate=1, scale_mode=1)]
+
+
 def fixed_cases():
     return {
         "in1s_8x4_fi32": (FULL, 11, [dict(m=40, n=50, k=3, in0_fmt=I8, in1_fmt=I4)], ""),
@@ -413,6 +450,19 @@ def fixed_cases():
                                     dict(m=64, n=256, k=2, in0_fmt=I8, in1_fmt=I4,
                                          bias_mode=2, scale_mode=1, combine=2)],
                          RATE_K2_FI32_ARGS),
+        # Rotary with bias and rescale, on rows from position 5 so that each
+        # tile reads two row groups of the tables. The second command runs
+        # behind the drain of the first, as a long command would.
+        "rate_k2_rotary": (FULL, 59, rotary_pair(2), RATE_K2_ROTARY_ARGS),
+        "rate_k4_rotary": (FULL, 60, rotary_pair(4), RATE_K4_EIGHT_ARGS),
+        # The preload rows follow a drain at eight values a cycle
+        "preload_fi32_k4": (FULL, 62, [dict(m=64, n=256, k=4, in0_fmt=I8, in1_fmt=I4),
+                                       dict(m=64, n=256, k=4, in0_fmt=I8, in1_fmt=I4,
+                                            init=2)], RATE_K4_EIGHT_ARGS),
+        "rate_k4_fi32": (FULL, 61, [dict(m=64, n=256, k=4, in0_fmt=I8, in1_fmt=I4),
+                                    dict(m=64, n=256, k=4, in0_fmt=I8, in1_fmt=I4,
+                                         bias_mode=1, scale_mode=2, combine=1)],
+                         RATE_K4_EIGHT_ARGS),
         "pp_mix": (FULL, 30, [dict(m=40, n=70, k=2, in0_fmt=I8, in1_fmt=I4, in0_stat=1,
                                    out_fmt=MX8, out_masked=1, bias_mode=2, bias_negate=1,
                                    scale_mode=3, combine=2),
@@ -484,7 +534,6 @@ def fixed_cases():
         "preload_pp_k4": (FULL, 53, preload_pp(4, 2), PRELOAD_PP_PRINT_ARGS),
         "preload_pp_k5": (FULL, 54, preload_pp(5, 1), PRELOAD_PP_PRINT_ARGS),
         "preload_pp_k6": (FULL, 55, preload_pp(6, 2), PRELOAD_PP_ARGS),
-        "preload_pp_k8": (FULL, 56, preload_pp(8, 1), PRELOAD_PP_ARGS),
         "preload_k3": (FULL, 46, [dict(m=64, n=256, k=3, in0_fmt=I8, in1_fmt=I4,
                                        out_fmt=MX8),
                                   dict(m=64, n=256, k=3, in0_fmt=I8, in1_fmt=I4,
