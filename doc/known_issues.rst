@@ -124,10 +124,17 @@ probes of the testbenches, and are open.
      - Reason
    * - Partial-sum preload on the PPA read port
      - The preload shares the PPA's read port, where the PPA goes first.
-       Bias, rescale and combine operands read by the PPA add their words
-       to the 128 of a preloaded tile, so the K from which the preload is
-       hidden rises with them. Not measured, because those stages are not
-       built.
+       Bias and rescale slices and the combine tile add up to 43 words a
+       full tile to the 128 of a preloaded tile (41 with the aligned slices
+       of the cases), so the preload is hidden from K = 6 on. There the
+       preload command of core_preload_pp_k6 keeps 1.0000 streamed rows a
+       cycle against the bound of 0.99. Below K = 6 the specification gives
+       no rate and the cases print it only. The preload command reaches
+       0.7483 at K = 4 (core_preload_pp_k4) and 0.9195 at K = 5
+       (core_preload_pp_k5), where the port would allow 0.7574 and 0.9467,
+       so the port takes no word in about five cycles of each tile. The
+       cause has not been analysed. The same commands without the preload
+       keep 1.0000 (make test-unit-core for all three).
    * - Partial-sum preload at K = 4
      - The reads of a full tile take all 128 cycles of the tile before it,
        so a read that the port does not take at once delays the rest of the
@@ -140,11 +147,17 @@ probes of the testbenches, and are open.
        the pass. More slot rows or slots taken out of order would shorten
        the stop.
    * - FI32 output at K = 2
-     - The PPA writes 128 words a tile on one port against 64 cycles of
-       compute, so the array ran at 0.59 rows a cycle when this was measured,
-       before the post-processing stages were built; it has not been
-       measured again. The specification allows FI32 output at eight values
-       a cycle.
+     - The PPA writes 128 words a tile on one port, the eight values a cycle
+       that the specification gives, against 64 cycles of compute, so the
+       array waits for the drain. In core_rate_k2_fi32 the first command
+       reaches 0.5479 streamed rows a cycle, because its first tiles do not
+       wait, and the second, with bias, rescale and combine, 0.5000. The
+       bound is 0.495, 0.99 of the 0.5 that eight values a cycle give.
+       Rotary at K = 2 measures 0.5384 and 0.5000 in the same way
+       (core_rate_k2_rotary). From K = 4 on both keep 1.0000
+       (core_rate_k4_fi32, core_rate_k4_rotary), and FI32 output does so
+       with the preload too (core_preload_fi32_k4). All were measured by
+       make test-unit-core.
    * - FI32 values that are not normalized
      - A disabled stage adds zero, multiplies by one or adds zero again, so
        a POST FI32 input whose fraction is not normalized leaves the PPA
