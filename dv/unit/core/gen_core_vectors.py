@@ -463,6 +463,11 @@ def fixed_cases():
                                     dict(m=64, n=256, k=4, in0_fmt=I8, in1_fmt=I4,
                                          bias_mode=1, scale_mode=2, combine=1)],
                          RATE_K4_EIGHT_ARGS),
+        # Rotary on partial tiles, with ports ready only part of the time
+        "rotary_mix": (FULL, 32, [dict(m=45, n=70, k=3, in0_fmt=I8, in1_fmt=I4, bias_mode=3,
+                                       scale_mode=1, rotary=37),
+                                  dict(m=20, n=34, k=1, in0_fmt=I8, in1_fmt=I8, out_fmt=MX8,
+                                       out_masked=1, rotary=0)], ""),
         "pp_mix": (FULL, 30, [dict(m=40, n=70, k=2, in0_fmt=I8, in1_fmt=I4, in0_stat=1,
                                    out_fmt=MX8, out_masked=1, bias_mode=2, bias_negate=1,
                                    scale_mode=3, combine=2),
