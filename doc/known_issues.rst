@@ -23,8 +23,7 @@ it.
 2 Failing Tests
 ===============
 
-The tests below run in ``make test`` and fail, except the layer runs, which
-are outside CI.
+The test below runs in ``make test`` and fails.
 
 .. list-table:: Failing tests
    :header-rows: 1
@@ -32,15 +31,6 @@ are outside CI.
 
    * - Test
      - Reason
-   * - layer_prefill (make layer-top-layer_prefill)
-     - 91,470 of 2,192,640 checked bytes differed before the decoder
-       counted the bias and rescale vectors, the combine tensor and the cos
-       and sin tables in its region sets (interface, section 6.2). The
-       rescale along M of the RMSNorm read its vector before the POST with
-       the inverse square root had written it. layer_norm_qkv, the RMSNorm
-       and the projection of the same rows, failed with that fault and
-       passes with the fix (94,902 cycles). The whole layer has not been
-       run since the fix.
    * - core_rate_k2 (test-unit-core)
      - Its MXINT8 x MXINT8 command reaches 0.9446 MAC rows a cycle against
        the test's 0.99. A K step needs 33 + 33 operand words and the two
@@ -59,21 +49,6 @@ The targets of the specification below are missed or have not been measured.
 
    * - Target
      - State
-   * - Decoder layer bit-exact on the design
-     - layer_qkv, the batched Q, K and V projections with rotary and the
-       cache writes, and layer_ffn, the FFN and its residual with the gate
-       taken without SiLU, run bit-exact on the design in 82,335 and
-       202,719 cycles (make layer-top-layer_qkv, make layer-top-layer_ffn).
-       layer_qkv_token, the same for the decode token, and layer_ffn_silu,
-       the FFN with SiLU (206,052 cycles), pass. The decode step,
-       layer_decode, passes in 116,544 cycles (make layer-top-layer_decode),
-       and so does layer_norm_qkv, the RMSNorm and projection of the 128
-       prompt rows (94,902 cycles). The whole 128-token layer, layer_prefill,
-       has not been run since the decoder's region sets were completed
-       (section 2), and layer_prompt has not been run on the design. make
-       layer-cosine gives the model's layer a cosine similarity of 0.999848
-       against float64 and onnxruntime (prompt of 128 tokens) and 0.999883
-       (decode step), against the target of 0.999.
    * - 450 MHz at the ASAP7 slow corner
      - Not shown. make synth misses 2,220 ps by 40.5 ps in its layout
        estimate, on the issue valid of the core queues of u_cmd into
@@ -122,6 +97,21 @@ probes of the testbenches, and are open.
 
    * - Item
      - Reason
+   * - Decoder layer schedule
+     - The layer's program (dv/model/gen_layer.py) has not been tuned. Its
+       matrix products come to 452,984,832 MACs for the 128-token layer,
+       which the two arrays could take in 221,184 cycles, and
+       layer_prefill takes 342,264 cycles (make layer-top-layer_prefill),
+       so the arrays run at about 65 % of their peak over the layer by this
+       count.
+       On each core the attention of a head is a chain of six commands,
+       each reading the output of the one before (scores, REDUCE maximum,
+       POST with exp, REDUCE sum, POST with the reciprocal, product with
+       V), and in the FFN the gate command of each chunk reads the up
+       command's output through its combine. While a command waits for its
+       predecessor, its array idles. The share of each wait has not been
+       measured, and the causal scores are computed for every key,
+       masked ones included.
    * - Partial-sum preload on the PPA read port
      - The preload shares the PPA's read port, where the PPA goes first.
        Bias and rescale slices and the combine tile add up to 43 words a
