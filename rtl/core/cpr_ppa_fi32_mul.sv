@@ -68,24 +68,29 @@ module cpr_ppa_fi32_mul
   // ==========================================================================
   // M2: sum of the partial products
   // ==========================================================================
-  // The partial products are reduced to two vectors, whose sum is formed as
-  // a low half and a high half for either carry out of it.
-  localparam int unsigned LOW_W = PROD_W / 2;
-  localparam int unsigned HIGH_W = PROD_W - LOW_W;
+  // The partial products are reduced to two vectors, whose sum is formed in
+  // three parts, the upper two for either carry into them. The part sums
+  // carry keep, because synthesis otherwise joins the selects back into one
+  // carry chain over all 48 bits.
+  localparam int unsigned PART_SUM_W = (PROD_W + 2) / 3;
+  localparam int unsigned TOP_SUM_W = PROD_W - 2 * PART_SUM_W;
 
-  typedef logic [LOW_W:0] low_t;
-  typedef logic [HIGH_W-1:0] high_t;
+  typedef logic [PART_SUM_W:0] part_sum_t;
+  typedef logic [TOP_SUM_W-1:0] top_sum_t;
 
-  prod_t sum_vec;
-  prod_t carry_vec;
-  prod_t carry_next;
-  prod_t term;
-  low_t  low_sum;
-  high_t high_sum;
-  high_t high_sum_inc;
-  prod_t prod2_r;
-  xexp_t exp2_r;
-  logic  mask2_r;
+  prod_t                sum_vec;
+  prod_t                carry_vec;
+  prod_t                carry_next;
+  prod_t                term;
+  (* keep *) part_sum_t low_sum;
+  (* keep *) part_sum_t mid_sum;
+  (* keep *) part_sum_t mid_sum_inc;
+  (* keep *) top_sum_t  top_sum;
+  (* keep *) top_sum_t  top_sum_inc;
+  part_sum_t            mid_sel;
+  prod_t                prod2_r;
+  xexp_t                exp2_r;
+  logic                 mask2_r;
 
   always_comb begin
     sum_vec   = '0;
@@ -96,13 +101,21 @@ module cpr_ppa_fi32_mul
       sum_vec    = sum_vec ^ carry_vec ^ term;
       carry_vec  = carry_next;
     end
-    low_sum      = low_t'(sum_vec[LOW_W-1:0]) + low_t'(carry_vec[LOW_W-1:0]);
-    high_sum     = sum_vec[PROD_W-1:LOW_W] + carry_vec[PROD_W-1:LOW_W];
-    high_sum_inc = sum_vec[PROD_W-1:LOW_W] + carry_vec[PROD_W-1:LOW_W] + high_t'(1);
+
+    low_sum     = part_sum_t'(sum_vec[0+:PART_SUM_W]) + part_sum_t'(carry_vec[0+:PART_SUM_W]);
+    mid_sum     = part_sum_t'(sum_vec[PART_SUM_W+:PART_SUM_W]) +
+                  part_sum_t'(carry_vec[PART_SUM_W+:PART_SUM_W]);
+    mid_sum_inc = part_sum_t'(sum_vec[PART_SUM_W+:PART_SUM_W]) +
+                  part_sum_t'(carry_vec[PART_SUM_W+:PART_SUM_W]) + part_sum_t'(1);
+    top_sum     = sum_vec[PROD_W-1:2*PART_SUM_W] + carry_vec[PROD_W-1:2*PART_SUM_W];
+    top_sum_inc = sum_vec[PROD_W-1:2*PART_SUM_W] + carry_vec[PROD_W-1:2*PART_SUM_W] +
+                  top_sum_t'(1);
+    mid_sel     = low_sum[PART_SUM_W] ? mid_sum_inc : mid_sum;
   end
 
   always_ff @(posedge i_clk) begin
-    prod2_r <= {low_sum[LOW_W] ? high_sum_inc : high_sum, low_sum[LOW_W-1:0]};
+    prod2_r <= {mid_sel[PART_SUM_W] ? top_sum_inc : top_sum, mid_sel[PART_SUM_W-1:0],
+                low_sum[PART_SUM_W-1:0]};
     exp2_r  <= exp1_r;
     mask2_r <= mask1_r;
   end
