@@ -75,25 +75,26 @@ The targets of the specification below are missed or have not been measured.
        against float64 and onnxruntime (prompt of 128 tokens) and 0.999883
        (decode step), against the target of 0.999.
    * - 450 MHz at the ASAP7 slow corner
-     - Not shown. make synth misses 2,220 ps by 40.5 ps in its layout
-       estimate, on the issue valid of the core queues of u_cmd into
-       cpr_core, and by 195.2 ps at 3,046 endpoints in its path report
-       before repair (doc/synthesis.rst, section 4.5). The worst groups are
-       the PPA's function-stage route to the lane multiplier inputs, the
-       first stage of the reduction word pipeline (-189.8 ps), the APB
-       address decode of u_csr, and a table-engine lane stage (-93.7 ps).
-       A further round that closed the route, reduction-word, fetch and
+     - Not shown. make synth misses 2,220 ps by 25 ps in its layout
+       estimate, on the PPA's route to the lane multiplier inputs, and by
+       128.6 ps at 526 endpoints in its path report before repair
+       (doc/synthesis.rst, section 4.5). The worst groups are the first
+       stage of the reduction word pipeline, the reduction channel's
+       candidate queue to its row contexts (-124.4 ps), the PPA's route
+       to the lane multiplier inputs (-115.0 ps), a table-engine lane
+       stage (-99.8 ps) and the APB address decode of u_csr (-19.0 ps).
+       An earlier round that closed the route, reduction-word, fetch and
        table-lane groups moved the worst path to -322.3 ps and was not
        taken. Place and route has not been run, so no sign-off figure
        exists.
    * - MAC arrays and accumulators at least 55 % of cell area, table engine
        and reduction unit at most 6 %
-     - Both missed (make synth, doc/synthesis.rst, section 3). 40.64 % for
+     - Both missed (make synth, doc/synthesis.rst, section 3). 40.46 % for
        cpr_mpa_array, cpr_mpa_stat and cpr_acc, the cells that the
-       specification counts, and 32.94 % for cpr_mpa_array and cpr_acc
-       alone. The PPA is 30.76 % of the standard-cell area. The table
-       engine and the two reduction channels are 9.00 % (13,126.3 um2 and
-       6,114.3 um2 of 213,866.2 um2). The table engine was narrowed from
+       specification counts, and 32.79 % for cpr_mpa_array and cpr_acc
+       alone. The PPA is 30.74 % of the standard-cell area. The table
+       engine and the two reduction channels are 8.98 % (13,143.2 um2 and
+       6,114.4 um2 of 214,516.5 um2). The table engine was narrowed from
        13,969 um2 in a second round (split products, its own two-stage
        rounding, per-group table views), and its 16 lanes of products and
        selection set the rest (see Table engine area below).
@@ -162,10 +163,11 @@ probes of the testbenches, and are open.
        a 24 x 9 multiplier that rotary and combine share, two FI32 adders
        and 25 pipeline stages. The write queue holds 64 words in twelve
        32 x 46 register-file macros, which it filled only half at 32 words.
-       In the reduced build it holds them in 4,800 bits of flops. The PPA
-       is 31,865 um2 of standard cells per core by make synth, which brings
-       the MAC arrays and accumulators below the 55 % target (section 3
-       above). make synth has not been run since the queue was deepened.
+       In the reduced build it holds them in 4,800 bits of flops. With the
+       deeper queue and the function stage the PPA is 32,969.5 um2 of
+       standard cells and 989.0 um2 of macros per core by make synth, which
+       brings the MAC arrays and accumulators below the 55 % target
+       (section 3 above).
    * - Table engine area
      - Each of the 16 lanes of cpr_lut has the exp product of x and log2 e,
        a 49-bit shifter, the entry and knot multiplexers, the 12 x 14 and
@@ -208,13 +210,13 @@ probes of the testbenches, and are open.
      - Each core's PPA carries the combine operands (138 bits) and the beat
        control through the 10 extra stages of a value with a function, and
        holds half a beat for one cycle on each side of the engine, about
-       2,900 flops a core in all by count of the used bits (not
-       synthesized). A one-off synthesis of the reduced build (the synthesis
-       script at two threads, not a make target) showed no failing endpoint
-       in the function stage or the table load once each lane took the
-       stage's select from its own flop. Its failing paths were all in the
-       cpr_lut lanes (worst -82 ps). The full-size build has not been
-       synthesized with the function stage. A PPA with a function keeps one route
+       2,900 flops a core in all by count of the used bits. make synth
+       includes the function stage. Its own module, cpr_ppa_func, is
+       180.4 um2 with 516 flops per core, while the delay stages lie in the
+       lanes and the PPA's own logic and are not reported apart. The PPA's
+       route and the lanes' function select reach the lane multiplier
+       inputs at -115.0 ps and -94.3 ps in the path report (doc/synthesis.rst,
+       section 4.5). A PPA with a function keeps one route
        until its pipeline is empty, so that the two places of the stage
        (ahead of combine, behind rotary) share these flops.
    * - Table load start

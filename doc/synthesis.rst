@@ -41,7 +41,9 @@ registers and are accepted explicitly: the shadow operand tile of
 The streamed operand register of ``cpr_mpa_array`` (``fan_elem_r`` and
 ``fan_exp_r``) carries the attribute ``keep`` in the RTL. It holds four equal
 copies, one for every eight lanes, and without the attribute synthesis joins
-them into one register that drives the multipliers of all 32 lanes.
+them into one register that drives the multipliers of all 32 lanes. The
+part sums of the final add in ``cpr_ppa_fi32_mul`` carry ``keep`` as well,
+so that their carry selects stay (section 4.5).
 
 The files below are written by every run.
 
@@ -67,9 +69,9 @@ The files below are written by every run.
    self_check.rpt      Checks of the synthesis steps
    ==================  ==========================================================
 
-After the run, ``make synth`` prints the two area shares of section 3.2 from
-the share section of ``units.rpt``. It fails if that section or one of its
-two lines is missing or cannot be read. The full-size run takes four to
+After the run, ``make synth`` prints the three area shares of section 3.2
+from the share section of ``units.rpt``. It fails if that section or one of
+its three lines is missing or cannot be read. The full-size run takes four to
 seven minutes on 8 threads. The reduced run takes under one minute.
 
 2 Constraints
@@ -123,32 +125,35 @@ part of ``u_core``.
    ===============================  ==============  ======  ===========  ============  ========
    Instance                         Module          Places  Cells (um2)  Macros (um2)  Share
    ===============================  ==============  ======  ===========  ============  ========
-   u_cmd                            cpr_cmd         1           5,552.2         989.0    2.60 %
-   u_csr                            cpr_csr         1           1,004.0           0.0    0.47 %
-   u_dma                            cpr_dma         1           7,861.7           0.0    3.68 %
-   u_gbuf                           cpr_gbuf        1           7,975.8     176,120.5    3.73 %
-   g_core[*].u_core                 cpr_core        2         173,513.2       9,559.9   81.13 %
-   g_core[*].u_core.u_mpa           cpr_mpa         2          82,742.2           0.0   38.69 %
-   g_core[*].u_core.u_mpa.u_array   cpr_mpa_array   2          51,989.3           0.0   24.31 %
-   g_core[*].u_core.u_mpa.u_stat    cpr_mpa_stat    2          16,476.5           0.0    7.70 %
-   g_core[*].u_core.u_mpa.u_seq     cpr_mpa_seq     2             869.5           0.0    0.41 %
-   g_core[*].u_core.u_mpa.u_fetch   cpr_mpa_fetch   2           4,582.5           0.0    2.14 %
-   g_core[*].u_core.u_mpa.u_stream  cpr_mpa_stream  2           5,230.5           0.0    2.45 %
-   g_core[*].u_core.u_mpa.u_issue   cpr_mpa_issue   2           1,180.6           0.0    0.55 %
-   g_core[*].u_core.u_acc           cpr_acc         2          18,455.6       7,582.0    8.63 %
-   g_core[*].u_core.u_ppa           cpr_ppa         2          65,779.2       1,977.9   30.76 %
-   g_core[*].u_core.u_red           cpr_red         2           6,114.3           0.0    2.86 %
-   u_lut                            cpr_lut         1          13,126.3           0.0    6.14 %
-   u_tmu                            cpr_tmu         1           4,377.8           0.0    2.05 %
-   Top-level logic                  cpr_npu         1             454.1           0.0    0.21 %
-   Total                                                      213,866.2     186,669.4  100.00 %
+   u_cmd                            cpr_cmd         1           6,187.6         989.0    2.88 %
+   u_csr                            cpr_csr         1           1,003.9           0.0    0.47 %
+   u_dma                            cpr_dma         1           7,861.5           0.0    3.66 %
+   u_gbuf                           cpr_gbuf        1           7,969.9     176,120.5    3.72 %
+   g_core[*].u_core                 cpr_core        2         173,574.4       9,559.9   80.91 %
+   g_core[*].u_core.u_mpa           cpr_mpa         2          82,680.7           0.0   38.54 %
+   g_core[*].u_core.u_mpa.u_array   cpr_mpa_array   2          51,909.1           0.0   24.20 %
+   g_core[*].u_core.u_mpa.u_stat    cpr_mpa_stat    2          16,454.6           0.0    7.67 %
+   g_core[*].u_core.u_mpa.u_seq     cpr_mpa_seq     2             869.7           0.0    0.41 %
+   g_core[*].u_core.u_mpa.u_fetch   cpr_mpa_fetch   2           4,591.7           0.0    2.14 %
+   g_core[*].u_core.u_mpa.u_stream  cpr_mpa_stream  2           5,207.5           0.0    2.43 %
+   g_core[*].u_core.u_mpa.u_issue   cpr_mpa_issue   2           1,194.6           0.0    0.56 %
+   g_core[*].u_core.u_acc           cpr_acc         2          18,421.9       7,582.0    8.59 %
+   g_core[*].u_core.u_ppa           cpr_ppa         2          65,939.0       1,977.9   30.74 %
+   g_core[*].u_core.u_red           cpr_red         2           6,114.4           0.0    2.85 %
+   u_lut                            cpr_lut         1          13,143.2           0.0    6.13 %
+   u_tmu                            cpr_tmu         1           4,311.3           0.0    2.01 %
+   Top-level logic                  cpr_npu         1             463.7           0.0    0.22 %
+   Total                                                      214,516.5     186,669.4  100.00 %
    ===============================  ==============  ======  ===========  ============  ========
 
-The design has 1,465,310 cells, of which 296,163 are registers, and 192
-macros. The post-processing array is 32,890 um2 of standard cells per core,
-the reduction channel 3,057 um2 per core and the table engine 13,126 um2.
-The run was made on the tree before the decoder's region sets took in the
-post-processing operands, a change of the command decoder alone.
+The design has 1,470,010 cells, of which 296,815 are flip-flops, and 192
+macros. The post-processing array is 32,969.5 um2 of standard cells per
+core, with the function stage and the write queue of 64 words, the
+reduction channel 3,057.2 um2 per core and the table engine 13,143.2 um2.
+The run was made on the current RTL, which includes the decoder's region
+sets for the post-processing operands and the rescale multiplier of
+section 4.5. The run before that multiplier change gave 214,386.1 um2 in
+1,470,435 cells, of which 65,792.2 um2 in ``cpr_ppa``.
 
 3.2 Share of the MAC Arrays and Accumulators
 --------------------------------------------
@@ -167,36 +172,38 @@ both.
    ============================================  ============  =======  ======
    Counted units                                 Cells (um2)   Share    Target
    ============================================  ============  =======  ======
-   cpr_mpa_array, cpr_mpa_stat and cpr_acc       86,921.4      40.64 %  missed
-   cpr_mpa_array and cpr_acc (narrow)            70,444.9      32.94 %  missed
+   cpr_mpa_array, cpr_mpa_stat and cpr_acc       86,785.6      40.46 %  missed
+   cpr_mpa_array and cpr_acc (narrow)            70,331.0      32.79 %  missed
    ============================================  ============  =======  ======
 
 Both figures miss the target. The post-processing array alone is almost a
 third of the standard-cell area. The specification also limits ``cpr_lut``
 with ``cpr_red`` to at most 6 %. ``make synth`` prints that share too, and
-it is missed: 19,240.6 um2, 9.00 % (13,126.3 um2 for the table engine and
-6,114.3 um2 for the two reduction channels).
+it is missed: 19,257.6 um2, 8.98 % (13,143.2 um2 for the table engine and
+6,114.4 um2 for the two reduction channels). The run before the multiplier
+change gave 40.48 %, 32.80 % and 8.99 %.
 
 3.3 Reduced Build
 -----------------
 
-The figures of this section were measured on an earlier tree, before the
-post-processing lanes, and have not been measured again.
-``make synth-reduced`` gives 18,831.7 um2 of standard cells and 23,004.0 um2
-of macros, in 126,018 cells. The reduced build serves layout only, and the
-area target applies to the full size, so its shares (33.88 % and 30.91 %)
-are not compared with it. Its path report misses by 34.3 ps at 27
-endpoints, in the stall counters of ``u_csr`` (-34.3 ps, one endpoint) and
-from the read pointer of the MPA fetch engine to the row memory of its
-stream buffers (``read_ptr_r`` to ``row_mem_r``, -33.6 ps, 26 endpoints).
-No endpoint of ``u_cmd`` fails there. Its worst has +75.8 ps.
+``make synth-reduced`` on the current RTL gives 48,788.6 um2 of standard
+cells and 23,004.0 um2 of macros, in 335,583 cells, of which 74,444 are
+flip-flops. The reduced build serves layout only, and the area targets
+apply to the full size, so its shares (14.62 %, 13.47 % and 17.20 % for the
+table engine with the reduction channel) are not compared with them. Its
+path report misses by 70.9 ps at 276 endpoints: on the route of ``cpr_ppa``
+to the lane multiplier inputs (``route_r`` to ``low1_r`` and ``high1_r``,
+-70.9 ps), in a table-engine lane stage (``left3_r`` to ``curve4_r``,
+-60.8 ps) and in the reduction channel (-46.0 ps, of which 248 endpoints
+from the candidate queue pointer to the row contexts). Its layout estimate
+meets the clock with 6 ps to spare, on the same route.
 
 3.4 Table Engine
 ----------------
 
-``cpr_lut`` is not yet instantiated in ``cpr_npu``, so ``make synth`` does
-not see it. Its figures come from a synthesis of ``cpr_lut`` alone from the
-sources of ``dv/unit/lut/lut.f`` without the testbench, with the settings of
+The figures of this section come from a synthesis of ``cpr_lut`` alone,
+made before the unit was instantiated in ``cpr_npu``, from the sources of
+``dv/unit/lut/lut.f`` without the testbench, with the settings of
 ``make synth`` and the constraints ``syn/cpr_npu.sdc``, which give its ports
 the NPU's input and output delays. The run used the synthesis script up to
 its reports, because the script's unit table needs the units of
@@ -294,9 +301,9 @@ where its timing estimate allows, so a product and its full final sum do not
 fit one stage in the path report. The split products keep the final sums
 within one stage each.
 
-The table engine alone is 6.4 % of the standard-cell area of section 3.1
-with it added, above the specification's limit of 6 % for it and
-``cpr_red`` together. A unit of about 9,000 um2 would leave room for
+In ``make synth`` the table engine is 13,143.2 um2 with 12,213 flip-flops,
+6.13 % of the standard-cell area (section 3.1), above the specification's
+limit of 6 % for it and ``cpr_red`` together. A unit of about 9,000 um2 would leave room for
 ``cpr_red``. The parts named above make up most of a lane, and each serves
 all 16 values of a cycle.
 
@@ -530,37 +537,87 @@ The path groups below fail in the current path report and are left open.
      - ``u_in/o_bias`` to ``u_bias/b1_exp_r``
      - The count of -b and the exponent subtract remain in one stage.
 
-4.5 Run With the Table Engine and the Reduction Unit
-----------------------------------------------------
+4.5 Current Run
+---------------
 
-A later run of ``make synth``, on the tree of section 3.1 with the function
-stage, the table engine and the reduction unit, misses the clock by
-195.2 ps in its path report at 3,046 endpoints (total negative slack
--196,610 ps), and by 40.5 ps in its layout estimate, on the issue valid of
-the core queues of ``u_cmd`` into ``cpr_core``. The failing groups by unit
-are listed below. The table above (section 4.4) is of the run before these
-units.
+The table below compares two runs of ``make synth``, both with the function
+stage, the write queue of 64 words, the table engine, the reduction unit
+and the decoder's region sets. The first was made before the change to the
+rescale multiplier described below, and the second on the current RTL.
+
+.. table:: Setup timing at the slow corner (make synth, current tree)
+
+   ==================================  ==============  ==============
+   Figure                              Before the      Current RTL
+                                       multiplier
+                                       change
+   ==================================  ==============  ==============
+   Worst slack, layout estimate        -35 ps          -25 ps
+   Worst slack, path report            -191.4 ps       -128.6 ps
+   Total negative slack, path report   -223,189.6 ps   -30,020.5 ps
+   Failing endpoints, path report      2,448           526
+   ==================================  ==============  ==============
+
+The layout estimate in the table is the figure of the synthesis log for the
+whole design, which times each path from end to end. Before the change its
+latest path ran from ``part1_r`` to ``prod2_r`` in the rescale multiplier
+(``u_scale``) of a PPA lane, a group that also failed in the path report by
+122.0 ps at 40 endpoints. In the current run it runs from ``route_r`` of
+``cpr_ppa`` to the lane multiplier input ``high1_r``.
+
+The estimate report (``estimate.rpt``) also lists, for each kept module,
+paths that end at a port of another module, each against the time that
+synthesis set for that port. These are parts of longer paths. The issue
+valid of the core queues of ``u_cmd`` into ``cpr_core`` is the latest of
+them before the change (-43.3 ps, and -40.5 ps in an earlier run),
+followed by ``i_abort`` (-26.6 ps) and the read-queue ready of ``u_gbuf``
+(-23.8 ps). In the current run it shows -22.1 ps without a change to
+either side. The whole paths from ``pop_valid_r`` of that queue were timed
+on the netlist of the run before the change, by a one-off script with the
+path report's timing (not a make target). The worst has +949.9 ps, to the
+reader flags of the scoreboard of ``u_cmd``, and the worst into
+``cpr_core`` has +1,077.2 ps. The issue valid was therefore left as it is.
+
+In stage M2 of ``cpr_ppa_fi32_mul`` the sum and carry vectors were added as
+a low half and a high half for either carry out of it, but synthesis joined
+the select into one carry chain over all 48 bits. The sum is now formed in
+three parts of 16 bits, the upper two for either carry into them, and the
+part sums carry ``keep`` so that the selects stay. The latency is unchanged.
+The old and the new module, each synthesized alone for the 24-bit and the
+9-bit multiplier, were proven equal register by register by the
+equivalence checker (a one-off run, not a make target). The group no longer
+fails in the path report, and ``cpr_ppa`` grows by 146.8 um2 over the two
+cores.
+
+The failing groups of the current run are listed by unit below.
 
 .. table:: Worst slack by unit (make synth, current run)
 
    =============================  ==========  =========  ==================================================
    Unit                           Slack       Endpoints  Worst group
    =============================  ==========  =========  ==================================================
-   g_core[*].u_core/u_ppa         -195.2 ps   192        ``route_r`` to the lane multiplier inputs
-   g_core[*].u_core/u_red         -189.8 ps   2,224      ``u_word/data0_r`` to ``part1_r``; candidate queue
-                                                         pointer to the row contexts (-95.0 ps)
-   u_csr                          -119.3 ps   80         APB address to the error log
-   u_lut                          -93.7 ps    34         ``left3_r`` to ``curve4_r``
-   g_core[*].u_core/u_acc         -78.5 ps    516        preload slot to the first-step lanes; PPA fetch to
-                                                         the buffer read enables (-61.2 ps)
+   g_core[*].u_core/u_red         -128.6 ps   340        ``u_word/data0_r`` to ``part1_r``; candidate queue
+                                                         pointer to the row contexts (-124.4 ps)
+   g_core[*].u_core/u_ppa         -115.0 ps   102        ``route_r`` to the lane multiplier inputs; the bias
+                                                         operand to ``u_bias/b1_exp_r`` (-98.4 ps) and the
+                                                         lane's function select (-94.3 ps)
+   u_lut                          -99.8 ps    32         ``left3_r`` to ``curve4_r``
+   u_csr                          -19.0 ps    52         APB address to ``ring_base_r``
    =============================  ==========  =========  ==================================================
 
-A further round on the first, second and fourth groups (per-lane copies of
-the route's combine mode and second-beat flag, one more stage in the
-reduction word pipeline, fetch row counters, kept table-lane selects) closed
-those groups in its own ``make synth`` run, but moved the worst path to the
-lane multiplier inputs from the per-lane flag at -322.3 ps with 2,373
-failing endpoints, so it was not taken.
+The reduction channel (-191.4 ps before the change) and ``u_csr``
+(-149.1 ps before) moved between the two runs without a change to their
+RTL, as did three endpoints of ``u_cmd`` (``job_ring_r`` to the command
+buffer's output register, -82.4 ps before), which pass in the current run.
+Section 6 describes this movement.
+
+On an earlier tree, a round on the route, the reduction word pipeline, the
+PPA fetch and the table-engine lane stage (per-lane copies of the route's
+combine mode and second-beat flag, one more stage in the reduction word
+pipeline, fetch row counters, kept table-lane selects) closed those groups
+in its own ``make synth`` run, but moved the worst path to the lane
+multiplier inputs from the per-lane flag at -322.3 ps with 2,373 failing
+endpoints, so it was not taken.
 
 5 Checks
 ========
@@ -568,14 +625,12 @@ failing endpoints, so it was not taken.
 The netlist of ``make synth`` holds no latch, and the run found no
 combinational loop, no net with several drivers, no undriven net and no open
 input. The synthesis checked each of its steps from the RTL as read to the
-netlist (this is no equivalence proof). It warned that a read of ``mem_r``
-(six entries) in ``cpr_ppa_wrq``, indexed by ``rd_ptr_r``, can pass the end
-of the array, where simulation gives x and the netlist any value.
+netlist (this is no equivalence proof). The current run gave no warning.
 
-1,042 register bits were found constant and removed. 4,694 nets are over the
-slew limit and 45 over the capacitance limit of the pins they drive, the
-worst of them a net of the write stage of ``cpr_acc`` that reaches all 32
-lanes. Layout repair is expected to buffer them.
+2,020 register bits were found constant and removed. 10,625 nets are over
+the slew limit and 67 over the capacitance limit of the pins they drive,
+the worst of them in the wrapper of an accumulator buffer macro
+(``u_acc/g_buf[*].u_ram``). Layout repair is expected to buffer them.
 
 6 Limitations
 =============
