@@ -303,9 +303,9 @@ within one stage each.
 
 In ``make synth`` the table engine is 13,143.2 um2 with 12,213 flip-flops,
 6.13 % of the standard-cell area (section 3.1), above the specification's
-limit of 6 % for it and ``cpr_red`` together. A unit of about 9,000 um2 would leave room for
-``cpr_red``. The parts named above make up most of a lane, and each serves
-all 16 values of a cycle.
+limit of 6 % for it and ``cpr_red`` together. A unit of about 9,000 um2 would
+leave room for ``cpr_red``. The parts named above make up most of a lane, and
+each serves all 16 values of a cycle.
 
 4 Timing
 ========
@@ -319,14 +319,16 @@ will add. The path report times the netlist as written, with wires by
 fan-out, so it is the more pessimistic of the two. Neither is a sign-off
 figure, because place and route has not been run.
 
-The table below compares two runs of ``make synth`` on the same tree, before
-and after the post-processing changes of section 4.3.
+The figures of the current RTL are given in section 4.5. The table below
+compares two earlier runs of ``make synth`` on one tree without the table
+engine and the reduction unit, before and after the post-processing changes
+of section 4.3.
 
 .. table:: Setup timing at the slow corner (make synth)
 
    ==================================  ==============  ==============
-   Figure                              Before the      Current RTL
-                                       changes
+   Figure                              Before the      After the
+                                       changes         changes
    ==================================  ==============  ==============
    Worst slack, layout estimate        -35.0 ps        -24.5 ps
    Worst slack, path report            -317.2 ps       -234.6 ps
@@ -334,13 +336,13 @@ and after the post-processing changes of section 4.3.
    Failing endpoints, path report      2,923           458
    ==================================  ==============  ==============
 
-Before the changes the layout estimate missed on two inputs of
-``cpr_core`` that come straight from flops of other units: the write-queue
-ready of ``u_gbuf`` to ``i_ppa_wr_ready`` (-35.0 ps) and ``abort_r`` of
-``u_cmd/u_issue`` to ``i_abort`` (-18.4 ps). In the current run the first of
-them is no longer listed, and the estimate misses on the read-queue ready of
-``u_gbuf`` to ``i_opa_rd_ready`` (-24.5 ps) and on ``i_abort`` (-15.8 ps).
-Neither was changed. The path report's worst path now runs from
+Before the changes the layout estimate missed on two inputs of ``cpr_core``
+that come straight from flops of other units: the write-queue ready of
+``u_gbuf`` to ``i_ppa_wr_ready`` (-35.0 ps) and ``abort_r`` of
+``u_cmd/u_issue`` to ``i_abort`` (-18.4 ps). In the run after the changes the
+first of them is no longer listed, and the estimate misses on the read-queue
+ready of ``u_gbuf`` to ``i_opa_rd_ready`` (-24.5 ps) and on ``i_abort``
+(-15.8 ps). Neither was changed. The path report's worst path now runs from
 ``u_ppa/u_fetch/rd_slot_r`` to the read enables of the accumulator buffer
 macros, a path that had +76.3 ps before the changes and +47.5 ps in a first
 run after part of them. Its last gate drives 23 macro pins at 864 ps, so it
@@ -434,7 +436,7 @@ current one.
 The lanes of ``cpr_ppa`` were shortened stage by stage, with the latency of
 every unit and the rates of the array unchanged and the results bit-exact.
 The table below gives the worst endpoint slack of each changed stage before
-the changes and in the current run.
+the changes and in the run after them.
 
 .. list-table:: Changed post-processing and counter paths (make synth)
    :header-rows: 1
@@ -493,7 +495,9 @@ the changes and in the current run.
 4.4 Remaining Misses
 --------------------
 
-The path groups below fail in the current path report and are left open.
+The path groups below failed in the path report of the run after the
+changes of section 4.3 and were left open. Section 4.5 gives the current
+run.
 
 .. list-table:: Failing path groups (make synth)
    :header-rows: 1
