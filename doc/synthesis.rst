@@ -645,5 +645,5 @@ the worst of them in the wrapper of an accumulator buffer macro
   RTL, not by effort or by relaxing the clock.
 - Paths near the limit move by up to a few hundred picoseconds between runs
   on unrelated RTL changes, so a single run shows no margin below that.
-- The figures of sections 3.1 and 4.5 come from one run. Paths near the
-  limit move between runs, as noted above.
+- Sections 3.1, 3.2 and 4.5 give single runs. Paths near the limit move
+  between runs, as noted above.
