@@ -52,6 +52,7 @@ help:
 	@echo "make test   model tests, unit testbenches and top-level tests"
 	@echo "make model  protocol models (outside CI)"
 	@echo "make lut-mape  function-table error against float64"
+	@echo "make formal  proofs of the FIFO, scoreboard, sync and gbuf blocks"
 	@echo "make synth  full-size synthesis and timing (outside CI)"
 
 # ============================================================================
@@ -339,6 +340,7 @@ include dv/mutants/mutants.mk
 # Line and branch coverage (outside CI for now)
 # ============================================================================
 include dv/coverage/coverage.mk
+include dv/formal/formal.mk
 
 # ============================================================================
 # Synthesis (outside CI)

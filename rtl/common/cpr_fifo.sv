@@ -103,6 +103,7 @@ module cpr_fifo #(
   // ==========================================================================
   // Assertions
   // ==========================================================================
+`ifndef SYNTHESIS
   // The count can only leave its range when its width allows
   if ((2 ** COUNT_W) - 1 > DEPTH) begin : g_count_range
     a_count_range :
@@ -129,5 +130,34 @@ module cpr_fifo #(
 
   a_no_x_flush :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_flush));
+
+  // Tracked item: the next item pushed while none is tracked must leave
+  // after exactly the items ahead of it, with its own data
+  logic             track_valid_r;
+  logic [WIDTH-1:0] track_data_r;
+  count_t           track_ahead_r;
+  logic             track_pop;
+
+  assign track_pop = track_valid_r && pop && (track_ahead_r == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      track_valid_r <= 1'b0;
+    end else if (!track_valid_r && push) begin
+      track_valid_r <= 1'b1;
+      track_data_r  <= i_push_data;
+      track_ahead_r <= count_r - count_t'(pop);
+    end else if (track_valid_r && pop) begin
+      track_valid_r <= !track_pop;
+      track_ahead_r <= track_ahead_r - count_t'(1);
+    end
+  end
+
+  a_track_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) track_valid_r |-> track_ahead_r < count_r);
+
+  a_track_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) track_pop |-> o_pop_data === track_data_r);
+`endif
 
 endmodule

@@ -1,0 +1,20 @@
+[tasks]
+depth2
+depth3
+depth4
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+depth2: read_slang -G DEPTH=2 --top fv_fifo fv_fifo.sv cpr_fifo.sv
+depth3: read_slang -G DEPTH=3 --top fv_fifo fv_fifo.sv cpr_fifo.sv
+depth4: read_slang -G DEPTH=4 --top fv_fifo fv_fifo.sv cpr_fifo.sv
+prep -top fv_fifo
+
+[files]
+fv_fifo.sv
+../../../rtl/common/cpr_fifo.sv
