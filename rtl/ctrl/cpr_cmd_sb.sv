@@ -148,6 +148,55 @@ module cpr_cmd_sb
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (reader_r[r] & clear_q) == '0 && !(writer_valid_r[r] && clear_q[writer_tag_r[r]]));
   end
+
+  // Commands in flight with the region sets they issued with
+  tag_mask_t   busy_q;
+  region_set_t busy_rd_q      [NUM_TAGS];
+  region_set_t busy_wr_q      [NUM_TAGS];
+  logic        hazard_expected;
+  logic        pair_conflict;
+  tag_mask_t   held_expected;
+
+  always_ff @(posedge i_clk) begin
+    busy_q <= i_rst_n ? ((busy_q & ~i_clear) | alloc_mask) : '0;
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (alloc_mask[t]) begin
+        busy_rd_q[t] <= i_rd_regions;
+        busy_wr_q[t] <= i_wr_regions;
+      end
+    end
+  end
+
+  always_comb begin
+    hazard_expected = 1'b0;
+    pair_conflict   = 1'b0;
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      held_expected[t] = busy_q[t] && ((busy_rd_q[t] | busy_wr_q[t]) != '0);
+      if (busy_q[t] && (((i_rd_regions & busy_wr_q[t]) != '0) ||
+                        ((i_wr_regions & (busy_wr_q[t] | busy_rd_q[t])) != '0))) begin
+        hazard_expected = 1'b1;
+      end
+      for (int u = 0; u < NUM_TAGS; u++) begin
+        if (t != u && busy_q[t] && busy_q[u] &&
+            ((busy_wr_q[t] & (busy_wr_q[u] | busy_rd_q[u])) != '0)) begin
+          pair_conflict = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !busy_q[i_alloc_tag]);
+
+  a_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !pair_conflict);
+
+  a_hazard_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !$isunknown({i_rd_regions, i_wr_regions}) |-> o_hazard == hazard_expected);
+
+  a_held_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_held == held_expected);
 `endif
 
 endmodule
