@@ -185,6 +185,54 @@ module cpr_cmd_sync
   a_err_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_err_valid && !i_err_ready |=> o_err_valid);
+
+  // Counters and overflow report by the rules of the specification. The sum
+  // is one bit wider than a counter, so that a full counter stays full.
+  count_t count_expected_q[NUM_SYNC_IDS];
+  logic   pending_expected_q;
+  logic   overflow_expected;
+
+  always_comb begin
+    overflow_expected = 1'b0;
+    for (int i = 0; i < NUM_SYNC_IDS; i++) begin
+      if (in_take && i_in_id == SYNC_ID_W'(i)) begin
+        if (i_wr_valid && i_wr_id == SYNC_ID_W'(i)) begin
+          overflow_expected = overflow_expected || (i_wr_data == '1);
+        end else if (!(i_wait_take && i_wait_id == SYNC_ID_W'(i))) begin
+          overflow_expected = overflow_expected || (count_expected_q[i] == '1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < NUM_SYNC_IDS; i++) begin
+        count_expected_q[i] <= '0;
+      end
+      pending_expected_q <= 1'b0;
+    end else begin
+      for (int i = 0; i < NUM_SYNC_IDS; i++) begin
+        logic written;
+        logic [SYNC_CNT_W:0] next;
+        written = i_wr_valid && i_wr_id == SYNC_ID_W'(i);
+        next = written ? {1'b0, i_wr_data} : {1'b0, count_expected_q[i]};
+        next = next + (SYNC_CNT_W + 1)'(in_take && i_in_id == SYNC_ID_W'(i));
+        next = next - (SYNC_CNT_W + 1)'(i_wait_take && i_wait_id == SYNC_ID_W'(i) && !written);
+        count_expected_q[i] <= next[SYNC_CNT_W] ? '1 : next[SYNC_CNT_W-1:0];
+      end
+      pending_expected_q <= overflow_expected || (pending_expected_q && !i_err_ready);
+    end
+  end
+
+  for (genvar i = 0; i < NUM_SYNC_IDS; i++) begin : g_count_sva
+    a_count_rules :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r[i] == count_expected_q[i]);
+  end
+
+  a_overflow_reported :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_err_valid == pending_expected_q && o_in_ack == !pending_expected_q);
 `endif
 
 endmodule
