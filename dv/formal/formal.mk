@@ -7,7 +7,7 @@
 
 SBY           ?= sby
 FORMAL_DIR    := $(abspath $(BUILD))/formal
-FORMAL_PROOFS := fifo cmd_sb cmd_sync
+FORMAL_PROOFS := fifo cmd_sb cmd_sync gbuf
 
 # Tasks of each .sby file, empty for a file without tasks
 FORMAL_TASKS_fifo := depth2 depth3 depth4

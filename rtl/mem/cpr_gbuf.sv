@@ -243,6 +243,7 @@ module cpr_gbuf
   // ==========================================================================
   // Assertions
   // ==========================================================================
+`ifndef SYNTHESIS
   // verilog_format: off
   localparam int unsigned WAIT_W     = $clog2(WAIT_BOUND + 2);
   localparam int unsigned RD_FLIGHT  = QUEUE_DEPTH + GB_RD_LATENCY;
@@ -364,5 +365,7 @@ module cpr_gbuf
         i_wr_req[w].addr
     ));
   end
+
+`endif
 
 endmodule
