@@ -232,7 +232,7 @@ module cpr_cmd_sync
 
   a_overflow_reported :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_err_valid == pending_expected_q && o_in_ack == !pending_expected_q);
+    o_err_valid == pending_expected_q && o_in_ack == (!pending_expected_q && i_rst_n));
 `endif
 
 endmodule
