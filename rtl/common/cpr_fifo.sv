@@ -131,6 +131,20 @@ module cpr_fifo #(
   a_no_x_flush :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_flush));
 
+  // Items held, counted apart from the FIFO's own count
+  count_t held_q;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      held_q <= '0;
+    end else begin
+      held_q <= held_q + count_t'(push) - count_t'(pop);
+    end
+  end
+
+  a_count_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_count == held_q);
+
   // Tracked item: the next item pushed while none is tracked must leave
   // after exactly the items ahead of it, with its own data
   logic             track_valid_r;

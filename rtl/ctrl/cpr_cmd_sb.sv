@@ -196,7 +196,8 @@ module cpr_cmd_sb
     !$isunknown({i_rd_regions, i_wr_regions}) |-> o_hazard == hazard_expected);
 
   a_held_exact :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_held == held_expected);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_held == held_expected && o_empty == (held_expected == '0));
 `endif
 
 endmodule

@@ -230,6 +230,11 @@ module cpr_cmd_sync
     assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r[i] == count_expected_q[i]);
   end
 
+  a_wait_rules :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !$isunknown({i_wait_id, i_wr_valid}) |->
+    o_wait_ready == (count_expected_q[i_wait_id] != '0 && !(i_wr_valid && i_wr_id == i_wait_id)));
+
   a_overflow_reported :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_err_valid == pending_expected_q && o_in_ack == (!pending_expected_q && i_rst_n));
