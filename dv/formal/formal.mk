@@ -10,7 +10,7 @@ FORMAL_DIR    := $(abspath $(BUILD))/formal
 FORMAL_PROOFS := fifo cmd_sb cmd_sync gbuf
 
 # Tasks of each .sby file, empty for a file without tasks
-FORMAL_TASKS_fifo := depth2 depth3 depth4
+FORMAL_TASKS_fifo := depth2 depth3 depth4 depth8
 
 formal_runs = $(foreach p,$(FORMAL_PROOFS),$(if $(FORMAL_TASKS_$(p)), \
                 $(addprefix $(p)--,$(FORMAL_TASKS_$(p))),$(p)))

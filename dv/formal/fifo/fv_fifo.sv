@@ -42,7 +42,7 @@ module fv_fifo #(
   // ==========================================================================
   // Reset
   // ==========================================================================
-  // Every flop starts at any value, and reset is held in the first cycle
+  // Reset is asserted in the first cycle and free after it
   logic started_r = 1'b0;
   logic checking_r = 1'b0;
 

@@ -173,7 +173,8 @@ module fv_gbuf
     end
   end
 
-  // The write pointer of each queue is its count past the read pointer
+  // The write pointer of each queue is its count past the read pointer,
+  // written for the queue depth of 2
   logic [NUM_PORTS-1:0] ptr_ok;
 
   for (genvar w = 0; w < GB_WR_PORTS; w++) begin : g_wr_ptr

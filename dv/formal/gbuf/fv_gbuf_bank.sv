@@ -1,8 +1,8 @@
 // ============================================================================
 // fv_gbuf_bank.sv  Bank stand-in without storage for the gbuf proof
 // ============================================================================
-// The proof is about grants and returns, not data, so the bank keeps its
-// ports and returns zero.
+// It replaces cpr_gbuf_bank in the proof, which is about grants and returns,
+// not data. It keeps the bank's ports and returns zero.
 module cpr_gbuf_bank
   import cpr_pkg::*;
 #(
