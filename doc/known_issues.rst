@@ -101,7 +101,12 @@ The targets of the specification below are missed or have not been measured.
      - Measured on the unit testbenches by make coverage (doc/coverage.rst).
        Not part of CI yet. The test plan's cover points are not written.
    * - Formal proofs, place and route, equivalence, gate-level simulation
-     - Not run.
+     - Formal proofs: make formal proves the FIFO, the region scoreboard,
+       the sync counters and the gbuf arbitration and returns, unbounded
+       (doc/formal.rst). The gbuf is proved at the reduced size with its
+       bank data abstracted, and the DMA tracker, fetch, decoder and engines
+       have no proof. Place and route, equivalence and gate-level
+       simulation: not run.
    * - CI time aim of ten minutes
      - Missed: .ci/run took 49 min 53 s on a clean clone with 8 cores shared
        with other simulations and a synthesis run, of which make mutants
