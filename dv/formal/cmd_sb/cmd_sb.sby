@@ -1,3 +1,6 @@
+# ============================================================================
+# cmd_sb.sby  Region scoreboard proof at full size
+# ============================================================================
 [options]
 mode prove
 depth 1

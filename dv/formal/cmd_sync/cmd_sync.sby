@@ -1,3 +1,6 @@
+# ============================================================================
+# cmd_sync.sby  Sync counter and outbound queue proof
+# ============================================================================
 [options]
 mode prove
 depth 2

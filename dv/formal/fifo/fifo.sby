@@ -1,3 +1,6 @@
+# ============================================================================
+# fifo.sby  Flop FIFO proof at four depths
+# ============================================================================
 [tasks]
 depth2
 depth3

@@ -1,3 +1,6 @@
+# ============================================================================
+# gbuf.sby  gbuf arbitration and return proof, reduced build
+# ============================================================================
 [options]
 mode prove
 depth 2
