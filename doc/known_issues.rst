@@ -77,9 +77,9 @@ The targets of the specification below are missed or have not been measured.
      - Measured on the unit testbenches by make coverage (doc/coverage.rst).
        Not part of CI yet. The test plan's cover points are not written.
    * - Formal proofs, place and route, equivalence, gate-level simulation
-     - Formal proofs: make formal proves the FIFO, the region scoreboard,
-       the sync counters and the gbuf arbitration and returns, unbounded
-       (doc/formal.rst). The gbuf is proved at the reduced size with its
+     - Formal proofs: make formal, which CI runs, proves the FIFO, the
+       region scoreboard, the sync counters and the gbuf arbitration and
+       returns, unbounded (doc/formal.rst). The gbuf is proved at the reduced size with its
        bank data abstracted, and the DMA tracker, fetch, decoder and engines
        have no proof. Place and route, equivalence and gate-level
        simulation: not run.
