@@ -42,6 +42,48 @@ synth_run = mkdir -p $(1) && set -o pipefail && \
             awk -f syn/area_share.awk $(1)/units.rpt
 
 # ============================================================================
+# Place and route
+# ============================================================================
+# Units are synthesized by flags at the slow corner, as make synth does, and
+# the netlist is handed to the OpenROAD flow, whose steps the router runs.
+PNR_SYNTH_TOOL ?= gatesyn
+PNR_TOOL       ?= laypnr
+PNR_EXE        ?= $(shell command -v $(PNR_TOOL))
+PNR_THREADS    ?= 2
+
+ASAP7_LIB_DIR   = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_LEF_DIR   = $(FLOW_HOME)/platforms/asap7/lef
+PNR_SYNTH_LIBS  = $(addprefix $(ASAP7_LIB_DIR)/, \
+                  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+                  $(addsuffix .lib,$(ELAB_BOXES)))
+PNR_SYNTH_LEFS  = $(addprefix $(ASAP7_LEF_DIR)/, \
+                  asap7_tech_1x_201209.lef asap7sc7p5t_28_R_1x_220121a.lef \
+                  $(addsuffix .lef,$(ELAB_BOXES)))
+PNR_DONT_USE   := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# $(call pnr_synth_run,TOP,SDC,OUTDIR,FILELIST): netlist OUTDIR/TOP.v
+# The standard cells come first, because the first library sets the time
+# unit. Latches, undriven nets and open inputs only warn, so the log is
+# searched for them.
+pnr_synth_run = mkdir -p $(3) && set -o pipefail && \
+                $(PNR_SYNTH_TOOL) --top $(1) $(addprefix --lib ,$(PNR_SYNTH_LIBS)) \
+                $(addprefix --lef ,$(PNR_SYNTH_LEFS)) \
+                $(foreach c,$(PNR_DONT_USE),--dont-use '$(c)') \
+                --sdc $(2) --same-polarity --no-loops --reset i_rst_n \
+                --mem-max-bits 8192 --threads $(PNR_THREADS) \
+                $(foreach b,$(ELAB_BOXES),--blackbox $(b)) \
+                --stat $(3)/cells.rpt -o $(3)/$(1).v \
+                -f $(4) syn/asap7_macros.sv 2>&1 | tee $(3)/synth.log && \
+                ! grep -E '\[(SV-22[67]|WIR-00[134])\]' $(3)/synth.log
+
+# Variables given to the OpenROAD flow
+pnr_flow_vars   = OPENROAD_EXE=$(PNR_EXE)
+
+# ============================================================================
 # Presence check
 # ============================================================================
 .PHONY: tool-check
