@@ -53,6 +53,7 @@ help:
 	@echo "make model  protocol models (outside CI)"
 	@echo "make lut-mape  function-table error against float64"
 	@echo "make synth  full-size synthesis and timing (outside CI)"
+	@echo "make pnr    place and route unit by unit (outside CI)"
 
 # ============================================================================
 # Lint
@@ -350,6 +351,8 @@ synth:
 
 synth-reduced:
 	$(call synth_run,$(BUILD)/synth-reduced,$(RTL_RED_F),cpr_npu)
+
+include syn/pnr/pnr.mk
 
 # ============================================================================
 # Housekeeping
