@@ -588,3 +588,115 @@ lanes. Layout repair is expected to buffer them.
   on unrelated RTL changes, so a single run shows no margin below that.
 - The figures of sections 3.1 and 4.5 come from one run. Paths near the
   limit move between runs, as noted above.
+
+7 Place and Route
+=================
+
+7.1 Running Place and Route
+---------------------------
+
+The full design is far above the size that the layout flow takes whole, so
+it is placed and routed unit by unit. ``make pnr`` runs the units listed in
+``PNR_UNITS``, which are the units of section 7.2, and
+``make pnr-UNIT`` runs one unit by its module name. Each run starts from an
+empty folder ``build/pnr/UNIT`` and takes these steps:
+
+#. The unit is synthesized alone from ``rtl/cpr_npu.f`` at the slow corner
+   and flattened, with the memory macros as black boxes.
+#. The stock OpenROAD flow scripts take the netlist (``SYNTH_NETLIST_FILES``)
+   with the ASAP7 platform through floorplan, placement, clock tree, global
+   and detailed routing, fill and extraction.
+#. ``syn/pnr/signoff.tcl`` reads the routed unit with the extracted
+   parasitics and writes ``summary.rpt``. It fails the run on an unrouted
+   net, a router DRC violation, a negative setup or hold slack at either
+   corner, or a missing report or parasitics file.
+
+All units share one flow configuration, ``syn/pnr/config.mk``, keyed by the
+make variable ``UNIT``, and one constraints file, ``syn/pnr/cpr_unit.sdc``.
+The constraints put the clock and port delays of ``syn/cpr_npu.sdc``
+(section 2) on every port of the unit, with separate minimum and maximum
+delays. The floorplan is sized for 50 % utilization (30 % for ``cpr_gbuf``,
+whose 64 macros with their halos fill most of a smaller core), and global
+placement aims at a density of 0.60. The flow runs on two threads
+(``PNR_CORES``).
+
+Timing is signed off at the two corners below, and the flow repairs setup
+and hold at both of them.
+
+.. table:: Layout corners
+
+   ======  ===========================  =======  ===========
+   Corner  Standard-cell libraries      Supply   Temperature
+   ======  ===========================  =======  ===========
+   WC      ASAP7 RVT SS, NLDM           0.63 V   100 C
+   BC      ASAP7 RVT FF, NLDM           0.77 V   25 C
+   ======  ===========================  =======  ===========
+
+The memory macros ``fakeregfile_32x46`` and ``fakeram7_256x256`` have a
+single Liberty view, which both corners use. The fast-corner library gives
+the XOR and XNOR cells a non-unate arc beside their two unate arcs, which
+the slow-corner library lacks. The timer passes that arc by and times those
+cells by their unate arcs at both corners.
+
+7.2 Results
+-----------
+
+The runs were made on this working tree with the settings above, two units
+at a time on a machine shared with other runs. The table below gives the
+layout of each unit. Cells are the logic cells of the routed unit, clock
+and repair buffers included. Hold buffers are those that hold repair
+added, and the wall time covers synthesis, the flow and the checks.
+
+.. table:: Layout per unit
+
+   ========  ===============  =======  ======  ===========  ============  ========  ===  ===========
+   Unit      Target           Cells    Macros  Die (um)     Hold buffers  Unrouted  DRC  Wall time
+   ========  ===============  =======  ======  ===========  ============  ========  ===  ===========
+   cpr_csr   pnr-cpr_csr        8,550       0  48.5x48.5             752         0    0  1 min 19 s
+   cpr_red   pnr-cpr_red       27,483       0  82.0x82.0           3,478         0    0  3 min 43 s
+   cpr_tmu   pnr-cpr_tmu       36,194       0  98.2x98.2           3,303         0    0  3 min 34 s
+   cpr_dma   pnr-cpr_dma       66,229       0  132.0x132.0         7,334         0    0  7 min 7 s
+   cpr_cmd   pnr-cpr_cmd       69,303      12  139.2x139.2         8,734         0    0  7 min 17 s
+   cpr_acc   pnr-cpr_acc       92,788      46  172.2x172.2        20,257         0    0  10 min 12 s
+   cpr_lut   pnr-cpr_lut      113,238       0  166.1x166.1         8,546         0    0  11 min 31 s
+   ========  ===============  =======  ======  ===========  ============  ========  ===  ===========
+
+The table below gives the worst setup and hold slack of each unit at each
+corner, after extraction of the routed wires. The total negative slack is
+zero in every column, and the routed units have no slew or capacitance
+violation.
+
+.. table:: Worst slack per corner in ps (make pnr-UNIT)
+
+   ========  ========  =======  ========  =======
+   Unit      WC setup  WC hold  BC setup  BC hold
+   ========  ========  =======  ========  =======
+   cpr_csr      729.0     70.4    1179.0     14.7
+   cpr_red      561.5     47.0     841.6     19.4
+   cpr_tmu      591.2     48.1     752.8     19.4
+   cpr_dma      355.0     50.6     629.9     20.4
+   cpr_cmd      147.2     10.5     579.5      6.5
+   cpr_acc       60.5     32.0     863.5     11.1
+   cpr_lut      419.8     47.4     684.6     17.7
+   ========  ========  =======  ========  =======
+
+Every unit in the tables has every net routed, no router DRC violation and
+no negative slack at either corner. The reduction channel and the table engine
+meet the clock here, although ``make synth`` reports failing groups in
+both (section 4.5). The unit runs are synthesized flat with their own
+constraints and are repaired after placement, and the cause of the
+difference has not been traced.
+
+7.3 Limitations
+---------------
+
+- The units are placed and routed alone. The paths between units, the
+  top-level logic and the clock tree of the whole chip are not laid out,
+  and a path that crosses two units is checked only against the port budget
+  at each end.
+- ``cpr_core`` as a whole, ``cpr_mpa`` and the top level were not run.
+- The routed netlists have not been proved equal to the RTL.
+- The flow's KLayout DRC of the GDS (``drc`` target of the flow scripts)
+  was started on ``cpr_csr`` and stopped after ten minutes without a
+  result, so the DRC figures are the router's alone.
+- Each figure comes from one run with the flow's one seed.

@@ -41,6 +41,9 @@ endif
 UTILIZATION_default      = 50
 DENSITY_default          = 0.60
 
+# The 64 bank macros with their halos fill most of a core at 50 %.
+UTILIZATION_cpr_gbuf     = 30
+
 export CORE_UTILIZATION  = $(or $(UTILIZATION_$(UNIT)),$(UTILIZATION_default))
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
