@@ -659,12 +659,13 @@ added, and the wall time covers synthesis, the flow and the checks.
    cpr_cmd   pnr-cpr_cmd       69,303      12  139.2x139.2         8,734         0    0  7 min 17 s
    cpr_acc   pnr-cpr_acc       92,788      46  172.2x172.2        20,257         0    0  10 min 12 s
    cpr_lut   pnr-cpr_lut      113,238       0  166.1x166.1         8,546         0    0  11 min 31 s
+   cpr_ppa   pnr-cpr_ppa      308,792      12  264.8x264.8        65,930         0    0  37 min 30 s
    ========  ===============  =======  ======  ===========  ============  ========  ===  ===========
 
 The table below gives the worst setup and hold slack of each unit at each
 corner, after extraction of the routed wires. The total negative slack is
-zero in every column, and the routed units have no slew or capacitance
-violation.
+zero in every column but the WC setup of ``cpr_ppa`` (-633.2 ps), and the
+routed units have no slew or capacitance violation.
 
 .. table:: Worst slack per corner in ps (make pnr-UNIT)
 
@@ -678,10 +679,17 @@ violation.
    cpr_cmd      147.2     10.5     579.5      6.5
    cpr_acc       60.5     32.0     863.5     11.1
    cpr_lut      419.8     47.4     684.6     17.7
+   cpr_ppa      -69.0     24.5     488.2      5.7
    ========  ========  =======  ========  =======
 
-Every unit in the tables has every net routed, no router DRC violation and
-no negative slack at either corner. The reduction channel and the table engine
+Every unit in the tables has every net routed and no router DRC violation.
+All but ``cpr_ppa`` have no negative slack at either corner.
+``cpr_ppa`` misses setup at the slow corner by 69.0 ps at 14 endpoints. Its
+worst path starts at the input ``i_lut_rsp_value`` (666 ps input delay) and
+runs through a chain of hold buffers that hold repair put in for the fast
+corner, where the minimum input delay is zero. A minimum input delay that
+counts the clock-to-output time of the driving register would need fewer of
+them. It has not been tried. The reduction channel and the table engine
 meet the clock here, although ``make synth`` reports failing groups in
 both (section 4.5). The unit runs are synthesized flat with their own
 constraints and are repaired after placement, and the cause of the
