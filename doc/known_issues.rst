@@ -85,10 +85,10 @@ The targets of the specification below are missed or have not been measured.
        A further round that closed the route, reduction-word, fetch and
        table-lane groups moved the worst path to -322.3 ps and was not
        taken. Place and route (make pnr-UNIT) meets the clock with no
-       negative setup or hold slack at both corners on seven units. At the
-       slow corner cpr_ppa misses setup by 69.0 ps at 14 endpoints and
-       cpr_gbuf by 14.6 ps at 29, on input paths that carry hold buffers
-       (doc/synthesis.rst, section 7). The other units and the paths between units have not been laid
+       negative setup or hold slack at both corners on seven of ten units.
+       At the slow corner cpr_ppa misses setup by 69.0 ps at 14 endpoints,
+       cpr_gbuf by 14.6 ps at 29 and cpr_mpa by 28.8 ps at one, on input
+       paths that carry hold buffers (doc/synthesis.rst, section 7). The other units and the paths between units have not been laid
        out, so no sign-off figure exists for the whole design.
    * - MAC arrays and accumulators at least 55 % of cell area, table engine
        and reduction unit at most 6 %
@@ -109,10 +109,10 @@ The targets of the specification below are missed or have not been measured.
        Place and route runs unit by unit (make pnr-UNIT). cpr_csr,
        cpr_red, cpr_tmu, cpr_dma, cpr_cmd, cpr_acc and cpr_lut have every
        net routed, no router DRC violation and no negative slack at the WC
-       and BC corners (doc/synthesis.rst, section 7). cpr_ppa and
-       cpr_gbuf are routed with no DRC violation but miss setup at WC by
-       69.0 ps and 14.6 ps. cpr_mpa, cpr_core as a whole and the top level
-       have not been laid out.
+       and BC corners (doc/synthesis.rst, section 7). cpr_ppa, cpr_gbuf
+       and cpr_mpa are routed with no DRC violation but miss setup at WC
+       by 69.0 ps, 14.6 ps and 28.8 ps. cpr_core as a whole and the top
+       level have not been laid out.
    * - CI time aim of ten minutes
      - Missed: .ci/run took 49 min 53 s on a clean clone with 8 cores shared
        with other simulations and a synthesis run, of which make mutants

@@ -661,12 +661,13 @@ added, and the wall time covers synthesis, the flow and the checks.
    cpr_lut   pnr-cpr_lut      113,238       0  166.1x166.1         8,546         0    0  11 min 31 s
    cpr_ppa   pnr-cpr_ppa      308,792      12  264.8x264.8        65,930         0    0  37 min 30 s
    cpr_gbuf  pnr-cpr_gbuf     185,750      64  792.0x792.0        55,512         0    0  33 min 56 s
+   cpr_mpa   pnr-cpr_mpa      328,945       0  299.2x299.2        14,355         0    0  24 min 55 s
    ========  ===============  =======  ======  ===========  ============  ========  ===  ===========
 
 The table below gives the worst setup and hold slack of each unit at each
 corner, after extraction of the routed wires. The total negative slack is
-zero in every column but the WC setup of ``cpr_ppa`` (-633.2 ps) and
-``cpr_gbuf`` (-197.8 ps). The routed units have no capacitance violation,
+zero in every column but the WC setup of ``cpr_ppa`` (-633.2 ps),
+``cpr_gbuf`` (-197.8 ps) and ``cpr_mpa`` (-28.8 ps). The routed units have no capacitance violation,
 and no slew violation but for eight nets of ``cpr_gbuf``.
 
 .. table:: Worst slack per corner in ps (make pnr-UNIT)
@@ -683,14 +684,15 @@ and no slew violation but for eight nets of ``cpr_gbuf``.
    cpr_lut      419.8     47.4     684.6     17.7
    cpr_ppa      -69.0     24.5     488.2      5.7
    cpr_gbuf     -14.6     61.7     842.9     27.7
+   cpr_mpa      -28.8     43.2     582.9     17.3
    ========  ========  =======  ========  =======
 
 Every unit in the tables has every net routed and no router DRC violation.
-All but ``cpr_ppa`` and ``cpr_gbuf`` have no negative slack at either
-corner. ``cpr_ppa`` misses setup at the slow corner by 69.0 ps at 14
-endpoints, and ``cpr_gbuf`` by 14.6 ps at 29 endpoints. In both the worst
-path starts at an input (``i_lut_rsp_value`` and ``i_wr_req``, 666 ps input
-delay) and runs through a chain of hold buffers that hold repair put in for
+Seven of the ten have no negative slack at either corner. At the slow
+corner ``cpr_ppa`` misses setup by 69.0 ps at 14 endpoints, ``cpr_gbuf`` by
+14.6 ps at 29 endpoints and ``cpr_mpa`` by 28.8 ps at one endpoint. In all
+three the worst path starts at an input (``i_lut_rsp_value``, ``i_wr_req``
+and ``i_issue``, 666 ps input delay) and runs through a chain of hold buffers that hold repair put in for
 the fast corner, where the minimum input delay is zero. A minimum input
 delay that counts the clock latency and clock-to-output time of the driving
 register would need fewer of them. It has not been tried.
@@ -698,13 +700,14 @@ register would need fewer of them. It has not been tried.
 The global router of ``cpr_gbuf`` ended its extra iterations with
 10,966 gcell edges over their adjusted capacity (by 12,702 tracks, each
 edge with free tracks left), and the detailed router then routed every net
-without a violation. A first run of that unit was stopped
-by the machine running out of memory in global routing, while another job
-was running beside it, and the figures are those of the second run. The reduction channel and the table engine
-meet the clock here, although ``make synth`` reports failing groups in
-both (section 4.5). The unit runs are synthesized flat with their own
-constraints and are repaired after placement, and the cause of the
-difference has not been traced.
+without a violation. A first run of that unit was stopped by the machine
+running out of memory in global routing, while a KLayout DRC run was still
+going beside it, and the figures are those of the second run.
+
+The reduction channel and the table engine meet the clock here, although
+``make synth`` reports failing groups in both (section 4.5). The unit runs
+are synthesized flat with their own constraints and are repaired after
+placement, and the cause of the difference has not been traced.
 
 7.3 Limitations
 ---------------
@@ -713,7 +716,8 @@ difference has not been traced.
   top-level logic and the clock tree of the whole chip are not laid out,
   and a path that crosses two units is checked only against the port budget
   at each end.
-- ``cpr_core`` as a whole and the top level were not run.
+- ``cpr_core`` as a whole (its four units were run alone) and the top
+  level were not run.
 - The routed netlists have not been proved equal to the RTL.
 - The flow's KLayout DRC of the GDS (``drc`` target of the flow scripts)
   was started on ``cpr_csr`` and stopped after 25 minutes without a

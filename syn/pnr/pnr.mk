@@ -1,7 +1,8 @@
 # ============================================================================
 # pnr.mk  Place and route of the units on ASAP7 (outside CI)
 # ============================================================================
-PNR_UNITS     ?= cpr_csr cpr_red cpr_tmu cpr_dma cpr_cmd cpr_acc cpr_lut cpr_ppa cpr_gbuf
+PNR_UNITS     ?= cpr_csr cpr_red cpr_tmu cpr_dma cpr_cmd cpr_acc cpr_lut \
+                 cpr_ppa cpr_gbuf cpr_mpa
 PNR_CORES     ?= 2
 PNR_THREADS    = $(PNR_CORES)
 PNR_DIR       := syn/pnr
