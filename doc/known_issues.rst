@@ -303,3 +303,10 @@ probes of the testbenches, and are open.
      - SiLU gives zero below x = -8, and exp, the reciprocal and the inverse
        square root are checked outside their ranges only at single points
        (test_lut.py). The MAPE limit applies to the ranges alone.
+   * - Port constraints of the units in layout
+     - Each unit is laid out with the chip's port budget on every port and
+       a minimum input delay of zero. Hold repair then puts chains of
+       buffers behind the inputs for the fast corner, and these set the
+       worst setup paths of cpr_ppa, cpr_gbuf and cpr_mpa at the slow
+       corner. A path that crosses two units is checked against the budget
+       at each end only.
