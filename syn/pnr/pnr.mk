@@ -10,8 +10,10 @@ PNR_OUT        = $(abspath $(BUILD))/pnr
 
 # $(call pnr_flow,UNIT,TARGETS): one call of the OpenROAD flow on a unit
 # The flow is a make of its own, so the variables of this make are not
-# passed down to it.
-pnr_flow = MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+# passed down to it. It is called by name, not as $(MAKE), so that make -n
+# lists the call instead of running it.
+PNR_MAKE      ?= make
+pnr_flow = MAKEFLAGS= $(PNR_MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
            DESIGN_CONFIG=$(abspath $(PNR_DIR)/config.mk) UNIT=$(1) \
            WORK_HOME=$(PNR_OUT)/$(1) FLOW_HOME=$(FLOW_HOME) \
            SYNTH_NETLIST_FILES=$(PNR_OUT)/$(1)/synth/$(1).v \
