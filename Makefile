@@ -54,6 +54,7 @@ help:
 	@echo "make lut-mape  function-table error against float64"
 	@echo "make formal  proofs of the FIFO, scoreboard, sync and gbuf blocks"
 	@echo "make synth  full-size synthesis and timing (outside CI)"
+	@echo "make pnr    place and route unit by unit (outside CI)"
 
 # ============================================================================
 # Lint
@@ -352,6 +353,8 @@ synth:
 
 synth-reduced:
 	$(call synth_run,$(BUILD)/synth-reduced,$(RTL_RED_F),cpr_npu)
+
+include syn/pnr/pnr.mk
 
 # ============================================================================
 # Housekeeping

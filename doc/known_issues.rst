@@ -60,8 +60,13 @@ The targets of the specification below are missed or have not been measured.
        stage (-99.8 ps) and the APB address decode of u_csr (-19.0 ps).
        An earlier round that closed the route, reduction-word, fetch and
        table-lane groups moved the worst path to -322.3 ps and was not
-       taken. Place and route has not been run, so no sign-off figure
-       exists.
+       taken. Place and route (make pnr-UNIT) meets the clock with no
+       negative setup or hold slack at both corners on seven of ten units.
+       At the slow corner cpr_ppa misses setup by 69.0 ps at 14 endpoints,
+       cpr_gbuf by 14.6 ps at 29 and cpr_mpa by 28.8 ps at one, on input
+       paths that carry hold buffers (doc/synthesis.rst, section 7). The
+       other units and the paths between units have not been laid out, so
+       no sign-off figure exists for the whole design.
    * - MAC arrays and accumulators at least 55 % of cell area, table engine
        and reduction unit at most 6 %
      - Both missed (make synth, doc/synthesis.rst, section 3). 40.46 % for
@@ -79,10 +84,16 @@ The targets of the specification below are missed or have not been measured.
    * - Formal proofs, place and route, equivalence, gate-level simulation
      - Formal proofs: make formal, which CI runs, proves the FIFO, the
        region scoreboard, the sync counters and the gbuf arbitration and
-       returns, unbounded (doc/formal.rst). The gbuf is proved at the reduced size with its
-       bank data abstracted, and the DMA tracker, fetch, decoder and engines
-       have no proof. Place and route, equivalence and gate-level
-       simulation: not run.
+       returns, unbounded (doc/formal.rst). The gbuf is proved at the
+       reduced size with its bank data abstracted, and the DMA tracker,
+       fetch, decoder and engines have no proof. Place and route runs unit
+       by unit (make pnr-UNIT). cpr_csr, cpr_red, cpr_tmu, cpr_dma,
+       cpr_cmd, cpr_acc and cpr_lut have every net routed, no router DRC
+       violation and no negative slack at the WC and BC corners
+       (doc/synthesis.rst, section 7). cpr_ppa, cpr_gbuf and cpr_mpa are
+       routed with no DRC violation but miss setup at WC by 69.0 ps,
+       14.6 ps and 28.8 ps. cpr_core as a whole and the top level have not
+       been laid out. Equivalence and gate-level simulation: not run.
    * - CI time aim of ten minutes
      - Missed: .ci/run took 49 min 53 s on a clean clone with 8 cores shared
        with other simulations and a synthesis run, of which make mutants
@@ -302,3 +313,10 @@ probes of the testbenches, and are open.
      - SiLU gives zero below x = -8, and exp, the reciprocal and the inverse
        square root are checked outside their ranges only at single points
        (test_lut.py). The MAPE limit applies to the ranges alone.
+   * - Port constraints of the units in layout
+     - Each unit is laid out with the chip's port budget on every port and
+       a minimum input delay of zero. Hold repair then puts chains of
+       buffers behind the inputs for the fast corner, and these set the
+       worst setup paths of cpr_ppa, cpr_gbuf and cpr_mpa at the slow
+       corner. A path that crosses two units is checked against the budget
+       at each end only.
