@@ -640,7 +640,7 @@ the worst of them in the wrapper of an accumulator buffer macro
 =============
 
 - Timing rests on estimated wires and an ideal clock. Hold, the fast corner
-  and layout are not covered here.
+  and layout are not covered here, but in the unit layouts of section 7.
 - Synthesis ran at its default effort. Failing paths are to be fixed in the
   RTL, not by effort or by relaxing the clock.
 - Paths near the limit move by up to a few hundred picoseconds between runs
