@@ -22,11 +22,15 @@ COV_TOP      ?= $(TOP_CASES)
 COV_MODES    ?= $(TOP_MODES)
 COV_RED      ?= $(RED_CASES)
 
+# Top-level builds, which take longest and are started first
+COV_TOP_BIN     := $(COV_DIR)/top/Vtb_top
+COV_TOP_RED_BIN := $(COV_DIR)/top-reduced/Vtb_top
+
 # The core testbench is built as dv/unit/core/run_core.sh builds it
 COV_CORE_F     := dv/unit/core/core.f
 COV_CORE_FLAGS := --binary --timing --assert -Wall -Wno-fatal -j $(NPROC)
 
-.PHONY: coverage coverage-run
+.PHONY: coverage coverage-run coverage-report
 
 # ============================================================================
 # Run, merge and summarize
@@ -37,9 +41,16 @@ coverage:
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j $(COV_JOBS) coverage-run; status=$$?; \
 	echo "coverage runs took $$(( $$(date +%s) - start )) s"; \
-	$(COV_MERGE) --write $(COV_DIR)/merged.dat $(COV_DAT)/*.dat > $(COV_LOGS)/merge.log 2>&1 \
-	  || { cat $(COV_LOGS)/merge.log; exit 1; }; \
-	$(PYTHON) dv/coverage/summarize.py \
+	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) coverage-report || status=1; \
+	exit $$status
+
+# Merges and summarizes the counts already in $(COV_DAT). After a full run,
+# make coverage-run with a few tests selected replaces their counts only.
+coverage-report:
+	@rm -rf $(COV_DIR)/annotated
+	@$(COV_MERGE) --write $(COV_DIR)/merged.dat $(COV_DAT)/*.dat > $(COV_LOGS)/merge.log 2>&1 \
+	  || { cat $(COV_LOGS)/merge.log; exit 1; }
+	@$(PYTHON) dv/coverage/summarize.py \
 	  --merged $(COV_DIR)/merged.dat \
 	  --runs $(COV_DAT) \
 	  --filelist $(RTL_F) \
@@ -47,10 +58,10 @@ coverage:
 	  --exclusions $(COV_EXCLUDE) \
 	  --target $(COV_TARGET) \
 	  --tool $(COV_MERGE) \
-	  --out $(COV_DIR) || status=1; \
-	exit $$status
+	  --out $(COV_DIR)
 
-coverage-run: $(addprefix cov-unit-,$(COV_UNITS)) $(addprefix cov-core-,$(COV_CORE)) \
+coverage-run: $(if $(COV_TOP)$(COV_MODES),$(COV_TOP_BIN)) $(if $(COV_RED),$(COV_TOP_RED_BIN)) \
+              $(addprefix cov-unit-,$(COV_UNITS)) $(addprefix cov-core-,$(COV_CORE)) \
               $(addprefix cov-top-case-,$(COV_TOP)) $(addprefix cov-top-mode-,$(COV_MODES)) \
               $(addprefix cov-red-case-,$(COV_RED))
 
@@ -112,9 +123,6 @@ cov-core-%: $(COV_DIR)/core/full/Vtb_core $(COV_DIR)/core/reduced/Vtb_core
 # ============================================================================
 # Top level
 # ============================================================================
-COV_TOP_BIN     := $(COV_DIR)/top/Vtb_top
-COV_TOP_RED_BIN := $(COV_DIR)/top-reduced/Vtb_top
-
 $(COV_TOP_BIN): $(wildcard rtl/*/*.sv dv/tb/*) $(RTL_F) $(TB_F)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VL_TB_FLAGS) $(COV_FLAGS) -f $(TB_F) --top-module tb_top -Mdir $(@D)/obj \
