@@ -231,21 +231,25 @@ class Case:
 
     # Output files
 
-    def finish(self, out_dir, ring_bases):
+    def finish(self, out_dir, ring_bases, ring_starts=None):
         npu = Npu(self.block)
+        starts = ring_starts or {}
         for index, entry in sorted(self.rings.items()):
             commands = entry["commands"]
             log2_size = max(1, (len(commands) - 1).bit_length())
             base = ring_bases[index]
+            start = starts.get(index, 0)
             for slot, cmd in enumerate(commands):
-                self.put_bytes(base + 64 * slot, cmd)
-            entry.update(base=base, log2_size=log2_size)
+                self.put_bytes(base + 64 * ((start + slot) % (1 << log2_size)), cmd)
+            entry.update(base=base, log2_size=log2_size, start=start,
+                         tail=(start + len(commands)) & 0xFFFF)
 
         npu.mem = dict(self.mem)
         npu.read_faults = list(self.read_faults)
         npu.host_aborts = set(self.host_aborts)
         for index, entry in self.rings.items():
-            npu.set_ring(index, entry["base"], entry["log2_size"], len(entry["commands"]))
+            npu.set_ring(index, entry["base"], entry["log2_size"], entry["tail"])
+            npu.rings[index].fetch = entry["start"]
         npu.run()
         assert len(npu.errors) == self.errors, f"{self.name}: {npu.errors}"
         for index, entry in self.rings.items():
@@ -262,7 +266,9 @@ class Case:
         cfg = [HEADER, f"block {self.block}", f"max_cycles {cycles}"]
         for index, entry in sorted(self.rings.items()):
             cfg.append(f"ring {index} {entry['base']:#010x} {entry['log2_size']} "
-                       f"{len(entry['commands'])} {entry['jobs']}")
+                       f"{entry['tail']} {entry['jobs']}")
+            if entry["start"]:
+                cfg.append(f"ring_start {index} {entry['start']}")
         cfg.append(f"errors {self.errors}")
         if self.errors:
             cfg.append(f"error_cause {self.error_cause}")
@@ -419,6 +425,16 @@ def random_case(name, seed, two_rings=False, high_addresses=False):
     return build
 
 
+def ring_wrap(out_dir):
+    """Two jobs on a ring whose fetch pointer starts three slots before the
+    end of the ring and before the pointers wrap at 2^16, so that the first
+    job runs across both."""
+    case = Case("ring_wrap", 32, 47)
+    case.matmul_job(40, 36, 2, MXINT8, MXINT4, [(OUT_MXINT8, 0, 0)], core=1)
+    case.matmul_job(32, 33, 3, MXINT8, MXINT8, [(OUT_FI32, 1, 0)], gbuf_start=4096)
+    return case.finish(out_dir, {0: RING0}, {0: 0x10000 - 3})
+
+
 def reduced(name, in0_stat, fmt0, fmt1, seed):
     def build(out_dir):
         case = Case(name, 8, seed)
@@ -449,6 +465,7 @@ CASES = {
     "err_malformed": err_malformed,
     "err_axi_then_clean": err_axi_then_clean,
     "store_order": store_order,
+    "ring_wrap": ring_wrap,
     "reduced_mm": reduced("reduced_mm", 0, MXINT4, MXINT8, 31),
     "reduced_mm_in0stat": reduced("reduced_mm_in0stat", 1, MXINT8, MXINT4, 37),
 }

@@ -15,6 +15,7 @@
   logic [39:0]     ring_base [NUM_RINGS];
   int unsigned     ring_log2 [NUM_RINGS];
   logic [15:0]     ring_tail [NUM_RINGS];
+  logic [15:0]     ring_start [NUM_RINGS];
   logic [31:0]     ring_jobs [NUM_RINGS];
   bit              seen_block = 1'b0;
   bit              seen_cycles = 1'b0;
@@ -93,7 +94,10 @@
     string fields[$];
     int    ring;
     int    slash;
-    for (int r = 0; r < NUM_RINGS; r++) ring_used[r] = 1'b0;
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      ring_used[r]  = 1'b0;
+      ring_start[r] = 16'h0;
+    end
     fd = $fopen({case_dir, "/case.cfg"}, "r");
     if (fd == 0) $fatal(1, "tb_top: cannot open %s/case.cfg", case_dir);
     while ($fgets(line, fd) > 0) begin
@@ -118,6 +122,11 @@
         ring_log2[ring] = int'(to_num(fields[3], line));
         ring_tail[ring] = 16'(to_num(fields[4], line));
         ring_jobs[ring] = 32'(to_num(fields[5], line));
+      end else if (fields[0] == "ring_start" && fields.size() == 3) begin
+        // Fetch pointer that the ring starts from, so that its jobs can wrap
+        ring = int'(to_num(fields[1], line));
+        if (ring < 0 || ring >= NUM_RINGS) $fatal(1, "tb_top: ring %0d not in this build: %s", ring, line);
+        ring_start[ring] = 16'(to_num(fields[2], line));
       end else if (fields[0] == "inject_read" && fields.size() == 3) begin
         // Error response on the Nth read burst (1-based)
         u_mem.set_error_read(int'(to_num(fields[1], line)), to_resp(fields[2], line));
@@ -281,7 +290,7 @@
       reg_write(ring_reg(r, RING_BASE_LO), ring_base[r][31:0]);
       reg_write(ring_reg(r, RING_BASE_HI), 32'(ring_base[r][39:32]));
       reg_write(ring_reg(r, RING_SIZE), ring_log2[r]);
-      reg_write(ring_reg(r, RING_FETCH), 32'h0);
+      reg_write(ring_reg(r, RING_FETCH), 32'(ring_start[r]));
       reg_write(ring_reg(r, RING_ENABLE), 32'h1);
     end
     doorbell_cycle = cycle;
@@ -355,7 +364,7 @@
     bits = '0;
     for (int r = 0; r < NUM_RINGS; r++) begin
       if (!ring_used[r]) continue;
-      pointer = 16'h0;
+      pointer = ring_start[r];
       jobs = 0;
       while (pointer != ring_tail[r] && jobs <= 65536) begin
         index = 32'(pointer) & ((32'd1 << ring_log2[r]) - 32'd1);

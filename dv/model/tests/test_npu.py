@@ -187,7 +187,7 @@ def case_names(cases):
 
 
 def test_case_list(cases):
-    assert len(case_names(cases)) == 20
+    assert len(case_names(cases)) == 21
 
 
 @pytest.mark.parametrize("name", [
