@@ -300,7 +300,7 @@
     idle_ack_q <= o_idle_ack;
 
     // A stop that finds bursts open, its drain to the idle acknowledge, and
-    // the first request after the stop is released
+    // the first burst after the stop is released
     if (!i_rst_n || !mem_rst_n) begin
       stop_open   <= 1'b0;
       stop_drain  <= 1'b0;
@@ -310,7 +310,9 @@
       if (!i_stop_req) stop_open <= 1'b0;
       stop_drain <= stop_open && o_idle_ack && !idle_ack_q;
       if (!i_stop_req && stop_q && doorbell_cycle != 0 && !flow_done) stop_resume <= 1'b1;
-      if (stop_resume && o_axi_arvalid && i_axi_arready) stop_resume <= 1'b0;
+      if (stop_resume && ((o_axi_arvalid && i_axi_arready) || (o_axi_awvalid && i_axi_awready))) begin
+        stop_resume <= 1'b0;
+      end
     end
   end
 
@@ -382,7 +384,8 @@
   // Quiesce
   c_stop_open:        cover property (@(posedge i_clk) stop_open);
   c_stop_drain:       cover property (@(posedge i_clk) stop_drain);
-  c_stop_resume:      cover property (@(posedge i_clk) stop_resume && o_axi_arvalid && i_axi_arready);
+  c_stop_resume:      cover property (@(posedge i_clk) stop_resume &&
+                                      ((o_axi_arvalid && i_axi_arready) || (o_axi_awvalid && i_axi_awready)));
 
   // AXI backpressure, latency and ordering
   c_ar_stall:         cover property (@(posedge i_clk) o_axi_arvalid && !i_axi_arready);
