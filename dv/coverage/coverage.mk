@@ -6,21 +6,23 @@
 # same cases with the same plusargs as make test. A test that fails, or ends
 # without writing its counts, adds nothing to the merged figures.
 
-COV_DIR      := $(BUILD)/coverage
-COV_DAT      := $(COV_DIR)/dat
-COV_LOGS     := $(COV_DIR)/logs
-COV_FLAGS    := --coverage-line --coverage-user
-COV_MERGE    ?= verilator_coverage
-COV_TARGET   ?= 90
-COV_EXCLUDE  := dv/coverage/exclusions.txt
-COV_JOBS     ?= $(NPROC)
+COV_DIR       := $(BUILD)/coverage
+COV_DAT       := $(COV_DIR)/dat
+COV_LOGS      := $(COV_DIR)/logs
+COV_FLAGS     := --coverage-line --coverage-user
+COV_MERGE     ?= verilator_coverage
+COV_TARGET    ?= 90
+COV_EXCLUDE   := dv/coverage/exclusions.txt
+COV_JOBS      ?= $(NPROC)
 
 # Testbenches measured; all by default
-COV_UNITS    ?= $(UNITS)
-COV_CORE     ?= $(notdir $(wildcard $(CASES_DIR)/core_*))
-COV_TOP      ?= $(TOP_CASES)
-COV_MODES    ?= $(TOP_MODES)
-COV_RED      ?= $(RED_CASES)
+COV_UNITS     ?= $(UNITS)
+COV_UNITS_RED ?= $(UNITS_RED)
+COV_FUNC      ?= $(notdir $(wildcard $(CASES_DIR)/func_*))
+COV_CORE      ?= $(notdir $(wildcard $(CASES_DIR)/core_*))
+COV_TOP       ?= $(TOP_CASES)
+COV_MODES     ?= $(TOP_MODES)
+COV_RED       ?= $(RED_CASES)
 
 # Top-level builds, which take longest and are started first
 COV_TOP_BIN     := $(COV_DIR)/top/Vtb_top
@@ -29,6 +31,10 @@ COV_TOP_RED_BIN := $(COV_DIR)/top-reduced/Vtb_top
 # The core testbench is built as dv/unit/core/run_core.sh builds it
 COV_CORE_F     := dv/unit/core/core.f
 COV_CORE_FLAGS := --binary --timing --assert -Wall -Wno-fatal -j $(NPROC)
+
+# The function-stage testbench as dv/unit/func/run_func.sh builds it
+COV_FUNC_F     := dv/unit/func/func.f
+COV_FUNC_FLAGS := --binary --timing --assert -Wall -Wno-fatal -j $(NPROC) $(VL_OPT)
 
 .PHONY: coverage coverage-run coverage-report
 
@@ -61,7 +67,8 @@ coverage-report:
 	  --out $(COV_DIR)
 
 coverage-run: $(if $(COV_TOP)$(COV_MODES),$(COV_TOP_BIN)) $(if $(COV_RED),$(COV_TOP_RED_BIN)) \
-              $(addprefix cov-unit-,$(COV_UNITS)) $(addprefix cov-core-,$(COV_CORE)) \
+              $(addprefix cov-unit-,$(COV_UNITS)) $(addprefix cov-unit-reduced-,$(COV_UNITS_RED)) \
+              $(addprefix cov-func-,$(COV_FUNC)) $(addprefix cov-core-,$(COV_CORE)) \
               $(addprefix cov-top-case-,$(COV_TOP)) $(addprefix cov-top-mode-,$(COV_MODES)) \
               $(addprefix cov-red-case-,$(COV_RED))
 
@@ -94,10 +101,24 @@ $(COV_DIR)/unit/$(1)/V$(UNIT_TOP_$(1)): $$(wildcard rtl/*/*.sv $$(dir $(UNIT_F_$
 	  --top-module $(UNIT_TOP_$(1)) -Mdir $$(@D)/obj -o ../V$(UNIT_TOP_$(1)) > $$(@D)/build.log 2>&1 \
 	  || (tail -40 $$(@D)/build.log; exit 1)
 
-cov-unit-$(1): $(COV_DIR)/unit/$(1)/V$(UNIT_TOP_$(1))
-	@$$(call cov_run,unit-$(1),$$(call expect,unit-$(1)),$(COV_DIR)/unit/$(1)/V$(UNIT_TOP_$(1)) +verilator+seed+1)
+cov-unit-$(1): $(COV_DIR)/unit/$(1)/V$(UNIT_TOP_$(1)) $(UNIT_DEPS_$(1))
+	@$$(call cov_run,unit-$(1),$$(call expect,unit-$(1)),$(COV_DIR)/unit/$(1)/V$(UNIT_TOP_$(1)) +verilator+seed+1 \
+	  $(UNIT_ARGS_$(1)))
 endef
 $(foreach u,$(UNITS),$(eval $(call cov_unit_rules,$(u))))
+
+define cov_unit_red_rules
+$(COV_DIR)/unit-reduced/$(1)/V$(UNIT_TOP_$(1)): $$(wildcard rtl/*/*.sv $$(dir $(UNIT_F_$(1)))*) $(UNIT_F_$(1))
+	@mkdir -p $$(@D)
+	$(VERILATOR) $(VL_TB_FLAGS) $(COV_FLAGS) +define+CPR_REDUCED -f $(UNIT_F_$(1)) $(UNIT_EXTRA_$(1)) \
+	  --top-module $(UNIT_TOP_$(1)) -Mdir $$(@D)/obj -o ../V$(UNIT_TOP_$(1)) > $$(@D)/build.log 2>&1 \
+	  || (tail -40 $$(@D)/build.log; exit 1)
+
+cov-unit-reduced-$(1): $(COV_DIR)/unit-reduced/$(1)/V$(UNIT_TOP_$(1)) $(UNIT_DEPS_$(1))
+	@$$(call cov_run,unit-reduced-$(1),$$(call expect,unit-reduced-$(1)), \
+	  $(COV_DIR)/unit-reduced/$(1)/V$(UNIT_TOP_$(1)) +verilator+seed+2 $(UNIT_ARGS_$(1)))
+endef
+$(foreach u,$(UNITS_RED),$(eval $(call cov_unit_red_rules,$(u))))
 
 # ============================================================================
 # Core cases, each on the build its tb.args names
@@ -119,6 +140,25 @@ cov-core-%: $(COV_DIR)/core/full/Vtb_core $(COV_DIR)/core/reduced/Vtb_core
 	@$(if $(strip $(call cov_core_field,$*,build)),,echo "FAIL   $*: no build line in $(CASES_DIR)/$*/tb.args"; exit 1;) \
 	$(call cov_run,$*,$(call expect,$*),$(COV_DIR)/core/$(strip $(call cov_core_field,$*,build))/Vtb_core \
 	  +case=$(CASES_DIR)/$* $(call cov_core_field,$*,args))
+
+# ============================================================================
+# Function-stage cases, each on the build its tb.args names
+# ============================================================================
+$(COV_DIR)/func/full/Vtb_func: $(wildcard rtl/*/*.sv dv/unit/func/*) $(COV_FUNC_F)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(COV_FUNC_FLAGS) $(COV_FLAGS) -f $(COV_FUNC_F) --top-module tb_func \
+	  -Mdir $(@D)/obj -o ../Vtb_func > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+
+$(COV_DIR)/func/reduced/Vtb_func: $(wildcard rtl/*/*.sv dv/unit/func/*) $(COV_FUNC_F)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(COV_FUNC_FLAGS) $(COV_FLAGS) -f $(COV_FUNC_F) +define+CPR_REDUCED \
+	  --top-module tb_func -Mdir $(@D)/obj -o ../Vtb_func > $(@D)/build.log 2>&1 \
+	  || (tail -40 $(@D)/build.log; exit 1)
+
+cov-func-%: $(COV_DIR)/func/full/Vtb_func $(COV_DIR)/func/reduced/Vtb_func
+	@$(if $(strip $(call cov_core_field,$*,build)),,echo "FAIL   $*: no build line in $(CASES_DIR)/$*/tb.args"; exit 1;) \
+	$(call cov_run,$*,$(call expect,$*),$(COV_DIR)/func/$(strip $(call cov_core_field,$*,build))/Vtb_func \
+	  +case=$(CASES_DIR)/$* +verilator+seed+1 $(call cov_core_field,$*,args))
 
 # ============================================================================
 # Top level
