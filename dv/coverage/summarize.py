@@ -36,6 +36,8 @@ UNITS = [
     ("acc",  ["rtl/core/cpr_acc*.sv"],                          ["unit-acc"],            "test-unit-acc"),
     ("ppa",  ["rtl/core/cpr_ppa*.sv"],                          ["unit-acc"],            "test-unit-acc"),
     ("red",  ["rtl/red/cpr_red*.sv"],                           ["unit-red"],            "test-unit-red"),
+    ("tmu",  ["rtl/tmu/cpr_tmu*.sv"],                           ["unit-tmu"],            "test-unit-tmu"),
+    ("lut",  ["rtl/lut/cpr_lut*.sv"],                           ["unit-lut"],            "test-unit-lut"),
     ("top",  ["rtl/top/*.sv"],                                  ["top-*", "reduced-*"],  "test-top, test-reduced"),
     ("pkg",  ["rtl/pkg/*.sv"],                                  [],                      "none"),
 ]
