@@ -52,7 +52,10 @@ declaration (section 3). Toggle and expression coverage are not measured.
 
 Cover properties and covergroup bins in the RTL and the testbenches are
 counted through ``--coverage-user``. Each must be reached. The summary fails
-while there are none.
+while there are none. The cover points of the test plan (Cupar-NPU Test Plan,
+section 2) are in ``dv/tb/tb_cover.svh``, which the top-level testbench
+includes. A point is counted once for its source line, so it is reached when
+any test of the full or the reduced top-level build reached it.
 
 2 Running
 =========
@@ -77,9 +80,15 @@ top module and plusargs of the ``make test`` target named.
    * - One per unit testbench (``UNITS``)
      - ``unit-<unit>``, seed 1
      - ``test-unit-<unit>``
+   * - One per unit testbench with ``CPR_REDUCED`` (``UNITS_RED``)
+     - ``unit-reduced-<unit>``, seed 2
+     - ``test-unit-reduced-<unit>``
    * - ``tb_core``, full and ``CPR_REDUCED``
      - Every ``dv/tests/cases/core_*`` on the build its ``tb.args`` names
      - ``test-unit-core``
+   * - ``tb_func``, full and ``CPR_REDUCED``
+     - Every ``dv/tests/cases/func_*`` on the build its ``tb.args`` names
+     - ``test-unit-func``
    * - ``tb_top``, full
      - ``TOP_CASES`` and ``TOP_MODES``
      - ``test-top``
@@ -98,6 +107,12 @@ The following variables select a part of the run. The default is all of it.
    * - ``COV_UNITS``
      - ``$(UNITS)``
      - Unit testbenches
+   * - ``COV_UNITS_RED``
+     - ``$(UNITS_RED)``
+     - Unit testbenches built with ``CPR_REDUCED``
+   * - ``COV_FUNC``
+     - every ``func_*`` case
+     - Function-stage cases
    * - ``COV_CORE``
      - every ``core_*`` case
      - Core cases
@@ -111,9 +126,12 @@ The following variables select a part of the run. The default is all of it.
      - number of cores
      - Parallel builds and tests
 
-Two full runs on eight cores that other jobs also used took 23 and 37
-minutes, most of it in compiling the two top-level testbenches with counters. A partial run still writes every report, but it fails because the files that
-it did not build are not measured.
+A partial run still writes every report, but it fails because the files that
+it did not build are not measured. ``make coverage-run`` with some of the
+variables above set runs those tests alone and replaces their counts in
+``$(BUILD)/coverage/dat``, and ``make coverage-report`` then merges and
+summarizes every count held there. ``make coverage`` is the two in turn, on an
+emptied folder of counts.
 
 The outputs are written to ``$(BUILD)/coverage`` as listed below.
 
@@ -175,12 +193,17 @@ below.
      - The function only sets the constant ``UPPER`` during elaboration,
        so no simulated cycle runs it.
    * - ``cpr_gbuf.sv``
-     - Saturation of the wait and stall counters, age violation flag
-     - Checker state of ``a_wait_bound``, ``a_no_lost_return`` and
-       ``a_oldest_first``. Each is reached only when its assertion fails.
+     - Saturation of the wait counter, age violation flag
+     - Checker state of ``a_wait_bound`` and ``a_oldest_first``. Each is
+       reached only when its assertion fails.
 
-The other default arms of the register decoder in ``cpr_csr`` are not
-excluded. An APB access to an unused offset inside the error-log or ring
+The saturation of the stall counter, the checker state of
+``a_no_lost_return``, was excluded on the same grounds until the top-level
+modes were measured. The tests that start from random flop values
+(``+verilator+rand+reset+2``) reach it in their first cycles, before the
+registered reset has reached the counter and while assertions are still off,
+so it is no longer excluded. The other default arms of the register decoder
+in ``cpr_csr`` are not excluded. An APB access to an unused offset inside the error-log or ring
 block reaches them.
 
 4 Results
