@@ -209,63 +209,83 @@ block reaches them.
 4 Results
 =========
 
-The figures below were measured by ``make coverage`` on the unit and core
-testbenches while the top-level testbench was still being brought up, so the
-top-level tests (``test-top``, ``test-reduced``) are not in them and
-``cpr_npu.sv`` is not measured. They are refreshed from
-``$(BUILD)/coverage/summary.txt`` with each change of the RTL. Each cell gives
-the percentage and, in parentheses, covered points over points after the
-exclusions.
-
-The rows csr, cmd, dma and gbuf were measured again after the
-command-processor tests for a malformed JOB, an unsupported TMU command,
-fetch errors in a queued job and on a first beat, and a fetch pointer load
-were added, by the partial run below. The partial run fails as a whole,
-because it leaves the other files unmeasured and no cover point exists, but
-its per-unit figures are complete for the testbenches it ran. The other rows
-and the total are from the earlier full run of the unit and core
-testbenches.
+The figures below were measured on the RTL of this tree by the runs listed
+next, on eight cores that other jobs loaded to a load average of 16 to 36.
+Each cell gives the percentage and, in parentheses, covered points over
+points after the exclusions.
 
 .. code-block:: sh
 
-   make coverage COV_UNITS="cmd cmddec csr gbuf dma" COV_CORE= COV_TOP= \
-     COV_MODES= COV_RED=
+   make coverage COV_JOBS=3 NPROC=2
+   make coverage-run NPROC=2 COV_UNITS="lut red" COV_CORE= COV_TOP= COV_MODES= COV_RED=
+   make coverage-run BUILD=<second folder> NPROC=2 COV_UNITS=red COV_UNITS_RED= \
+     COV_FUNC= COV_CORE= COV_TOP= COV_MODES=
+   make coverage-run NPROC=2 COV_UNITS= COV_UNITS_RED= COV_FUNC= COV_TOP= COV_MODES= \
+     COV_RED=
+   make coverage-run NPROC=2 COV_UNITS= COV_UNITS_RED= COV_FUNC= COV_CORE= COV_TOP= \
+     COV_RED= COV_MODES="<the modes that the first run had not reached>"
+   make coverage-report
 
-.. list-table::
+The first run was stopped after 84 minutes (``make coverage`` from 23:22 to
+00:46), with its units and all but twelve of its top-level tests done and
+none of its core cases started. It had read the unit lists before the
+plusargs of ``unit-lut`` and ``unit-red`` were passed and before the reduced
+unit builds and the function-stage cases were added, which the second run
+measured. Its reduced top-level testbench had been built before the last
+change to the testbench, so the third run built it again, in a second build
+folder, and its counts replaced those of the first. The fourth run measured
+the core cases in under a minute and the fifth the twelve remaining
+top-level modes in 7 minutes, and the summary took 17 seconds. A full
+``make coverage`` at this load therefore takes about an hour and a half,
+nearly all of it in the two top-level builds (about 18 minutes) and the
+top-level tests, which ran about 4.8 times slower than in ``make test`` of
+the CI log while the load was highest. It is not part of CI.
+
+The figures of each unit with every test merged, and with its own
+testbench alone, are given below.
+
+.. list-table:: Coverage by unit
    :header-rows: 1
 
    * - Unit
      - Files
      - Line
      - Branch
-     - Measured by
+     - Line, own testbench
+     - Branch, own testbench
+     - Own testbench
    * - csr
      - ``cpr_csr``
-     - 95.7 (45/47)
-     - 97.6 (41/42)
+     - 98.0 (50/51)
+     - 97.9 (47/48)
+     - 96.1 (49/51)
+     - 97.9 (47/48)
      - ``test-unit-csr``
    * - cmd
      - ``cpr_cmd*``
-     - 97.2 (103/106)
-     - 99.5 (193/194)
-     - ``test-unit-cmd``, ``test-unit-cmddec``
-   * - cmd, own testbench
-     - ``cpr_cmd*``
-     - 93.4 (99/106)
-     - 95.9 (186/194)
+     - 95.1 (137/144)
+     - 99.2 (248/250)
+     - 91.7 (132/144)
+     - 95.2 (238/250)
      - ``test-unit-cmd``
    * - dma
      - ``cpr_dma*``
-     - 100.0 (99/99)
-     - 99.5 (195/196)
+     - 100.0 (102/102)
+     - 99.5 (213/214)
+     - 100.0 (102/102)
+     - 99.1 (212/214)
      - ``test-unit-dma``
    * - gbuf
      - ``cpr_gbuf*``
      - 100.0 (38/38)
-     - 100.0 (19/19)
+     - 100.0 (20/20)
+     - 100.0 (38/38)
+     - 95.0 (19/20)
      - ``test-unit-gbuf``
    * - ram
-     - ``cpr_ram_sp``, ``cpr_ram_1r1w``
+     - ``cpr_ram_*``
+     - 100.0 (9/9)
+     - 100.0 (16/16)
      - 100.0 (9/9)
      - 100.0 (16/16)
      - ``test-unit-ram``
@@ -273,58 +293,101 @@ testbenches.
      - ``cpr_fifo``
      - 100.0 (8/8)
      - 100.0 (10/10)
+     - 100.0 (8/8)
+     - 100.0 (10/10)
      - ``test-unit-fifo``
    * - mpa
      - ``cpr_mpa*``, ``cpr_core``
-     - 100.0 (72/72)
-     - 100.0 (154/154)
+     - 100.0 (90/90)
+     - 99.5 (215/216)
+     - 100.0 (90/90)
+     - 97.7 (211/216)
      - ``test-unit-core``
    * - acc
      - ``cpr_acc*``
-     - 93.3 (42/45)
-     - 94.9 (74/78)
-     - ``test-unit-acc``, ``test-unit-core``
+     - 100.0 (69/69)
+     - 97.6 (123/126)
+     - 91.3 (63/69)
+     - 92.1 (116/126)
+     - ``test-unit-acc``
    * - ppa
      - ``cpr_ppa*``
-     - 98.2 (54/55)
-     - 98.6 (71/72)
-     - ``test-unit-acc``, ``test-unit-core``
+     - 96.2 (225/234)
+     - 96.2 (308/320)
+     - 77.4 (181/234)
+     - 64.1 (205/320)
+     - ``test-unit-acc``
+   * - red
+     - ``cpr_red*``
+     - 100.0 (78/78)
+     - 98.2 (110/112)
+     - 100.0 (78/78)
+     - 94.6 (106/112)
+     - ``test-unit-red``
+   * - tmu
+     - ``cpr_tmu*``
+     - 96.7 (59/61)
+     - 100.0 (106/106)
+     - 95.1 (58/61)
+     - 97.2 (103/106)
+     - ``test-unit-tmu``
+   * - lut
+     - ``cpr_lut*``
+     - 96.5 (110/114)
+     - 100.0 (68/68)
+     - 92.1 (105/114)
+     - 98.5 (67/68)
+     - ``test-unit-lut``
+   * - top
+     - ``cpr_npu``
+     - 100.0 (1/1)
+     - -
+     - 100.0 (1/1)
+     - -
+     - ``test-top, test-reduced``
    * - Total
      - 
-     - 96.2 (456/474)
-     - 97.1 (743/765)
+     - 97.7 (976/999)
+     - 98.5 (1484/1506)
+     - 
+     - 
      - 
 
-``cpr_core``, ``cpr_cmd`` and ``cpr_cmd_queues`` hold only instances and
-continuous assignments without conditions, so they have no points. The
-packages have none either. No cover property or covergroup exists yet, so the
-cover-point part of the requirement is not met.
+The summary merged 259 passing tests and ends with ``PASS coverage``. The
+own-testbench columns count a point only when the unit's own testbench
+reached it. ``core_rate_k2``, a known issue, failed as expected and its
+counts are not merged.
+
+Every cover point of the test plan was reached (64 of 64). The
+tests that reached each one are given in the test plan (Cupar-NPU Test Plan,
+section 2). ``cpr_cmd_queues`` holds only instances and continuous
+assignments without conditions, so it has no points. The packages have none
+either.
 
 5 Uncovered Regions
 ===================
 
-The uncovered points of each unit are listed below with the test that would
-reach them. ``$(BUILD)/coverage/uncovered.txt`` lists every point.
+The largest uncovered regions of each unit after merging every test are
+listed below, as ``summary.txt`` gives them, with the test that would reach
+them where it is known. ``$(BUILD)/coverage/uncovered.txt`` lists every
+point. The regions marked not analysed were found by the summary only.
 
 .. list-table::
    :header-rows: 1
+   :widths: 8 42 50
 
    * - Unit
      - Code
      - Test that would reach it
    * - csr
-     - ``default`` arms of the error-log and ring decoders
-     - Read and write an unused offset inside each block (error log
-       offset 0xC, ring offset 0x1C) and expect ``PSLVERR`` with read data
-       zero.
-   * - csr
-     - ``i_pstrb[0]`` clear on a write of ``R_BASE_HI``
-     - Write ``R_BASE_HI`` with byte 0 disabled and expect the register to
-       keep its value.
+     - ``default`` arm of a register-block decoder (``cpr_csr.sv`` line
+       247), ``i_pstrb[0]`` clear on a write of ``R_BASE_HI``
+     - An APB access to an unused offset inside the block, and a write of
+       ``R_BASE_HI`` with byte 0 disabled that must keep the register.
    * - cmd
-     - The three arms of ``tile_words`` in ``cpr_cmd_decode``
-     - The function is entered over 190,000 times in ``test-unit-cmddec``
-       with MXINT8, MXINT4 and FI32 operands, yet each ``return`` arm counts
+     - The arms of ``tile_words`` and of the table-size function in
+       ``cpr_cmd_decode``
+     - The functions run in every test, yet each ``return`` arm counts
        zero. The cause in the simulator's counting has not been analysed.
    * - cmd
      - ``ERR_UNSUPPORTED`` arm of the cause of an abort at a job's first
@@ -337,18 +400,33 @@ reach them. ``$(BUILD)/coverage/uncovered.txt`` lists every point.
      - An AXI read error and a write error response in one cycle. Expect
        both to be reported, in turn.
    * - acc
-     - Push and pop of the drain queue in one cycle (``queue_op`` 2'b11),
-       push with one entry queued
+     - Push and pop of the drain queue in one cycle, push with one entry
+       queued (``cpr_acc.sv`` lines 287 to 318)
      - Back-to-back commands whose second result arrives while the first
        drains with the output stalled. Expect results in order.
-   * - acc
-     - Masked result in the lane (``mask4_r``)
-     - A masked row in FI32 output. Expect ``FI32_MASK``.
    * - ppa
-     - Empty block key in ``key_block_exp``, masked element
-     - Requantize a row whose block holds only masked or zero elements.
-       Expect the empty block exponent and ``ELEM_MIN`` for masked
-       elements.
+     - Table-size function arms in ``cpr_ppa_tload``
+     - As for ``tile_words`` above, not analysed.
+   * - ppa
+     - ``cpr_ppa_lane.sv`` lines 156 to 158 (``if (pass)``),
+       ``cpr_ppa_in.sv`` lines 79 to 82 and 188 (skip of input words),
+       lines 236 to 238 (``VEC_OFF``)
+     - Not analysed.
+   * - mpa
+     - One branch in ``cpr_mpa_seq.sv`` line 286
+     - Not analysed.
+   * - red
+     - Two lane-limit branches in ``cpr_red_word.sv`` lines 197 and 207
+     - Not analysed. They may belong to a build size that no testbench
+       uses.
+   * - tmu
+     - ``cpr_tmu_rmw.sv`` lines 302 to 304 (``sum > 9'sd127``)
+     - A V append whose requantized block exponent would pass 127.
+   * - lut
+     - Rounding carry in ``cpr_lut_round.sv`` lines 135 to 137 and 149 to
+       151
+     - A table value whose rounding carries out of the fraction. Not
+       analysed further.
 
 6 Limitations
 =============

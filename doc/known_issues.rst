@@ -98,8 +98,13 @@ The targets of the specification below are missed or have not been measured.
        rounding, per-group table views), and its 16 lanes of products and
        selection set the rest (see Table engine area below).
    * - 90 % line and branch coverage
-     - Measured on the unit testbenches by make coverage (doc/coverage.rst).
-       Not part of CI yet. The test plan's cover points are not written.
+     - 97.7 % of lines and 98.5 % of branches of rtl/, with every one of
+       the 64 cover points of the test plan reached (doc/testplan.rst),
+       measured by make coverage with the partial runs of doc/coverage.rst,
+       section 4. Not part of CI. On the shared machine the first run was
+       stopped after 84 minutes, before its core cases and its last twelve
+       top-level modes, which later runs of make coverage-run measured in
+       8 minutes. A full run takes about an hour and a half at that load.
    * - Formal proofs, place and route, equivalence, gate-level simulation
      - Not run.
    * - CI time aim of ten minutes
@@ -272,6 +277,11 @@ probes of the testbenches, and are open.
      - Not tested at the top level. Whether a job's JOB has reached issue
        when a later fetch burst of it fails depends on timing, and the
        two outcomes of section 7 leave different fetch pointers.
+   * - Interleaved AXI read data
+     - Not tested. AXI4 allows the R beats of bursts with different IDs to
+       interleave, but the memory model returns every burst whole, so the
+       tests reorder whole bursts only. The test plan has no cover point for
+       it (Cupar-NPU Test Plan, section 3).
    * - Fetch skip of a descriptor being written
      - A skip could mark a descriptor slot that was being written with a
        new job's head while it still held an old descriptor of the skipped

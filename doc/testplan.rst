@@ -129,15 +129,18 @@ The two memory timings are given below.
 ==============
 
 Each table below gives the cover point, the feature with its section of the
-specification, and the tests that reach it. A test named for a case in
-normal mode is ``top-<case>``.
+specification, and the tests that reached it in the measured run (Code
+Coverage, section 4), up to four of them, full-build tests first. A name
+without a prefix is a test of the full build, ``top-<name>``.
 
 2.1 Commands
 ------------
 
-A command point is reached when the command is fetched: its two halves are
-taken from the R beats of a read burst into a ring. The test that fetches it
-also checks the memory that the command writes.
+A command point is reached when the command is fetched: its 64 bytes are
+taken from the R beats of a read burst into a ring and decoded by the fields
+of section 5. A command point counts a field value, so a malformed command
+with that value counts too. The test that fetches a well-formed command
+also checks the memory that it writes.
 
 .. list-table:: Command points
    :header-rows: 1
@@ -148,78 +151,99 @@ also checks the memory that the command writes.
      - Tests
    * - ``c_dma_store``
      - DMA store with strobes (5.5)
-     - Every case with an output, ``store_order``
+     - ``mm_k1``, ``mm_m1``, ``fn_exp``, ``mm_k32`` and 177 more
    * - ``c_dma_unaligned``
      - DMA with a system address inside a beat (5.5)
-     - ``mm_unaligned``, ``rand_s1`` to ``rand_s4``
+     - ``fn_exp``, ``sb_tmu``, ``sb_war``, ``sb_waw`` and 137 more
    * - ``c_mm_int4``
      - TMATMUL with an MXINT4 operand (5.6)
-     - ``mm_i8i4_in1stat``, ``mm_i8i4_in0stat``, ``reduced_mm``
+     - ``rand_s1``, ``rand_s2``, ``rand_s3``, ``rand_s4`` and 45
+       more
    * - ``c_mm_fi32_out``
      - TMATMUL with FI32 output (5.6)
-     - ``mm_fi32_out``, ``mm_k1``, ``pp_fi32_out``
+     - ``mm_k1``, ``fn_exp``, ``fn_silu``, ``pp_bias`` and 62 more
    * - ``c_mm_in0_stat``
      - IN0 stationary (5.6)
-     - ``mm_i8i8_in0stat``, ``mm_i8i4_in0stat``, ``reduced_mm_in0stat``
+     - ``fn_exp``, ``fn_silu``, ``pp_bias``, ``rand_s1`` and 47
+       more
    * - ``c_mm_causal``
      - Causal init (5.6)
-     - ``pp_causal_first``, ``pp_causal_diagonal``, ``softmax_causal``
+     - ``fn_exp``, ``fn_silu``, ``fn_recip``, ``fn_rsqrt`` and 19
+       more
    * - ``c_mm_partial``
      - Partial-sum init (5.6)
-     - ``init_preload``, ``init_extreme``, ``init_rand_s1``
+     - ``pp_rand_s2``, ``pp_rand_s3``, ``pp_rand_s4``,
+       ``init_extreme`` and 9 more
    * - ``c_mm_segments``
      - Batched TMATMUL of two or three segments (5.6)
-     - ``seg_qkv``, ``seg_two``, ``seg_rand_s1``
+     - ``seg_qkv``, ``seg_two``, ``pp_rand_s1``, ``pp_rand_s2`` and
+       12 more
    * - ``c_mm_function``
-     - TMATMUL with a function (5.6.1)
-     - ``fn_exp``, ``fn_silu``, ``softmax_causal``
+     - TMATMUL with a non-zero function field (5.6.1)
+     - ``fn_exp``, ``fn_silu``, ``fn_recip``, ``fn_rsqrt`` and 9
+       more
    * - ``c_mm_bias_scale``
      - Bias and rescale in one command (5.6.1)
-     - ``pp_bias``, ``pp_scale``, ``pp_rand_s1``
+     - ``fn_exp``, ``fn_silu``, ``seg_qkv``, ``fn_recip`` and 20
+       more
    * - ``c_mm_rotary``
      - Rotary (5.6.1)
-     - ``pp_rotary``
+     - ``seg_qkv``, ``pp_rotary``, ``pp_rand_s1``, ``pp_rand_s2``
+       and 9 more
    * - ``c_mm_combine``
      - Combine (5.6.1)
-     - ``pp_combine``
+     - ``pp_combine``, ``pp_rand_s1``, ``pp_rand_s3``,
+       ``pp_rand_s4`` and 7 more
    * - ``c_post``
-     - POST through the PPA (5.7)
-     - ``post_mx8``, ``post_inplace``, ``post_large``
+     - POST without a table load (5.7)
+     - ``fn_exp``, ``fn_silu``, ``fn_recip``, ``fn_rsqrt`` and 26
+       more
    * - ``c_post_fi32_in``
      - POST with FI32 input (5.7)
-     - ``post_fi32``
+     - ``fn_exp``, ``fn_silu``, ``fn_recip``, ``fn_rsqrt`` and 15
+       more
    * - ``c_table_load``
      - Function table load (5.7, 5.10.5)
-     - ``fn_exp``, ``fn_table_order``, ``rmsnorm_512``
+     - ``fn_exp``, ``fn_silu``, ``fn_recip``, ``fn_rsqrt`` and 9
+       more
    * - ``c_reduce_max``
-     - REDUCE maximum (5.8)
-     - ``reduce_max_mx8``, ``reduce_max_fi32``
+     - REDUCE of kind maximum (5.8)
+     - ``reduce_long``, ``reduce_groups``, ``reduce_masked``,
+       ``reduce_max_mx8`` and 10 more
    * - ``c_reduce_sum``
-     - REDUCE sum (5.8)
-     - ``reduce_sum``, ``softmax_causal``
+     - REDUCE of kind sum (5.8)
+     - ``reduce_sum``, ``reduce_long``, ``reduce_groups``,
+       ``reduce_masked`` and 11 more
    * - ``c_reduce_sumsq``
-     - REDUCE sum of squares (5.8)
-     - ``reduce_sumsq``, ``rmsnorm_row``
+     - REDUCE of kind sum of squares (5.8)
+     - ``rmsnorm_512``, ``rmsnorm_row``, ``reduce_sumsq``,
+       ``reduce_groups`` and 7 more
    * - ``c_tmu_copy``
      - TMU copy (5.9)
-     - ``tmu_heads``, ``tmu_concat``, ``tmu_k_append``
+     - ``sb_tmu``, ``cnt_tmu``, ``sb_decode``, ``tmu_abort`` and 29
+       more
    * - ``c_tmu_zero``
      - TMU zero fill (5.9)
-     - ``tmu_zero_fill``, ``tmu_rand_s1``
+     - ``tmu_edges``, ``tmu_heads``, ``tmu_concat``,
+       ``tmu_rand_s1`` and 14 more
    * - ``c_tmu_append``
      - TMU V append (5.9)
-     - ``tmu_v_append``, ``tmu_decode``
+     - ``sb_tmu``, ``sb_decode``, ``tmu_decode``, ``tmu_rand_s1``
+       and 14 more
    * - ``c_sync_wait``
      - WAIT (5.4)
-     - ``sync_pair``, ``sync_ring_rule``, ``sync_overflow``
+     - ``sync_apb``, ``sync_pair``, ``sync_abort``,
+       ``sync_overflow`` and 6 more
 
 2.2 Rings, Jobs and Hazards
 ---------------------------
 
 The hazard points are taken from the DMA commands of one job, between two
 FENCE, SIGNAL or JOB commands, whose gbuf words meet in a region of 512 words
-(6.3). The test shows that the scoreboard held the later command, because the
-expected memory is right only if it did.
+(6.3). Such a pair is a hazard that the scoreboard must hold. In the cases
+``sb_war`` and ``sb_waw`` the two commands touch the same words, so their
+expected memory is right only if it did. Elsewhere, such as two operand loads
+into one region, the point shows that the hazard was presented.
 
 .. list-table:: Ring and hazard points
    :header-rows: 1
@@ -234,23 +258,24 @@ expected memory is right only if it did.
      - ``ring_wrap``, ``ring_wrap--backpressure``
    * - ``c_two_rings``
      - Commands of two rings fetched since the reset (6.1)
-     - ``rand_s3``, ``rand_s4``, ``sync_ring_rule``, ``abort_fetch_ring1``
+     - ``rand_s3``, ``rand_s4``, ``sync_ring_rule``,
+       ``abort_fetch_ring1`` and 3 more
    * - ``c_job_chain``
      - RING_r_JOBS read back as two or more (6.1)
-     - ``rand_s1``, ``err_axi_then_clean``, ``sync_pair``
+     - ``sb_tmu``, ``sb_war``, ``sb_waw``, ``rand_s1`` and 24 more
    * - ``c_sb_raw``
      - Store of a region that a load of the job writes (6.3)
-     - ``sb_war``, ``sb_waw``
+     - ``sb_tmu``, ``sb_war``, ``sb_waw``, ``sb_decode`` and 4 more
    * - ``c_sb_war``
      - Load into a region that a store of the job reads (6.3)
-     - ``sb_war``
+     - ``sb_war``, ``sb_war--backpressure``
    * - ``c_sb_waw``
      - Two loads into one region (6.3)
-     - ``sb_waw`` and most cases, whose two operand loads share a region
+     - ``mm_k1``, ``mm_m1``, ``fn_exp``, ``mm_k32`` and 127 more
    * - ``c_cores_parallel``
      - Commands for both cores in one job with no FENCE between them (6.2)
-     - ``cnt_cores``, ``abort_malf_busy``, ``pp_two_cores``,
-       ``fn_two_cores``
+     - ``cnt_cores``, ``operand_raw``, ``fn_two_cores``,
+       ``pp_two_cores`` and 15 more
 
 2.3 Errors, Interrupts and Abort
 --------------------------------
@@ -268,41 +293,47 @@ against its expected cause, ring and command index.
      - Tests
    * - ``c_err_axi_data``
      - Cause 1, AXI error on a DMA data burst (7)
-     - ``abort_dma_slverr``, ``abort_dma_decerr``, ``abort_store_bresp``
+     - ``tmu_abort``, ``abort_dma_decerr``, ``abort_dma_slverr``,
+       ``abort_store_bresp`` and 6 more
    * - ``c_err_fetch``
      - Cause 2, AXI error on a command fetch (7)
-     - ``abort_fetch_ring1``
+     - ``abort_fetch_ring1``, ``abort_fetch_ring1--backpressure``
    * - ``c_err_malformed``
      - Cause 3, malformed command (5.1)
-     - ``err_malformed``, ``abort_malf_*``, ``tmu_malformed``,
-       ``reduce_malformed``, ``fn_malformed``
+     - ``fn_malformed``, ``err_malformed``, ``tmu_malformed``,
+       ``abort_malf_busy`` and 13 more
    * - ``c_err_framing``
      - Cause 5, framing error (6.1)
      - ``mm_i8i8_in1stat--regs``
    * - ``c_err_host_abort``
      - Cause 6, host abort (7)
-     - ``abort_host_*``, ``tmu_abort``, ``sync_abort``
+     - ``sync_abort``, ``abort_host_dma``, ``abort_host_tmu``,
+       ``abort_host_core0`` and 8 more
    * - ``c_err_sync_overflow``
      - Cause 7, sync counter overflow without an abort (5.4)
      - ``sync_overflow``
    * - ``c_err_log_overflow``
      - ERR_STATUS overflow flag (8)
-     - ``abort_log_overflow``, ``mm_i8i8_in1stat--regs``
+     - ``fn_malformed``, ``tmu_malformed``, ``reduce_malformed``,
+       ``abort_log_overflow`` and 3 more
    * - ``c_err_bresp``
      - Write response with an error (7)
-     - ``abort_store_bresp``
+     - ``abort_store_bresp``, ``abort_store_bresp--backpressure``
    * - ``c_irq_error``
      - Error interrupt (8)
-     - Every case with an error
+     - ``tmu_abort``, ``sync_abort``, ``fn_malformed``,
+       ``err_malformed`` and 39 more
    * - ``c_irq_fence``
      - Fence interrupt (5.3)
      - ``mm_i8i8_in1stat--regs``
    * - ``c_irq_job``
      - Job-done interrupt (6.1)
-     - Every case whose JOB asks for it, ``mm_i8i8_in1stat--regs``
+     - ``mm_i8i8_in1stat--regs``
    * - ``c_abort_traffic``
      - Host abort while read or write bursts are open (7)
-     - ``abort_host_dma``, ``abort_host_store``
+     - ``abort_host_dma``, ``abort_host_store``,
+       ``abort_host_dma--backpressure``,
+       ``abort_host_store--backpressure``
    * - ``c_abort_idle``
      - Host abort with no job running (6.4)
      - ``mm_i8i8_in1stat--regs``
@@ -326,30 +357,34 @@ section 1). The decoder's path for it is reached by ``test-unit-cmd`` only.
      - Tests
    * - ``c_reset_with_bus``
      - Reset of the NPU and the memory with bursts open (9)
-     - Every ``--reset_mid`` mode
+     - ``sync_pair--reset_mid``, ``tmu_heads--reset_mid``,
+       ``mm_i8i8_in1stat--reset_mid``,
+       ``mm_i8i8_in1stat--reset_mid_doorbell``
    * - ``c_reset_npu_alone``
      - Reset of the NPU alone, memory running, while a run is in progress
        (9)
-     - ``--quiesce_reset`` modes
+     - ``sync_pair--quiesce_reset``
    * - ``c_reset_peer``
      - Peer in reset while the NPU requests a signal (6.3)
      - ``sync_peer_reset``
    * - ``c_reset_first_access``
-     - APB setup phase in the first cycle after a reset (9)
-     - ``--reset_mid``, ``--quiesce_reset`` and ``--quiesce_idle`` modes
+     - APB setup phase in the first cycle after a reset (9). Every run
+       starts its register writes in that cycle.
+     - ``mm_k1``, ``mm_m1``, ``fn_exp``, ``mm_k32`` and 170 more
    * - ``c_reset_first_doorbell``
      - Doorbell in the first cycle after a reset (9)
-     - ``--reset_mid_doorbell``, ``--quiesce_reset_doorbell``,
-       ``--reset_idle``
+     - ``mm_i8i8_in1stat--reset_idle``,
+       ``mm_i8i8_in1stat--reset_mid_doorbell``,
+       ``mm_i8i4_in0stat--quiesce_reset_doorbell``
    * - ``c_reset_sync_held``
      - Inbound sync request held across a reset (9)
      - ``sync_pair--reset_mid``, ``sync_pair--quiesce_reset``
    * - ``c_stop_open``
      - Stop request with bursts open (9)
-     - ``--quiesce`` and ``--quiesce_reset`` modes
+     - ``tmu_rand_s4--quiesce``, ``sync_pair--quiesce_reset``
    * - ``c_stop_drain``
      - Idle acknowledge after those bursts retired (9)
-     - ``--quiesce`` and ``--quiesce_reset`` modes
+     - ``tmu_rand_s4--quiesce``, ``sync_pair--quiesce_reset``
    * - ``c_stop_resume``
      - First AR or AW after the stop request falls, in the same run (9)
      - ``tmu_rand_s4--quiesce``
@@ -366,31 +401,46 @@ section 1). The decoder's path for it is reached by ``test-unit-cmd`` only.
      - Tests
    * - ``c_ar_stall``
      - ARVALID held while ARREADY is low (2)
-     - Every test on random memory
+     - ``sb_tmu--backpressure``, ``sb_war--backpressure``,
+       ``sb_waw--backpressure``, ``sync_pair--reset_mid`` and 53
+       more
    * - ``c_aw_stall``
      - AWVALID held while AWREADY is low (2)
-     - Every test on random memory with a store
+     - ``sb_tmu--backpressure``, ``sb_war--backpressure``,
+       ``sb_waw--backpressure``, ``sync_pair--reset_mid`` and 53
+       more
    * - ``c_w_stall``
      - WVALID held while WREADY is low (2)
-     - Every test on random memory with a store
+     - ``sb_tmu--backpressure``, ``sb_war--backpressure``,
+       ``sb_waw--backpressure``, ``sync_pair--reset_mid`` and 53
+       more
    * - ``c_r_gap``
      - Gap between two R beats of one burst (2)
-     - Every test on random memory
+     - ``sb_tmu--backpressure``, ``sb_war--backpressure``,
+       ``sb_waw--backpressure``, ``sync_pair--reset_mid`` and 53
+       more
    * - ``c_rd_latency_short``
      - First R beat at most 4 cycles after the AR handshake (2)
-     - Tests on random memory
+     - ``sync_pair--reset_mid``, ``tmu_heads--reset_mid``,
+       ``tmu_rand_s4--quiesce``, ``rand_s2--backpressure`` and 25
+       more
    * - ``c_rd_latency_long``
      - First R beat 200 or more cycles after the AR handshake (2)
-     - Tests on random memory
+     - ``mm_m1``, ``fn_exp``, ``mm_k32``, ``sb_tmu`` and 123 more
    * - ``c_r_reorder``
      - Read burst returned ahead of an older burst of another ID (2)
-     - Tests on random memory
+     - ``sb_tmu--backpressure``, ``sb_war--backpressure``,
+       ``sb_waw--backpressure``, ``sync_pair--reset_mid`` and 29
+       more
    * - ``c_b_reorder``
      - Write response returned ahead of an older burst of another ID (2)
-     - Tests on random memory
+     - ``sb_tmu--backpressure``, ``sb_war--backpressure``,
+       ``tmu_heads--reset_mid``, ``tmu_rand_s4--quiesce`` and 32
+       more
    * - ``c_rd_all_ids``
      - Reads open on all four IDs at once (5.5)
-     - ``rand_s2``, ``abort_dma_decerr``, ``rand_s3--backpressure``
+     - ``cnt_tmu``, ``rand_s2``, ``rand_s3``, ``store_order`` and
+       22 more
 
 2.6 Sync Ports
 --------------
@@ -404,13 +454,16 @@ section 1). The decoder's path for it is reached by ``test-unit-cmd`` only.
      - Tests
    * - ``c_sync_out``
      - Outbound signal taken by the peer (5.4)
-     - ``sync_*``
+     - ``sync_apb``, ``sync_pair``, ``sync_abort``,
+       ``sync_ring_rule`` and 5 more
    * - ``c_sync_out_held``
      - Outbound request held while the peer is slow (5.4)
-     - ``sync_*``
+     - ``sync_apb``, ``sync_pair``, ``sync_abort``,
+       ``sync_ring_rule`` and 5 more
    * - ``c_sync_in``
      - Inbound signal counted (5.4)
-     - ``sync_*``
+     - ``sync_apb``, ``sync_pair``, ``sync_abort``,
+       ``sync_overflow`` and 6 more
 
 3 Features Without a Cover Point
 ================================
@@ -446,6 +499,6 @@ own.
 4 Results
 =========
 
-The cover points are counted by ``make coverage`` on the top-level tests of
-the full and the reduced build. Code Coverage, section 4, gives the points
-reached and the tests that missed none.
+All 64 cover points were reached by the runs of Code Coverage, section 4,
+which merged 259 passing tests. The Tests columns of section 2 are taken
+from those runs.
