@@ -1,0 +1,504 @@
+.. ============================================================================
+.. testplan.rst  Features to reach and their cover points
+.. ============================================================================
+
+###################
+Cupar-NPU Test Plan
+###################
+
+The tests are written from the Cupar-NPU Interface Specification, and their
+expected values come from the reference model (``dv/model``). This plan lists
+the features of the specification that the tests must reach, each with its
+cover point and the tests that reach it. The cover points are SystemVerilog
+``cover property`` statements in the top-level testbench
+(``dv/tb/tb_cover.svh``). They watch the ports of ``cpr_npu``, the bus models
+and the testbench's own monitors, never a signal inside the design, so that
+they hold for any implementation of the specification. ``make coverage``
+counts them together with the line and branch points of the RTL
+(Code Coverage, section 1.2), and every point must be reached.
+
+.. contents::
+   :depth: 2
+
+1 Tests
+=======
+
+1.1 Levels
+----------
+
+The tests run at the levels below. Each is a make target of ``make test``.
+
+.. list-table:: Test levels
+   :header-rows: 1
+   :widths: 25 30 45
+
+   * - Level
+     - Make target
+     - Contents
+   * - Reference model
+     - ``test-model``
+     - Model against the number formats and the case writers' outputs
+   * - Unit testbenches
+     - ``test-unit-<unit>``, ``test-unit-reduced-<unit>``
+     - The hardest units on their own, against the model or vectors from it
+   * - Core
+     - ``test-unit-core``, ``test-unit-func``
+     - One or two cores with their PPA and the table engine,
+       ``dv/tests/cases/core_*`` and ``func_*``
+   * - Top level
+     - ``test-top``, ``test-reduced``, ``test-top-sim2``
+     - Whole NPU with the memory, APB and sync peer models, cases in
+       ``dv/tests/cases``
+
+A top-level test is a case run in a mode. The case holds the rings, the
+memory image, the expected memory and the expected errors, and is written by
+a case writer of the model (``dv/model/gen_*cases.py``). The case lists are
+``TOP_CASES``, ``TOP_MODES`` and ``RED_CASES`` in the Makefile and in the
+includes ``dv/tests/mk/*.mk``. A test is named ``top-<case>`` in normal mode
+and ``top-<case>--<mode>`` otherwise, and ``reduced-<case>`` on the reduced
+build.
+
+1.2 Modes
+---------
+
+The mode sets the memory model's timing and what happens around the run. The
+modes are listed below.
+
+.. list-table:: Top-level modes
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Mode
+     - Memory
+     - Run
+   * - ``normal``
+     - simple
+     - One run from reset
+   * - ``backpressure``
+     - random
+     - One run from reset
+   * - ``random_init``
+     - simple
+     - One run from a reset with random flop values
+   * - ``reset_mid``
+     - random
+     - A run, then a reset of the NPU and the memory with bursts open, an
+       APB access held across it and an ID read in the first cycle, then a
+       second run
+   * - ``reset_mid_doorbell``
+     - random
+     - As ``reset_mid``, with a doorbell in the first cycle
+   * - ``reset_idle``
+     - simple
+     - A reset of the idle NPU with a doorbell in the first cycle
+   * - ``quiesce``
+     - random
+     - A stop request with bursts open, held after the idle acknowledge, then
+       released so that the run ends
+   * - ``quiesce_reset``
+     - random
+     - As ``quiesce``, then a reset of the NPU alone and a second run
+   * - ``quiesce_reset_doorbell``
+     - random
+     - As ``quiesce_reset``, with a doorbell in the first cycle
+   * - ``quiesce_idle``
+     - simple
+     - A stop request to the idle NPU, then a reset of the NPU alone
+   * - ``regs``
+     - simple
+     - The directed register test of ``tb_regs.svh``
+
+The two memory timings are given below.
+
+.. list-table:: Memory model timings
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Timing
+     - Behaviour
+   * - simple
+     - Every ready high, read latency 8 cycles, write response after 4
+       cycles, responses in request order
+   * - random
+     - AR and AW ready 55 %, W ready 70 %, a gap before 20 % of the later R
+       beats, read latency 1 to 40 cycles and 250 cycles for 10 % of the
+       bursts, write response after 0 to 60 cycles, responses of different
+       IDs in random order
+
+2 Cover Points
+==============
+
+Each table below gives the cover point, the feature with its section of the
+specification, and the tests that reached it in the measured run (Code
+Coverage, section 4), up to four of them, full-build tests first. A name
+without a prefix is a test of the full build, ``top-<name>``.
+
+2.1 Commands
+------------
+
+A command point is reached when the command is fetched: its 64 bytes are
+taken from the R beats of a read burst into a ring and decoded by the fields
+of section 5. A command point counts a field value, so a malformed command
+with that value counts too. The test that fetches a well-formed command
+also checks the memory that it writes.
+
+.. list-table:: Command points
+   :header-rows: 1
+   :widths: 22 43 35
+
+   * - Cover point
+     - Feature
+     - Tests
+   * - ``c_dma_store``
+     - DMA store with strobes (5.5)
+     - ``mm_k1``, ``mm_m1``, ``fn_exp``, ``mm_k32`` and 177 more
+   * - ``c_dma_unaligned``
+     - DMA with a system address inside a beat (5.5)
+     - ``fn_exp``, ``sb_tmu``, ``sb_war``, ``sb_waw`` and 137 more
+   * - ``c_mm_int4``
+     - TMATMUL with an MXINT4 operand (5.6)
+     - ``rand_s1``, ``rand_s2``, ``rand_s3``, ``rand_s4`` and 45
+       more
+   * - ``c_mm_fi32_out``
+     - TMATMUL with FI32 output (5.6)
+     - ``mm_k1``, ``fn_exp``, ``fn_silu``, ``pp_bias`` and 62 more
+   * - ``c_mm_in0_stat``
+     - IN0 stationary (5.6)
+     - ``fn_exp``, ``fn_silu``, ``pp_bias``, ``rand_s1`` and 47
+       more
+   * - ``c_mm_causal``
+     - Causal init (5.6)
+     - ``fn_exp``, ``fn_silu``, ``fn_recip``, ``fn_rsqrt`` and 19
+       more
+   * - ``c_mm_partial``
+     - Partial-sum init (5.6)
+     - ``pp_rand_s2``, ``pp_rand_s3``, ``pp_rand_s4``,
+       ``init_extreme`` and 9 more
+   * - ``c_mm_segments``
+     - Batched TMATMUL of two or three segments (5.6)
+     - ``seg_qkv``, ``seg_two``, ``pp_rand_s1``, ``pp_rand_s2`` and
+       12 more
+   * - ``c_mm_function``
+     - TMATMUL with a non-zero function field (5.6.1)
+     - ``fn_exp``, ``fn_silu``, ``fn_recip``, ``fn_rsqrt`` and 9
+       more
+   * - ``c_mm_bias_scale``
+     - Bias and rescale in one command (5.6.1)
+     - ``fn_exp``, ``fn_silu``, ``seg_qkv``, ``fn_recip`` and 20
+       more
+   * - ``c_mm_rotary``
+     - Rotary (5.6.1)
+     - ``seg_qkv``, ``pp_rotary``, ``pp_rand_s1``, ``pp_rand_s2``
+       and 9 more
+   * - ``c_mm_combine``
+     - Combine (5.6.1)
+     - ``pp_combine``, ``pp_rand_s1``, ``pp_rand_s3``,
+       ``pp_rand_s4`` and 7 more
+   * - ``c_post``
+     - POST without a table load (5.7)
+     - ``fn_exp``, ``fn_silu``, ``fn_recip``, ``fn_rsqrt`` and 26
+       more
+   * - ``c_post_fi32_in``
+     - POST with FI32 input (5.7)
+     - ``fn_exp``, ``fn_silu``, ``fn_recip``, ``fn_rsqrt`` and 15
+       more
+   * - ``c_table_load``
+     - Function table load (5.7, 5.10.5)
+     - ``fn_exp``, ``fn_silu``, ``fn_recip``, ``fn_rsqrt`` and 9
+       more
+   * - ``c_reduce_max``
+     - REDUCE of kind maximum (5.8)
+     - ``reduce_long``, ``reduce_groups``, ``reduce_masked``,
+       ``reduce_max_mx8`` and 10 more
+   * - ``c_reduce_sum``
+     - REDUCE of kind sum (5.8)
+     - ``reduce_sum``, ``reduce_long``, ``reduce_groups``,
+       ``reduce_masked`` and 11 more
+   * - ``c_reduce_sumsq``
+     - REDUCE of kind sum of squares (5.8)
+     - ``rmsnorm_512``, ``rmsnorm_row``, ``reduce_sumsq``,
+       ``reduce_groups`` and 7 more
+   * - ``c_tmu_copy``
+     - TMU copy (5.9)
+     - ``sb_tmu``, ``cnt_tmu``, ``sb_decode``, ``tmu_abort`` and 29
+       more
+   * - ``c_tmu_zero``
+     - TMU zero fill (5.9)
+     - ``tmu_edges``, ``tmu_heads``, ``tmu_concat``,
+       ``tmu_rand_s1`` and 14 more
+   * - ``c_tmu_append``
+     - TMU V append (5.9)
+     - ``sb_tmu``, ``sb_decode``, ``tmu_decode``, ``tmu_rand_s1``
+       and 14 more
+   * - ``c_sync_wait``
+     - WAIT (5.4)
+     - ``sync_apb``, ``sync_pair``, ``sync_abort``,
+       ``sync_overflow`` and 6 more
+
+2.2 Rings, Jobs and Hazards
+---------------------------
+
+The hazard points are taken from the DMA commands of one job, between two
+FENCE, SIGNAL or JOB commands, whose gbuf words meet in a region of 512 words
+(6.3). Such a pair is a hazard that the scoreboard must hold. In the cases
+``sb_war`` and ``sb_waw`` the two commands touch the same words, so their
+expected memory is right only if it did. Elsewhere, such as two operand loads
+into one region, the point shows that the hazard was presented.
+
+.. list-table:: Ring and hazard points
+   :header-rows: 1
+   :widths: 22 43 35
+
+   * - Cover point
+     - Feature
+     - Tests
+   * - ``c_ring_wrap``
+     - Slot 0 of a ring fetched after its last slot, across the 16-bit
+       pointer wrap (6.1)
+     - ``ring_wrap``, ``ring_wrap--backpressure``
+   * - ``c_two_rings``
+     - Commands of two rings fetched since the reset (6.1)
+     - ``rand_s3``, ``rand_s4``, ``sync_ring_rule``,
+       ``abort_fetch_ring1`` and 3 more
+   * - ``c_job_chain``
+     - RING_r_JOBS read back as two or more (6.1)
+     - ``sb_tmu``, ``sb_war``, ``sb_waw``, ``rand_s1`` and 24 more
+   * - ``c_sb_raw``
+     - Store of a region that a load of the job writes (6.3)
+     - ``sb_tmu``, ``sb_war``, ``sb_waw``, ``sb_decode`` and 4 more
+   * - ``c_sb_war``
+     - Load into a region that a store of the job reads (6.3)
+     - ``sb_war``, ``sb_war--backpressure``
+   * - ``c_sb_waw``
+     - Two loads into one region (6.3)
+     - ``mm_k1``, ``mm_m1``, ``fn_exp``, ``mm_k32`` and 127 more
+   * - ``c_cores_parallel``
+     - Commands for both cores in one job with no FENCE between them (6.2)
+     - ``cnt_cores``, ``operand_raw``, ``fn_two_cores``,
+       ``pp_two_cores`` and 15 more
+
+2.3 Errors, Interrupts and Abort
+--------------------------------
+
+An error point is reached when the testbench reads the cause from an
+ERR_n_CAUSE register (section 8), after the case has checked the entry
+against its expected cause, ring and command index.
+
+.. list-table:: Error and interrupt points
+   :header-rows: 1
+   :widths: 22 43 35
+
+   * - Cover point
+     - Feature
+     - Tests
+   * - ``c_err_axi_data``
+     - Cause 1, AXI error on a DMA data burst (7)
+     - ``tmu_abort``, ``abort_dma_decerr``, ``abort_dma_slverr``,
+       ``abort_store_bresp`` and 6 more
+   * - ``c_err_fetch``
+     - Cause 2, AXI error on a command fetch (7)
+     - ``abort_fetch_ring1``, ``abort_fetch_ring1--backpressure``
+   * - ``c_err_malformed``
+     - Cause 3, malformed command (5.1)
+     - ``fn_malformed``, ``err_malformed``, ``tmu_malformed``,
+       ``abort_malf_busy`` and 13 more
+   * - ``c_err_framing``
+     - Cause 5, framing error (6.1)
+     - ``mm_i8i8_in1stat--regs``
+   * - ``c_err_host_abort``
+     - Cause 6, host abort (7)
+     - ``sync_abort``, ``abort_host_dma``, ``abort_host_tmu``,
+       ``abort_host_core0`` and 8 more
+   * - ``c_err_sync_overflow``
+     - Cause 7, sync counter overflow without an abort (5.4)
+     - ``sync_overflow``
+   * - ``c_err_log_overflow``
+     - ERR_STATUS overflow flag (8)
+     - ``fn_malformed``, ``tmu_malformed``, ``reduce_malformed``,
+       ``abort_log_overflow`` and 3 more
+   * - ``c_err_bresp``
+     - Write response with an error (7)
+     - ``abort_store_bresp``, ``abort_store_bresp--backpressure``
+   * - ``c_irq_error``
+     - Error interrupt (8)
+     - ``tmu_abort``, ``sync_abort``, ``fn_malformed``,
+       ``err_malformed`` and 39 more
+   * - ``c_irq_fence``
+     - Fence interrupt (5.3)
+     - ``mm_i8i8_in1stat--regs``
+   * - ``c_irq_job``
+     - Job-done interrupt (6.1)
+     - ``mm_i8i8_in1stat--regs``
+   * - ``c_abort_traffic``
+     - Host abort while read or write bursts are open (7)
+     - ``abort_host_dma``, ``abort_host_store``,
+       ``abort_host_dma--backpressure``,
+       ``abort_host_store--backpressure``
+   * - ``c_abort_idle``
+     - Host abort with no job running (6.4)
+     - ``mm_i8i8_in1stat--regs``
+   * - ``c_apb_slverr``
+     - APB access ended with PSLVERR (8)
+     - ``mm_i8i8_in1stat--regs``
+
+Cause 4 (unsupported command) has no top-level point. Every command class is
+built, so no command of a top-level test can be unsupported (Known Issues,
+section 1). The decoder's path for it is reached by ``test-unit-cmd`` only.
+
+2.4 Reset and Quiesce
+---------------------
+
+.. list-table:: Reset and quiesce points
+   :header-rows: 1
+   :widths: 22 43 35
+
+   * - Cover point
+     - Feature
+     - Tests
+   * - ``c_reset_with_bus``
+     - Reset of the NPU and the memory with bursts open (9)
+     - ``sync_pair--reset_mid``, ``tmu_heads--reset_mid``,
+       ``mm_i8i8_in1stat--reset_mid``,
+       ``mm_i8i8_in1stat--reset_mid_doorbell``
+   * - ``c_reset_npu_alone``
+     - Reset of the NPU alone, memory running, while a run is in progress
+       (9)
+     - ``sync_pair--quiesce_reset``
+   * - ``c_reset_peer``
+     - Peer in reset while the NPU requests a signal (6.3)
+     - ``sync_peer_reset``
+   * - ``c_reset_first_access``
+     - APB setup phase in the first cycle after a reset (9). Every run
+       starts its register writes in that cycle.
+     - ``mm_k1``, ``mm_m1``, ``fn_exp``, ``mm_k32`` and 170 more
+   * - ``c_reset_first_doorbell``
+     - Doorbell in the first cycle after a reset (9)
+     - ``mm_i8i8_in1stat--reset_idle``,
+       ``mm_i8i8_in1stat--reset_mid_doorbell``,
+       ``mm_i8i4_in0stat--quiesce_reset_doorbell``
+   * - ``c_reset_sync_held``
+     - Inbound sync request held across a reset (9)
+     - ``sync_pair--reset_mid``, ``sync_pair--quiesce_reset``
+   * - ``c_stop_open``
+     - Stop request with bursts open (9)
+     - ``tmu_rand_s4--quiesce``, ``sync_pair--quiesce_reset``
+   * - ``c_stop_drain``
+     - Idle acknowledge after those bursts retired (9)
+     - ``tmu_rand_s4--quiesce``, ``sync_pair--quiesce_reset``
+   * - ``c_stop_resume``
+     - First AR or AW after the stop request falls, in the same run (9)
+     - ``tmu_rand_s4--quiesce``
+
+2.5 AXI Master
+--------------
+
+.. list-table:: AXI points
+   :header-rows: 1
+   :widths: 22 43 35
+
+   * - Cover point
+     - Feature
+     - Tests
+   * - ``c_ar_stall``
+     - ARVALID held while ARREADY is low (2)
+     - ``sb_tmu--backpressure``, ``sb_war--backpressure``,
+       ``sb_waw--backpressure``, ``sync_pair--reset_mid`` and 53
+       more
+   * - ``c_aw_stall``
+     - AWVALID held while AWREADY is low (2)
+     - ``sb_tmu--backpressure``, ``sb_war--backpressure``,
+       ``sb_waw--backpressure``, ``sync_pair--reset_mid`` and 53
+       more
+   * - ``c_w_stall``
+     - WVALID held while WREADY is low (2)
+     - ``sb_tmu--backpressure``, ``sb_war--backpressure``,
+       ``sb_waw--backpressure``, ``sync_pair--reset_mid`` and 53
+       more
+   * - ``c_r_gap``
+     - Gap between two R beats of one burst (2)
+     - ``sb_tmu--backpressure``, ``sb_war--backpressure``,
+       ``sb_waw--backpressure``, ``sync_pair--reset_mid`` and 53
+       more
+   * - ``c_rd_latency_short``
+     - First R beat at most 4 cycles after the AR handshake (2)
+     - ``sync_pair--reset_mid``, ``tmu_heads--reset_mid``,
+       ``tmu_rand_s4--quiesce``, ``rand_s2--backpressure`` and 25
+       more
+   * - ``c_rd_latency_long``
+     - First R beat 200 or more cycles after the AR handshake (2)
+     - ``mm_m1``, ``fn_exp``, ``mm_k32``, ``sb_tmu`` and 123 more
+   * - ``c_r_reorder``
+     - Read burst returned ahead of an older burst of another ID (2)
+     - ``sb_tmu--backpressure``, ``sb_war--backpressure``,
+       ``sb_waw--backpressure``, ``sync_pair--reset_mid`` and 29
+       more
+   * - ``c_b_reorder``
+     - Write response returned ahead of an older burst of another ID (2)
+     - ``sb_tmu--backpressure``, ``sb_war--backpressure``,
+       ``tmu_heads--reset_mid``, ``tmu_rand_s4--quiesce`` and 32
+       more
+   * - ``c_rd_all_ids``
+     - Reads open on all four IDs at once (5.5)
+     - ``cnt_tmu``, ``rand_s2``, ``rand_s3``, ``store_order`` and
+       22 more
+
+2.6 Sync Ports
+--------------
+
+.. list-table:: Sync points
+   :header-rows: 1
+   :widths: 22 43 35
+
+   * - Cover point
+     - Feature
+     - Tests
+   * - ``c_sync_out``
+     - Outbound signal taken by the peer (5.4)
+     - ``sync_apb``, ``sync_pair``, ``sync_abort``,
+       ``sync_ring_rule`` and 5 more
+   * - ``c_sync_out_held``
+     - Outbound request held while the peer is slow (5.4)
+     - ``sync_apb``, ``sync_pair``, ``sync_abort``,
+       ``sync_ring_rule`` and 5 more
+   * - ``c_sync_in``
+     - Inbound signal counted (5.4)
+     - ``sync_apb``, ``sync_pair``, ``sync_abort``,
+       ``sync_overflow`` and 6 more
+
+3 Features Without a Cover Point
+================================
+
+The features below are checked, or left open, without a cover point of their
+own.
+
+.. list-table:: Features without a cover point
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Feature
+     - How it is tested
+   * - Number formats, arithmetic and the function tables (3, 5.10)
+     - Against the model in the unit and core testbenches, and against
+       float64 by ``make lut-mape``. Their reach is the line and branch
+       figures of Code Coverage.
+   * - Meetings inside the NPU (6.4), such as a tail write in the cycle of
+       a fetch decision or two engines on one gbuf bank
+     - Not visible at the ports. Reached by the unit testbenches of the
+       command processor and the gbuf, and counted by the line and branch
+       figures.
+   * - Interleaved read data
+     - AXI4 allows the R beats of bursts with different IDs to interleave.
+       The memory model returns every burst whole, so no test interleaves
+       them (Known Issues, section 4).
+   * - RREADY and BREADY low
+     - The specification leaves them to the NPU, so they are not a
+       stimulus.
+   * - Performance figures (10)
+     - Measured by ``make perf-mac`` and ``make perf-bus``, outside CI.
+
+4 Results
+=========
+
+All 64 cover points were reached by the runs of Code Coverage, section 4,
+which merged 259 passing tests. The Tests columns of section 2 are taken
+from those runs.
