@@ -82,10 +82,13 @@ The targets of the specification below are missed or have not been measured.
      - 97.7 % of lines and 98.5 % of branches of rtl/, with every one of
        the 64 cover points of the test plan reached (doc/testplan.rst),
        measured by make coverage with the partial runs of doc/coverage.rst,
-       section 4. Not part of CI. On the shared machine the first run was
-       stopped after 84 minutes, before its core cases and its last twelve
-       top-level modes, which later runs of make coverage-run measured in
-       8 minutes. A full run takes about an hour and a half at that load.
+       section 4. On the shared machine the first run was stopped after 84
+       minutes, before its core cases and its last twelve top-level modes,
+       which later runs of make coverage-run measured in 8 minutes, so no
+       single run of make coverage has passed from start to end. A full
+       run takes about an hour and a half at that load. It is not part of
+       CI, because with the rest of .ci/run it would pass the 120-minute
+       limit of a landing run.
    * - Formal proofs, place and route, equivalence, gate-level simulation
      - Formal proofs: make formal, which CI runs, proves the FIFO, the
        region scoreboard, the sync counters and the gbuf arbitration and
