@@ -17,6 +17,11 @@ sim2_run = $(SIM2) sim -f $(1) --top $(2) --seed $(3) --cache $(SIM2_CACHE) $(4)
 sim2_run_random = $(SIM2) sim -f $(1) --top $(2) --seed $(3) --cache $(SIM2_CACHE) \
                   --two-state=random:$(3) --two-state-module cpr_npu $(4)
 
+# $(call gls_run,FILELIST,NETLIST_AND_CELLS,TOP,SEED,PLUSARGS): a gate netlist
+# in four states from unknown registers, cell timing off
+gls_run = $(SIM2) sim -f $(1) $(2) --top $(3) --seed $(4) -nospecify --timescale 1ns/1ps \
+          --cache $(SIM2_CACHE) $(5)
+
 # ============================================================================
 # Design-rule elaboration
 # ============================================================================
