@@ -351,6 +351,8 @@ synth:
 synth-reduced:
 	$(call synth_run,$(BUILD)/synth-reduced,$(RTL_RED_F),cpr_npu)
 
+include dv/gls/gls.mk
+
 # ============================================================================
 # Housekeeping
 # ============================================================================
