@@ -123,8 +123,9 @@ read_sdc $sdc_file
 # ============================================================================
 # Synthesis
 # ============================================================================
+# The inner stages guide the equivalence check of this netlist.
 file mkdir $out_dir
-synthesize
+synthesize -stages [file join $out_dir stages]
 
 proc out {name} {
   global out_dir

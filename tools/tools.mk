@@ -47,10 +47,24 @@ synth_run = mkdir -p $(1) && set -o pipefail && \
             awk -f syn/area_share.awk $(1)/units.rpt
 
 # ============================================================================
+# Equivalence
+# ============================================================================
+EQ_TOOL       ?= eqcheck
+
+# $(call eq_synth,OUTDIR,FILELIST,TOP,PARAMETERS): netlist and stages of one
+# module, synthesized as synth.tcl does
+eq_synth = mkdir -p $(1) && $(SYNTH_TOOL) tools/synth_unit.tcl $(1) $(2) $(3) $(4) \
+           > $(1)/synth.log 2>&1 || (tail -20 $(1)/synth.log; exit 1)
+
+# $(call eq_prove,WORKDIR,TOP,FILELIST,NETLIST_DIR,PARAMETERS): only exit 0
+# is a proof
+eq_prove = tools/equivalence.sh $(1) $(2) $(3) $(4) $(5)
+
+# ============================================================================
 # Presence check
 # ============================================================================
 .PHONY: tool-check
 tool-check:
-	@for t in $(SIM2) $(ELAB_TOOL) $(SYNTH_TOOL); do \
+	@for t in $(SIM2) $(ELAB_TOOL) $(SYNTH_TOOL) $(EQ_TOOL); do \
 	  command -v $$t >/dev/null || { echo "FAIL: $$t not found"; exit 1; }; \
 	done

@@ -1,0 +1,111 @@
+#!/usr/bin/env bash
+# ============================================================================
+# equivalence.sh  Netlist against its RTL with eqcheck
+# ============================================================================
+# Usage: equivalence.sh WORKDIR TOP FILELIST NETLIST_DIR [NAME=VALUE ..]
+# NETLIST_DIR holds TOP.v and the stages folder of the same synthesis run.
+# Words after NETLIST_DIR are parameters of TOP. The script exits with the
+# checker's code, and only 0 is a proof.
+set -euo pipefail
+
+if [[ $# -lt 4 ]]; then
+  echo "usage: $0 WORKDIR TOP FILELIST NETLIST_DIR [NAME=VALUE ..]" >&2
+  exit 5
+fi
+top=$2
+file_list=$3
+budget_s=${EQ_BUDGET_S:-1800}
+repo_dir=$(cd "$(dirname "$0")/.." && pwd -P)
+lib_dir=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/lib/NLDM
+boxes=(fakeram7_256x256 fakeregfile_32x46)
+
+# eqcheck refuses a path through a link and inputs in its working folder, so
+# the folders are resolved and every input goes one level down.
+mkdir -p "$1/in" "$4"
+work=$(cd "$1" && pwd -P)
+netlist_dir=$(cd "$4" && pwd -P)
+lib_dir=$(cd "$lib_dir" && pwd -P)
+shift 4
+parameters=("$@")
+
+# ============================================================================
+# Inputs
+# ============================================================================
+if [[ $netlist_dir != "$work/in" ]]; then
+  rm -rf "$work/in/stages"
+  cp "$netlist_dir/$top.v" "$work/in/$top.v"
+  cp -r "$netlist_dir/stages" "$work/in/stages"
+fi
+[[ -s $work/in/$top.v && -d $work/in/stages ]] || {
+  echo "FAIL equivalence $top: no netlist or stages in $netlist_dir" >&2
+  exit 5
+}
+
+ref_options=(--top "$top")
+for parameter in "${parameters[@]}"; do
+  ref_options+=(-G "$parameter")
+done
+for box in "${boxes[@]}"; do
+  ref_options+=(--blackbox "$box")
+done
+(cd "$repo_dir" && gatesyn ref "${ref_options[@]}" --findings "$work/in/ref.findings" \
+  -o "$work/in/ref.v" -f "$file_list" syn/asap7_macros.sv) > "$work/ref.log" 2>&1 || {
+  tail -20 "$work/ref.log" >&2
+  echo "FAIL equivalence $top: no reference" >&2
+  exit 5
+}
+
+# Findings other than names in use would call for dont_care on x, which the
+# job does not give, so they are shown.
+awk '$1 !~ /^(wire|memory|module|file|box)$/' "$work/in/ref.findings" | sed 's/^/finding: /'
+
+# ============================================================================
+# Job
+# ============================================================================
+# The macros come from their Liberty files, not from the reference's box
+# file, because the stages of the synthesis run are read with the libraries
+# alone and are left out where a macro is undefined. The registers are
+# compared free, not one to one, after a reset of two cycles, because the top
+# level registers its reset input once.
+libs=(asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
+      asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+      asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz fakeram7_256x256.lib fakeregfile_32x46.lib)
+lib_list=$(printf "'$lib_dir/%s', " "${libs[@]}")
+
+cat > "$work/job.yaml" <<JOB
+input_paths:
+  - ['in/ref.v']
+  - ['in/$top.v']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [${lib_list%, }]
+registers: free
+mode: reset
+reset: {i_rst_n: 0}
+reset_cycles: 2
+golden_x: free
+coarse_cells: true
+clock: ['i_clk']
+hints: ['in/stages']
+report_json: 'report.json'
+log_file: 'eqcheck.log'
+budget_wall_s: $budget_s
+threads: 2
+JOB
+
+# ============================================================================
+# Proof
+# ============================================================================
+start=$(date +%s)
+status=0
+(cd "$work" && eqcheck --config job.yaml) > "$work/run.log" 2>&1 || status=$?
+seconds=$(( $(date +%s) - start ))
+verdict=$(grep -o 'Verdict: .*' "$work/run.log" | tail -1 || true)
+echo "${verdict:-Verdict: none}" | fold -s -w 100
+echo "exit $status after ${seconds}s, log $work/run.log"
+if [[ $status -eq 0 ]]; then
+  echo "PASS equivalence $top"
+else
+  echo "FAIL equivalence $top: exit $status"
+fi
+exit "$status"
