@@ -352,6 +352,7 @@ synth-reduced:
 	$(call synth_run,$(BUILD)/synth-reduced,$(RTL_RED_F),cpr_npu)
 
 include dv/gls/gls.mk
+include syn/equivalence.mk
 
 # ============================================================================
 # Housekeeping
