@@ -53,6 +53,8 @@ help:
 	@echo "make model  protocol models (outside CI)"
 	@echo "make lut-mape  function-table error against float64"
 	@echo "make synth  full-size synthesis and timing (outside CI)"
+	@echo "make gls    reduced gate netlist from unknown registers (outside CI)"
+	@echo "make equivalence  units' netlists against their RTL (outside CI)"
 
 # ============================================================================
 # Lint

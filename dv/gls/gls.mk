@@ -1,12 +1,12 @@
 # ============================================================================
 # gls.mk  Reduced gate netlist in the second simulator
 # ============================================================================
-# The netlist of make synth-reduced runs the cases below from unknown
+# The netlist of make synth-reduced runs the reduced cases from unknown
 # registers, with the ASAP7 cell models and the project's macro models. Each
 # case must pass and the control outputs must be known on every cycle after
 # the reset input is released.
 
-GLS_CASES    ?= reduced_mm
+GLS_CASES    ?= $(RED_CASES)
 GLS_F        := dv/gls/gls.f
 GLS_NETLIST  := $(BUILD)/synth-reduced/cpr_npu.v
 GLS_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
