@@ -55,9 +55,18 @@ done
   exit 5
 }
 
-# Findings other than names in use would call for dont_care on x, which the
-# job does not give, so they are shown.
+# An x, an undriven net or a full or parallel case of the RTL may take any
+# value in the netlist, so such findings make x a don't-care. Otherwise the
+# netlist must agree whatever an x holds.
 awk '$1 !~ /^(wire|memory|module|file|box)$/' "$work/in/ref.findings" | sed 's/^/finding: /'
+golden_x=free
+unset_registers=coupled
+if awk '$1 ~ /^(x|undriven|full_case|parallel_case)$/ { found = 1 } END { exit !found }' \
+     "$work/in/ref.findings"; then
+  golden_x=dont_care
+  unset_registers=fixed
+fi
+echo "golden_x: $golden_x, unset_registers: $unset_registers"
 
 # ============================================================================
 # Job
@@ -83,7 +92,8 @@ registers: free
 mode: reset
 reset: {i_rst_n: 0}
 reset_cycles: 2
-golden_x: free
+unset_registers: $unset_registers
+golden_x: $golden_x
 coarse_cells: true
 clock: ['i_clk']
 hints: ['in/stages']
