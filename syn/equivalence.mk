@@ -13,15 +13,19 @@ EQ_TOP_red     := cpr_red
 EQ_TOP_lut     := cpr_lut
 EQ_PARAMS_fifo := WIDTH=32 DEPTH=4
 
+# Wall-clock budget of one proof in seconds. A spent budget fails the proof.
+EQ_BUDGET_S    ?= 1800
+export EQ_BUDGET_S
+
 .PHONY: equivalence equivalence-reduced
 equivalence: $(addprefix equivalence-unit-,$(EQ_UNITS))
 	@echo "PASS equivalence"
 
 equivalence-unit-%:
 	$(call eq_synth,$(EQ_DIR)/$*/in,$(RTL_F),$(EQ_TOP_$*),$(EQ_PARAMS_$*))
-	@$(RUN) equivalence-$* $(BUILD)/logs/equivalence-$*.log pass \
+	@$(RUN) equivalence-$* $(BUILD)/logs/equivalence-$*.log $(call expect,equivalence-$*) \
 	  $(call eq_prove,$(EQ_DIR)/$*,$(EQ_TOP_$*),$(RTL_F),$(EQ_DIR)/$*/in,$(EQ_PARAMS_$*))
 
 equivalence-reduced: $(BUILD)/synth-reduced/cpr_npu.v
-	@$(RUN) equivalence-reduced $(BUILD)/logs/equivalence-reduced.log pass \
+	@$(RUN) equivalence-reduced $(BUILD)/logs/equivalence-reduced.log $(call expect,equivalence-reduced) \
 	  $(call eq_prove,$(EQ_DIR)/reduced,cpr_npu,$(RTL_RED_F),$(BUILD)/synth-reduced)
