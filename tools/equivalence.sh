@@ -60,13 +60,11 @@ done
 # netlist must agree whatever an x holds.
 awk '$1 !~ /^(wire|memory|module|file|box)$/' "$work/in/ref.findings" | sed 's/^/finding: /'
 golden_x=free
-unset_registers=coupled
 if awk '$1 ~ /^(x|undriven|full_case|parallel_case)$/ { found = 1 } END { exit !found }' \
      "$work/in/ref.findings"; then
   golden_x=dont_care
-  unset_registers=fixed
 fi
-echo "golden_x: $golden_x, unset_registers: $unset_registers"
+echo "golden_x: $golden_x"
 
 # ============================================================================
 # Job
@@ -92,7 +90,6 @@ registers: free
 mode: reset
 reset: {i_rst_n: 0}
 reset_cycles: 2
-unset_registers: $unset_registers
 golden_x: $golden_x
 coarse_cells: true
 clock: ['i_clk']
