@@ -23,8 +23,8 @@ it.
 2 Failing Tests
 ===============
 
-The tests below run in ``make test`` and fail, except the layer runs, which
-are outside CI.
+The tests below run in ``make test`` and fail, except the layer runs and the
+equivalence proofs, which are outside CI.
 
 .. list-table:: Failing tests
    :header-rows: 1
@@ -41,6 +41,11 @@ are outside CI.
        and the projection of the same rows, failed with that fault and
        passes with the fix (94,902 cycles). The whole layer has not been
        run since the fix.
+   * - equivalence-red and equivalence-lut (make equivalence)
+     - The equivalence checker spends its budget on the synthesized
+       netlists of cpr_red (1,247 s) and cpr_lut (1,797 s) without a proof
+       or a difference (doc/synthesis.rst, section 7.2). An undecided proof
+       counts as a failure.
    * - core_rate_k2 (test-unit-core)
      - Its MXINT8 x MXINT8 command reaches 0.9446 MAC rows a cycle against
        the test's 0.99. A K step needs 33 + 33 operand words and the two
@@ -101,7 +106,14 @@ The targets of the specification below are missed or have not been measured.
      - Measured on the unit testbenches by make coverage (doc/coverage.rst).
        Not part of CI yet. The test plan's cover points are not written.
    * - Formal proofs, place and route, equivalence, gate-level simulation
-     - Not run.
+     - Formal proofs and place and route: not run.
+       The reduced netlist passes the 13 reduced cases from unknown
+       registers, with every control output known out of reset (make gls).
+       make equivalence proves cpr_fifo and cpr_csr equal to their RTL and
+       leaves cpr_red and cpr_lut undecided (section 2). The reduced top
+       level, the full-size netlist and routed netlists have not been
+       proved, and the full-size netlist has not been simulated
+       (doc/synthesis.rst, section 7).
    * - CI time aim of ten minutes
      - Missed: .ci/run took 49 min 53 s on a clean clone with 8 cores shared
        with other simulations and a synthesis run, of which make mutants
