@@ -588,3 +588,133 @@ lanes. Layout repair is expected to buffer them.
   on unrelated RTL changes, so a single run shows no margin below that.
 - The figures of sections 3.1 and 4.5 come from one run. Paths near the
   limit move between runs, as noted above.
+
+7 Gate-Level Simulation and Equivalence
+=======================================
+
+The netlist of the reduced build is simulated from unknown register values,
+and synthesized netlists are proved equal to their RTL. Neither step times
+the netlist.
+
+7.1 Gate-Level Simulation
+-------------------------
+
+``make gls`` runs the netlist of ``make synth-reduced``
+(``build/synth-reduced/cpr_npu.v``) in the second simulator under the
+top-level testbench ``dv/tb/tb_top.sv``. The file list ``dv/gls/gls.f`` takes
+the place of the RTL. The standard cells are simulated with the functional
+models of the ASAP7 RVT cells in the OpenROAD-flow-scripts platform, with
+their specify blocks off, so every gate has zero delay. The two memory macros
+use the project's models in ``dv/macro``. The simulation is four-state, and
+every flip-flop and memory word starts unknown.
+
+The checker ``dv/gls/gls_ctrl_check.sv`` is bound into the testbench. On
+every clock edge with ``i_rst_n`` high, from the first release to the end of
+the case, it fails the run if one of the control outputs below is unknown.
+
+.. table:: Control outputs checked out of reset (make gls)
+
+   ==================  =======================================================
+   Interface           Outputs
+   ==================  =======================================================
+   APB                 ``o_apb_pready``, ``o_apb_pslverr``
+   AXI                 ``o_axi_awvalid``, ``o_axi_wvalid``, ``o_axi_bready``,
+                       ``o_axi_arvalid``, ``o_axi_rready``
+   Interrupt           ``o_irq``
+   Sync                ``o_sync_out_req``, ``o_sync_in_ack``
+   Quiesce             ``o_idle_ack``
+   ==================  =======================================================
+
+A case passes when the testbench prints its PASS line, the simulator exits 0
+and the checker reports every cycle out of reset as known. ``make gls`` runs
+every case of the reduced list (``RED_CASES``), or those given in
+``GLS_CASES``. The table below gives the run on the current tree.
+
+.. table:: Reduced netlist from unknown values (make gls)
+
+   ======================  ======  ======  ========
+   Case                    Cycles  Result  Time (s)
+   ======================  ======  ======  ========
+   reduced_mm                 738  pass          11
+   reduced_mm_in0stat         702  pass          10
+   reduced_reduce           1,176  pass          17
+   reduced_fn               2,604  pass          21
+   pp_reduced               3,228  pass          26
+   init_reduced             1,932  pass          14
+   tmu_reduced_heads        2,016  pass          20
+   tmu_reduced_concat         552  pass           7
+   tmu_reduced_zero_fill      462  pass           3
+   tmu_reduced_k_append       408  pass           5
+   tmu_reduced_v_append       528  pass           4
+   tmu_reduced_decode         822  pass          10
+   tmu_reduced_rand         1,374  pass          15
+   ======================  ======  ======  ========
+
+The cycle counts equal those of the RTL in the second simulator (738 for
+reduced_mm). The outputs that section 9 of the specification holds low in
+reset are gated by ``i_rst_n`` and are known during reset by construction.
+The check that counts is the one after the release, when they come from the
+flip-flops. ``o_idle_ack``, which is not gated, was unknown before the first
+clock edge in every run, which shows that the netlist started from unknown
+values. In a probe on a copy of the netlist, with the gate that drives
+``o_irq`` disconnected, reduced_mm failed with 778 errors of the checker.
+
+7.2 Equivalence
+---------------
+
+``make equivalence`` synthesizes each unit of the table below on its own,
+from ``rtl/cpr_npu.f`` with the settings of ``make synth``, and proves the
+netlist equal to its RTL with the equivalence checker.
+``make equivalence-reduced`` does the same for the netlist of
+``make synth-reduced``, the one that ``make gls`` runs. Synthesis writes its
+inner stages beside each netlist, and the checker takes them as hints.
+
+The claim is sequential: the outputs of both designs agree on every input
+sequence that starts with two cycles of ``i_rst_n`` low. The registers are
+matched freely, not one to one, and the macros are compared at their pins.
+Where the reference holds an x (a constant, an index past the end or a read
+of an unwritten memory word), an undriven net or a full or parallel case,
+an x of the RTL may take any value in the netlist. Otherwise the netlist
+must agree whatever value the x holds. Each proof has a wall-clock budget
+(``EQ_BUDGET_S``, 1,800 s by default), and only a completed proof passes. A
+spent budget or any other undecided result fails.
+
+.. table:: Netlists against their RTL (make equivalence)
+
+   ========  ==================  ======  ==========  ===========  ========
+   Unit      Parameters          Cells   x of RTL    Result       Time (s)
+   ========  ==================  ======  ==========  ===========  ========
+   cpr_fifo  WIDTH 32, DEPTH 4      524  must agree  equal               3
+   cpr_csr   NUM_ENGINES 9        7,060  any value   equal               5
+   cpr_red   full size           22,561  any value   undecided       1,247
+   cpr_lut   full size           95,805  must agree  undecided       1,797
+   ========  ==================  ======  ==========  ===========  ========
+
+``cpr_red`` and ``cpr_lut`` fail. The checker spent its budget without
+finding a relation between the registers of the two designs, and found no
+input sequence on which they differ. ``cpr_red`` was run three times: with
+x values that must agree (budget 1,800 s), the same with the start values of
+the registers without reset coupled between the designs (1,200 s), and as in
+the table (1,500 s). It left about 3,300 compare points open each time, and
+reported 272 registers of its reference that were still unknown after the
+reset. ``cpr_lut`` was run once, with the coupled start values, and left
+5,346 compare points open, among them the response values ``o_rsp_value``.
+Among the reasons, the checker named registers of the reference that
+synthesis had merged or found constant, which have no partner in the
+netlist. Both units are listed in the known issues and run as expected
+failures.
+
+In a probe on a copy of the ``cpr_csr`` netlist with one AND gate changed to
+an OR gate, the checker found the designs different (exit 1) in 26 s.
+
+7.3 Steps Not Run
+-----------------
+
+- The full-size netlist was neither simulated nor proved.
+- ``make equivalence-reduced`` has no result. A run on the netlist of
+  ``make synth-reduced`` (333,872 cells) was stopped after about ten minutes
+  to leave the machine to the unit proofs, and the units below it are not
+  all proved.
+- Netlists after place and route were not simulated or proved, because
+  place and route has not been run.
+- No simulation with cell or wire delays (SDF) was run.
