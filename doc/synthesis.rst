@@ -65,6 +65,8 @@ The files below are written by every run.
    memories.rpt        Arrays built from registers
    latches.rpt         Latches in the netlist (must be none)
    self_check.rpt      Checks of the synthesis steps
+   stages/             Inner stages of the run, hints for the equivalence
+                       check (section 7.2)
    ==================  ==========================================================
 
 After the run, ``make synth`` prints the two area shares of section 3.2 from
@@ -628,30 +630,32 @@ the case, it fails the run if one of the control outputs below is unknown.
 A case passes when the testbench prints its PASS line, the simulator exits 0
 and the checker reports every cycle out of reset as known. ``make gls`` runs
 every case of the reduced list (``RED_CASES``), or those given in
-``GLS_CASES``. The table below gives the run on the current tree.
+``GLS_CASES``. The table below gives the run on the current tree, at two
+jobs, after the synthesis of 162 s.
 
 .. table:: Reduced netlist from unknown values (make gls)
 
    ======================  ======  ======  ========
    Case                    Cycles  Result  Time (s)
    ======================  ======  ======  ========
-   reduced_mm                 738  pass          11
+   reduced_mm                 738  pass          13
    reduced_mm_in0stat         702  pass          10
-   reduced_reduce           1,176  pass          17
-   reduced_fn               2,604  pass          21
-   pp_reduced               3,228  pass          26
-   init_reduced             1,932  pass          14
-   tmu_reduced_heads        2,016  pass          20
-   tmu_reduced_concat         552  pass           7
-   tmu_reduced_zero_fill      462  pass           3
-   tmu_reduced_k_append       408  pass           5
-   tmu_reduced_v_append       528  pass           4
+   reduced_reduce           1,176  pass           9
+   reduced_fn               2,604  pass          16
+   pp_reduced               3,228  pass          23
+   init_reduced             1,932  pass          15
+   tmu_reduced_heads        2,016  pass          10
+   tmu_reduced_concat         552  pass           4
+   tmu_reduced_zero_fill      462  pass           4
+   tmu_reduced_k_append       408  pass           1
+   tmu_reduced_v_append       528  pass           6
    tmu_reduced_decode         822  pass          10
-   tmu_reduced_rand         1,374  pass          15
+   tmu_reduced_rand         1,374  pass          13
    ======================  ======  ======  ========
 
-The cycle counts equal those of the RTL in the second simulator (738 for
-reduced_mm). The outputs that section 9 of the specification holds low in
+The netlist has 333,872 cells, of which 74,444 are flip-flops, and 20
+macros. reduced_mm takes 738 cycles, as the RTL does in the second
+simulator. The outputs that section 9 of the specification holds low in
 reset are gated by ``i_rst_n`` and are known during reset by construction.
 The check that counts is the one after the release, when they come from the
 flip-flops. ``o_idle_ack``, which is not gated, was unknown before the first
@@ -672,10 +676,11 @@ inner stages beside each netlist, and the checker takes them as hints.
 The claim is sequential: the outputs of both designs agree on every input
 sequence that starts with two cycles of ``i_rst_n`` low. The registers are
 matched freely, not one to one, and the macros are compared at their pins.
-Where the reference holds an x (a constant, an index past the end or a read
-of an unwritten memory word), an undriven net or a full or parallel case,
-an x of the RTL may take any value in the netlist. Otherwise the netlist
-must agree whatever value the x holds. Each proof has a wall-clock budget
+Where the reference holds an x (an x constant, or an index or a memory read
+that can give x), an undriven net or a full or parallel case, an x of the
+RTL may take any value in the netlist. Otherwise the netlist must agree
+whatever value the x holds. The form of the clock and reset logic is not
+judged, and there is no clock-domain crossing to check. Each proof has a wall-clock budget
 (``EQ_BUDGET_S``, 1,800 s by default), and only a completed proof passes. A
 spent budget or any other undecided result fails.
 
@@ -695,14 +700,16 @@ finding a relation between the registers of the two designs, and found no
 input sequence on which they differ. ``cpr_red`` was run three times: with
 x values that must agree (budget 1,800 s), the same with the start values of
 the registers without reset coupled between the designs (1,200 s), and as in
-the table (1,500 s). It left about 3,300 compare points open each time, and
-reported 272 registers of its reference that were still unknown after the
-reset. ``cpr_lut`` was run once, with the coupled start values, and left
-5,346 compare points open, among them the response values ``o_rsp_value``.
-Among the reasons, the checker named registers of the reference that
-synthesis had merged or found constant, which have no partner in the
-netlist. Both units are listed in the known issues and run as expected
-failures.
+the table (1,500 s). Each time it reported 272 registers of the reference
+that were still unknown after the reset, and the last two runs left 3,209
+and 3,366 compare points open. ``cpr_lut`` was run once, with the coupled
+start values, and left 5,346 compare points open, among them the response
+values ``o_rsp_value``. Among the reasons, the checker named registers of
+the reference that synthesis had merged or found constant, which have no
+partner in the netlist. Both units are listed in the known issues and run as
+expected failures. A run of ``cpr_cmd`` (54,464 cells, 12 macros) with a
+budget of 600 s was undecided in the same way, and the unit is not in the
+list of the target.
 
 In a probe on a copy of the ``cpr_csr`` netlist with one AND gate changed to
 an OR gate, the checker found the designs different (exit 1) in 26 s.
