@@ -41,11 +41,12 @@ equivalence proofs, which are outside CI.
        and the projection of the same rows, failed with that fault and
        passes with the fix (94,902 cycles). The whole layer has not been
        run since the fix.
-   * - equivalence-red and equivalence-lut (make equivalence)
+   * - equivalence-red, equivalence-lut (make equivalence) and
+       equivalence-reduced
      - The equivalence checker spends its budget on the synthesized
-       netlists of cpr_red (1,247 s) and cpr_lut (1,797 s) without a proof
-       or a difference (doc/synthesis.rst, section 7.2). An undecided proof
-       counts as a failure.
+       netlists of cpr_red (1,247 s), cpr_lut (1,797 s) and the reduced top
+       level (1,186 s) without a proof or a difference (doc/synthesis.rst,
+       section 7). An undecided proof counts as a failure.
    * - core_rate_k2 (test-unit-core)
      - Its MXINT8 x MXINT8 command reaches 0.9446 MAC rows a cycle against
        the test's 0.99. A K step needs 33 + 33 operand words and the two
@@ -110,8 +111,8 @@ The targets of the specification below are missed or have not been measured.
        The reduced netlist passes the 13 reduced cases from unknown
        registers, with every control output known out of reset (make gls).
        make equivalence proves cpr_fifo and cpr_csr equal to their RTL and
-       leaves cpr_red and cpr_lut undecided (section 2). The reduced top
-       level, the full-size netlist and routed netlists have not been
+       leaves cpr_red, cpr_lut and the reduced top level undecided
+       (section 2). The full-size netlist and routed netlists have not been
        proved, and the full-size netlist has not been simulated
        (doc/synthesis.rst, section 7).
    * - CI time aim of ten minutes

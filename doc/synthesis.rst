@@ -718,10 +718,11 @@ an OR gate, the checker found the designs different (exit 1) in 26 s.
 -----------------
 
 - The full-size netlist was neither simulated nor proved.
-- ``make equivalence-reduced`` has no result. A run on the netlist of
-  ``make synth-reduced`` (333,872 cells) was stopped after about ten minutes
-  to leave the machine to the unit proofs, and the units below it are not
-  all proved.
+- ``make equivalence-reduced`` fails. On the netlist of
+  ``make synth-reduced`` (333,872 cells), with x as a don't-care, the checker
+  spent a budget of 1,200 s (1,186 s in all) without a proof or a
+  difference, and reported 9,824 registers of the reference without a
+  partner. It is listed in the known issues.
 - Netlists after place and route were not simulated or proved, because
   place and route has not been run.
 - No simulation with cell or wire delays (SDF) was run.

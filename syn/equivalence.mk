@@ -14,7 +14,7 @@ EQ_TOP_lut     := cpr_lut
 EQ_PARAMS_fifo := WIDTH=32 DEPTH=4
 
 # Undecided proofs, see doc/known_issues.rst
-KNOWN_FAIL     += equivalence-red equivalence-lut
+KNOWN_FAIL     += equivalence-red equivalence-lut equivalence-reduced
 
 # Wall-clock budget of one proof in seconds. A spent budget fails the proof.
 EQ_BUDGET_S    ?= 1800
