@@ -55,6 +55,8 @@ help:
 	@echo "make formal  proofs of the FIFO, scoreboard, sync and gbuf blocks"
 	@echo "make synth  full-size synthesis and timing (outside CI)"
 	@echo "make pnr    place and route unit by unit (outside CI)"
+	@echo "make gls    reduced gate netlist from unknown registers (outside CI)"
+	@echo "make equivalence  units' netlists against their RTL (outside CI)"
 
 # ============================================================================
 # Lint
@@ -355,6 +357,8 @@ synth-reduced:
 	$(call synth_run,$(BUILD)/synth-reduced,$(RTL_RED_F),cpr_npu)
 
 include syn/pnr/pnr.mk
+include dv/gls/gls.mk
+include syn/equivalence.mk
 
 # ============================================================================
 # Housekeeping

@@ -23,7 +23,8 @@ it.
 2 Failing Tests
 ===============
 
-The test below runs in ``make test`` and fails.
+The test below runs in ``make test`` and fails, and the equivalence proofs
+below fail outside CI.
 
 .. list-table:: Failing tests
    :header-rows: 1
@@ -31,6 +32,12 @@ The test below runs in ``make test`` and fails.
 
    * - Test
      - Reason
+   * - equivalence-red, equivalence-lut (make equivalence) and
+       equivalence-reduced
+     - The equivalence checker spends its budget on the synthesized
+       netlists of cpr_red (1,247 s), cpr_lut (1,797 s) and the reduced top
+       level (1,186 s) without a proof or a difference (doc/synthesis.rst,
+       section 8). An undecided proof counts as a failure.
    * - core_rate_k2 (test-unit-core)
      - Its MXINT8 x MXINT8 command reaches 0.9446 MAC rows a cycle against
        the test's 0.99. A K step needs 33 + 33 operand words and the two
@@ -101,7 +108,13 @@ The targets of the specification below are missed or have not been measured.
        (doc/synthesis.rst, section 7). cpr_ppa, cpr_gbuf and cpr_mpa are
        routed with no DRC violation but miss setup at WC by 69.0 ps,
        14.6 ps and 28.8 ps. cpr_core as a whole and the top level have not
-       been laid out. Equivalence and gate-level simulation: not run.
+       been laid out. The reduced netlist passes the 13 reduced cases from
+       unknown registers, with every control output known out of reset
+       (make gls). make equivalence proves cpr_fifo and cpr_csr equal to
+       their RTL and leaves cpr_red, cpr_lut and the reduced top level
+       undecided (section 2). The full-size netlist and the routed
+       netlists have not been proved, and the full-size netlist has not
+       been simulated (doc/synthesis.rst, section 8).
    * - CI time aim of ten minutes
      - Missed: .ci/run took 49 min 53 s on a clean clone with 8 cores shared
        with other simulations and a synthesis run, of which make mutants

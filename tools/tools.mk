@@ -17,6 +17,11 @@ sim2_run = $(SIM2) sim -f $(1) --top $(2) --seed $(3) --cache $(SIM2_CACHE) $(4)
 sim2_run_random = $(SIM2) sim -f $(1) --top $(2) --seed $(3) --cache $(SIM2_CACHE) \
                   --two-state=random:$(3) --two-state-module cpr_npu $(4)
 
+# $(call gls_run,FILELIST,NETLIST_AND_CELLS,TOP,SEED,PLUSARGS): a gate netlist
+# in four states from unknown registers, cell timing off
+gls_run = $(SIM2) sim -f $(1) $(2) --top $(3) --seed $(4) -nospecify --timescale 1ns/1ps \
+          --cache $(SIM2_CACHE) $(5)
+
 # ============================================================================
 # Design-rule elaboration
 # ============================================================================
@@ -84,10 +89,24 @@ pnr_synth_run = mkdir -p $(3) && set -o pipefail && \
 pnr_flow_vars   = OPENROAD_EXE=$(PNR_EXE)
 
 # ============================================================================
+# Equivalence
+# ============================================================================
+EQ_TOOL       ?= eqcheck
+
+# $(call eq_synth,OUTDIR,FILELIST,TOP,PARAMETERS): netlist and stages of one
+# module, synthesized as synth.tcl does
+eq_synth = mkdir -p $(1) && $(SYNTH_TOOL) tools/synth_unit.tcl $(1) $(2) $(3) $(4) \
+           > $(1)/synth.log 2>&1 || (tail -20 $(1)/synth.log; exit 1)
+
+# $(call eq_prove,WORKDIR,TOP,FILELIST,NETLIST_DIR,PARAMETERS): only exit 0
+# is a proof
+eq_prove = tools/equivalence.sh $(1) $(2) $(3) $(4) $(5)
+
+# ============================================================================
 # Presence check
 # ============================================================================
 .PHONY: tool-check
 tool-check:
-	@for t in $(SIM2) $(ELAB_TOOL) $(SYNTH_TOOL); do \
+	@for t in $(SIM2) $(ELAB_TOOL) $(SYNTH_TOOL) $(EQ_TOOL); do \
 	  command -v $$t >/dev/null || { echo "FAIL: $$t not found"; exit 1; }; \
 	done
