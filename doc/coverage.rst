@@ -1,3 +1,7 @@
+.. ============================================================================
+.. coverage.rst  Line and branch coverage of the RTL
+.. ============================================================================
+
 ==============
 Code Coverage
 ==============
@@ -6,7 +10,7 @@ Code Coverage
 ========
 
 Line and branch coverage of the RTL is measured with Verilator, because the
-simulator that runs the rest of the regression counts no coverage. Every
+second simulator counts no coverage. Every
 testbench of ``make test`` that Verilator runs is built a second time with
 ``--coverage-line --coverage-user`` and runs the same cases with the same
 plusargs and seeds. The counts of the tests that pass are merged with

@@ -60,8 +60,8 @@ The findings of the first review are listed below.
        ring only. Only the running job and the next are prefetched.
      - Command processor unit tests (test-unit-cmd) of fetch errors on a
        running and on a waiting job, and of aborting a partly posted job.
-       The fetch error on a second ring while a job runs is not a top-level
-       case yet.
+       The fetch error on a second ring while a job runs is the top-level
+       case abort_fetch_ring1.
    * - R4
      - The mask value times a rescale became an ordinary number, and a block
        of -128 at exponent 127 saturated onto the mask code.
@@ -106,8 +106,8 @@ The findings of the first review are listed below.
      - medium
      - The table engine stays at 16 lanes. The schedule staggers the cores.
      - cpr_lut's unit test checks the 8 and 8 sharing of two ports
-       (test-unit-lut). The engine is not wired into the cores, so no core
-       or top-level run covers it yet.
+       (test-unit-lut). fn_two_cores (make test) runs both cores with a
+       fused exp on the engine, 7.879 and 7.858 values a cycle.
    * - R9
      - A K cache tile with four valid rows took five words, so an append
        overwrote the next tile's exponent word.
@@ -121,10 +121,9 @@ The findings of the first review are listed below.
        reduction unit near 11 % of the area against a 6 % limit.
      - high
      - Table sizes are set with the reference model before RTL.
-     - Tables sized by the model (make lut-mape, 2,064 bits). A one-off
-       synthesis of cpr_lut alone still gives about 6.4 % of the design,
-       listed in doc/known_issues.rst. A one-off synthesis of one cpr_red
-       channel gives 3,036.7 um2 more per core.
+     - Tables sized by the model (make lut-mape, 2,064 bits). make synth
+       gives 8.98 % for the table engine and both reduction channels
+       (13,143.2 and 6,114.4 um2), a miss listed in doc/known_issues.rst.
    * - R11
      - With one operand per read port the streamed port needs 103 % of its
        cycles, and loading the whole input first costs about 5,000 cycles.
@@ -132,7 +131,7 @@ The findings of the first review are listed below.
      - The two read ports of a core form one fetch engine for both operands.
        The schedule slices N and starts after the first tiles land.
      - Core case core_rate: one streamed row a cycle with MXINT4 weights
-       (test-unit-core). The 85 % utilization run is not written yet.
+       (test-unit-core). make perf-mac measures 89.42 % MAC utilization.
    * - R12
      - The long target runs may not fit the CI time aim.
      - medium
@@ -269,6 +268,7 @@ or test that covers it.
      - The FI32 output at K = 2 (0.59 rows a cycle) and the MXINT8 x MXINT8
        rate at K = 2 (0.945) were not stated as open.
      - low
-     - Both are listed in doc/known_issues.rst with their figures. Their
-       cost in a decoder layer is not known until its schedule is written.
+     - Both are listed in doc/known_issues.rst with their figures (FI32
+       output at K = 2 is now 0.5000, the specification's eight values a
+       cycle). Their cost in a decoder layer has not been measured.
      - core_rate_k2 (XFAIL) and core_rate_k2_i8.

@@ -8,8 +8,9 @@ Known Issues
 
 Every open item of the design is listed here with its reason: features not
 built yet, tests that run and fail, targets that are missed or not measured,
-and weaknesses found by review. Tests listed here run in ``make test`` and are
-reported as XFAIL, so that they do not stop the run while staying visible.
+and weaknesses found by review. Tests listed here run in their make target
+and are reported as XFAIL, so that they do not stop the run while staying
+visible.
 
 1 Features Not Built
 ====================
@@ -33,10 +34,10 @@ below fail outside CI.
    * - Test
      - Reason
    * - equivalence-red, equivalence-lut (make equivalence) and
-       equivalence-reduced
-     - The equivalence checker spends its budget on the synthesized
-       netlists of cpr_red (1,247 s), cpr_lut (1,797 s) and the reduced top
-       level (1,186 s) without a proof or a difference (doc/synthesis.rst,
+       equivalence-reduced (make equivalence-reduced)
+     - The equivalence checker ends undecided on the synthesized netlists
+       of cpr_red (after 1,247 s), cpr_lut (1,797 s) and the reduced top
+       level (1,186 s), without a proof or a difference (doc/synthesis.rst,
        section 8). An undecided proof counts as a failure.
    * - core_rate_k2 (test-unit-core)
      - Its MXINT8 x MXINT8 command reaches 0.9446 MAC rows a cycle against
@@ -111,8 +112,8 @@ The targets of the specification below are missed or have not been measured.
        been laid out. The reduced netlist passes the 13 reduced cases from
        unknown registers, with every control output known out of reset
        (make gls). make equivalence proves cpr_fifo and cpr_csr equal to
-       their RTL and leaves cpr_red, cpr_lut and the reduced top level
-       undecided (section 2). The full-size netlist and the routed
+       their RTL and leaves cpr_red and cpr_lut undecided, as make
+       equivalence-reduced does the reduced top level (section 2). The full-size netlist and the routed
        netlists have not been proved, and the full-size netlist has not
        been simulated (doc/synthesis.rst, section 8).
    * - CI time aim of ten minutes
@@ -238,7 +239,9 @@ probes of the testbenches, and are open.
        cpr_lut check both, and the table pseudo-region of the scoreboard
        orders loads against lookups. The function-stage testbench issues
        its lookups only after the loads complete, in place of the
-       scoreboard, so no test yet runs a load behind lookups.
+       scoreboard. At the top level fn_table_order (make test) issues a
+       table load behind POST and TMATMUL commands that use the image
+       before it, ordered by the scoreboard alone.
    * - POST MXINT8 rate in the reduced build
      - A long POST with MXINT8 output and a function measures 6.42 values
        a cycle (func_r8_long, test-unit-func, printed only), as did a
@@ -280,7 +283,7 @@ probes of the testbenches, and are open.
      - Waived. Believed equivalent, but no proof at the ports has been run
        (doc/mutants.rst).
    * - Command-processor coverage holes
-     - 93.4 % of lines and 95.9 % of branches by test-unit-cmd alone (make
+     - 91.7 % of lines and 95.2 % of branches by test-unit-cmd alone (make
        coverage, doc/coverage.rst). The arms of the decoder's tile_words
        function count zero although the function runs, which has not been
        analysed.

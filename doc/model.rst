@@ -1,3 +1,7 @@
+.. ============================================================================
+.. model.rst  Protocol models of the command issue and sync
+.. ============================================================================
+
 ===============
 Protocol Models
 ===============

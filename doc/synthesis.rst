@@ -1,5 +1,5 @@
 .. ============================================================================
-.. synthesis.rst  Synthesis results of the NPU at the slow corner
+.. synthesis.rst  Synthesis, unit layouts, gate-level runs, equivalence
 .. ============================================================================
 
 #####################
@@ -11,7 +11,8 @@ ASAP7 RVT standard cells at the slow corner (SS NLDM) for one 450 MHz clock
 (2220 ps). The memory macros ``fakeram7_256x256`` and ``fakeregfile_32x46``
 are black boxes with their own Liberty timing. All figures below were
 measured by ``make synth`` on the RTL of the same working tree, unless a
-section names ``make synth-reduced``. They move with every RTL change, so the
+section names another target (``make synth-reduced``, ``make pnr-UNIT``,
+``make gls``, ``make equivalence``). They move with every RTL change, so the
 reports in the build folder are the reference, not this page.
 
 .. contents::
@@ -74,7 +75,7 @@ The files below are written by every run.
 After the run, ``make synth`` prints the three area shares of section 3.2
 from the share section of ``units.rpt``. It fails if that section or one of
 its three lines is missing or cannot be read. The full-size run takes four to
-seven minutes on 8 threads. The reduced run takes under one minute.
+seven minutes on 8 threads. The reduced run takes one to three minutes.
 
 2 Constraints
 =============
@@ -148,6 +149,9 @@ part of ``u_core``.
    Total                                                      214,516.5     186,669.4  100.00 %
    ===============================  ==============  ======  ===========  ============  ========
 
+The rows of the top level add up to 1.0 um2 less than the total that the
+report gives. The difference has not been traced.
+
 The design has 1,470,010 cells, of which 296,815 are flip-flops, and 192
 macros. The post-processing array is 32,969.5 um2 of standard cells per
 core, with the function stage and the write queue of 64 words, the
@@ -190,7 +194,8 @@ change gave 40.48 %, 32.80 % and 8.99 %.
 
 ``make synth-reduced`` on the current RTL gives 48,788.6 um2 of standard
 cells and 23,004.0 um2 of macros, in 335,583 cells, of which 74,444 are
-flip-flops. The reduced build serves layout only, and the area targets
+flip-flops. The reduced build serves gate-level simulation and
+equivalence (section 8), and the area targets
 apply to the full size, so its shares (14.62 %, 13.47 % and 17.20 % for the
 table engine with the reduction channel) are not compared with them. Its
 path report misses by 70.9 ps at 276 endpoints: on the route of ``cpr_ppa``
@@ -319,7 +324,8 @@ Two figures are reported, because the synthesis times the netlist in two
 ways. The layout estimate counts the buffers and sizing that layout repair
 will add. The path report times the netlist as written, with wires by
 fan-out, so it is the more pessimistic of the two. Neither is a sign-off
-figure, because place and route has not been run.
+figure. Place and route has been run on units alone (section 7), not on the
+whole design.
 
 The figures of the current RTL are given in section 4.5. The table below
 compares two earlier runs of ``make synth`` on one tree without the table
@@ -874,9 +880,9 @@ Where the reference holds an x (an x constant, or an index or a memory read
 that can give x), an undriven net or a full or parallel case, an x of the
 RTL may take any value in the netlist. Otherwise the netlist must agree
 whatever value the x holds. The form of the clock and reset logic is not
-judged, and there is no clock-domain crossing to check. Each proof has a wall-clock budget
-(``EQ_BUDGET_S``, 1,800 s by default), and only a completed proof passes. A
-spent budget or any other undecided result fails.
+judged, and there is no clock-domain crossing to check. Each proof has a
+wall-clock budget (``EQ_BUDGET_S``, 1,800 s by default), and only a
+completed proof passes. A spent budget or any other undecided result fails.
 
 .. table:: Netlists against their RTL (make equivalence)
 
@@ -889,8 +895,8 @@ spent budget or any other undecided result fails.
    cpr_lut   full size           95,805  must agree  undecided       1,797
    ========  ==================  ======  ==========  ===========  ========
 
-``cpr_red`` and ``cpr_lut`` fail. The checker spent its budget without
-finding a relation between the registers of the two designs, and found no
+``cpr_red`` and ``cpr_lut`` fail. The checker ended undecided, for
+``cpr_red`` before its budget was spent, without finding a relation between the registers of the two designs, and found no
 input sequence on which they differ. ``cpr_red`` was run three times: with
 x values that must agree (budget 1,800 s), the same with the start values of
 the registers without reset coupled between the designs (1,200 s), and as in

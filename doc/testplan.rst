@@ -343,7 +343,8 @@ against its expected cause, ring and command index.
 
 Cause 4 (unsupported command) has no top-level point. Every command class is
 built, so no command of a top-level test can be unsupported (Known Issues,
-section 1). The decoder's path for it is reached by ``test-unit-cmd`` only.
+section 1). The decoder's path for it is kept for builds that leave a class
+out, and no test reaches it.
 
 2.4 Reset and Quiesce
 ---------------------
