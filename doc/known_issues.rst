@@ -116,13 +116,13 @@ The targets of the specification below are missed or have not been measured.
        equivalence-reduced does the reduced top level (section 2). The full-size netlist and the routed
        netlists have not been proved, and the full-size netlist has not
        been simulated (doc/synthesis.rst, section 8).
-   * - CI time aim of ten minutes
-     - Missed: .ci/run took 49 min 53 s on a clean clone with 8 cores shared
-       with other simulations and a synthesis run, of which make mutants
-       took 1,367 s (55 rows at four jobs; the function-stage rows take
-       about five minutes each). The new REDUCE, function, softmax and
-       RMSNorm cases add most of the rest. It stays within the 120-minute
-       limit of a landing run.
+   * - CI time aim of half an hour
+     - Missed: .ci/run took 42 min 25 s on a clean clone with 8 cores, of
+       which make formal took 104 s and make mutants 1,288 s (55 rows at
+       four jobs; the function-stage rows take about five minutes each).
+       The REDUCE, function, softmax and RMSNorm cases add most of the
+       rest. It stays within the 120-minute limit of a landing run.
+       Coverage is outside CI (see above).
 
 4 Weaknesses
 ============
