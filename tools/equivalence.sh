@@ -4,8 +4,9 @@
 # ============================================================================
 # Usage: equivalence.sh WORKDIR TOP FILELIST NETLIST_DIR [NAME=VALUE ..]
 # NETLIST_DIR holds TOP.v and the stages folder of the same synthesis run.
-# Words after NETLIST_DIR are parameters of TOP. The script exits with the
-# checker's code, and only 0 is a proof.
+# Words after NETLIST_DIR are parameters of TOP. EQ_BOXES names modules that
+# both designs keep as black boxes, compared at their pins. The script exits
+# with the checker's code, and only 0 is a proof.
 set -euo pipefail
 
 if [[ $# -lt 4 ]]; then
@@ -18,6 +19,7 @@ budget_s=${EQ_BUDGET_S:-1800}
 repo_dir=$(cd "$(dirname "$0")/.." && pwd -P)
 lib_dir=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/lib/NLDM
 boxes=(fakeram7_256x256 fakeregfile_32x46)
+read -r -a children <<< "${EQ_BOXES:-}"
 
 # eqcheck refuses a path through a link and inputs in its working folder, so
 # the folders are resolved and every input goes one level down.
@@ -45,9 +47,12 @@ ref_options=(--top "$top")
 for parameter in "${parameters[@]}"; do
   ref_options+=(-G "$parameter")
 done
-for box in "${boxes[@]}"; do
+for box in "${boxes[@]}" "${children[@]}"; do
   ref_options+=(--blackbox "$box")
 done
+if [[ ${#children[@]} -gt 0 ]]; then
+  ref_options+=(--boxes-by-parameters)
+fi
 (cd "$repo_dir" && gatesyn ref "${ref_options[@]}" --findings "$work/in/ref.findings" \
   -o "$work/in/ref.v" -f "$file_list" syn/asap7_macros.sv) > "$work/ref.log" 2>&1 || {
   tail -20 "$work/ref.log" >&2
@@ -79,20 +84,49 @@ libs=(asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_SS_nldm_22
       asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz fakeram7_256x256.lib fakeregfile_32x46.lib)
 lib_list=$(printf "'$lib_dir/%s', " "${libs[@]}")
 
+# Child boxes
+# Both designs read the child boxes from the reference's box file. The macros
+# are taken out of it, as they come from the libraries.
+golden_files="'in/ref.v'"
+netlist_files="'in/$top.v'"
+if [[ ${#children[@]} -gt 0 ]]; then
+  awk -v macros="${boxes[*]}" '
+    BEGIN { n = split(macros, list, " "); for (i = 1; i <= n; i++) macro[list[i]] = 1 }
+    /^\(\* blackbox \*\)/ { held = $0; next }
+    /^module / { name = $2; sub(/\(.*/, "", name); skip = (name in macro) }
+    !skip { if (held != "") print held; print }
+    { held = "" }
+    /^endmodule/ { skip = 0 }
+  ' "$work/in/ref.v.boxes" > "$work/in/boxes.v"
+  golden_files+=", 'in/boxes.v'"
+  netlist_files+=", 'in/boxes.v'"
+fi
+
+# A module with no reset input is claimed one way: every power-up of the
+# netlist acts as some power-up of the RTL.
+if grep -Eq '^\s*input\s+i_rst_n\s*;' "$work/in/ref.v"; then
+  reset_lines=$'mode: reset\nreset: {i_rst_n: 0}\nreset_cycles: 2'
+else
+  reset_lines='mode: replace'
+fi
+echo "$reset_lines" | head -1
+clock_line="clock: ['i_clk']"
+if ! grep -Eq '^\s*input\s+i_clk\s*;' "$work/in/ref.v"; then
+  clock_line=''
+fi
+
 cat > "$work/job.yaml" <<JOB
 input_paths:
-  - ['in/ref.v']
-  - ['in/$top.v']
+  - [$golden_files]
+  - [$netlist_files]
 verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [${lib_list%, }]
 registers: free
-mode: reset
-reset: {i_rst_n: 0}
-reset_cycles: 2
+$reset_lines
 golden_x: $golden_x
 coarse_cells: true
-clock: ['i_clk']
+$clock_line
 hints: ['in/stages']
 report_json: 'report.json'
 log_file: 'eqcheck.log'

@@ -3,15 +3,25 @@
 # ============================================================================
 # Same libraries, barred cells, constraints and design rules as synth.tcl,
 # with the inner stages written for eqcheck. Words after TOP are parameters
-# of the top module (NAME=VALUE).
+# of the top module (NAME=VALUE) or modules kept as black boxes (NAME).
+# Boxes are named by their parameters, as gatesyn ref --boxes-by-parameters
+# names them.
 if {[llength $argv] < 3} {
-  puts stderr "usage: gatesyn tools/synth_unit.tcl OUTDIR FILELIST TOP \[NAME=VALUE ..\]"
+  puts stderr "usage: gatesyn tools/synth_unit.tcl OUTDIR FILELIST TOP \[NAME=VALUE | BOX ..\]"
   exit 2
 }
 set out_dir    [lindex $argv 0]
 set file_list  [lindex $argv 1]
 set top        [lindex $argv 2]
-set parameters [lrange $argv 3 end]
+set parameters {}
+set boxes      {}
+foreach word [lrange $argv 3 end] {
+  if {[string first = $word] > 0} {
+    lappend parameters $word
+  } else {
+    lappend boxes $word
+  }
+}
 
 set repo_dir   [file dirname [file dirname [file normalize [info script]]]]
 set sdc_file   [file join $repo_dir syn cpr_npu.sdc]
@@ -97,6 +107,12 @@ foreach parameter $parameters {
 foreach macro $macros {
   lappend rtl_options -blackbox $macro
 }
+foreach box $boxes {
+  lappend rtl_options -blackbox $box
+}
+if {[llength $boxes] > 0} {
+  lappend rtl_options -boxes_by_parameters
+}
 read_rtl {*}$rtl_options $macro_file {*}$sources
 
 # ============================================================================
@@ -122,6 +138,7 @@ set macro_cells [get_cells -filter "is_macro == true" *]
 set channel [open [file join $out_dir summary.rpt] w]
 puts $channel [format "%-20s %s" top $top]
 puts $channel [format "%-20s %s" parameters [expr {[llength $parameters] ? $parameters : "-"}]]
+puts $channel [format "%-20s %s" boxes [expr {[llength $boxes] ? $boxes : "-"}]]
 puts $channel [format "%-20s %d" cells [llength [get_cells *]]]
 puts $channel [format "%-20s %d" macros [llength $macro_cells]]
 puts $channel [format "%-20s %.0f" "wall time s" [expr {([clock milliseconds] - $start_ms) / 1000.0}]]

@@ -72,7 +72,8 @@ PNR_DONT_USE   := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 # $(call pnr_synth_run,TOP,SDC,OUTDIR,FILELIST): netlist OUTDIR/TOP.v
 # The standard cells come first, because the first library sets the time
-# unit. Latches, undriven nets and open inputs only warn, so the log is
+# unit. The inner stages are kept as hints for the proof of the routed
+# netlist. Latches, undriven nets and open inputs only warn, so the log is
 # searched for them.
 pnr_synth_run = mkdir -p $(3) && set -o pipefail && \
                 $(PNR_SYNTH_TOOL) --top $(1) $(addprefix --lib ,$(PNR_SYNTH_LIBS)) \
@@ -81,7 +82,7 @@ pnr_synth_run = mkdir -p $(3) && set -o pipefail && \
                 --sdc $(2) --same-polarity --no-loops --reset i_rst_n \
                 --mem-max-bits 8192 --threads $(PNR_THREADS) \
                 $(foreach b,$(ELAB_BOXES),--blackbox $(b)) \
-                --stat $(3)/cells.rpt -o $(3)/$(1).v \
+                --stat $(3)/cells.rpt --stages $(3)/stages -o $(3)/$(1).v \
                 -f $(4) syn/asap7_macros.sv 2>&1 | tee $(3)/synth.log && \
                 ! grep -E '\[(SV-22[67]|WIR-00[134])\]' $(3)/synth.log
 
@@ -101,6 +102,11 @@ eq_synth = mkdir -p $(1) && $(SYNTH_TOOL) tools/synth_unit.tcl $(1) $(2) $(3) $(
 # $(call eq_prove,WORKDIR,TOP,FILELIST,NETLIST_DIR,PARAMETERS): only exit 0
 # is a proof
 eq_prove = tools/equivalence.sh $(1) $(2) $(3) $(4) $(5)
+
+# $(call eq_tree,TABLE,UNIT,FILELIST,WORKDIR,JOBS): the modules of one unit
+# along its tree, each with its children as black boxes
+eq_tree = $(PYTHON) tools/equivalence_tree.py --table $(1) --unit $(2) --file-list $(3) \
+          --out $(4) --jobs $(5)
 
 # ============================================================================
 # Presence check
