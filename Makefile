@@ -54,9 +54,12 @@ help:
 	@echo "make lut-mape  function-table error against float64"
 	@echo "make formal  proofs of the FIFO, scoreboard, sync and gbuf blocks"
 	@echo "make synth  full-size synthesis and timing (outside CI)"
-	@echo "make pnr    place and route unit by unit (outside CI)"
+	@echo "make pnr    place and route of the reduced top level (outside CI)"
+	@echo "make pnr-units  place and route unit by unit (outside CI)"
 	@echo "make gls    reduced gate netlist from unknown registers (outside CI)"
-	@echo "make equivalence  units' netlists against their RTL (outside CI)"
+	@echo "make gls-routed  the same on the routed netlist of make pnr"
+	@echo "make equivalence  units' netlists against their RTL, module by module (outside CI)"
+	@echo "make equivalence-routed  routed netlist of make pnr against the RTL"
 
 # ============================================================================
 # Lint

@@ -1,5 +1,5 @@
 # ============================================================================
-# config.mk  OpenROAD flow settings of one NPU unit (UNIT=module)
+# config.mk  OpenROAD flow settings of one NPU unit or top level
 # ============================================================================
 PNR_CONFIG_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 
@@ -10,11 +10,24 @@ endif
 export PLATFORM          = asap7
 export DESIGN_NAME       = $(UNIT)
 export DESIGN_NICKNAME   = $(UNIT)
-export SDC_FILE          = $(PNR_CONFIG_DIR)cpr_unit.sdc
+
+# The top level takes the constraints of synthesis, the units their own.
+SDC_cpr_npu              = $(PNR_CONFIG_DIR)../cpr_npu.sdc
+export SDC_FILE          = $(or $(SDC_$(UNIT)),$(PNR_CONFIG_DIR)cpr_unit.sdc)
+
+# ============================================================================
+# Reset timing
+# ============================================================================
+# The reset input fans out to every register and is buffered only by the
+# repair after global placement. Floorplan and placement therefore time the
+# data inputs alone, and the constraints are read again before the clock tree.
+export PRE_FLOORPLAN_TCL = $(PNR_CONFIG_DIR)data_pins.tcl
+export PRE_CTS_TCL       = $(PNR_CONFIG_DIR)all_pins.tcl
 
 # ============================================================================
 # Corners
 # ============================================================================
+export CORNER            = WC
 export CORNERS           = WC BC
 export WC_LIB_FILES      = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES      = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
@@ -27,12 +40,14 @@ MACROS_cpr_cmd           = fakeregfile_32x46
 MACROS_cpr_acc           = fakeregfile_32x46
 MACROS_cpr_ppa           = fakeregfile_32x46
 MACROS_cpr_gbuf          = fakeram7_256x256
+MACROS_cpr_npu           = fakeram7_256x256 fakeregfile_32x46
 
 UNIT_MACROS              = $(MACROS_$(UNIT))
 ifneq ($(UNIT_MACROS),)
   export ADDITIONAL_LEFS = $(foreach m,$(UNIT_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
   export ADDITIONAL_LIBS = $(foreach m,$(UNIT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
-  export GDS_ALLOW_EMPTY = fakeram.*|fakeregfile.*
+  export GDS_ALLOW_EMPTY = fake.*
+  export MACRO_PLACE_HALO = 2 2
 endif
 
 # ============================================================================

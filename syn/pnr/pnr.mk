@@ -1,37 +1,65 @@
 # ============================================================================
-# pnr.mk  Place and route of the units on ASAP7 (outside CI)
+# pnr.mk  Place and route on ASAP7 (outside CI)
 # ============================================================================
 PNR_UNITS     ?= cpr_csr cpr_red cpr_tmu cpr_dma cpr_cmd cpr_acc cpr_lut \
                  cpr_ppa cpr_gbuf cpr_mpa
-PNR_CORES     ?= 2
+PNR_CORES     ?= 3
 PNR_THREADS    = $(PNR_CORES)
 PNR_DIR       := syn/pnr
 PNR_OUT        = $(abspath $(BUILD))/pnr
+PNR_RED_OUT    = $(PNR_OUT)/reduced
+PNR_RED_NET    = $(PNR_RED_OUT)/synth/cpr_npu.v
 
-# $(call pnr_flow,UNIT,TARGETS): one call of the OpenROAD flow on a unit
+# $(call pnr_flow,UNIT,WORK,TARGETS): one call of the OpenROAD flow
 # The flow is a make of its own, so the variables of this make are not
 # passed down to it. It is called by name, not as $(MAKE), so that make -n
-# lists the call instead of running it.
+# lists the call instead of running it. The netlist of synthesis is named
+# with -o, so that a later call does not synthesize again.
 PNR_MAKE      ?= make
 pnr_flow = MAKEFLAGS= $(PNR_MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
            DESIGN_CONFIG=$(abspath $(PNR_DIR)/config.mk) UNIT=$(1) \
-           WORK_HOME=$(PNR_OUT)/$(1) FLOW_HOME=$(FLOW_HOME) \
-           SYNTH_NETLIST_FILES=$(PNR_OUT)/$(1)/synth/$(1).v \
-           NUM_CORES=$(PNR_CORES) $(pnr_flow_vars) $(2)
+           WORK_HOME=$(2) FLOW_HOME=$(FLOW_HOME) \
+           SYNTH_NETLIST_FILES=$(2)/synth/$(1).v \
+           -o $(2)/results/asap7/$(1)/base/1_2_yosys.v \
+           -o $(2)/results/asap7/$(1)/base/1_2_yosys.sdc \
+           NUM_CORES=$(PNR_CORES) $(pnr_flow_vars) $(3)
 
-.PHONY: pnr
+# $(call pnr_layout,UNIT,WORK): flow and checks on the netlist WORK/synth
+define pnr_layout
+	@test -n "$(FLOW_HOME)" || { echo "FAIL: FLOW_HOME is not set"; exit 1; }
+	rm -rf $(2)/logs $(2)/objects $(2)/reports $(2)/results $(2)/summary.rpt
+	mkdir -p $(2)/results/asap7/$(1)/base
+	cp $(2)/synth/$(1).v $(2)/results/asap7/$(1)/base/1_2_yosys.v
+	cp $(or $(SDC_$(1)),$(SDC_UNIT)) $(2)/results/asap7/$(1)/base/1_2_yosys.sdc
+	date +%s > $(2)/start
+	set -o pipefail; $(call pnr_flow,$(1),$(2),finish) 2>&1 | tee $(2)/flow.log
+	set -o pipefail; PNR_START=$$(cat $(2)/start) PNR_SUMMARY=$(2)/summary.rpt \
+	  $(call pnr_flow,$(1),$(2),run RUN_SCRIPT=$(abspath $(PNR_DIR)/signoff.tcl)) 2>&1 \
+	  | tee $(2)/signoff.log
+endef
 
-pnr: $(addprefix pnr-,$(PNR_UNITS))
+# The constraints that config.mk gives the flow
+SDC_cpr_npu    = syn/cpr_npu.sdc
+SDC_UNIT       = $(PNR_DIR)/cpr_unit.sdc
+
+.PHONY: pnr pnr-units
+
+# ============================================================================
+# Reduced top level
+# ============================================================================
+pnr: $(PNR_RED_NET)
+	$(call pnr_layout,cpr_npu,$(PNR_RED_OUT))
+
+$(PNR_RED_NET): $(wildcard rtl/*/*.sv) $(RTL_RED_F) syn/cpr_npu.sdc syn/asap7_macros.sv
+	$(call pnr_synth_run,cpr_npu,syn/cpr_npu.sdc,$(@D),$(RTL_RED_F))
+
+# ============================================================================
+# Full-size units
+# ============================================================================
+pnr-units: $(addprefix pnr-,$(PNR_UNITS))
 
 # Every step is run again on each call, starting from empty folders.
 pnr-%:
-	@test -n "$(FLOW_HOME)" || { echo "FAIL: FLOW_HOME is not set"; exit 1; }
 	rm -rf $(PNR_OUT)/$*
-	mkdir -p $(PNR_OUT)/$*
-	date +%s > $(PNR_OUT)/$*/start
-	$(call pnr_synth_run,$*,$(PNR_DIR)/cpr_unit.sdc,$(PNR_OUT)/$*/synth,$(RTL_F))
-	set -o pipefail; $(call pnr_flow,$*,finish) 2>&1 | tee $(PNR_OUT)/$*/flow.log
-	set -o pipefail; PNR_START=$$(cat $(PNR_OUT)/$*/start) \
-	  PNR_SUMMARY=$(PNR_OUT)/$*/summary.rpt \
-	  $(call pnr_flow,$*,run RUN_SCRIPT=$(abspath $(PNR_DIR)/signoff.tcl)) 2>&1 \
-	  | tee $(PNR_OUT)/$*/signoff.log
+	$(call pnr_synth_run,$*,$(SDC_UNIT),$(PNR_OUT)/$*/synth,$(RTL_F))
+	$(call pnr_layout,$*,$(PNR_OUT)/$*)

@@ -1,5 +1,5 @@
 # ============================================================================
-# signoff.tcl  Routed-unit checks at both corners
+# signoff.tcl  Routed-layout checks at both corners
 # ============================================================================
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
@@ -89,6 +89,19 @@ if {$drc_count > 0 || $drc_metric > 0} {
 }
 
 # ============================================================================
+# Reset timing
+# ============================================================================
+# Floorplan and placement leave the reset input untimed (config.mk). From
+# the clock tree on it must carry its input delay again.
+set reset_ports [get_ports -quiet i_rst_n]
+if {[llength $reset_ports] > 0} {
+  set reset_paths [find_timing_paths -from $reset_ports -path_delay max]
+  if {[llength $reset_paths] == 0} {
+    fail "no timed path from i_rst_n"
+  }
+}
+
+# ============================================================================
 # Timing per corner
 # ============================================================================
 set timing_rows {}
@@ -109,30 +122,40 @@ foreach corner $::env(CORNERS) {
 # ============================================================================
 # Summary
 # ============================================================================
+# Fill, tap and end cells are left out of the cell area.
 set cells 0
 set cell_area 0.0
 set macros 0
+set macro_area 0.0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   set type [$master getType]
+  set area [expr {[ord::dbu_to_microns [$master getWidth]] * \
+                  [ord::dbu_to_microns [$master getHeight]]}]
   if {[string match BLOCK* $type]} {
     incr macros
+    set macro_area [expr {$macro_area + $area}]
   } elseif {$type eq "CORE"} {
     incr cells
-  } else {
-    continue
+    set cell_area [expr {$cell_area + $area}]
   }
 }
 set die [$block getDieArea]
 set die_w [expr {[ord::dbu_to_microns [$die dx]]}]
 set die_h [expr {[ord::dbu_to_microns [$die dy]]}]
+set core [$block getCoreArea]
+set core_area [expr {[ord::dbu_to_microns [$core dx]] * [ord::dbu_to_microns [$core dy]]}]
+set utilization [expr {100.0 * ($cell_area + $macro_area) / $core_area}]
 set wall_s [expr {[clock seconds] - $::env(PNR_START)}]
 
 set channel [open $summary_file w]
-puts $channel [format "%-26s %s" unit $::env(DESIGN_NAME)]
+puts $channel [format "%-26s %s" design $::env(DESIGN_NAME)]
 puts $channel [format "%-26s %d" "logic cells" $cells]
 puts $channel [format "%-26s %d" macros $macros]
 puts $channel [format "%-26s %.1f x %.1f" "die um" $die_w $die_h]
+puts $channel [format "%-26s %.0f" "cell area um2" $cell_area]
+puts $channel [format "%-26s %.0f" "macro area um2" $macro_area]
+puts $channel [format "%-26s %.1f" "utilization %" $utilization]
 puts $channel [format "%-26s %d" "signal nets" $signal_nets]
 puts $channel [format "%-26s %d" "unrouted nets" [llength $unrouted]]
 puts $channel [format "%-26s %d" "router DRC violations" $drc_count]
