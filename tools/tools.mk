@@ -103,6 +103,9 @@ eq_synth = mkdir -p $(1) && $(SYNTH_TOOL) tools/synth_unit.tcl $(1) $(2) $(3) $(
 # is a proof
 eq_prove = tools/equivalence.sh $(1) $(2) $(3) $(4) $(5)
 
+# $(call eq_layout,WORKDIR,TOP,SYNTH_NETLIST,ROUTED_NETLIST): registers paired
+eq_layout = tools/equivalence_layout.sh $(1) $(2) $(3) $(4)
+
 # $(call eq_tree,TABLE,UNIT,FILELIST,WORKDIR,JOBS): the modules of one unit
 # along its tree, each with its children as black boxes
 eq_tree = $(PYTHON) tools/equivalence_tree.py --table $(1) --unit $(2) --file-list $(3) \
