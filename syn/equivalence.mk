@@ -1,34 +1,51 @@
 # ============================================================================
 # equivalence.mk  Synthesized netlists proved equal to their RTL
 # ============================================================================
-# Each unit is synthesized on its own from the full-size file list, with the
-# settings of make synth, and proved against its RTL. The reduced top level
-# is proved on the netlist of make synth-reduced, the one that make gls runs.
+# Each unit is proved module by module along its tree in equivalence.tbl:
+# every module is synthesized alone with its children as black boxes and
+# proved against its RTL, and each child is proved alone with the
+# parameters that its parent gives it.
 
 EQ_DIR         := $(BUILD)/equivalence
+EQ_TABLE       := syn/equivalence.tbl
 EQ_UNITS       ?= fifo csr red lut
-EQ_TOP_fifo    := cpr_fifo
-EQ_TOP_csr     := cpr_csr
-EQ_TOP_red     := cpr_red
-EQ_TOP_lut     := cpr_lut
-EQ_PARAMS_fifo := WIDTH=32 DEPTH=4
+EQ_JOBS        ?= 1
+EQ_F_reduced   := $(RTL_RED_F)
 
-# Undecided proofs, see doc/known_issues.rst
-KNOWN_FAIL     += equivalence-red equivalence-lut equivalence-reduced
+# Failing proofs, see doc/known_issues.rst
+KNOWN_FAIL     += equivalence-routed-synth equivalence-reduced
 
 # Wall-clock budget of one proof in seconds. A spent budget fails the proof.
 EQ_BUDGET_S    ?= 1800
 export EQ_BUDGET_S
 
-.PHONY: equivalence equivalence-reduced
+.PHONY: equivalence equivalence-reduced equivalence-routed
 equivalence: $(addprefix equivalence-unit-,$(EQ_UNITS))
 	@echo "PASS equivalence"
 
 equivalence-unit-%:
-	$(call eq_synth,$(EQ_DIR)/$*/in,$(RTL_F),$(EQ_TOP_$*),$(EQ_PARAMS_$*))
+	@rm -rf $(EQ_DIR)/$*
 	@$(RUN) equivalence-$* $(BUILD)/logs/equivalence-$*.log $(call expect,equivalence-$*) \
-	  $(call eq_prove,$(EQ_DIR)/$*,$(EQ_TOP_$*),$(RTL_F),$(EQ_DIR)/$*/in,$(EQ_PARAMS_$*))
+	  $(call eq_tree,$(EQ_TABLE),$*,$(or $(EQ_F_$*),$(RTL_F)),$(EQ_DIR)/$*,$(EQ_JOBS))
 
-equivalence-reduced: $(BUILD)/synth-reduced/cpr_npu.v
-	@$(RUN) equivalence-reduced $(BUILD)/logs/equivalence-reduced.log $(call expect,equivalence-reduced) \
-	  $(call eq_prove,$(EQ_DIR)/reduced,cpr_npu,$(RTL_RED_F),$(BUILD)/synth-reduced)
+equivalence-reduced: equivalence-unit-reduced
+
+# The routed netlist of make pnr is proved in two steps: against the netlist
+# that its layout started from, register by register, and that netlist, flat,
+# against the reduced RTL.
+EQ_ROUTED_NET   = $(PNR_RED_OUT)/results/asap7/cpr_npu/base/6_final.v
+
+.PHONY: equivalence-routed-layout equivalence-routed-synth
+equivalence-routed: equivalence-routed-layout equivalence-routed-synth
+
+equivalence-routed-layout:
+	@test -s $(EQ_ROUTED_NET) || { echo "FAIL $@: no $(EQ_ROUTED_NET), run make pnr"; exit 1; }
+	@rm -rf $(EQ_DIR)/routed-layout
+	@$(RUN) $@ $(BUILD)/logs/$@.log $(call expect,$@) \
+	  $(call eq_layout,$(EQ_DIR)/routed-layout,cpr_npu,$(PNR_RED_NET),$(EQ_ROUTED_NET))
+
+equivalence-routed-synth:
+	@test -s $(PNR_RED_NET) || { echo "FAIL $@: no $(PNR_RED_NET), run make pnr"; exit 1; }
+	@rm -rf $(EQ_DIR)/routed-synth
+	@$(RUN) $@ $(BUILD)/logs/$@.log $(call expect,$@) \
+	  $(call eq_prove,$(EQ_DIR)/routed-synth,cpr_npu,$(RTL_RED_F),$(PNR_RED_OUT)/synth)
