@@ -139,7 +139,8 @@ def main():
                 module, parameters, kids = jobs[future]
                 work, verdict, seconds = future.result()
                 cells = summary_value(os.path.join(work, "in", "summary.rpt"), "cells")
-                rows.append((module, ",".join(parameters) or "-", len(kids), cells,
+                claim = summary_value(os.path.join(work, "job.yaml"), "mode:")
+                rows.append((module, ",".join(parameters) or "-", len(kids), cells, claim,
                              verdict, seconds))
                 print(f"{verdict:10s} {module} {','.join(parameters)}", flush=True)
                 box_file = os.path.join(work, "in", "ref.v.boxes")
@@ -147,21 +148,21 @@ def main():
                     level += [(kid, kid_parameters)
                               for kid, kid_parameters in child_boxes(box_file, kids)]
                 elif kids:
-                    rows.append((module, "-", len(kids), "-", "no box file", 0))
+                    rows.append((module, "-", len(kids), "-", "-", "no box file", 0))
 
     listed = set(children) | {kid for kids in children.values() for kid in kids}
     proved_modules = {module for module, _ in done}
     for module in sorted(listed - proved_modules):
-        rows.append((module, "-", 0, "-", "not reached", 0))
+        rows.append((module, "-", 0, "-", "-", "not reached", 0))
 
     report = os.path.join(args.out, "summary.rpt")
     with open(report, "w") as summary:
-        summary.write(f"{'module':24s} {'boxes':>5s} {'cells':>8s} {'result':12s} "
+        summary.write(f"{'module':24s} {'boxes':>5s} {'cells':>8s} {'claim':8s} {'result':12s} "
                       f"{'time s':>7s}  parameters\n")
-        for module, parameters, boxes, cells, verdict, seconds in rows:
-            summary.write(f"{module:24s} {boxes:5d} {cells:>8s} {verdict:12s} "
+        for module, parameters, boxes, cells, claim, verdict, seconds in rows:
+            summary.write(f"{module:24s} {boxes:5d} {cells:>8s} {claim:8s} {verdict:12s} "
                           f"{seconds:7.0f}  {parameters}\n")
-        failed = [row for row in rows if row[4] != "equal"]
+        failed = [row for row in rows if row[5] != "equal"]
         summary.write(f"\n{'FAIL' if failed else 'PASS'} equivalence {args.unit}: "
                       f"{len(rows) - len(failed)} of {len(rows)} modules equal\n")
     with open(report) as summary:
