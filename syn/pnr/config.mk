@@ -63,3 +63,12 @@ export CORE_UTILIZATION  = $(or $(UTILIZATION_$(UNIT)),$(UTILIZATION_default))
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = $(or $(DENSITY_$(UNIT)),$(DENSITY_default))
+
+# ============================================================================
+# Timing repair
+# ============================================================================
+# Detailed routing of the top level took 76 ps off the worst setup slack
+# that repair after global routing had left, so repair aims at a margin.
+SETUP_MARGIN_cpr_npu     = 80
+
+export SETUP_SLACK_MARGIN = $(or $(SETUP_MARGIN_$(UNIT)),0)

@@ -105,6 +105,7 @@ if {[llength $reset_ports] > 0} {
 # Timing per corner
 # ============================================================================
 set timing_rows {}
+set failing_corners {}
 foreach corner $::env(CORNERS) {
   set setup_ws  [worst_slack -corner $corner -max]
   set hold_ws   [worst_slack -corner $corner -min]
@@ -113,9 +114,26 @@ foreach corner $::env(CORNERS) {
   lappend timing_rows [list $corner $setup_ws $setup_tns $hold_ws $hold_tns]
   if {$setup_ws < 0} {
     fail "setup slack [format %.1f $setup_ws] ps at $corner"
+    lappend failing_corners $corner
   }
   if {$hold_ws < 0} {
     fail "hold slack [format %.1f $hold_ws] ps at $corner"
+    lappend failing_corners $corner
+  }
+}
+
+# Failing paths
+# The worst endpoints and the worst path of each failing corner go beside
+# the summary, for the designers.
+set paths_file [file join [file dirname $summary_file] paths.rpt]
+set channel [open $paths_file w]
+close $channel
+foreach corner [lsort -unique $failing_corners] {
+  foreach delay {max min} {
+    report_checks -corner $corner -path_delay $delay -group_path_count 20 \
+      -format end -slack_max 0 >> $paths_file
+    report_checks -corner $corner -path_delay $delay -fields {fanout cap slew} \
+      -digits 1 -slack_max 0 >> $paths_file
   }
 }
 
