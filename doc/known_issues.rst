@@ -25,7 +25,7 @@ it.
 ===============
 
 The test below runs in ``make test`` and fails, and the equivalence proofs
-below fail outside CI.
+and the layout below fail outside CI.
 
 .. list-table:: Failing tests
    :header-rows: 1
@@ -33,12 +33,25 @@ below fail outside CI.
 
    * - Test
      - Reason
-   * - equivalence-red, equivalence-lut (make equivalence) and
-       equivalence-reduced (make equivalence-reduced)
-     - The equivalence checker ends undecided on the synthesized netlists
-       of cpr_red (after 1,247 s), cpr_lut (1,797 s) and the reduced top
-       level (1,186 s), without a proof or a difference (doc/synthesis.rst,
-       section 8). An undecided proof counts as a failure.
+   * - equivalence-reduced (make equivalence-reduced)
+     - The module tree of the reduced top level fails in three modules
+       (doc/synthesis.rst, section 8.2). cpr_cmd_fetch differs at
+       o_err_entry after reset, because seven bits of err_entry_r without
+       a reset only load constants in the reduced build and synthesis keeps
+       them as constants. cpr_cmd_decode (1,732 s) and cpr_acc (1,611 s)
+       end undecided. The run was stopped after 18 modules of the tree.
+   * - equivalence-routed-synth (make equivalence-routed)
+     - Not run. The routed netlist of make pnr is proved equal to its
+       synthesized netlist (equivalence-routed-layout), but that netlist
+       has not been proved against the reduced RTL, and an earlier flat
+       proof of a reduced netlist ended undecided after 1,186 s.
+   * - pnr (make pnr)
+     - The reduced top level is routed with no DRC violation and meets hold
+       at both corners, but misses setup at WC by 34.2 ps (total -180.4 ps)
+       at nine endpoints, on input paths through hold buffers
+       (doc/synthesis.rst, section 7.2). The second run, with a setup
+       margin of 80 ps, was stopped in the floorplan on an overloaded
+       machine.
    * - core_rate_k2 (test-unit-core)
      - Its MXINT8 x MXINT8 command reaches 0.9446 MAC rows a cycle against
        the test's 0.99. A K step needs 33 + 33 operand words and the two
@@ -68,13 +81,16 @@ The targets of the specification below are missed or have not been measured.
        stage (-99.8 ps) and the APB address decode of u_csr (-19.0 ps).
        An earlier round that closed the route, reduction-word, fetch and
        table-lane groups moved the worst path to -322.3 ps and was not
-       taken. Place and route (make pnr-UNIT) meets the clock with no
-       negative setup or hold slack at both corners on seven of ten units.
-       At the slow corner cpr_ppa misses setup by 69.0 ps at 14 endpoints,
-       cpr_gbuf by 14.6 ps at 29 and cpr_mpa by 28.8 ps at one, on input
-       paths that carry hold buffers (doc/synthesis.rst, section 7). The
-       other units and the paths between units have not been laid out, so
-       no sign-off figure exists for the whole design.
+       taken. Place and route of the reduced top level (make pnr) misses
+       setup at WC by 34.2 ps at nine endpoints on input paths that carry
+       hold buffers, and meets hold at both corners (doc/synthesis.rst,
+       section 7.2). Unit by unit (make pnr-UNIT), seven of ten full-size
+       units meet the clock with no negative setup or hold slack at both
+       corners. At the slow corner cpr_ppa misses setup by 69.0 ps at 14
+       endpoints, cpr_gbuf by 14.6 ps at 29 and cpr_mpa by 28.8 ps at one,
+       on input paths that carry hold buffers (section 7.3). The paths
+       between full-size units have not been laid out, so no sign-off
+       figure exists for the full-size design.
    * - MAC arrays and accumulators at least 55 % of cell area, table engine
        and reduction unit at most 6 %
      - Both missed (make synth, doc/synthesis.rst, section 3). 40.46 % for
@@ -102,20 +118,24 @@ The targets of the specification below are missed or have not been measured.
        region scoreboard, the sync counters and the gbuf arbitration and
        returns, unbounded (doc/formal.rst). The gbuf is proved at the
        reduced size with its bank data abstracted, and the DMA tracker,
-       fetch, decoder and engines have no proof. Place and route runs unit
-       by unit (make pnr-UNIT). cpr_csr, cpr_red, cpr_tmu, cpr_dma,
-       cpr_cmd, cpr_acc and cpr_lut have every net routed, no router DRC
-       violation and no negative slack at the WC and BC corners
-       (doc/synthesis.rst, section 7). cpr_ppa, cpr_gbuf and cpr_mpa are
-       routed with no DRC violation but miss setup at WC by 69.0 ps,
-       14.6 ps and 28.8 ps. cpr_core as a whole and the top level have not
-       been laid out. The reduced netlist passes the 13 reduced cases from
-       unknown registers, with every control output known out of reset
-       (make gls). make equivalence proves cpr_fifo and cpr_csr equal to
-       their RTL and leaves cpr_red and cpr_lut undecided, as make
-       equivalence-reduced does the reduced top level (section 2). The full-size netlist and the routed
-       netlists have not been proved, and the full-size netlist has not
-       been simulated (doc/synthesis.rst, section 8).
+       fetch, decoder and engines have no proof. Place and route: the
+       reduced top level is laid out whole (make pnr), with every net
+       routed and no router DRC violation, and misses setup at WC by
+       34.2 ps (section 2). The full-size units are laid out alone (make
+       pnr-UNIT). cpr_csr, cpr_red, cpr_tmu, cpr_dma, cpr_cmd, cpr_acc and
+       cpr_lut have every net routed, no router DRC violation and no
+       negative slack at the WC and BC corners (doc/synthesis.rst, section
+       7.3). cpr_ppa, cpr_gbuf and cpr_mpa are routed with no DRC violation
+       but miss setup at WC by 69.0 ps, 14.6 ps and 28.8 ps. cpr_core at
+       full size as a whole and the full-size top level have not been laid
+       out. The synthesized and the routed reduced netlists pass the 13
+       reduced cases from unknown registers, with every control output
+       known out of reset (make gls, make gls-routed). make equivalence
+       proves cpr_fifo, cpr_csr, cpr_red and cpr_lut equal to their RTL,
+       module by module. make equivalence-reduced and the second step of
+       make equivalence-routed fail (section 2). The full-size netlist and
+       the routed unit netlists have not been proved, and the full-size
+       netlist has not been simulated (doc/synthesis.rst, section 8).
    * - CI time aim of half an hour
      - Missed: .ci/run took 42 min 25 s on a clean clone with 8 cores, of
        which make formal took 104 s and make mutants 1,288 s (55 rows at
@@ -342,10 +362,11 @@ probes of the testbenches, and are open.
      - SiLU gives zero below x = -8, and exp, the reciprocal and the inverse
        square root are checked outside their ranges only at single points
        (test_lut.py). The MAPE limit applies to the ranges alone.
-   * - Port constraints of the units in layout
-     - Each unit is laid out with the chip's port budget on every port and
-       a minimum input delay of zero. Hold repair then puts chains of
-       buffers behind the inputs for the fast corner, and these set the
-       worst setup paths of cpr_ppa, cpr_gbuf and cpr_mpa at the slow
-       corner. A path that crosses two units is checked against the budget
-       at each end only.
+   * - Port constraints in layout
+     - The reduced top level and each unit are laid out with the chip's
+       port budget on every port and a minimum input delay of zero. Hold
+       repair then puts chains of buffers behind the inputs for the fast
+       corner, and these set the worst setup paths of the reduced top level
+       (i_apb_pwdata to u_csr.ring_base_r, and to u_dma.u_st.aw_count_r),
+       cpr_ppa, cpr_gbuf and cpr_mpa at the slow corner. A path that
+       crosses two units is checked against the budget at each end only.

@@ -11,8 +11,8 @@ ASAP7 RVT standard cells at the slow corner (SS NLDM) for one 450 MHz clock
 (2220 ps). The memory macros ``fakeram7_256x256`` and ``fakeregfile_32x46``
 are black boxes with their own Liberty timing. All figures below were
 measured by ``make synth`` on the RTL of the same working tree, unless a
-section names another target (``make synth-reduced``, ``make pnr-UNIT``,
-``make gls``, ``make equivalence``). They move with every RTL change, so the
+section names another target (``make synth-reduced``, ``make pnr``,
+``make pnr-UNIT``, ``make gls``, ``make equivalence``). They move with every RTL change, so the
 reports in the build folder are the reference, not this page.
 
 .. contents::
@@ -324,8 +324,8 @@ Two figures are reported, because the synthesis times the netlist in two
 ways. The layout estimate counts the buffers and sizing that layout repair
 will add. The path report times the netlist as written, with wires by
 fan-out, so it is the more pessimistic of the two. Neither is a sign-off
-figure. Place and route has been run on units alone (section 7), not on the
-whole design.
+figure. Place and route has been run on the full-size units alone and on
+the reduced top level (section 7), not on the full-size design.
 
 The figures of the current RTL are given in section 4.5. The table below
 compares two earlier runs of ``make synth`` on one tree without the table
@@ -648,7 +648,7 @@ the worst of them in the wrapper of an accumulator buffer macro
 =============
 
 - Timing rests on estimated wires and an ideal clock. Hold, the fast corner
-  and layout are not covered here, but in the unit layouts of section 7.
+  and layout are not covered here, but in the layouts of section 7.
 - Synthesis ran at its default effort. Failing paths are to be fixed in the
   RTL, not by effort or by relaxing the clock.
 - Paths near the limit move by up to a few hundred picoseconds between runs
@@ -662,30 +662,64 @@ the worst of them in the wrapper of an accumulator buffer macro
 7.1 Running Place and Route
 ---------------------------
 
-The full design is far above the size that the layout flow takes whole, so
-it is placed and routed unit by unit. ``make pnr`` runs the units listed in
-``PNR_UNITS``, which are the units of section 7.2, and
-``make pnr-UNIT`` runs one unit by its module name. Each run starts from an
-empty folder ``build/pnr/UNIT`` and takes these steps:
+``make pnr`` lays out the reduced top level (``rtl/cpr_npu_reduced.f``,
+``CPR_REDUCED``: one 8x8 core and two banks) whole. The full design is far
+above the size that the flow takes whole, so its units are laid out alone:
+``make pnr-UNIT`` runs one unit by its module name, and ``make pnr-units``
+runs the units of section 7.3 one after the other. Each run takes these
+steps:
 
-#. The unit is synthesized alone from ``rtl/cpr_npu.f`` at the slow corner
-   and flattened, with the memory macros as black boxes.
+#. The design is synthesized alone at the slow corner and flattened, with
+   the memory macros as black boxes. The reduced top level is synthesized
+   into ``build/pnr/reduced/synth`` and kept there while the RTL, its file
+   list and the constraints are unchanged. A unit is synthesized from
+   ``rtl/cpr_npu.f`` into ``build/pnr/UNIT/synth`` on every call.
 #. The stock OpenROAD flow scripts take the netlist (``SYNTH_NETLIST_FILES``)
    with the ASAP7 platform through floorplan, placement, clock tree, global
-   and detailed routing, fill and extraction.
-#. ``syn/pnr/signoff.tcl`` reads the routed unit with the extracted
-   parasitics and writes ``summary.rpt``. It fails the run on an unrouted
-   net, a router DRC violation, a negative setup or hold slack at either
-   corner, or a missing report or parasitics file.
+   and detailed routing, fill and extraction. The flow's own synthesis is
+   skipped.
+#. ``syn/pnr/signoff.tcl`` reads the routed design with the extracted
+   parasitics and writes ``summary.rpt``. It gives the die size, the cell
+   and macro area, the utilization of the core, and the worst slack and
+   total negative slack of setup and hold at each corner. It fails the run
+   on a missing report, metric or parasitics file, an unrouted net, a
+   router DRC violation (the report and the router's count must agree), a
+   reset input with no timed path, or a negative setup or hold slack at
+   either corner.
 
-All units share one flow configuration, ``syn/pnr/config.mk``, keyed by the
-make variable ``UNIT``, and one constraints file, ``syn/pnr/cpr_unit.sdc``.
-The constraints put the clock and port delays of ``syn/cpr_npu.sdc``
-(section 2) on every port of the unit, with separate minimum and maximum
-delays. The floorplan is sized for 50 % utilization (30 % for ``cpr_gbuf``,
-whose 64 macros with their halos fill most of a smaller core), and global
-placement aims at a density of 0.60. The flow runs on two threads
-(``PNR_CORES``).
+All runs share one flow configuration, ``syn/pnr/config.mk``, keyed by the
+make variable ``UNIT``. The top level takes the constraints of synthesis,
+``syn/cpr_npu.sdc`` (section 2). The units take ``syn/pnr/cpr_unit.sdc``,
+which puts the same clock and port delays on every port of the unit.
+Neither file holds a timing exception.
+
+The reset input ``i_rst_n`` drives every register and is buffered only by
+the design repair after global placement. Before placement only the data
+inputs are timed, so that floorplan repair and timing-driven placement do
+not work on the unbuffered reset net. ``syn/pnr/data_pins.tcl`` takes the
+input delay off ``i_rst_n`` before the floorplan, and
+``syn/pnr/all_pins.tcl`` reads the constraints of synthesis again before the
+clock tree. From the clock tree to sign-off the reset is timed like any
+other input, and the sign-off checks that a timed path starts at it.
+
+The flow settings are listed in the table below.
+
+.. table:: Layout settings (syn/pnr/config.mk)
+
+   ==================  ==========  ===========================================
+   Setting             Value       Note
+   ==================  ==========  ===========================================
+   CORE_UTILIZATION    50 %        30 % for ``cpr_gbuf``, whose 64 macros
+                                   with their halos fill most of a smaller
+                                   core
+   PLACE_DENSITY       0.60
+   CORE_ASPECT_RATIO   1
+   CORE_MARGIN         2 um
+   MACRO_PLACE_HALO    2 um, 2 um  designs with macros
+   CORNER              WC          libraries of the single-corner steps
+   CORNERS             WC BC       timing and repair
+   NUM_CORES           3           ``PNR_CORES``
+   ==================  ==========  ===========================================
 
 Timing is signed off at the two corners below, and the flow repairs setup
 and hold at both of them.
@@ -705,10 +739,73 @@ the XOR and XNOR cells a non-unate arc beside their two unate arcs, which
 the slow-corner library lacks. The timer passes that arc by and times those
 cells by their unate arcs at both corners.
 
-7.2 Results
------------
+7.2 Reduced Top Level
+---------------------
 
-The runs were made on this working tree with the settings above, two units
+The table below gives the layout of the reduced top level by ``make pnr``
+on the current RTL. The first run used the settings of section 7.1 without
+a setup margin. Its layout was stopped once by the machine
+running out of memory during the clock tree and was taken up again from
+the placed design, so its wall time includes about ten lost minutes. Its
+steps took 2 min 30 s up to detailed placement, 9 min 11 s for the clock
+tree, 4 min for global routing, 7 min 43 s for detailed routing and
+7 min 30 s for fill, extraction and reports, at three threads.
+
+.. table:: Reduced top level in layout (make pnr)
+
+   ============================  =================
+   Figure                        First run
+   ============================  =================
+   Die                           384.9 x 384.9 um
+   Logic cells                   363,945
+   Macros                        20
+   Cell area                     51,264 um2
+   Macro area                    23,570 um2
+   Utilization of the core       51.6 %
+   Hold buffers in the netlist   10,012
+   Signal nets                   385,775
+   Unrouted nets                 0
+   Router DRC violations         0
+   WC setup, worst / total       -34.2 / -180.4 ps
+   WC hold, worst / total        39.0 / 0.0 ps
+   BC setup, worst / total       485.8 / 0.0 ps
+   BC hold, worst / total        13.3 / 0.0 ps
+   Wall time                     46 min 12 s
+   Result                        fail
+   ============================  =================
+
+The cell and macro areas are those of the LEF outlines of the placed
+instances, without fill, tap and end cells. The macro area is larger than
+the 23,004.0 um2 of synthesis (section 3.3), which counts the Liberty area
+of the macros.
+
+The first run has every net routed and no router DRC violation, and meets
+hold at both corners, but misses setup at the slow corner by 34.2 ps at
+nine endpoints. Every failing path starts at an input port with 666 ps of
+input delay and passes a chain of hold buffers that hold repair put in for
+the fast corner, where the minimum input delay is zero and the clock
+reaches the registers after the insertion delay of the tree. The worst path
+runs from ``i_apb_pwdata[22]`` through 18 hold buffers (about 700 ps at the
+slow corner) to ``u_csr.ring_base_r[1][27]``. The other failing endpoints
+are further ``ring_base_r``, ``ptr_value_r`` and ``err_count_r`` bits of
+``u_csr`` and ``u_dma.u_st.aw_count_r[3:0]``. Repair after global routing
+had left a worst setup slack of 41.7 ps, and detailed routing took 76 ps of
+it. ``syn/pnr/config.mk`` therefore aims the setup repair of the top level
+at a margin of 80 ps (``SETUP_SLACK_MARGIN``), with the clock and the
+constraints unchanged. A second run with that margin was stopped in the
+floorplan, after 34 minutes, when the load of the shared machine had
+reached 52 on 8 cores, so the margin has no figures yet and the first run
+stands. The sign-off writes the failing endpoints and paths of a failing
+corner to ``build/pnr/reduced/paths.rpt``.
+
+7.3 Units
+---------
+
+The unit runs were made on an earlier working tree with the settings of
+section 7.1 but for three, which were set later for the top level and have
+not been run on the units: every input was timed from the floorplan on,
+the single-corner steps used the BC libraries (the platform's default
+``CORNER``), and macros had the platform's halo of 10 um. They ran two units
 at a time on a machine shared with other runs. The table below gives the
 layout of each unit. Cells are the logic cells of the routed unit, clock
 and repair buffers included. Hold buffers are those that hold repair
@@ -776,16 +873,18 @@ The reduction channel and the table engine meet the clock here, although
 are synthesized flat with their own constraints and are repaired after
 placement, and the cause of the difference has not been traced.
 
-7.3 Limitations
+7.4 Limitations
 ---------------
 
-- The units are placed and routed alone. The paths between units, the
-  top-level logic and the clock tree of the whole chip are not laid out,
-  and a path that crosses two units is checked only against the port budget
-  at each end.
-- ``cpr_core`` as a whole (its four units were run alone) and the top
-  level were not run.
-- The routed netlists have not been proved equal to the RTL.
+- The full-size design is placed and routed unit by unit. Its paths between
+  units, its top-level logic and its clock tree are not laid out, and a
+  path that crosses two units is checked only against the port budget at
+  each end. The reduced top level is laid out whole.
+- ``cpr_core`` at full size as a whole (its four units were run alone) and
+  the full-size top level were not run.
+- The routed netlist of the reduced top level is proved equal to its
+  synthesized netlist, but that netlist has not been proved equal to the RTL
+  (section 8.2). The routed unit netlists have not been proved.
 - The flow's KLayout DRC of the GDS (``drc`` target of the flow scripts)
   was started on ``cpr_csr`` and stopped after 25 minutes without a
   result, so the DRC figures are the router's alone.
@@ -794,9 +893,9 @@ placement, and the cause of the difference has not been traced.
 8 Gate-Level Simulation and Equivalence
 =======================================
 
-The netlist of the reduced build is simulated from unknown register values,
-and synthesized netlists are proved equal to their RTL. Neither step times
-the netlist.
+The netlists of the reduced build, synthesized and routed, are simulated
+from unknown register values, and synthesized netlists are proved equal to
+their RTL. Neither step times the netlist.
 
 8.1 Gate-Level Simulation
 -------------------------
@@ -863,66 +962,138 @@ clock edge in every run, which shows that the netlist started from unknown
 values. In a probe on a copy of the netlist, with the gate that drives
 ``o_irq`` disconnected, reduced_mm failed with 778 errors of the checker.
 
+``make gls-routed`` (``make gls GLS_FROM=pnr``) runs the same cases with
+the same checks on the routed netlist that ``make pnr`` writes
+(``build/pnr/reduced/results/asap7/cpr_npu/base/6_final.v``, without fill
+and tap cells), and fails if that netlist is missing. Its logs are
+``build/logs/gls-routed-CASE.log``. On the netlist of the first layout run
+of section 7.2 (363,945 cells with the clock tree and the hold buffers),
+every case passed with the cycle counts of the table above, and the checker
+found every control output known out of reset. The run took 2 min 30 s at
+two jobs.
+
 8.2 Equivalence
 ---------------
 
-``make equivalence`` synthesizes each unit of the table below on its own,
-from ``rtl/cpr_npu.f`` with the settings of ``make synth``, and proves the
-netlist equal to its RTL with the equivalence checker.
-``make equivalence-reduced`` does the same for the netlist of
-``make synth-reduced``, the one that ``make gls`` runs. Synthesis writes its
-inner stages beside each netlist, and the checker takes them as hints.
+``make equivalence`` proves the units of the table below module by module.
+The module tree of each unit is data, kept in ``syn/equivalence.tbl``: one
+row for each module with children, naming the children that its proof keeps
+as black boxes. Each module is synthesized alone from the unit's file list,
+with the settings of ``make synth`` and its listed children as black boxes,
+and proved against its RTL with the same children boxed, compared at their
+pins. Every child is then proved alone in the same way, with the parameters
+that its parent gives it, which the reference of the parent's proof
+records. A module that no row lists as a parent is proved whole. A unit
+passes when every module of its tree is proved equal. ``make
+equivalence-reduced`` does the same for the reduced top level along its
+tree, from ``rtl/cpr_npu_reduced.f``.
 
-The claim is sequential: the outputs of both designs agree on every input
-sequence that starts with two cycles of ``i_rst_n`` low. The registers are
-matched freely, not one to one, and the macros are compared at their pins.
+The claim of a module with a reset input is sequential: its outputs agree
+on every input sequence that starts with two cycles of ``i_rst_n`` low, with
+the registers matched freely, not one to one. A module without a reset
+input (the rounding units and adders of the PPA) is claimed one way: every
+power-up state of the netlist acts as some power-up state of the RTL.
 Where the reference holds an x (an x constant, or an index or a memory read
 that can give x), an undriven net or a full or parallel case, an x of the
 RTL may take any value in the netlist. Otherwise the netlist must agree
-whatever value the x holds. The form of the clock and reset logic is not
-judged, and there is no clock-domain crossing to check. Each proof has a
+whatever value the x holds. The macros are compared at their pins, and the
+form of the clock and reset logic is not judged. Each proof has a
 wall-clock budget (``EQ_BUDGET_S``, 1,800 s by default), and only a
 completed proof passes. A spent budget or any other undecided result fails.
+The result of each module is written to ``build/equivalence/UNIT/summary.rpt``.
 
-.. table:: Netlists against their RTL (make equivalence)
+A proof of a parent with boxed children holds for any behaviour of the
+children, so together with the proofs of the children it covers the unit.
+A child's claim starts from its own reset, so the composition assumes that
+each child sees at least two cycles of reset whenever its parent does.
 
-   ========  ==================  ======  ==========  ===========  ========
-   Unit      Parameters          Cells   x of RTL    Result       Time (s)
-   ========  ==================  ======  ==========  ===========  ========
-   cpr_fifo  WIDTH 32, DEPTH 4      524  must agree  equal               3
-   cpr_csr   NUM_ENGINES 9        7,060  any value   equal               5
-   cpr_red   full size           22,561  any value   undecided       1,247
-   cpr_lut   full size           95,805  must agree  undecided       1,797
-   ========  ==================  ======  ==========  ===========  ========
+.. table:: Units proved module by module (make equivalence)
 
-``cpr_red`` and ``cpr_lut`` fail. The checker ended undecided, for
-``cpr_red`` before its budget was spent, without finding a relation between the registers of the two designs, and found no
-input sequence on which they differ. ``cpr_red`` was run three times: with
-x values that must agree (budget 1,800 s), the same with the start values of
-the registers without reset coupled between the designs (1,200 s), and as in
-the table (1,500 s). Each time it reported 272 registers of the reference
-that were still unknown after the reset, and the last two runs left 3,209
-and 3,366 compare points open. ``cpr_lut`` was run once, with the coupled
-start values, and left 5,346 compare points open, among them the response
-values ``o_rsp_value``. Among the reasons, the checker named registers of
-the reference that synthesis had merged or found constant, which have no
-partner in the netlist. Both units are listed in the known issues and run as
-expected failures. A run of ``cpr_cmd`` (54,464 cells, 12 macros) with a
-budget of 600 s was undecided in the same way, and the unit is not in the
-list of the target.
+   ========  =======  ===========  ============  ========
+   Unit      Modules  Cells        Result        Time (s)
+   ========  =======  ===========  ============  ========
+   cpr_fifo        1          524  equal                4
+   cpr_csr         1        7,060  equal               15
+   cpr_red         6       22,014  equal               70
+   cpr_lut         4       14,839  equal               72
+   ========  =======  ===========  ============  ========
 
-In a probe on a copy of the ``cpr_csr`` netlist with one AND gate changed to
-an OR gate, the checker found the designs different (exit 1) in 26 s.
+The cells are the sum over the module netlists, each module counted once,
+and the times include synthesis. The modules of the two larger units are
+listed below.
+
+.. table:: Module proofs of cpr_red and cpr_lut (make equivalence)
+
+   ==================  ====================  =====  ======  ===========  ========
+   Module              Parameters            Boxes  Cells   Claim        Time (s)
+   ==================  ====================  =====  ======  ===========  ========
+   cpr_red             full size                 3     827  after reset         4
+   cpr_red_word        full size                 0  10,149  after reset        36
+   cpr_red_ctx         full size                 1   6,417  after reset        13
+   cpr_fifo            DEPTH 16, WIDTH 43        0   2,593  after reset         5
+   cpr_ppa_fi32_add    OP_W 25                   1   1,163  one way             6
+   cpr_ppa_fi32_round  NUM_W 30                  0     865  one way             6
+   cpr_lut             full size                 2   2,972  after reset        15
+   cpr_lut_table       full size                 0   6,566  after reset        10
+   cpr_lut_lane        full size                 1   4,540  after reset        39
+   cpr_lut_round       NUM_W 40                  0     761  one way             7
+   ==================  ====================  =====  ======  ===========  ========
+
+In a probe on a copy of the ``cpr_red_ctx`` netlist with one AND gate
+changed to an OR gate, the checker found the designs different (exit 1) in
+100 s.
+
+``make equivalence-reduced`` fails. On the current RTL it was stopped
+after 18 modules of the reduced tree, of which 15 were proved equal. The
+table below gives the three that were not.
+
+.. table:: Failing module proofs of the reduced top level (make equivalence-reduced)
+
+   ==================  =============  ======  ============  ========
+   Module              Parameters     Cells   Result        Time (s)
+   ==================  =============  ======  ============  ========
+   cpr_cmd_fetch       BUF_DEPTH 16    4,990  different           26
+   cpr_cmd_decode      META_W 19      26,500  undecided        1,732
+   cpr_acc             reduced         2,425  undecided        1,611
+   ==================  =============  ======  ============  ========
+
+The difference in ``cpr_cmd_fetch`` is real and comes from the RTL. In the
+reduced build seven bits of ``err_entry_r`` (``rtl/ctrl/cpr_cmd_fetch.sv``)
+only ever load constants, and the register has no reset. Synthesis keeps
+them as constants, while the RTL lets them power up to any value, and
+``o_err_entry`` shows them before the first fetch error, so the netlist
+differs at that output in the cycles after reset. In a probe with the one-way
+claim the same netlist was proved equal. A reset of ``err_entry_r``, or
+``o_err_entry`` held at zero while no error is pending, would remove the
+difference. ``cpr_cmd_decode`` and ``cpr_acc`` spent their budgets without
+a proof or a difference, with registers of the reference left without a
+partner in the netlist (1,472 in ``cpr_cmd_decode``).
+
+``make equivalence-routed`` proves the routed netlist of ``make pnr`` in
+two steps. ``equivalence-routed-layout`` proves it equal to the netlist
+that the layout started from, register by register from the first cycle,
+and ``equivalence-routed-synth`` proves that netlist, flat, against the
+reduced RTL. On the first layout run of section 7.2 the first step passed
+in 152 s. In a probe on ``cpr_csr`` with one AND gate of its routed netlist
+changed to an OR gate, that step found the designs different (exit 1) in
+5 s. The second step has not been run on this netlist, and an earlier flat
+proof of the reduced netlist of ``make synth-reduced`` spent 1,186 s
+without a result (section 8.3).
 
 8.3 Steps Not Run
 -----------------
 
 - The full-size netlist was neither simulated nor proved.
-- ``make equivalence-reduced`` fails. On the netlist of
-  ``make synth-reduced`` (333,872 cells), with x as a don't-care, the checker
+- The netlist of ``make synth-reduced`` (333,872 cells) was proved flat
+  against the RTL by an earlier flow, with x as a don't-care. The checker
   spent a budget of 1,200 s (1,186 s in all) without a proof or a
   difference, and reported 9,824 registers of the reference without a
-  partner. It is listed in the known issues.
-- Netlists after place and route (section 7) were not simulated or
+  partner. That flat proof has been replaced by the module trees of section
+  8.2, which do not prove the flat netlist of ``make synth-reduced``.
+- ``equivalence-routed-synth`` (section 8.2) was not run, so the routed
+  netlist of the reduced top level is proved against its synthesized
+  netlist but not against the RTL.
+- ``make equivalence-reduced`` was stopped before the end of its tree, and
+  the routed netlists of the units (section 7.3) were neither simulated nor
   proved.
 - No simulation with cell or wire delays (SDF) was run.
