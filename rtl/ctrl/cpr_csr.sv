@@ -139,6 +139,17 @@ module cpr_csr
   assign access    = i_psel && i_penable && !pready_r;
   assign wr_access = access && i_pwrite;
 
+  // The address is taken in the setup phase, so that the decode starts from a
+  // flop. It is not reset, because the first cycle out of reset may carry a
+  // setup phase while this unit is still in reset.
+  logic [APB_ADDR_W-1:0] addr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!(i_psel && i_penable)) begin
+      addr_r <= i_paddr;
+    end
+  end
+
   for (genvar b = 0; b < 4; b++) begin : g_byte_mask
     assign byte_mask[8*b+:8] = {8{i_pstrb[b]}};
   end
@@ -164,21 +175,21 @@ module cpr_csr
   logic [           3:0] cnt_ofs;
 
   always_comb begin
-    sel_ring = (i_paddr[APB_ADDR_W-1:7] == A_RING_BASE[APB_ADDR_W-1:7]) &&
-               (32'(i_paddr[6:5]) < NUM_RINGS) && (i_paddr[1:0] == 2'b00);
-    ring_idx = RING_W'(i_paddr[6:5]);
-    ring_ofs = i_paddr[4:0];
-    err_rel = i_paddr - A_ERR_BASE;
-    sel_err  = (i_paddr >= A_ERR_BASE) && (err_rel < 12'(16 * ERR_DEPTH)) &&
-               (err_rel[3:0] <= 4'h8) && (i_paddr[1:0] == 2'b00);
+    sel_ring = (addr_r[APB_ADDR_W-1:7] == A_RING_BASE[APB_ADDR_W-1:7]) &&
+               (32'(addr_r[6:5]) < NUM_RINGS) && (addr_r[1:0] == 2'b00);
+    ring_idx = RING_W'(addr_r[6:5]);
+    ring_ofs = addr_r[4:0];
+    err_rel = addr_r - A_ERR_BASE;
+    sel_err  = (addr_r >= A_ERR_BASE) && (err_rel < 12'(16 * ERR_DEPTH)) &&
+               (err_rel[3:0] <= 4'h8) && (addr_r[1:0] == 2'b00);
     err_idx = err_rel[5:4];
     err_ofs = err_rel[3:0];
-    sel_sync = (i_paddr[APB_ADDR_W-1:6] == A_SYNC_BASE[APB_ADDR_W-1:6]) && (i_paddr[1:0] == 2'b00);
-    sync_idx = i_paddr[5:2];
-    sel_cnt  = (i_paddr[APB_ADDR_W-1:8] == A_CNT_BASE[APB_ADDR_W-1:8]) &&
-               (32'(i_paddr[7:4]) < NUM_ENGINES) && (i_paddr[1:0] == 2'b00);
-    cnt_idx = i_paddr[4+:ENG_IDX_W];
-    cnt_ofs = i_paddr[3:0];
+    sel_sync = (addr_r[APB_ADDR_W-1:6] == A_SYNC_BASE[APB_ADDR_W-1:6]) && (addr_r[1:0] == 2'b00);
+    sync_idx = addr_r[5:2];
+    sel_cnt  = (addr_r[APB_ADDR_W-1:8] == A_CNT_BASE[APB_ADDR_W-1:8]) &&
+               (32'(addr_r[7:4]) < NUM_ENGINES) && (addr_r[1:0] == 2'b00);
+    cnt_idx = addr_r[4+:ENG_IDX_W];
+    cnt_ofs = addr_r[3:0];
   end
 
   // ==========================================================================
@@ -190,22 +201,22 @@ module cpr_csr
     write_ok  = 1'b0;
 
     unique case (1'b1)
-      (i_paddr == A_ID): begin
+      (addr_r == A_ID): begin
         read_data = ID_VALUE;
         read_hit  = 1'b1;
       end
-      (i_paddr == A_CONFIG): begin
+      (addr_r == A_CONFIG): begin
         read_data[7:0]   = 8'(BLOCK);
         read_data[11:8]  = 4'(NUM_CORES);
         read_data[19:12] = 8'(NUM_BANKS);
         read_data[23:20] = 4'(NUM_RINGS);
         read_hit         = 1'b1;
       end
-      (i_paddr == A_CONTROL): begin
+      (addr_r == A_CONTROL): begin
         read_hit = 1'b1;
         write_ok = 1'b1;
       end
-      (i_paddr == A_STATUS): begin
+      (addr_r == A_STATUS): begin
         read_data[0] = |i_engine_busy;
         read_data[1] = i_idle;
         read_data[3] = i_sync_out_empty;
@@ -214,17 +225,17 @@ module cpr_csr
         end
         read_hit = 1'b1;
       end
-      (i_paddr == A_IRQ_STATUS): begin
+      (addr_r == A_IRQ_STATUS): begin
         read_data[IRQ_W-1:0] = irq_status_r;
         read_hit             = 1'b1;
         write_ok             = 1'b1;
       end
-      (i_paddr == A_IRQ_ENABLE): begin
+      (addr_r == A_IRQ_ENABLE): begin
         read_data[IRQ_W-1:0] = irq_enable_r;
         read_hit             = 1'b1;
         write_ok             = 1'b1;
       end
-      (i_paddr == A_ERR_STATUS): begin
+      (addr_r == A_ERR_STATUS): begin
         read_data[2:0] = err_count_r;
         read_data[8]   = err_overflow_r;
         read_hit       = 1'b1;
@@ -388,7 +399,7 @@ module cpr_csr
       sync_wr_id_r    <= '0;
       sync_wr_data_r  <= '0;
     end else begin
-      host_abort_r    <= do_write && (i_paddr == A_CONTROL) && i_pstrb[0] && i_pwdata[0];
+      host_abort_r    <= do_write && (addr_r == A_CONTROL) && i_pstrb[0] && i_pwdata[0];
       sync_wr_valid_r <= do_write && sel_sync && i_pstrb[0];
       ptr_load_r      <= '0;
       if (do_write && sel_ring && ring_ofs == R_FETCH) begin
@@ -424,7 +435,7 @@ module cpr_csr
     irq_set[IRQ_W-1:IRQ_JOB0] = i_job_done;
 
     irq_clear                 = '0;
-    if (do_write && i_paddr == A_IRQ_STATUS) begin
+    if (do_write && addr_r == A_IRQ_STATUS) begin
       irq_clear = IRQ_W'(i_pwdata & byte_mask);
     end
 
@@ -432,7 +443,7 @@ module cpr_csr
     irq_status_nxt = (irq_status_r & ~irq_clear) | irq_set;
 
     irq_enable_nxt = irq_enable_r;
-    if (do_write && i_paddr == A_IRQ_ENABLE) begin
+    if (do_write && addr_r == A_IRQ_ENABLE) begin
       irq_enable_nxt = IRQ_W'(merge(32'(irq_enable_r), i_pwdata, byte_mask));
     end
   end
@@ -455,7 +466,7 @@ module cpr_csr
   // Error log
   // ==========================================================================
   logic err_clear;
-  assign err_clear = do_write && (i_paddr == A_ERR_STATUS) && i_pstrb[3] && i_pwdata[ERR_CLR_BIT];
+  assign err_clear = do_write && (addr_r == A_ERR_STATUS) && i_pstrb[3] && i_pwdata[ERR_CLR_BIT];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -556,6 +567,10 @@ module cpr_csr
   endproperty
   a_apb_stable :
   assert property (p_apb_stable);
+
+  // The decode sees the address of the access phase
+  a_addr_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_psel && i_penable) |-> addr_r == i_paddr);
 
   // One wait state exactly
   a_pready_one_cycle :
