@@ -580,7 +580,7 @@ build, so no mutant run shows that it catches that slip.
      - killed
    * - M14
      - cmd
-     - ``cpr_cmd_decode.sv:202``
+     - ``cpr_cmd_decode.sv:102``
      - control
      - invert-condition
      - ``test-unit-cmddec``
@@ -604,7 +604,7 @@ build, so no mutant run shows that it catches that slip.
      - killed
    * - M18
      - cmd
-     - ``cpr_cmd_decode.sv:472``
+     - ``cpr_cmd_decode.sv:285``
      - datapath
      - swap-eq-ne
      - ``test-unit-cmddec``

@@ -10,6 +10,7 @@ rtl/lut/cpr_lut_pkg.sv
 rtl/red/cpr_red_pkg.sv
 rtl/mem/cpr_dma_pkg.sv
 rtl/tmu/cpr_tmu_pkg.sv
+rtl/ctrl/cpr_cmd_decode_pkg.sv
 rtl/common/cpr_fifo.sv
 rtl/common/cpr_ram_1r1w.sv
 rtl/common/cpr_ram_sp.sv
@@ -49,6 +50,7 @@ rtl/red/cpr_red_word.sv
 rtl/ctrl/cpr_cmd.sv
 rtl/ctrl/cpr_cmd_buf.sv
 rtl/ctrl/cpr_cmd_decode.sv
+rtl/ctrl/cpr_cmd_decode_mm.sv
 rtl/ctrl/cpr_cmd_fetch.sv
 rtl/ctrl/cpr_cmd_issue.sv
 rtl/ctrl/cpr_cmd_queues.sv

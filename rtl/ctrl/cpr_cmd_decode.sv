@@ -4,7 +4,7 @@
 module cpr_cmd_decode
   import cpr_pkg::*;
   import cpr_cmd_pkg::*;
-  import cpr_lut_pkg::*;
+  import cpr_cmd_decode_pkg::*;
 #(
   parameter int unsigned META_W = 1
 ) (
@@ -31,13 +31,8 @@ module cpr_cmd_decode
 );
 
   // ==========================================================================
-  // Spans
+  // Span widths
   // ==========================================================================
-  // Every gbuf operand is described as a span: tiles at base + a x pitch_a +
-  // b x pitch_b for a below count_a and b below count_b, the last tile being
-  // size words long. Its bounding range ends at base + (count_a - 1) x
-  // pitch_a + (count_b - 1) x pitch_b + size - 1, computed without wrap.
-  localparam int unsigned NUM_SPANS = 13;
   localparam int unsigned PROD_W = 32;
   localparam int unsigned END_W = PROD_W + 2;
   localparam int unsigned TOP_W = 17;
@@ -45,37 +40,7 @@ module cpr_cmd_decode
   localparam int unsigned PIECES = 16 / PIECE_W;
   localparam int unsigned PART_W = 16 + PIECE_W;
 
-  localparam int unsigned SPAN_IN0 = 0;
-  localparam int unsigned SPAN_OUT0 = 1;
-  localparam int unsigned SPAN_IN1 = 2;
-  localparam int unsigned SPAN_OUT1 = 5;
-  localparam int unsigned SPAN_PSUM = 7;
-  localparam int unsigned SPAN_BIAS = 8;
-  localparam int unsigned SPAN_SCALE = 9;
-  localparam int unsigned SPAN_AUX = 10;
-
-  localparam logic [15:0] GBUF_LIMIT = 16'(GBUF_WORDS);
-  localparam int unsigned ROWS_LIMIT = MAX_ROWS;
-  localparam int unsigned KBLK_LIMIT = MAX_KBLOCKS;
-
   typedef logic [REGION_W-1:0] region_t;
-
-  typedef enum logic [1:0] {
-    TILE_MX8  = 2'd0,
-    TILE_MX4  = 2'd1,
-    TILE_FI32 = 2'd2
-  } tile_e;
-
-  typedef struct packed {
-    logic        rd;
-    logic        wr;
-    logic [15:0] base;
-    logic [15:0] count_a_m1;
-    logic [15:0] pitch_a;
-    logic [15:0] count_b_m1;
-    logic [15:0] pitch_b;
-    logic [15:0] size;
-  } span_t;
 
   typedef struct packed {
     logic              rd;
@@ -93,110 +58,6 @@ module cpr_cmd_decode
     region_t lo;
     region_t hi;
   } span_b_t;
-
-  // ==========================================================================
-  // Helpers
-  // ==========================================================================
-  function automatic logic [15:0] tile_words(tile_e kind, logic [15:0] rows);
-    case (kind)
-      TILE_MX4:  return 16'd1 + ((rows + 16'd1) >> 1);
-      TILE_FI32: return rows << 2;
-      default:   return 16'd1 + rows;
-    endcase
-  endfunction
-
-  // Rows of the last group of BLOCK rows, 1 to BLOCK
-  function automatic logic [15:0] last_rows(logic [15:0] rows);
-    logic [BLOCK_W-1:0] rows_m1;
-    rows_m1 = BLOCK_W'(rows - 16'd1);
-    return 16'(rows_m1) + 16'd1;
-  endfunction
-
-  function automatic logic [15:0] groups_m1(logic [15:0] rows);
-    return (rows - 16'd1) >> BLOCK_W;
-  endfunction
-
-  function automatic logic [15:0] min_block(logic [15:0] rows);
-    return (rows > 16'(BLOCK)) ? 16'(BLOCK) : rows;
-  endfunction
-
-  // Tiled tensor of rows x blocks with pitch_g between row groups
-  function automatic span_t tensor_span(logic rd, logic wr, logic [15:0] base, logic [15:0] rows,
-                                        logic [15:0] blocks, logic [15:0] pitch_g,
-                                        logic [15:0] pitch_k, tile_e kind);
-    span_t s;
-    s.rd         = rd;
-    s.wr         = wr;
-    s.base       = base;
-    s.count_a_m1 = groups_m1(rows);
-    s.pitch_a    = pitch_g;
-    s.count_b_m1 = blocks - 16'd1;
-    s.pitch_b    = pitch_k;
-    s.size       = tile_words(kind, last_rows(rows));
-    return s;
-  endfunction
-
-  // A used pitch must hold the largest tile along its axis
-  function automatic logic pitch_bad(logic [15:0] rows, logic [15:0] blocks, logic [15:0] pitch_g,
-                                     logic [15:0] pitch_k, tile_e kind);
-    logic bad_g;
-    logic bad_k;
-    bad_g = (rows > 16'(BLOCK)) && (pitch_g < tile_words(kind, 16'(BLOCK)));
-    bad_k = (blocks > 16'd1) && (pitch_k < tile_words(kind, min_block(rows)));
-    return bad_g || bad_k;
-  endfunction
-
-  function automatic logic rows_bad(logic [15:0] rows);
-    return (rows == 16'd0) || (rows > 16'(ROWS_LIMIT));
-  endfunction
-
-  function automatic logic blocks_bad(logic [15:0] blocks);
-    return (blocks == 16'd0) || (blocks > 16'(KBLK_LIMIT));
-  endfunction
-
-  function automatic logic addr_bad(logic [15:0] addr);
-    return addr >= GBUF_LIMIT;
-  endfunction
-
-  // Bias or rescale vector base, or an immediate that is not checked
-  function automatic logic vec_bad(vec_mode_e mode, logic [31:0] arg);
-    return ((mode == VEC_N) || (mode == VEC_M)) && ((arg[31:16] != '0) || addr_bad(arg[15:0]));
-  endfunction
-
-  // Bias or rescale vector of count values
-  function automatic span_t vec_span(vec_mode_e mode, logic [15:0] base, logic [15:0] n_count,
-                                     logic [15:0] m_count);
-    span_t       s;
-    logic [15:0] count;
-    count  = (mode == VEC_N) ? n_count : m_count;
-    s      = '0;
-    s.rd   = (mode == VEC_N) || (mode == VEC_M);
-    s.base = base;
-    s.size = (count + 16'(FI32_PER_WORD - 1)) / 16'(FI32_PER_WORD);
-    return s;
-  endfunction
-
-  function automatic logic core_bad(logic core);
-    return 32'(core) >= NUM_CORES;
-  endfunction
-
-  function automatic tile_e out_tile(out_fmt_e fmt);
-    return (fmt == OUT_FI32) ? TILE_FI32 : TILE_MX8;
-  endfunction
-
-  // Words of a function's table image in this build
-  function automatic logic [15:0] load_words(func_e func);
-    case (func)
-      FUNC_EXP:   return 16'(table_words(0));
-      FUNC_RECIP: return 16'(table_words(1));
-      FUNC_RSQRT: return 16'(table_words(2));
-      default:    return 16'(table_words(3));
-    endcase
-  endfunction
-
-  function automatic tile_e op_tile(op_fmt_e fmt);
-    return (fmt == FMT_MXINT4) ? TILE_MX4 : TILE_MX8;
-  endfunction
 
   // ==========================================================================
   // Pipeline control
@@ -256,7 +117,6 @@ module cpr_cmd_decode
   cmd_fence_t  fence;
   cmd_sync_t   sync;
   cmd_dma_t    dma;
-  cmd_mm_t     mm;
   cmd_post_t   post;
   cmd_reduce_t red;
   cmd_tmu_t    tmu;
@@ -266,7 +126,6 @@ module cpr_cmd_decode
   assign fence = cmd_fence_t'(i_cmd);
   assign sync  = cmd_sync_t'(i_cmd);
   assign dma   = cmd_dma_t'(i_cmd);
-  assign mm    = cmd_mm_t'(i_cmd);
   assign post  = cmd_post_t'(i_cmd);
   assign red   = cmd_reduce_t'(i_cmd);
   assign tmu   = cmd_tmu_t'(i_cmd);
@@ -278,23 +137,19 @@ module cpr_cmd_decode
   logic         table_rd;
   logic         table_wr;
 
-  // Per-segment TMATMUL geometry
-  logic  [15:0] seg_n       [        3];
-  logic  [15:0] seg_streamed[        3];
-  logic  [15:0] seg_station [        3];
-  logic         seg_used    [        3];
+  // TMATMUL class
+  logic  mm_bad;
+  logic  mm_table_rd;
+  span_t mm_span    [NUM_SPANS];
+
+  cpr_cmd_decode_mm u_mm (
+    .i_cmd       (i_cmd),
+    .o_field_bad (mm_bad),
+    .o_table_rd  (mm_table_rd),
+    .o_span      (mm_span)
+  );
 
   always_comb begin
-    for (int s = 0; s < 3; s++) begin
-      seg_used[s]     = 2'(s) <= mm.nseg_m1;
-      seg_n[s]        = 16'(mm.seg[s].n);
-      seg_streamed[s] = mm.seg[s].in0_stationary ? seg_n[s] : 16'(mm.m);
-      seg_station[s]  = mm.seg[s].in0_stationary ? 16'(mm.m) : seg_n[s];
-    end
-  end
-
-  always_comb begin
-    logic         any_rotary;
     logic  [15:0] dma_row_words;
     logic  [15:0] tmu_src_size;
     logic  [15:0] tmu_dst_size;
@@ -309,7 +164,6 @@ module cpr_cmd_decode
     tmu_disjoint  = 1'b0;
     table_rd      = 1'b0;
     table_wr      = 1'b0;
-    any_rotary    = 1'b0;
     in_tile       = TILE_MX8;
 
     dma_row_words = (dma.row_bytes + 16'(WORD_BYTES - 1)) >> WORD_OFS_W;
@@ -352,159 +206,9 @@ module cpr_cmd_decode
 
       // ------------------------------------------------------------------
       OP_TMATMUL: begin
-        for (int s = 0; s < 3; s++) begin
-          any_rotary = any_rotary || (seg_used[s] && mm.seg[s].rotary);
-        end
-        // Codes and ranges
-        field_bad = (|mm.rsvd0) || mm.pp.rsvd || core_bad(mm.core) || (mm.nseg_m1 == 2'd3);
-        field_bad = field_bad || (mm.init == init_mode_e'(2'd3)) ||
-            (mm.out_fmt == out_fmt_e'(2'd3)) || (mm.func > FUNC_SILU) ||
-            (mm.pp.combine == combine_e'(2'd3));
-        field_bad = field_bad || rows_bad(16'(mm.m)) || blocks_bad(16'(mm.k));
-        field_bad = field_bad || ((mm.init != INIT_ZERO) && (mm.nseg_m1 != 2'd0));
-        for (int s = 0; s < 3; s++) begin
-          field_bad = field_bad || (seg_used[s] && mm.seg[s].rotary &&
-                                    (mm.seg[s].in0_stationary || (mm.init != INIT_ZERO)));
-        end
-
-        // Post-processing operands
-        field_bad = field_bad || (any_rotary && (mm.pp.combine != COMB_NONE)) ||
-          vec_bad(mm.pp.bias_mode, mm.bias_arg) || vec_bad(mm.pp.scale_mode, mm.scale_arg);
-        field_bad = field_bad || ((any_rotary || (mm.pp.combine != COMB_NONE)) &&
-                                  addr_bad(mm.aux_a)) || (any_rotary && addr_bad(mm.aux_b));
-
-        // Pitches and segments
-        field_bad = field_bad ||
-          pitch_bad(16'(mm.m), 16'(mm.k), mm.in0_pitch_g, mm.in0_pitch_k, op_tile(mm.in0_fmt));
-        for (int s = 0; s < 3; s++) begin
-          if (seg_used[s]) begin
-            field_bad = field_bad || rows_bad(seg_n[s]) || mm.seg[s].rsvd_a ||
-              (mm.seg[s].rsvd_b != '0) ||
-              pitch_bad(seg_n[s], 16'(mm.k), mm.in1_pitch_g, mm.in1_pitch_k, op_tile(mm.in1_fmt));
-            if (mm.out_fmt != OUT_NONE) begin
-              field_bad = field_bad || pitch_bad(
-                seg_streamed[s],
-                groups_m1(
-                  seg_station[s]
-                ) + 16'd1,
-                mm.out_pitch_g,
-                mm.out_pitch_k,
-                out_tile(
-                  mm.out_fmt)
-              );
-            end
-          end else begin
-            field_bad = field_bad || (mm.seg[s] != '0);
-          end
-        end
-        if (mm.init == INIT_PSUM) begin
-          field_bad = field_bad || pitch_bad(seg_streamed[0], groups_m1(seg_station[0]) + 16'd1,
-                                             mm.init_b, mm.init_a, TILE_FI32);
-        end
-
-        table_rd = mm.func != FUNC_NONE;
-
-        span[SPAN_IN0] = tensor_span(
-          1'b1,
-          1'b0,
-          mm.in0_base,
-          16'(mm.m),
-          16'(mm.k),
-          mm.in0_pitch_g,
-          mm.in0_pitch_k,
-          op_tile(
-            mm.in0_fmt)
-        );
-        for (int s = 0; s < 3; s++) begin
-          span[SPAN_IN1+s] = tensor_span(
-            seg_used[s],
-            1'b0,
-            mm.seg[s].in1_base,
-            seg_n[s],
-            16'(mm.k),
-            mm.in1_pitch_g,
-            mm.in1_pitch_k,
-            op_tile(
-              mm.in1_fmt)
-          );
-        end
-        for (int s = 0; s < 3; s++) begin
-          span[(s==0)?SPAN_OUT0 : SPAN_OUT1+s-1] = tensor_span(
-            1'b0,
-            seg_used[s] && (mm.out_fmt != OUT_NONE),
-            mm.seg[s].out_base,
-            seg_streamed[s],
-            groups_m1(
-              seg_station[s]
-            ) + 16'd1,
-            mm.out_pitch_g,
-            mm.out_pitch_k,
-            out_tile(
-              mm.out_fmt)
-          );
-        end
-        begin
-          logic [15:0] total_n;
-          logic [15:0] rot_n;
-          total_n = '0;
-          rot_n   = '0;
-          for (int s = 0; s < 3; s++) begin
-            if (seg_used[s]) begin
-              total_n = total_n + seg_n[s];
-              if (mm.seg[s].rotary && (seg_n[s] > rot_n)) begin
-                rot_n = seg_n[s];
-              end
-            end
-          end
-          span[SPAN_BIAS]  = vec_span(mm.pp.bias_mode, mm.bias_arg[15:0], total_n, 16'(mm.m));
-          span[SPAN_SCALE] = vec_span(mm.pp.scale_mode, mm.scale_arg[15:0], total_n, 16'(mm.m));
-
-          // Combine tensors on each segment's output grid; rotary, which
-          // excludes combine, takes the first two spans for the cos and sin
-          // tables. A table span starts at its base rather than at the
-          // command's first position, which only widens the range.
-          for (int s = 0; s < 3; s++) begin
-            span[SPAN_AUX+s] = tensor_span(
-              seg_used[s] && (mm.pp.combine != COMB_NONE),
-              1'b0,
-              mm.aux_a,
-              seg_streamed[s],
-              groups_m1(
-                seg_station[s]
-              ) + 16'd1,
-              mm.out_pitch_g,
-              mm.out_pitch_k,
-              TILE_MX8
-            );
-          end
-          if (any_rotary) begin
-            for (int t = 0; t < 2; t++) begin
-              span[SPAN_AUX+t] = '{
-                rd: 1'b1,
-                wr: 1'b0,
-                base: (t == 0) ? mm.aux_a : mm.aux_b,
-                count_a_m1: 16'((17'(mm.init_a) + 17'(mm.m) - 17'd1) >> BLOCK_W),
-                pitch_a: mm.init_b,
-                count_b_m1: groups_m1(rot_n),
-                pitch_b: 16'(BLOCK + 1),
-                size: 16'(BLOCK + 1)
-              };
-            end
-          end
-        end
-
-        span[SPAN_PSUM] = tensor_span(
-          mm.init == INIT_PSUM,
-          1'b0,
-          mm.init_base,
-          seg_streamed[0],
-          groups_m1(
-            seg_station[0]
-          ) + 16'd1,
-          mm.init_b,
-          mm.init_a,
-          TILE_FI32
-        );
+        field_bad = mm_bad;
+        table_rd  = mm_table_rd;
+        span      = mm_span;
       end
 
       // ------------------------------------------------------------------
