@@ -139,15 +139,15 @@ module cpr_csr
   assign access    = i_psel && i_penable && !pready_r;
   assign wr_access = access && i_pwrite;
 
-  // The address is taken in the setup phase, so that the decode starts from a
-  // flop. It is not reset, because the first cycle out of reset may carry a
-  // setup phase while this unit is still in reset.
+  // The address is registered every cycle, so that the decode starts from a
+  // flop. PADDR is the same in the setup and access phases, so the register
+  // holds the access's address in every cycle of its access phase. It is not
+  // reset, because the first cycle out of reset may carry a setup phase while
+  // this unit is still in reset.
   logic [APB_ADDR_W-1:0] addr_r;
 
   always_ff @(posedge i_clk) begin
-    if (!(i_psel && i_penable)) begin
-      addr_r <= i_paddr;
-    end
+    addr_r <= i_paddr;
   end
 
   for (genvar b = 0; b < 4; b++) begin : g_byte_mask
