@@ -34,10 +34,14 @@ module cpr_tmu
   output logic o_stall
 );
 
+  // A read holds its data credit for six cycles (gbuf queue, three cycles
+  // of read latency, data queue, counter) and a word its output place for
+  // six (requantizer, output queue, counter), so six of each give one word
+  // a cycle without competition on the banks.
   // verilog_format: off
   localparam int unsigned OP_DEPTH     = 8;
-  localparam int unsigned DATA_DEPTH   = 8;
-  localparam int unsigned OUT_DEPTH    = 8;
+  localparam int unsigned DATA_DEPTH   = 6;
+  localparam int unsigned OUT_DEPTH    = 6;
   localparam int unsigned RETIRE_DEPTH = 4;
   localparam int unsigned NUM_TRACK    = 8;
   // verilog_format: on
