@@ -24,8 +24,10 @@ package cpr_dma_pkg;
   localparam int unsigned WQ_CNT_W = $clog2(WQ_DEPTH + 1);
   localparam int unsigned WR_FLIGHT = 8;
 
-  // Store data returned from the gbuf and not yet sent on W
-  localparam int unsigned SQ_DEPTH = 8;
+  // Store data returned from the gbuf and not yet sent on W. A read holds
+  // its place for six cycles (gbuf queue, three cycles of read latency,
+  // return buffer, reservation count), so six places keep one read a cycle.
+  localparam int unsigned SQ_DEPTH = 6;
 
   // Realignment shifts in two steps, low offset bits last
   localparam int unsigned FINE_BITS = (WORD_OFS_W + 1) / 2;
