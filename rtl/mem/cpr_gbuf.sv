@@ -52,32 +52,79 @@ module cpr_gbuf
   gaddr_t [NUM_PORTS-1:0] head_addr;
   count_t [NUM_PORTS-1:0] head_count;
 
-  // Write data at the queue heads
-  word_t [NUM_WRITERS-1:0] head_wdata;
+  // Write data of the heads granted in the previous cycle
+  word_t [NUM_WRITERS-1:0] grant_wdata;
+
+  // The write queues are two places deep and kept here rather than in
+  // cpr_fifo. A granted entry stays in its place through the next cycle,
+  // because a full queue takes no push in the grant cycle, so the bank reads
+  // the write data from there and needs no hold register.
+  if (QUEUE_DEPTH != 2) begin : g_queue_check
+    $error("cpr_gbuf keeps write data in a queue of two places");
+  end
 
   for (genvar w = 0; w < NUM_WRITERS; w++) begin : g_wr_queue
-    wr_entry_t entry;
+    wr_entry_t entry_r[QUEUE_DEPTH];
+    logic      wr_ptr_r;
+    logic      rd_ptr_r;
+    count_t    count_r;
+    count_t    count_nxt;
+    logic      ready_r;
+    logic      valid_r;
 
-    assign push[w] = i_wr_req[w].valid && o_wr_ready[w];
+    assign push[w]   = i_wr_req[w].valid && ready_r;
+    assign count_nxt = count_r + count_t'(push[w]) - count_t'(pop[w]);
 
-    cpr_fifo #(
-      .WIDTH($bits(wr_entry_t)),
-      .DEPTH(QUEUE_DEPTH)
-    ) u_queue (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (1'b0),
-      .i_push_valid(i_wr_req[w].valid),
-      .o_push_ready(o_wr_ready[w]),
-      .i_push_data ({i_wr_req[w].addr, i_wr_req[w].data}),
-      .o_pop_valid (head_valid[w]),
-      .i_pop_ready (pop[w]),
-      .o_pop_data  (entry),
-      .o_count     (head_count[w])
-    );
+    always_ff @(posedge i_clk) begin
+      if (push[w]) begin
+        entry_r[wr_ptr_r] <= {i_wr_req[w].addr, i_wr_req[w].data};
+      end
+    end
 
-    assign head_addr[w]  = entry.addr;
-    assign head_wdata[w] = entry.data;
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        wr_ptr_r <= 1'b0;
+        rd_ptr_r <= 1'b0;
+        count_r  <= '0;
+        ready_r  <= 1'b0;
+        valid_r  <= 1'b0;
+      end else begin
+        wr_ptr_r <= wr_ptr_r ^ push[w];
+        rd_ptr_r <= rd_ptr_r ^ pop[w];
+        count_r  <= count_nxt;
+        ready_r  <= count_nxt < count_t'(QUEUE_DEPTH);
+        valid_r  <= count_nxt != '0;
+      end
+    end
+
+    assign o_wr_ready[w]  = ready_r;
+    assign head_valid[w]  = valid_r;
+    assign head_count[w]  = count_r;
+    assign head_addr[w]   = entry_r[rd_ptr_r].addr;
+    assign grant_wdata[w] = entry_r[!rd_ptr_r].data;
+
+`ifndef SYNTHESIS
+    // Shadow of the granted word, not part of the design
+    word_t granted_r;
+    logic  granted_valid_r;
+
+    always_ff @(posedge i_clk) begin
+      granted_r       <= entry_r[rd_ptr_r].data;
+      granted_valid_r <= i_rst_n && pop[w];
+    end
+
+    a_queue_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= count_t'(QUEUE_DEPTH));
+
+    // Ready is low in the first cycle after reset, as in cpr_fifo
+    a_queue_flags :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!ready_r || count_r < count_t'(QUEUE_DEPTH)) && valid_r == (count_r != '0));
+
+    a_granted_word_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      granted_valid_r |-> grant_wdata[w] == granted_r);
+`endif
   end
 
   for (genvar r = 0; r < NUM_READERS; r++) begin : g_rd_queue
@@ -100,16 +147,6 @@ module cpr_gbuf
       .o_pop_data  (head_addr[K]),
       .o_count     (head_count[K])
     );
-  end
-
-  // ==========================================================================
-  // Write data hold
-  // ==========================================================================
-  // Each writer's head data is held for the access cycle after its grant
-  word_t [NUM_WRITERS-1:0] wdata_hold_r;
-
-  always_ff @(posedge i_clk) begin
-    wdata_hold_r <= head_wdata;
   end
 
   // ==========================================================================
@@ -172,7 +209,7 @@ module cpr_gbuf
       .i_rst_n(i_rst_n),
       .i_grant(bank_grant[b]),
       .i_row  (head_row),
-      .i_wdata(wdata_hold_r),
+      .i_wdata(grant_wdata),
       .o_rdata(bank_rdata[b])
     );
   end

@@ -53,8 +53,8 @@ module cpr_gbuf_bank
     row_r    <= row_nxt;
   end
 
-  // Write data comes from the writers' own hold registers, so that the banks
-  // need no data register of their own.
+  // Write data comes from the writers' queue places, so that the banks need
+  // no data register of their own.
   word_t wdata;
 
   always_comb begin

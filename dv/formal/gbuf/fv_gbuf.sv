@@ -178,8 +178,8 @@ module fv_gbuf
   logic [NUM_PORTS-1:0] ptr_ok;
 
   for (genvar w = 0; w < GB_WR_PORTS; w++) begin : g_wr_ptr
-    assign ptr_ok[w] = u_dut.g_wr_queue[w].u_queue.wr_ptr_r ==
-                       (u_dut.g_wr_queue[w].u_queue.rd_ptr_r ^ u_dut.head_count[w][0]);
+    assign ptr_ok[w] = u_dut.g_wr_queue[w].wr_ptr_r ==
+                       (u_dut.g_wr_queue[w].rd_ptr_r ^ u_dut.head_count[w][0]);
   end
 
   for (genvar r = 0; r < GB_RD_PORTS; r++) begin : g_rd_ptr
