@@ -372,6 +372,15 @@ module cpr_mpa
   a_cmds_open_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cmds_open_r <= 32'(CMDS_OPEN_MAX));
 
+  // The exponent queue holds the word of the tile in the array and that of
+  // the next tile, whose stationary tile fills the shadow. The exponent word
+  // of the tile after can only follow the next swap, so an exponent word
+  // never waits for room.
+  a_exp_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (word_valid[0] && is_exp[0] |-> exp_space) and
+    (word_valid[1] && is_exp[1] && word_pop[0] && !is_exp[0] |-> exp_space));
+
   a_step_queue_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'(walk_count) <= 32'd2 && 32'(comp_count) <= 32'(STEP_FIFO_DEPTH) &&

@@ -14,7 +14,7 @@ package cpr_mpa_pkg;
   localparam int unsigned FETCH_SLOTS = 16;
   localparam int unsigned SLOT_W = $clog2(FETCH_SLOTS);
   localparam int unsigned ROW_FIFO_DEPTH = 16;
-  localparam int unsigned EXP_FIFO_DEPTH = 4;
+  localparam int unsigned EXP_FIFO_DEPTH = 2;
   localparam int unsigned STEP_FIFO_DEPTH = 4;
   localparam int unsigned TILE_FIFO_DEPTH = 4;
   localparam int unsigned FANOUT_LANES = (BLOCK >= 8) ? 8 : BLOCK;
