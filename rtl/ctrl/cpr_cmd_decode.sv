@@ -410,21 +410,6 @@ module cpr_cmd_decode
   // ==========================================================================
   // Each 16x16 product is formed as four 16x4 pieces, which stage B adds.
   // Two 16x8 halves left the stage with under 40 ps of slack.
-  //
-  // Some spans repeat another span's product, which is then formed once. The
-  // in1 tiles of every segment share the K-axis product, and the third
-  // combine tensor lies on the grid of the third output.
-  function automatic int unsigned a_owner(int unsigned i);
-    return (i == SPAN_AUX + 2) ? SPAN_OUT1 + 1 : i;
-  endfunction
-
-  function automatic int unsigned b_owner(int unsigned i);
-    if ((i == SPAN_IN1 + 1) || (i == SPAN_IN1 + 2)) begin
-      return SPAN_IN1;
-    end
-    return a_owner(i);
-  endfunction
-
   cmd_raw_t              p_cmd_r;
   logic                  p_first_r;
   logic     [META_W-1:0] p_meta_r;
@@ -451,16 +436,10 @@ module cpr_cmd_decode
         p_span_r[i].base   <= a_span_r[i].base;
         p_span_r[i].top    <= TOP_W'(a_span_r[i].base) + TOP_W'(a_span_r[i].size) - TOP_W'(1);
         for (int q = 0; q < PIECES; q++) begin
-          p_span_r[i].part_a[q] <= '0;
-          p_span_r[i].part_b[q] <= '0;
-          if (a_owner(i) == i) begin
-            p_span_r[i].part_a[q] <= PART_W'(a_span_r[i].count_a_m1) *
-                                     PART_W'(a_span_r[i].pitch_a[q*PIECE_W+:PIECE_W]);
-          end
-          if (b_owner(i) == i) begin
-            p_span_r[i].part_b[q] <= PART_W'(a_span_r[i].count_b_m1) *
-                                     PART_W'(a_span_r[i].pitch_b[q*PIECE_W+:PIECE_W]);
-          end
+          p_span_r[i].part_a[q] <= PART_W'(a_span_r[i].count_a_m1) *
+                                   PART_W'(a_span_r[i].pitch_a[q*PIECE_W+:PIECE_W]);
+          p_span_r[i].part_b[q] <= PART_W'(a_span_r[i].count_b_m1) *
+                                   PART_W'(a_span_r[i].pitch_b[q*PIECE_W+:PIECE_W]);
         end
       end
     end
@@ -497,8 +476,8 @@ module cpr_cmd_decode
         logic [END_W-1:0] span_end;
         span_end = END_W'(p_span_r[i].top);
         for (int q = 0; q < PIECES; q++) begin
-          span_end = span_end + (END_W'(p_span_r[a_owner(i)].part_a[q]) << (q * PIECE_W)) +
-                                (END_W'(p_span_r[b_owner(i)].part_b[q]) << (q * PIECE_W));
+          span_end = span_end + (END_W'(p_span_r[i].part_a[q]) << (q * PIECE_W)) +
+                                (END_W'(p_span_r[i].part_b[q]) << (q * PIECE_W));
         end
         b_span_r[i].rd   <= p_span_r[i].rd;
         b_span_r[i].wr   <= p_span_r[i].wr;
@@ -583,24 +562,6 @@ module cpr_cmd_decode
   ) && !$isunknown(
     i_ready
   ));
-
-  // A span that borrows a product has the same count and pitch as its owner
-  for (genvar i = 0; i < NUM_SPANS; i++) begin : g_owner_assert
-    if (a_owner(i) != i) begin : g_a
-      a_same_a :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        a_valid_r && (a_span_r[i].rd || a_span_r[i].wr) |->
-          a_span_r[i].count_a_m1 == a_span_r[a_owner(i)].count_a_m1 &&
-          a_span_r[i].pitch_a == a_span_r[a_owner(i)].pitch_a);
-    end
-    if (b_owner(i) != i) begin : g_b
-      a_same_b :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        a_valid_r && (a_span_r[i].rd || a_span_r[i].wr) |->
-          a_span_r[i].count_b_m1 == a_span_r[b_owner(i)].count_b_m1 &&
-          a_span_r[i].pitch_b == a_span_r[b_owner(i)].pitch_b);
-    end
-  end
 
   a_one_verdict :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
