@@ -139,6 +139,11 @@ in a commit.
      --unit acc test-unit-acc rtl/core/cpr_acc.sv rtl/core/cpr_acc_lane.sv \
             rtl/core/cpr_ppa.sv rtl/core/cpr_ppa_requant.sv rtl/core/cpr_ppa_wrq.sv
 
+The command decoder was later split into ``cpr_cmd_decode.sv``,
+``cpr_cmd_decode_mm.sv`` (TMATMUL) and the package ``cpr_cmd_decode_pkg``.
+Rows M14 and M18 keep their text, and their lines were updated to the split
+file.
+
 The DMA engine's rows were drawn once its unit test had passed in a commit.
 
 .. code-block:: sh

@@ -314,6 +314,72 @@ limit of 6 % for it and ``cpr_red`` together. A unit of about 9,000 um2 would
 leave room for ``cpr_red``. The parts named above make up most of a lane, and
 each serves all 16 values of a cycle.
 
+3.5 Control and Memory Units
+----------------------------
+
+The units outside the counted MAC cells were searched for queues deeper than
+the loop they cover and for registers that hold data past its last use. Each
+changed unit was synthesized alone with ``make synth-unit-MODULE``, which
+runs the unit synthesis script with the settings of ``make synth`` on
+``rtl/cpr_npu.f``, before and after its change. A unit alone is not
+optimized across its ports, so its figures are above those of section 3.1.
+The standard-cell areas are given below, macros excluded.
+
+.. table:: Unit areas before and after the review (make synth-unit-MODULE)
+
+   ========  ===========  ==========  ==========  ===============================================
+   Module    Before (um2) After (um2) Change      Change to the RTL
+   ========  ===========  ==========  ==========  ===============================================
+   cpr_tmu   4,440.1      3,877.2     -562.9      Data and output queues of six places
+   cpr_gbuf  7,148.1      6,804.1     -344.0      Write data read from the granted queue place
+   cpr_dma   8,199.1      7,891.9     -307.2      Store return buffer of six places
+   cpr_csr   990.7        1,000.6     +9.9        APB address registered in every cycle
+   cpr_cmd   7,922.3      7,929.6     +7.3        Decoder split into two files and a package
+   ========  ===========  ==========  ==========  ===============================================
+
+A gbuf read holds its place for six cycles from acceptance: the cycle in the
+gbuf queue, three cycles of read latency, the cycle in the receiving queue
+and the cycle of its count. Six places therefore keep one read a cycle,
+which is the rate that the specification gives for the tensor unit without
+bank competition. The output queue of the tensor unit has the same loop
+through its four-stage requantizer. The store return buffer of the DMA
+covers the same read loop. The unit rate checks of the tensor unit and the
+cycle counts of every reduced top-level case are unchanged.
+
+The write queues of the gbuf are two places deep. An entry that is granted
+stays in its place for the next cycle, because a full queue takes no push in
+the grant cycle, so the bank reads the write data there. The four hold
+registers of 256 bits are gone.
+
+The streamed exponent queue of ``cpr_mpa`` holds two words instead of four.
+It holds the word of the tile in the array and that of the next tile. The
+word of the tile after that follows the stationary tile of its step, which
+waits for the next swap, so the queue never fills while an exponent word
+waits (assertion ``a_exp_room``). Every core case keeps its row rate. The
+area of ``cpr_mpa`` after this change was not measured, because the unit run
+did not finish in the time available. Its stream buffer held 2,591.8 um2
+per core before it.
+
+The APB address of ``cpr_csr`` is registered in every cycle. PADDR is the
+same in the setup and access phases, so the register holds the access's
+address throughout its access phase, and the decode starts from a flop
+instead of the input delay. In the unit run the worst slack went from
++145.3 ps to +372.1 ps. ``make synth`` was not run again after the change.
+
+Two attempts on ``cpr_cmd`` gave no usable saving. Forming the repeated span
+products of the decoder once gave the same area, because synthesis already
+merges them. Forming the spans in stage P from the registered command saved
+258 um2 but missed the clock by 32.3 ps in the unit run, and keeping the
+spans that several command classes share in stage A still missed by
+16.9 ps. Neither was kept.
+
+The budgets of the review are not met: ``cpr_mpa`` control, ``cpr_gbuf``,
+``cpr_dma``, ``cpr_cmd``, ``cpr_tmu`` and ``cpr_csr`` remain above them. The
+operand return buffer and the row queue of ``cpr_mpa`` are sized by the
+fetch rate that the MAC utilization needs (14 of the 16 return places cover
+the seven-cycle loop at two words a cycle, and the 16 rows cover the
+stationary fetch of the next step) and were left as they are.
+
 4 Timing
 ========
 
