@@ -139,6 +139,11 @@ in a commit.
      --unit acc test-unit-acc rtl/core/cpr_acc.sv rtl/core/cpr_acc_lane.sv \
             rtl/core/cpr_ppa.sv rtl/core/cpr_ppa_requant.sv rtl/core/cpr_ppa_wrq.sv
 
+The command decoder was later split into ``cpr_cmd_decode.sv``,
+``cpr_cmd_decode_mm.sv`` (TMATMUL) and the package ``cpr_cmd_decode_pkg``.
+Rows M14 and M18 keep their text, and their lines were updated to the split
+file.
+
 The DMA engine's rows were drawn once its unit test had passed in a commit.
 
 .. code-block:: sh
@@ -580,7 +585,7 @@ build, so no mutant run shows that it catches that slip.
      - killed
    * - M14
      - cmd
-     - ``cpr_cmd_decode.sv:202``
+     - ``cpr_cmd_decode.sv:102``
      - control
      - invert-condition
      - ``test-unit-cmddec``
@@ -604,7 +609,7 @@ build, so no mutant run shows that it catches that slip.
      - killed
    * - M18
      - cmd
-     - ``cpr_cmd_decode.sv:472``
+     - ``cpr_cmd_decode.sv:285``
      - datapath
      - swap-eq-ne
      - ``test-unit-cmddec``
