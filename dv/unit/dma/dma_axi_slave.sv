@@ -86,6 +86,11 @@ module dma_axi_slave
   int unsigned max_wr_out = 0;
   longint unsigned cycle;
 
+  // R beats taken while another ID had a burst open with beats delivered,
+  // and failed read bursts whose first error beat is not their first beat
+  longint unsigned r_interleaved = 0;
+  longint unsigned r_err_mid     = 0;
+
   typedef struct {
     sys_addr_t       addr;
     int unsigned     len;
@@ -207,6 +212,7 @@ module dma_axi_slave
         if (b.resp != 0) begin
           int unsigned first;
           first = $urandom_range(i_arlen);
+          if (first != 0) r_err_mid++;
           for (int i = 0; i <= int'(i_arlen); i++) begin
             if (i == first) begin
               b.beat_resp[2*i+:2] = b.resp;
@@ -315,6 +321,12 @@ module dma_axi_slave
 
       // Read data, interleaved across IDs and in order within one
       if (o_rvalid && i_rready) begin
+        for (int i = 0; i < AXI_NUM_IDS; i++) begin
+          if (i != int'(o_rid) && rd_q[i].size() != 0 && rd_q[i][0].beat != 0) begin
+            r_interleaved++;
+            break;
+          end
+        end
         r_beats++;
         if (r_first_cycle == 0) r_first_cycle = cycle;
         r_last_cycle = cycle;

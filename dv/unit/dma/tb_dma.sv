@@ -1121,6 +1121,10 @@ module tb_dma;
     test_random(10);
 
     errors += u_mem.errors + u_gbuf.errors;
+    $display("tb: %0d R beats interleaved with an open burst of another ID, %0d failed bursts with OKAY beats first",
+             u_mem.r_interleaved, u_mem.r_err_mid);
+    if (u_mem.r_interleaved == 0) fail("no R beat was interleaved");
+    if (u_mem.r_err_mid == 0) fail("no read burst failed after its first beat");
     $display("tb: %0d of 9 stop requests found writes outstanding", stops_with_writes);
     $display(
       "tb: %0d commands, %0d bursts, %0d gbuf words, %0d memory bytes, %0d error reports, %0d fetch beats checked in %0d cycles",
