@@ -200,6 +200,8 @@ TOP_CASES   := mm_i8i8_in1stat mm_i8i8_in0stat mm_i8i4_in1stat mm_i8i4_in0stat \
                rand_s1 rand_s2 rand_s3 rand_s4 err_malformed err_axi_then_clean store_order \
                sync_pair sync_apb sync_peer_reset sync_abort sync_ring_rule \
                $(TMU_CASES) $(SB_CASES) $(ABORT_CASES)
+INTERLEAVE_MODES := mm_unaligned--interleave rand_s2--interleave store_order--interleave \
+                    err_axi_then_clean--interleave abort_dma_slverr--interleave
 TOP_MODES   := mm_i8i8_in1stat--reset_mid mm_i8i4_in0stat--quiesce_reset \
                mm_partial--random_init rand_s1--backpressure rand_s2--backpressure \
                rand_s3--backpressure store_order--backpressure \
@@ -209,6 +211,7 @@ TOP_MODES   := mm_i8i8_in1stat--reset_mid mm_i8i4_in0stat--quiesce_reset \
                sync_pair--reset_mid sync_pair--quiesce_reset sync_abort--backpressure \
                sync_ring_rule--backpressure $(addsuffix --backpressure,$(ABORT_CASES)) \
                $(RESET_MODES)
+TOP_MODES   += $(INTERLEAVE_MODES)
 RED_CASES   := reduced_mm reduced_mm_in0stat tmu_reduced_heads tmu_reduced_concat \
                tmu_reduced_zero_fill tmu_reduced_k_append tmu_reduced_v_append \
                tmu_reduced_decode tmu_reduced_rand
@@ -256,6 +259,7 @@ SIM2_MODES  := mm_i8i8_in1stat--reset_mid mm_i8i4_in0stat--quiesce_reset \
                sync_pair--reset_mid sync_pair--quiesce_reset tmu_rand_s3--backpressure \
                $(RESET_MODES) abort_dma_decerr--backpressure abort_store_bresp--backpressure \
                cnt_cores--backpressure cnt_tmu--backpressure $(PP_MODES)
+SIM2_MODES  += $(INTERLEAVE_MODES)
 SIM2_RANDOM := mm_partial tmu_rand_s3
 
 

@@ -67,6 +67,7 @@ module cpr_axi_mem #(
   localparam int unsigned MAX_LEN   = 15;
   localparam int unsigned PAGE      = 4096;
   localparam int unsigned REPORT_MAX = 20;
+  localparam int unsigned NUM_IDS   = 2 ** ID_W;
   localparam logic [ADDR_W-1:0] BYTE_MASK = ADDR_W'(BYTES - 1);
 
   localparam logic [1:0] RESP_OKAY   = 2'b00;
@@ -80,6 +81,7 @@ module cpr_axi_mem #(
     logic [ID_W-1:0] id;
     logic [7:0]      len;
     logic [1:0]      resp;
+    logic [7:0]      err_beat;
     logic [31:0]     serial;
     logic [63:0]     ready;
   } burst_t;
@@ -99,6 +101,11 @@ module cpr_axi_mem #(
   int unsigned b_lat_max        = 4;
   bit          reorder          = 1'b0;
   bit          fill_random      = 1'b0;
+
+  // Interleaving: the chance of a switch to another ID's burst at each beat,
+  // and error responses that start at a later beat of their burst
+  int unsigned interleave_pct   = 0;
+  bit          err_mid_burst    = 1'b0;
 
   // Error injection: the Nth read burst (1-based, 0 off) and one address range
   int unsigned err_read_nth     = 0;
@@ -146,6 +153,15 @@ module cpr_axi_mem #(
   int unsigned     r_beat = 0;
   int unsigned     w_beat = 0;
 
+  // Open read bursts, one per ID, when interleaving
+  bit              r_open      [NUM_IDS];
+  burst_t          r_open_b    [NUM_IDS];
+  int unsigned     r_open_beat [NUM_IDS];
+  int              r_last_id   = -1;
+  int unsigned     r_interleaved = 0;
+  int unsigned     r_shared = 0;
+  int unsigned     r_err_mid = 0;
+
   // Output shadows, copied to the ports with nonblocking assignments
   logic              arready_s;
   logic              awready_s;
@@ -182,6 +198,8 @@ module cpr_axi_mem #(
       b_lat_min    = 4;
       b_lat_max    = 4;
       reorder      = 1'b0;
+      interleave_pct = 0;
+      err_mid_burst  = 1'b0;
     end else if (name == "random") begin
       ar_ready_pct = 55;
       aw_ready_pct = 55;
@@ -194,6 +212,23 @@ module cpr_axi_mem #(
       b_lat_min    = 0;
       b_lat_max    = 60;
       reorder      = 1'b1;
+      interleave_pct = 0;
+      err_mid_burst  = 1'b0;
+    end else if (name == "interleave") begin
+      // Short and varied latencies keep several IDs ready at once
+      ar_ready_pct = 80;
+      aw_ready_pct = 70;
+      w_ready_pct  = 80;
+      r_bubble_pct = 10;
+      rd_lat_min   = 1;
+      rd_lat_max   = 30;
+      rd_lat_long_pct = 5;
+      rd_lat_long  = 200;
+      b_lat_min    = 0;
+      b_lat_max    = 40;
+      reorder      = 1'b1;
+      interleave_pct = 50;
+      err_mid_burst  = 1'b1;
     end else if (name == "fixed") begin
       // Read latency counts from the AR handshake to the first R beat
       ar_ready_pct = 100;
@@ -206,13 +241,15 @@ module cpr_axi_mem #(
       b_lat_min    = 180;
       b_lat_max    = 180;
       reorder      = 1'b0;
+      interleave_pct = 0;
+      err_mid_burst  = 1'b0;
     end else begin
       $fatal(1, "cpr_axi_mem: unknown mode %s", name);
     end
     apply_plusargs();
-    $display("NOTE memory %s: ready %0d/%0d/%0d%%, read latency %0d-%0d, B latency %0d-%0d, reorder %0d",
+    $display("NOTE memory %s: ready %0d/%0d/%0d%%, read latency %0d-%0d, B latency %0d-%0d, reorder %0d, interleave %0d%%",
              name, ar_ready_pct, aw_ready_pct, w_ready_pct, rd_lat_min, rd_lat_max, b_lat_min,
-             b_lat_max, reorder);
+             b_lat_max, reorder, interleave_pct);
   endfunction
 
   function automatic void apply_plusargs();
@@ -226,6 +263,7 @@ module cpr_axi_mem #(
     if ($value$plusargs("axi_b_lat_min=%d", value))    b_lat_min    = value;
     if ($value$plusargs("axi_b_lat_max=%d", value))    b_lat_max    = value;
     if ($value$plusargs("axi_reorder=%d", value))      reorder      = (value != 0);
+    if ($value$plusargs("axi_interleave_pct=%d", value)) interleave_pct = value;
     if ($value$plusargs("axi_fill_random=%d", value))  fill_random  = (value != 0);
     if ($value$plusargs("axi_err_read=%d", value))     err_read_nth = value;
     if ($value$plusargs("axi_err_decerr=%d", value)) begin
@@ -256,6 +294,10 @@ module cpr_axi_mem #(
     err_range_lo   = lo;
     err_range_hi   = hi;
     err_range_resp = resp;
+  endfunction
+
+  function automatic void clear_error_range();
+    err_range_on = 1'b0;
   endfunction
 
   function automatic void clear_error_log();
@@ -427,6 +469,21 @@ module cpr_axi_mem #(
     return violations;
   endfunction
 
+  // R beats sent while a burst of another ID was open with beats to come
+  function automatic int unsigned interleaved_beats();
+    return r_interleaved;
+  endfunction
+
+  // Read bursts answered OKAY on their first beat and with an error later
+  function automatic int unsigned mid_error_bursts();
+    return r_err_mid;
+  endfunction
+
+  // R beats sent while another ID had an open or ready burst
+  function automatic int unsigned shared_beats();
+    return r_shared;
+  endfunction
+
   // ==========================================================================
   // Helpers
   // ==========================================================================
@@ -541,6 +598,8 @@ module cpr_axi_mem #(
     r_active    = 1'b0;
     r_beat      = 0;
     w_beat      = 0;
+    r_last_id   = -1;
+    for (int i = 0; i < NUM_IDS; i++) r_open[i] = 1'b0;
     rd_accepted = 0;
     rd_retired  = 0;
     wr_accepted = 0;
@@ -598,10 +657,12 @@ module cpr_axi_mem #(
     if (w_fire) w_q.push_back({i_wdata, i_wstrb, i_wlast});
     match_writes();
 
-    if (r_fire) retire_r_beat();
+    if (r_fire && interleave_pct != 0) retire_r_beat_open();
+    else if (r_fire) retire_r_beat();
     if (b_fire) retire_b();
 
-    if (!rvalid_s || r_fire) present_r();
+    if ((!rvalid_s || r_fire) && interleave_pct != 0) present_r_open();
+    else if (!rvalid_s || r_fire) present_r();
     if (!bvalid_s || b_fire) present_b();
 
     if (rd_accepted - rd_retired > max_rd_out) max_rd_out = rd_accepted - rd_retired;
@@ -625,8 +686,13 @@ module cpr_axi_mem #(
     b.serial = serial_next;
     b.ready  = cycle + 64'(lat);
     b.resp   = RESP_OKAY;
+    b.err_beat = '0;
     if (err_read_nth != 0 && rd_count == err_read_nth) b.resp = err_read_resp;
     if (err_range_on && touches(i_araddr, i_arlen, err_range_lo, err_range_hi)) b.resp = err_range_resp;
+    if (b.resp != RESP_OKAY && err_mid_burst && i_arlen != 0) begin
+      b.err_beat = 8'(pick(1, int'(i_arlen)));
+      r_err_mid++;
+    end
     serial_next++;
     rd_accepted++;
     note_error(b);
@@ -642,6 +708,7 @@ module cpr_axi_mem #(
     b.serial = serial_next;
     b.ready  = '0;
     b.resp   = RESP_OKAY;
+    b.err_beat = '0;
     if (err_range_on && touches(i_awaddr, i_awlen, err_range_lo, err_range_hi)) b.resp = err_range_resp;
     serial_next++;
     wr_accepted++;
@@ -724,8 +791,85 @@ module cpr_axi_mem #(
     for (int i = 0; i < BYTES; i++) rdata_s[8*i+:8] = fetch_byte(a + addr_t'(i));
     rvalid_s = 1'b1;
     rid_s    = r_cur.id;
-    rresp_s  = r_cur.resp;
+    rresp_s  = beat_resp(r_cur, r_beat);
     rlast_s  = (r_beat == int'(r_cur.len));
+  endfunction
+
+  // An error burst answers OKAY on the beats before its first error beat
+  function automatic logic [1:0] beat_resp(input burst_t b, input int unsigned beat);
+    if (beat < int'(b.err_beat)) return RESP_OKAY;
+    return b.resp;
+  endfunction
+
+  // Oldest burst of one ID, if it is ready
+  function automatic int oldest_ready(input int id);
+    foreach (rd_q[i]) begin
+      if (int'(rd_q[i].id) != id) continue;
+      return (rd_q[i].ready <= cycle) ? i : -1;
+    end
+    return -1;
+  endfunction
+
+  // Interleaved read data: each ID has at most one open burst, whose beats
+  // go in order. At each beat the model stays on the last ID or, by chance,
+  // moves to another ID with an open or ready burst.
+  function automatic void present_r_open();
+    int    ids[$];
+    int    others[$];
+    int    id;
+    int    idx;
+    bit    mid;
+    addr_t a;
+    rvalid_s = 1'b0;
+    rlast_s  = 1'b0;
+    for (int i = 0; i < NUM_IDS; i++) begin
+      if (r_open[i] || oldest_ready(i) >= 0) begin
+        ids.push_back(i);
+        if (i != r_last_id) others.push_back(i);
+      end
+    end
+    if (ids.size() == 0) return;
+    if (r_last_id >= 0 && r_open[r_last_id] && (others.size() == 0 || !chance(interleave_pct))) begin
+      id = r_last_id;
+    end else if (others.size() != 0) begin
+      id = others[$urandom_range(others.size() - 1, 0)];
+    end else begin
+      id = ids[0];
+    end
+    if (!r_open[id]) begin
+      idx = oldest_ready(id);
+      r_open_b[id]    = rd_q[idx];
+      r_open_beat[id] = 0;
+      r_open[id]      = 1'b1;
+      rd_q.delete(idx);
+    end
+    if (r_open_beat[id] != 0 && chance(r_bubble_pct)) return;
+
+    mid = 1'b0;
+    for (int i = 0; i < NUM_IDS; i++) if (i != id && r_open[i] && r_open_beat[i] != 0) mid = 1'b1;
+    if (mid) r_interleaved++;
+    if (ids.size() > 1) r_shared++;
+    r_last_id = id;
+
+    a = beat_addr(r_open_b[id].addr, r_open_beat[id]);
+    for (int i = 0; i < BYTES; i++) rdata_s[8*i+:8] = fetch_byte(a + addr_t'(i));
+    rvalid_s = 1'b1;
+    rid_s    = r_open_b[id].id;
+    rresp_s  = beat_resp(r_open_b[id], r_open_beat[id]);
+    rlast_s  = (r_open_beat[id] == int'(r_open_b[id].len));
+  endfunction
+
+  function automatic void retire_r_beat_open();
+    int id;
+    id = int'(rid_s);
+    if (r_open_beat[id] == int'(r_open_b[id].len)) begin
+      retire(r_open_b[id].serial);
+      rd_retired++;
+      if (r_open_b[id].resp != RESP_OKAY) rd_err_sent++;
+      r_open[id] = 1'b0;
+    end else begin
+      r_open_beat[id]++;
+    end
   endfunction
 
   function automatic void retire_r_beat();

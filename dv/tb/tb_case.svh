@@ -667,6 +667,7 @@
       "normal", "random_init": memory_mode = "simple";
       "fixed": memory_mode = "fixed";
       "backpressure", "reset_mid", "quiesce_reset", "quiesce": memory_mode = "random";
+      "interleave": memory_mode = "interleave";
       "reset_idle", "quiesce_idle": memory_mode = "simple";
       default: $fatal(1, "tb_top: unknown mode %s", test_mode);
     endcase
@@ -680,6 +681,18 @@
     apply_reset(1'b1, 1'b1, RESET_CYCLES);
     run_checked(cycles);
     if (test_mode == "fixed" || perf_case) report_perf(cycles);
+
+    // A case whose reads never have two IDs ready together cannot interleave
+    // and tests the mid-burst error responses only
+    if (test_mode == "interleave") begin
+      $display("NOTE %0d R beats interleaved with an open burst of another ID, %0d sent while another ID had data ready, %0d error bursts with OKAY beats first",
+               u_mem.interleaved_beats(), u_mem.shared_beats(), u_mem.mid_error_bursts());
+      if (u_mem.shared_beats() == 0) begin
+        $display("NOTE no two IDs had read data ready together, so no beat could be interleaved");
+      end else if (u_mem.interleaved_beats() == 0) begin
+        fail("read data of two IDs was ready together, but no R beat was interleaved");
+      end
+    end
 
     if (test_mode == "reset_mid") begin
       doorbell_cycle = 0;

@@ -63,6 +63,7 @@
   logic            cov_r_gap     = 1'b0;
   logic            cov_r_mid     = 1'b0;
   logic            cov_all_ids   = 1'b0;
+  logic            cov_r_interleave = 1'b0;
 
   function automatic int ring_of(input logic [AXI_ADDR_W-1:0] addr);
     for (int r = 0; r < NUM_RINGS; r++) begin
@@ -191,6 +192,7 @@
     cov_r_reorder <= 1'b0;
     cov_b_reorder <= 1'b0;
     cov_r_gap     <= 1'b0;
+    cov_r_interleave <= 1'b0;
 
     if (!i_rst_n) begin
       for (int r = 0; r < NUM_RINGS; r++) begin
@@ -212,6 +214,9 @@
       // R beat: ordering, latency and the command it carries
       if (i_axi_rvalid && o_axi_rready && cov_rd_addr[i_axi_rid].size() != 0) begin
         id = int'(i_axi_rid);
+        for (int i = 0; i < AXI_NUM_IDS; i++) begin
+          if (i != id && cov_rd_beat[i] != 0) cov_r_interleave <= 1'b1;
+        end
         if (cov_rd_beat[id] == 0) begin
           first = 1'b1;
           cov_latency <= cycle - cov_rd_cycle[id][0];
@@ -397,6 +402,7 @@
   c_r_reorder:        cover property (@(posedge i_clk) cov_r_reorder);
   c_b_reorder:        cover property (@(posedge i_clk) cov_b_reorder);
   c_rd_all_ids:       cover property (@(posedge i_clk) cov_all_ids);
+  c_r_interleave:     cover property (@(posedge i_clk) cov_r_interleave);
 
   // Sync ports
   c_sync_out:         cover property (@(posedge i_clk) o_sync_out_req && i_sync_out_ack);
