@@ -193,6 +193,7 @@ ABORT_CASES := abort_dma_slverr abort_dma_decerr abort_store_bresp abort_host_dm
                abort_host_core0 abort_host_core1 abort_host_tmu abort_fetch_ring1 \
                abort_malf_reduce abort_malf_post abort_malf_tmatmul abort_malf_busy \
                abort_log_overflow cnt_cores cnt_tmu
+ABORT_CASES += abort_fetch_started abort_fetch_queued
 RESET_MODES := mm_i8i8_in1stat--reset_idle mm_i8i8_in1stat--reset_mid_doorbell \
                mm_i8i8_in1stat--quiesce_idle mm_i8i4_in0stat--quiesce_reset_doorbell
 TOP_CASES   := mm_i8i8_in1stat mm_i8i8_in0stat mm_i8i4_in1stat mm_i8i4_in0stat \

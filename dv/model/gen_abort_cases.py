@@ -366,6 +366,69 @@ def abort_fetch_ring1(out_dir):
 
 
 # ----------------------------------------------------------------------------
+# Fetch error inside a job
+# ----------------------------------------------------------------------------
+
+def fetch_in_job(out_dir, name, seed, queued):
+    """A fetch burst late in a job fails. Whether the job is aborted or
+    dropped depends on whether its JOB had reached issue, so the testbench
+    reads the outcome from the fetch pointer and checks the state of that
+    outcome. The host then enables the ring and posts a copy of the job.
+    Behind a long job the JOB cannot issue before the failing burst returns,
+    and as the ring's first job it issues at once."""
+    case = AbortCase(name, seed)
+    if queued:
+        loads, mm, stores, _ = case.matmul(64, 64, 32, 0)
+        case.job(0, loads + [encode_fence(), mm, encode_fence()] + stores)
+    jobs_before = case.rings.get(0, {"jobs": 0})["jobs"]
+
+    data_lo = case.sys_next
+    body = []
+    for block in range(3):
+        loads, mm, stores, _ = case.matmul(32, 32, 2, block % 2)
+        body += loads + [encode_fence(), mm, encode_fence()] + stores
+    data_hi = case.sys_next - 1
+    late = decode(body[-1], 32).fields
+    assert body[-1][0] == 0x02 and late["store"]
+    late_lo = dma_sys_addr(late)
+    late_hi = late_lo + late["sys_stride2"] * (late["count2"] - 1) \
+        + late["sys_stride1"] * (late["count1"] - 1) + late["row_bytes"] - 1
+
+    start = case.job(0, body)
+    end = case.pointer(0)
+    fault = start + len(body)
+    assert fault // 8 > start // 8 + 1, "the failing slot must lie in a later burst"
+    case.job(0, body)
+    retry_tail = case.pointer(0)
+
+    case.fetch_errors = 1
+    case.entry(0, CAUSE_FETCH, 0, start, end - 1, resp="slverr", addr="fault")
+    case.extra_lines += [
+        f"fetch_fault 0 {start} {end} {RING0 + 64 * fault:#x} {RING0 + 64 * fault + 63:#x}",
+        f"fetch_retry {retry_tail}",
+        f"fetch_data {data_lo:#x} {data_hi:#x}",
+        f"fetch_late {late_lo:#x} {late_hi:#x}",
+        f"ring_end 0 {retry_tail} 1",
+    ]
+    case.extra_cycles += 4000
+    result = case.write(out_dir, {0: RING0})
+    # The ring line posts the jobs up to the failing one
+    path = out_dir / name / "case.cfg"
+    lines = [f"ring 0 {RING0:#010x} {line.split()[3]} {end} {jobs_before}"
+             if line.startswith("ring 0 ") else line for line in path.read_text().splitlines()]
+    path.write_text("\n".join(lines) + "\n")
+    return result
+
+
+def abort_fetch_started(out_dir):
+    return fetch_in_job(out_dir, "abort_fetch_started", 245, queued=False)
+
+
+def abort_fetch_queued(out_dir):
+    return fetch_in_job(out_dir, "abort_fetch_queued", 247, queued=True)
+
+
+# ----------------------------------------------------------------------------
 # Malformed REDUCE, POST and TMATMUL
 # ----------------------------------------------------------------------------
 
@@ -504,6 +567,8 @@ CASES = {
     "abort_host_core1": abort_host_core1,
     "abort_host_tmu": abort_host_tmu,
     "abort_fetch_ring1": abort_fetch_ring1,
+    "abort_fetch_started": abort_fetch_started,
+    "abort_fetch_queued": abort_fetch_queued,
     "abort_malf_reduce": abort_malf_reduce,
     "abort_malf_post": abort_malf_post,
     "abort_malf_tmatmul": abort_malf_tmatmul,

@@ -47,6 +47,24 @@
   real             cnt_rate_low [$];
   real             cnt_rate_high [$];
 
+  // A fetch error in a job: the job's pointers, the retry tail, the failing
+  // slot's bytes and the data of the job before and after that slot
+  int              ff_ring = -1;
+  logic [15:0]     ff_start = '0;
+  logic [15:0]     ff_end = '0;
+  logic [15:0]     ff_tail = '0;
+  logic [39:0]     ff_fault_lo = '0;
+  logic [39:0]     ff_fault_hi = '0;
+  logic [39:0]     ff_data_lo = '0;
+  logic [39:0]     ff_data_hi = '0;
+  logic [39:0]     ff_late_lo = '0;
+  logic [39:0]     ff_late_hi = '0;
+  logic [31:0]     ff_jobs_before = '0;
+  bit              ff_watch = 1'b0;
+  bit              ff_logged = 1'b0;
+  int unsigned     ff_data_bursts = 0;
+  int unsigned     ff_late_bursts = 0;
+
   // Counter snapshots taken while the job runs
   longint unsigned snap_cycle = 0;
   longint unsigned snap_value = 0;
@@ -100,6 +118,28 @@
     if (fields[0] == "busy_probe" && fields.size() >= 3) begin
       probe_beats = to_num(fields[1], line);
       for (int i = 2; i < fields.size(); i++) probe_engines.push_back(int'(to_num(fields[i], line)));
+      return 1'b1;
+    end
+    if (fields[0] == "fetch_fault" && fields.size() == 6) begin
+      ff_ring     = int'(to_num(fields[1], line));
+      ff_start    = 16'(to_num(fields[2], line));
+      ff_end      = 16'(to_num(fields[3], line));
+      ff_fault_lo = 40'(to_num(fields[4], line));
+      ff_fault_hi = 40'(to_num(fields[5], line));
+      return 1'b1;
+    end
+    if (fields[0] == "fetch_retry" && fields.size() == 2) begin
+      ff_tail = 16'(to_num(fields[1], line));
+      return 1'b1;
+    end
+    if (fields[0] == "fetch_data" && fields.size() == 3) begin
+      ff_data_lo = 40'(to_num(fields[1], line));
+      ff_data_hi = 40'(to_num(fields[2], line));
+      return 1'b1;
+    end
+    if (fields[0] == "fetch_late" && fields.size() == 3) begin
+      ff_late_lo = 40'(to_num(fields[1], line));
+      ff_late_hi = 40'(to_num(fields[2], line));
       return 1'b1;
     end
     if (fields[0] == "counters" && fields.size() == 1) begin
@@ -220,6 +260,29 @@
     end
   end
 
+  // Bursts on the failing job's data until the host retries it
+  function automatic bit burst_touches(input logic [39:0] addr, input logic [7:0] len,
+                                       input logic [39:0] lo, input logic [39:0] hi);
+    logic [39:0] first;
+    logic [39:0] last;
+    first = addr & ~40'(AXI_DATA_W / 8 - 1);
+    last  = first + 40'((int'(len) + 1) * (AXI_DATA_W / 8) - 1);
+    return first <= hi && last >= lo;
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (ff_watch && i_rst_n) begin
+      if (o_axi_arvalid && i_axi_arready) begin
+        if (burst_touches(o_axi_araddr, o_axi_arlen, ff_data_lo, ff_data_hi)) ff_data_bursts++;
+        if (burst_touches(o_axi_araddr, o_axi_arlen, ff_late_lo, ff_late_hi)) ff_late_bursts++;
+      end
+      if (o_axi_awvalid && i_axi_awready) begin
+        if (burst_touches(o_axi_awaddr, o_axi_awlen, ff_data_lo, ff_data_hi)) ff_data_bursts++;
+        if (burst_touches(o_axi_awaddr, o_axi_awlen, ff_late_lo, ff_late_hi)) ff_late_bursts++;
+      end
+    end
+  end
+
   // ==========================================================================
   // Host activity between polls
   // ==========================================================================
@@ -242,6 +305,51 @@
     first_id_abort = -1;
     probe_done = 1'b0;
     u_mem.clear_error_log();
+    if (ff_ring >= 0) begin
+      // The ring line posts the failing job alone and counts the jobs ahead of it
+      ff_jobs_before = ring_jobs[ff_ring];
+      ff_data_bursts = 0;
+      ff_late_bursts = 0;
+      ff_logged      = 1'b0;
+      ff_watch       = 1'b1;
+      u_mem.set_error_range(ff_fault_lo, ff_fault_hi, 2'b10);
+    end
+  endtask
+
+  // Section 7 allows two outcomes, told apart by the fetch pointer. A job
+  // whose JOB had reached issue is aborted and the pointer moves to its end.
+  // A job that had not started is dropped and the pointer stays at its JOB.
+  // Either way the ring is disabled and the commands from the failed slot
+  // on never run. The host then enables the ring and posts a copy of the job,
+  // so both outcomes end with the same memory.
+  task automatic fetch_recover();
+    logic [31:0] fetch;
+    bit          dropped;
+    string       outcome;
+    reg_read(ring_reg(ff_ring, RING_FETCH), fetch);
+    dropped = fetch[15:0] == ff_start;
+    if (dropped) outcome = "dropped before its start";
+    else outcome = "aborted after its start";
+    $display("NOTE fetch error: job %s, fetch pointer %0d (job %0d to %0d), %0d bursts on its data, %0d on the commands from the failed slot",
+             outcome, fetch[15:0], ff_start, ff_end, ff_data_bursts, ff_late_bursts);
+    if (fetch[15:0] != ff_start && fetch[15:0] != ff_end) begin
+      fail($sformatf("fetch pointer %0d after the fetch error, neither the job's start %0d nor its end %0d",
+                     fetch[15:0], ff_start, ff_end));
+    end
+    reg_expect(ring_reg(ff_ring, RING_ENABLE), 32'h1, 32'h0, "ring disabled by the fetch error");
+    reg_expect(ring_reg(ff_ring, RING_JOBS), '1, ff_jobs_before, "jobs after the fetch error");
+    reg_expect(REG_STATUS, 32'h5, 32'h0, "NPU idle after the fetch error");
+    reg_expect(REG_IRQ_STATUS, 32'h1, 32'h1, "error interrupt after the fetch error");
+    reg_expect(REG_ERR_CAUSE, 32'h3F, 32'(2 | (ff_ring << 4)), "cause and ring of the fetch error");
+    if (ff_late_bursts != 0) fail("a command at or after the failed slot moved data");
+    if (dropped && ff_data_bursts != 0) fail("the job was dropped, but its commands moved data");
+    ff_watch = 1'b0;
+
+    u_mem.clear_error_range();
+    ring_jobs[ff_ring] = ff_jobs_before + (dropped ? 32'd2 : 32'd1);
+    ring_tail[ff_ring] = ff_tail;
+    reg_write(ring_reg(ff_ring, RING_ENABLE), 32'h1);
+    reg_write(ring_reg(ff_ring, RING_TAIL), 32'(ff_tail));
   endtask
 
   task automatic abort_poll();
@@ -278,6 +386,20 @@
         if (data == low) fail($sformatf("engine %0d not busy at the probe before the error", probe_engines[i]));
       end
       if (error_seen_cycle != 0) fail("the error came before the busy probe");
+    end
+
+    // The error belongs to the failing job, which cannot start before the
+    // jobs ahead of it have ended
+    if (ff_ring >= 0 && ff_watch && !ff_logged) begin
+      reg_read(REG_ERR_STATUS, data);
+      if (data[2:0] != 3'd0) begin
+        ff_logged = 1'b1;
+        reg_read(ring_reg(ff_ring, RING_JOBS), data);
+        if (data < ff_jobs_before) begin
+          fail($sformatf("fetch error logged after %0d jobs, before the %0d ahead of its job had ended",
+                         data, ff_jobs_before));
+        end
+      end
     end
 
     if (running_at_error >= 0 && !running_at_error_seen) begin

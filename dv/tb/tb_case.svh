@@ -466,6 +466,10 @@
     abort_start();
     start_rings();
     wait_done();
+    if (ff_ring >= 0) begin
+      fetch_recover();
+      wait_done();
+    end
     flow_done = 1'b1;
   endtask
 
