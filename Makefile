@@ -201,6 +201,7 @@ TOP_CASES   := mm_i8i8_in1stat mm_i8i8_in0stat mm_i8i4_in1stat mm_i8i4_in0stat \
                rand_s1 rand_s2 rand_s3 rand_s4 err_malformed err_axi_then_clean store_order \
                sync_pair sync_apb sync_peer_reset sync_abort sync_ring_rule \
                $(TMU_CASES) $(SB_CASES) $(ABORT_CASES)
+TOP_CASES   += sync_peer_reset_mid
 INTERLEAVE_MODES := mm_unaligned--interleave rand_s2--interleave store_order--interleave \
                     err_axi_then_clean--interleave abort_dma_slverr--interleave
 TOP_MODES   := mm_i8i8_in1stat--reset_mid mm_i8i4_in0stat--quiesce_reset \

@@ -342,6 +342,40 @@ job that contains a WAIT must run on one designated ring of each NPU, and the
 host posts such jobs in the same order on every peer. Other rings carry only
 jobs without WAIT.
 
+A peer NPU that is reset while signals are in flight loses its counters and
+its outbound queue. The NPU sees only a peer that drives neither request nor
+acknowledge for a time, and it keeps its own state. An outbound request that
+waits for its acknowledge when the peer enters reset stays high with its ID
+and peer number, and the restarted peer takes it and the rest of the queue
+into its zeroed counters. The NPU acknowledges an inbound request in the
+cycle that it is presented, so each of the peer's signals has either been
+counted before the reset or is lost with the peer's queue. A request that the
+peer's reset removes before a transfer is not counted. The table below gives
+what each side holds after the peer's reset.
+
+.. table:: Sync state after a peer reset
+
+   ==========================================  =====================================
+   State before the peer's reset               After it
+   ==========================================  =====================================
+   NPU request waiting for its acknowledge     Held, taken by the restarted peer
+   NPU outbound queue                          Kept, sent to the restarted peer
+   NPU counters                                Kept, exactly the signals transferred
+   Signals taken by the peer, not yet waited   Lost with the peer's counters
+   Signals queued in the peer, not yet sent    Lost with the peer's queue
+   ==========================================  =====================================
+
+Neither side can tell which signals were lost, so a WAIT on either side may
+never pass, and signals that the NPU sends after the reset belong to the old
+program. The host recovers in the order below.
+
+#. Hold the restarted peer's jobs that contain SIGNAL or WAIT.
+#. Abort the NPU's job that waits on the peer, if one runs (section 7).
+#. Wait until STATUS bit 2 reads 0 and bit 3 reads 1, so that the job has
+   ended and the outbound queue has drained into the peer.
+#. Zero the counters of both NPUs.
+#. Post the synchronized jobs again on both NPUs, in the same order.
+
 .. table:: SYNC fields
 
    ===========  ==========  ============================================

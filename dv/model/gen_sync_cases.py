@@ -164,6 +164,40 @@ def sync_overflow(out_dir):
     return case.write(out_dir, {0: RING0})
 
 
+def sync_peer_reset_mid(out_dir):
+    """The peer is reset while the design's request waits for its acknowledge
+    and the peer still holds signals for the design. The first job then waits
+    on ID 2 for a signal that the peer lost. The host aborts it, zeroes the
+    counters of both sides and posts the same job again, which the restarted
+    peer completes."""
+    case = SyncCase("sync_peer_reset_mid", 127)
+    signals = 5
+    sync = [signal(0)] * signals + [wait(2)] + [wait(1)] * signals
+    first = case.job(0, sync)
+    case.host_aborts.add((0, first + signals))
+    case.errors, case.error_cause = 1, 6
+    case.rings[0]["jobs"] -= 1
+    posted = len(case.rings[0]["commands"])
+    case.job(0, sync + case.work(32, 32, 2, gbuf_start=2048))
+    retry_tail = len(case.rings[0]["commands"])
+    case.peer("hold", *["signal 1"] * signals, *["wait 0"] * signals, "signal 2")
+    # The ring line posts the first job alone, and the host posts the second
+    # after its recovery
+    case.extra_lines += [
+        "peer_latency 40 60",
+        f"peer_reset_mid 1 1 200 {retry_tail}",
+        f"err_entry 0 6 0 {first - 1} {posted} - -",
+        f"ring_end 0 {retry_tail} 1",
+    ]
+    case.extra_cycles += 6000
+    result = case.write(out_dir, {0: RING0})
+    path = out_dir / case.name / "case.cfg"
+    lines = [f"ring 0 {RING0:#010x} {line.split()[3]} {posted} 1" if line.startswith("ring 0 ")
+             else line for line in path.read_text().splitlines()]
+    path.write_text("\n".join(lines) + "\n")
+    return result
+
+
 CASES = {
     "sync_pair": sync_pair,
     "sync_apb": sync_apb,
@@ -171,6 +205,7 @@ CASES = {
     "sync_abort": sync_abort,
     "sync_ring_rule": sync_ring_rule,
     "sync_overflow": sync_overflow,
+    "sync_peer_reset_mid": sync_peer_reset_mid,
 }
 
 

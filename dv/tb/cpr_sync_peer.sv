@@ -74,6 +74,11 @@ module cpr_sync_peer #(
     released = 1'b1;
   endfunction
 
+  // The peer's host zeroes its counters, as the NPU's host does over APB
+  function automatic void clear_counts();
+    for (int i = 0; i < NUM_IDS; i++) count[i] = 0;
+  endfunction
+
   // A signal sent ahead of the program in the first cycle out of reset. It
   // survives the peer's reset, so it may be given while the peer is in reset.
   int inject_id = -1;

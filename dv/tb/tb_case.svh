@@ -45,6 +45,23 @@
   int unsigned     peer_received_mark = 0;
   int unsigned     peer_sent_mark = 0;
 
+  // Peer reset in mid-traffic: transfers each way before it, its length, the
+  // tail that the host posts after its recovery
+  bit              mid_case = 1'b0;
+  int unsigned     mid_in = 0;
+  int unsigned     mid_out = 0;
+  int unsigned     mid_length = 0;
+  logic [15:0]     mid_tail = '0;
+  int              mid_state = 0;
+  logic [SYNC_ID_W-1:0]   mid_req_id = '0;
+  logic [SYNC_PEER_W-1:0] mid_req_peer = '0;
+  int unsigned     mid_received = 0;
+  int unsigned     mid_queued = 0;
+  longint unsigned mid_in_mark = 0;
+  longint unsigned mid_out_mark = 0;
+  int unsigned     sync_in_by_id [NUM_SYNC_IDS];
+  int unsigned     sync_in_base [NUM_SYNC_IDS];
+
   longint unsigned doorbell_cycle = 0;
   logic [31:0]     poll_jobs = '0;
   logic [31:0]     poll_err = '0;
@@ -148,6 +165,15 @@
       end else if (fields[0] == "peer_reset" && fields.size() == 3) begin
         peer_reset_start  = int'(to_num(fields[1], line));
         peer_reset_length = int'(to_num(fields[2], line));
+      end else if (fields[0] == "peer_reset_mid" && fields.size() == 5) begin
+        mid_case   = 1'b1;
+        mid_in     = int'(to_num(fields[1], line));
+        mid_out    = int'(to_num(fields[2], line));
+        mid_length = int'(to_num(fields[3], line));
+        mid_tail   = 16'(to_num(fields[4], line));
+      end else if (fields[0] == "peer_latency" && fields.size() == 3) begin
+        u_peer.ack_max  = int'(to_num(fields[1], line));
+        u_peer.send_max = int'(to_num(fields[2], line));
       end else if (fields[0] == "host_abort" && fields.size() == 3) begin
         abort_signals = int'(to_num(fields[1], line));
         abort_delay   = int'(to_num(fields[2], line));
@@ -488,6 +514,16 @@
     peer_rst_n <= 1'b0;
     @(posedge i_clk);
     u_peer.paused = 1'b0;
+    if (mid_case) begin
+      u_peer.released = 1'b1;
+      mid_in_mark  = sync_in_count;
+      mid_out_mark = sync_out_count;
+      foreach (sync_in_by_id[i]) sync_in_base[i] = sync_in_by_id[i];
+      mid_state = 1;
+      fork
+        peer_reset_mid();
+      join_none
+    end
     if (peer_reset_start != 0) peer_rst_n <= 1'b1;
     if (peer_reset_start >= 0) begin
       fork
@@ -503,10 +539,83 @@
     end
   endtask
 
+  always @(posedge i_clk) begin
+    if (i_rst_n && i_sync_in_req && o_sync_in_ack) sync_in_by_id[i_sync_in_id]++;
+  end
+
+  // The peer is reset once, at an edge where the design's request waits for
+  // its acknowledge and the peer holds signals it has not sent. It then
+  // holds its program until the host releases it.
+  task automatic peer_reset_mid();
+    forever begin
+      @(posedge i_clk);
+      if (i_rst_n && rst_q && peer_rst_n && sync_in_count - mid_in_mark >= mid_in &&
+          sync_out_count - mid_out_mark >= mid_out && o_sync_out_req && !i_sync_out_ack &&
+          u_peer.out_queue.size() != 0) break;
+    end
+    peer_rst_n      <= 1'b0;
+    u_peer.released = 1'b0;
+    mid_req_id      = o_sync_out_id;
+    mid_req_peer    = o_sync_out_peer;
+    mid_received    = u_peer.received - peer_received_mark;
+    mid_queued      = u_peer.out_queue.size();
+    mid_state       = 2;
+    $display("NOTE peer reset at cycle %0d: %0d signals out and %0d in before it, request on ID %0d waiting, %0d signals queued in the peer",
+             cycle, sync_out_count - mid_out_mark, sync_in_count - mid_in_mark, o_sync_out_id, mid_queued);
+    repeat (mid_length) begin
+      @(posedge i_clk);
+      if (o_sync_out_req !== 1'b1 || o_sync_out_id !== mid_req_id || o_sync_out_peer !== mid_req_peer) begin
+        fail("the outbound sync request changed while the peer was in reset");
+      end
+    end
+    peer_rst_n <= 1'b1;
+    mid_state  = 3;
+  endtask
+
+  // The host's recovery from the peer reset (Cupar-NPU Interface
+  // Specification, section 5.4): the counters keep what arrived, the queue
+  // drains into the restarted peer, the waiting job is aborted, both sides
+  // zero their counters and the job is posted again.
+  task automatic peer_recover();
+    logic [31:0] data;
+    int unsigned waited;
+    for (int i = 0; i < NUM_SYNC_IDS; i++) begin
+      reg_expect(REG_SYNC_COUNT + 12'(4 * i), '1, 32'(sync_in_by_id[i] - sync_in_base[i]),
+                 "counter after the peer reset, against the signals taken at the port");
+    end
+    reg_expect(REG_STATUS, 32'h4, 32'h4, "job running after the peer reset");
+    waited = 0;
+    do begin
+      reg_read(REG_STATUS, data);
+      waited++;
+    end while (!data[3] && waited < 500);
+    if (!data[3]) fail("outbound queue not empty 500 reads after the peer left reset");
+    if (u_peer.count[mid_req_id] == 0) fail("the request held across the peer reset was not taken after it");
+    $display("NOTE peer took %0d signals before its reset and %0d after it",
+             mid_received, u_peer.received - peer_received_mark - mid_received);
+
+    reg_write(REG_CONTROL, 32'h1);
+    waited = 0;
+    do begin
+      reg_read(REG_STATUS, data);
+      waited++;
+    end while (data[2] && waited < 500);
+    if (data[2]) fail("the waiting job did not end after the host abort");
+    reg_expect(REG_STATUS, 32'h8, 32'h8, "outbound queue empty after the abort");
+
+    for (int i = 0; i < NUM_SYNC_IDS; i++) reg_write(REG_SYNC_COUNT + 12'(4 * i), 32'h0);
+    u_peer.clear_counts();
+    u_peer.release_hold();
+    ring_tail[0] = mid_tail;
+    reg_write(ring_reg(0, RING_TAIL), 32'(mid_tail));
+    mid_state = 4;
+  endtask
+
   // One step of the host's sync activity, between the polls of wait_done
   task automatic sync_poll();
     logic [31:0] data;
     int          id;
+    if (mid_state == 3) peer_recover();
     // Host abort once the peer has the job's signal, then the late signal
     case (abort_state)
       1: if (u_peer.received - peer_received_mark >= abort_signals) begin
@@ -553,6 +662,7 @@
       fail("no signal was requested while the peer was in reset");
     end
     if (abort_signals >= 0 && abort_state != 4) fail("host abort not made");
+    if (mid_case && mid_state != 4) fail("peer reset in mid-traffic not made");
     if (apb_sync_ids.size() != 0 && apb_sync_accesses == 0) fail("no counter access during the run");
     reg_expect(REG_STATUS, 32'h8, 32'h8, "outbound queue empty at the end");
     for (int i = 0; i < NUM_SYNC_IDS; i++) begin
