@@ -297,11 +297,13 @@ probes of the testbenches, and are open.
        at a time. This costs rate only, and the rate check covers
        disjoint tiles alone (test-unit-tmu).
    * - Sync with a peer reset in mid-traffic
-     - Not tested. The cases test a peer held in reset from the doorbell with
-       a request of the design pending when it leaves reset, and a reset of
-       the design alone, in mid-traffic and with a request in the first cycle
-       after it. A peer reset in mid-traffic loses that peer's counters and
-       queue, and the host's recovery for it is not specified.
+     - Specified in section 5.4 of the specification and tested by
+       sync_peer_reset_mid, which resets the peer model once, at an edge
+       where the NPU's request waits for its acknowledge and the peer holds
+       unsent signals. The edge follows from the peer model's random
+       latencies, so each simulator reaches one such point. The NPU
+       acknowledges every inbound request in the cycle it is presented, so
+       no test holds an inbound request across the peer's reset.
    * - Sync counter overflow entry
      - Logged with ring 0 and command index 0, because it belongs to no
        command.
@@ -314,14 +316,20 @@ probes of the testbenches, and are open.
        figure. The abort cases report the cycles from the error response or
        the host abort to the interrupt.
    * - Fetch error in a started job
-     - Not tested at the top level. Whether a job's JOB has reached issue
-       when a later fetch burst of it fails depends on timing, and the
-       two outcomes of section 7 leave different fetch pointers.
+     - abort_fetch_started and abort_fetch_queued accept either outcome of
+       section 7 and check the state of the one that the fetch pointer
+       shows. The outcome depends on timing. In the runs so far the first
+       case ends aborted and the second dropped, in both simulators, so a
+       change of the design's timing can move a case to the other outcome
+       without a failure. Section 7 does not give the command index of a
+       fetch error, so the cases accept any index of the job.
    * - Interleaved AXI read data
-     - Not tested. AXI4 allows the R beats of bursts with different IDs to
-       interleave, but the memory model returns every burst whole, so the
-       tests reorder whole bursts only. The test plan has no cover point for
-       it (Cupar-NPU Test Plan, section 3).
+     - The memory model interleaves the R beats of different IDs in the
+       interleave mode. In err_axi_then_clean, as in mm_i8i8_in1stat, every
+       load is one row on one ID, so read data of two IDs is never ready
+       together and the mode tests the mid-burst error response only. The
+       cover point c_r_interleave has not been measured by make coverage
+       (Cupar-NPU Test Plan, section 4).
    * - Fetch skip of a descriptor being written
      - A skip could mark a descriptor slot that was being written with a
        new job's head while it still held an old descriptor of the skipped

@@ -77,6 +77,10 @@ modes are listed below.
    * - ``backpressure``
      - random
      - One run from reset
+   * - ``interleave``
+     - interleave
+     - One run from reset. It fails if read data of two IDs was ready
+       together and no R beat was interleaved.
    * - ``random_init``
      - simple
      - One run from a reset with random flop values
@@ -108,7 +112,7 @@ modes are listed below.
      - simple
      - The directed register test of ``tb_regs.svh``
 
-The two memory timings are given below.
+The memory timings are given below.
 
 .. list-table:: Memory model timings
    :header-rows: 1
@@ -124,6 +128,13 @@ The two memory timings are given below.
        beats, read latency 1 to 40 cycles and 250 cycles for 10 % of the
        bursts, write response after 0 to 60 cycles, responses of different
        IDs in random order
+   * - interleave
+     - AR ready 80 %, AW ready 70 %, W ready 80 %, a gap before 10 % of the
+       later R beats, read latency 1 to 30 cycles and 200 cycles for 5 % of
+       the bursts, write response after 0 to 40 cycles. At each R beat the
+       model moves to a burst of another ID with a 50 % chance, so the beats
+       of up to four open bursts interleave. A read burst answered with an
+       error gives OKAY on its beats before a random first error beat.
 
 2 Cover Points
 ==============
@@ -442,6 +453,13 @@ out, and no test reaches it.
      - Reads open on all four IDs at once (5.5)
      - ``cnt_tmu``, ``rand_s2``, ``rand_s3``, ``store_order`` and
        22 more
+   * - ``c_r_interleave``
+     - R beat of one ID while a burst of another ID is open with beats
+       still to come (2)
+     - Not yet measured by ``make coverage``. The memory model counts the
+       same event, which ``rand_s2--interleave``,
+       ``store_order--interleave``, ``mm_unaligned--interleave`` and
+       ``abort_dma_slverr--interleave`` reached in both simulators.
 
 2.6 Sync Ports
 --------------
@@ -487,10 +505,20 @@ own.
      - Not visible at the ports. Reached by the unit testbenches of the
        command processor and the gbuf, and counted by the line and branch
        figures.
-   * - Interleaved read data
-     - AXI4 allows the R beats of bursts with different IDs to interleave.
-       The memory model returns every burst whole, so no test interleaves
-       them (Known Issues, section 4).
+   * - Fetch error in a started job (7)
+     - ``abort_fetch_started`` (the ring's first job) and
+       ``abort_fetch_queued`` (behind a long job) fail a fetch burst late
+       in a job. The test reads from the fetch pointer whether the job was
+       aborted or dropped, and checks the error entry, the disabled ring,
+       the job count, that no command from the failed slot on moved data,
+       and for a dropped job that none of its commands did. The host then
+       posts a copy of the job, and both outcomes end with the same memory.
+   * - Peer reset in mid-traffic (5.4)
+     - ``sync_peer_reset_mid`` resets the peer model while the NPU's
+       request waits for its acknowledge and the peer holds unsent signals.
+       It checks that the request is held, that the counters equal the
+       signals taken at the port, that the queue drains into the restarted
+       peer, and the host recovery of section 5.4 to a clean second job.
    * - RREADY and BREADY low
      - The specification leaves them to the NPU, so they are not a
        stimulus.
@@ -500,6 +528,7 @@ own.
 4 Results
 =========
 
-All 64 cover points were reached by the runs of Code Coverage, section 4,
-which merged 259 passing tests. The Tests columns of section 2 are taken
-from those runs.
+The 64 cover points other than ``c_r_interleave`` were reached by the runs of
+Code Coverage, section 4, which merged 259 passing tests. The Tests columns of
+section 2 are taken from those runs. ``c_r_interleave`` was added after them
+and has not been measured.
