@@ -256,6 +256,7 @@ SIM2_MODES  := mm_i8i8_in1stat--reset_mid mm_i8i4_in0stat--quiesce_reset \
                sync_pair--reset_mid sync_pair--quiesce_reset tmu_rand_s3--backpressure \
                $(RESET_MODES) abort_dma_decerr--backpressure abort_store_bresp--backpressure \
                cnt_cores--backpressure cnt_tmu--backpressure $(PP_MODES)
+SIM2_MODES  += $(BOTH_CORES_MODES)
 SIM2_RANDOM := mm_partial tmu_rand_s3
 
 

@@ -24,7 +24,7 @@ it.
 2 Failing Tests
 ===============
 
-The test below runs in ``make test`` and fails, and the equivalence proofs
+The tests below run in ``make test`` and fail, and the equivalence proofs
 below fail outside CI.
 
 .. list-table:: Failing tests
@@ -45,6 +45,15 @@ below fail outside CI.
        read ports give 64 words in 32 cycles, so the rate cannot pass 0.97
        with one-word ports. Its MXINT8 x MXINT4 command reaches 1.0000,
        which shows that the drain is hidden at K = 2.
+   * - fn_both_cores and reduce_both_cores, in normal and backpressure
+       mode (test-top, test-top-sim2)
+     - They check the rates of the eight-lane table engine and of the one
+       reduction unit that both cores share (interface specification,
+       sections 5.6.1 and 5.8), which the current design does not have.
+       Their memory matches the model. In fn_both_cores the PPAs reach 7.89
+       and 8.00 values a cycle against 3.50 to 4.25, and the table engine
+       15.85 against 7.00 to 8.50. In reduce_both_cores the two reduction
+       channels take 1.93 words a cycle against 0.875 to 1.0625.
 
 3 Targets Missed or Not Measured
 ================================

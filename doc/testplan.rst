@@ -496,6 +496,14 @@ own.
        stimulus.
    * - Performance figures (10)
      - Measured by ``make perf-mac`` and ``make perf-bus``, outside CI.
+   * - Function and REDUCE rates with both cores at once (5.6.1, 5.8)
+     - ``fn_both_cores`` runs exp on core 0 (TMATMUL) and SiLU on core 1
+       (POST) in the same cycles beside a TMU copy, and
+       ``reduce_both_cores`` runs two REDUCE commands on each core in
+       turn, each case also in backpressure mode. They check the memory
+       against the model and each engine's values a cycle, by its busy
+       counter, against 0.875 to 1.0625 of the specification's rate. Both
+       fail on the current design (Known Issues, section 2).
 
 4 Results
 =========

@@ -17,7 +17,7 @@ from gen_cases import random_operand  # noqa: E402
 from gen_pp_cases import PpCase, fi32_grid, matmul, post_command  # noqa: E402
 
 from cprmodel.commands import (MALFORMED, decode, encode_post, encode_reduce,  # noqa: E402
-                               encode_tmatmul, set_bits)
+                               encode_tmatmul, encode_tmu, set_bits)
 from cprmodel.formats import (FI32_MASK, FI32_MAX_NEG, FI32_MAX_POS, FI32_ZERO,  # noqa: E402
                               fi32_pack, fi32_to_float)
 from cprmodel.lut import (FUNC_EXP, FUNC_RECIP, FUNC_RSQRT, FUNC_SILU, RANGES,  # noqa: E402
@@ -34,6 +34,21 @@ TABLES = load_tables()
 # Engine numbers of the activity counters
 ENG_TABLE, ENG_REDUCE = 3, 4
 ENG_PPA = (6, 8)
+
+# Function rates of the eight-lane table engine (interface specification,
+# section 5.6.1, function stage): eight lookups a cycle in all, shared round
+# robin at four values a cycle for each PPA while both cores use it
+FN_ENGINE_RATE = 8.0
+FN_SHARED_RATE = 4.0
+
+# REDUCE rate of the one reduction unit that both cores share (interface
+# specification, section 5.8, rate): one gbuf word a cycle in all, the
+# commands of the two cores taking turns
+RED_UNIT_RATE = 1.0
+
+# Rate bounds as fractions of the specification's rate, the margins of
+# fn_two_cores (7.0 to 8.5 values a cycle against eight)
+RATE_LOW, RATE_HIGH = 0.875, 1.0625
 
 
 # ----------------------------------------------------------------------------
@@ -103,6 +118,8 @@ class RedCase(PpCase):
             return groups(v["rows"], block) * words + 2000
         if decoded.name == "POST" and v["table_load"]:
             return 2000
+        if decoded.name == "TMU":
+            return v["count1"] * v["count2"] * (2 * v["rows"] + 16)
         if decoded.name == "POST" and v["func"]:
             # Eight values a cycle when both cores share the table engine
             return v["rows"] * v["blocks"] * block // 4 + 2000
@@ -136,6 +153,10 @@ def case_of(name, seed, build, block=32, fence_each=True):
             print(f"  {name}: {line}")
         return result
     return write
+
+
+def rate_line(engine, values, rate):
+    return f"cnt_rate {engine} {values} {RATE_LOW * rate:.4f} {RATE_HIGH * rate:.4f}"
 
 
 # ----------------------------------------------------------------------------
@@ -254,6 +275,38 @@ def reduce_random(case, count):
         commands.append(case.reduce(rows, blocks, kind, in_fi32=in_fi32,
                                     in_masked=rng.randint(0, 1), mask_rate=rng.choice([0, 0.05, 0.3]),
                                     exps=exps, dead_rows=dead, core=rng.randint(0, 1)))
+    return commands
+
+
+def reduce_alone(case, rows, blocks, kind, **options):
+    """A REDUCE whose input and vector each start a gbuf region of their own,
+    so that the scoreboard holds no two REDUCE commands apart."""
+    case.region_align()
+    command = case.reduce(rows, blocks, kind, **options)
+    case.region_align()
+    return set_bits(command, 3, 16, 16, case.vector_area(rows))
+
+
+def reduce_words(command, block):
+    v = decode(command, block).fields
+    tile = 4 * block if v["in_fi32"] else block + 1
+    return -(-v["rows"] // block) * v["blocks"] * tile
+
+
+def reduce_both_cores(case):
+    """Two REDUCE commands on each core, issued in turn with no FENCE, on
+    full row groups of 32 rows."""
+    commands = [reduce_alone(case, 128, 16, 1, core=0),
+                reduce_alone(case, 128, 4, 0, in_fi32=1, mask_rate=0.05, exps=(-20, 20),
+                             core=1),
+                reduce_alone(case, 128, 16, 2, in_masked=1, mask_rate=0.1, core=0),
+                reduce_alone(case, 128, 16, 0, in_masked=1, mask_rate=0.1, dead_rows=(5,),
+                             core=1)]
+    words = sum(reduce_words(command, case.block) for command in commands)
+    case.cfg_lines += ["counters", rate_line(ENG_REDUCE, words, RED_UNIT_RATE)]
+    case.report.append(f"{words} REDUCE input words, reduction unit rate within "
+                       f"{RATE_LOW * RED_UNIT_RATE:.3f} to {RATE_HIGH * RED_UNIT_RATE:.3f} "
+                       f"words a cycle")
     return commands
 
 
@@ -395,6 +448,45 @@ def fn_two_cores(case):
     case.cfg_lines.insert(0, "counters")
     case.report.append(f"{values} values a core, PPA rate asserted within 7.0 to 8.5 a cycle, "
                        f"table engine 14.0 to 16.5")
+    return commands
+
+
+def tmu_traffic(case, tiles, repeats):
+    """A TMU copy of whole tiles that keeps a gbuf read and write port busy
+    for about 34 cycles a tile, on regions of its own."""
+    tile = case.block + 1
+    case.region_align()
+    source = case.alloc(tiles * tile, pad=0)
+    case.garbage(source, tiles * tile)
+    case.region_align()
+    dest = case.alloc(tiles * tile, pad=0)
+    case.garbage(dest, tiles * tile)
+    case.output_ranges.append((dest, tiles * tile))
+    return encode_tmu(kind=0, src_base=source, rows=case.block, dst_base=dest, count1=tiles,
+                      count2=repeats, src_stride1=tile, dst_stride1=tile)
+
+
+
+
+def fn_both_cores(case):
+    """exp on core 0 through TMATMUL and SiLU on core 1 through POST in the
+    same cycles, with a TMU copy on the gbuf beside them."""
+    m, n = 256, 256
+    commands = [case.table_load(FUNC_EXP), case.table_load(FUNC_SILU)]
+    case.region_align()
+    commands.append(matmul(case, m, [(n, 0, 0)], 1, exps=(-9, -7), func=FUNC_EXP, core=0))
+    case.region_align()
+    commands.append(post_command(case, m, n // case.block, exps=(-5, -3), func=FUNC_SILU,
+                                 core=1))
+    commands.append(tmu_traffic(case, 32, 16))
+    values = m * n
+    case.cfg_lines.append("counters")
+    for core in (0, 1):
+        case.cfg_lines.append(rate_line(ENG_PPA[core], values, FN_SHARED_RATE))
+    case.cfg_lines.append(rate_line(ENG_TABLE, 2 * values, FN_ENGINE_RATE))
+    case.report.append(f"{values} values a core, PPA rates within {RATE_LOW * FN_SHARED_RATE:.2f}"
+                       f" to {RATE_HIGH * FN_SHARED_RATE:.2f} a cycle, table engine "
+                       f"{RATE_LOW * FN_ENGINE_RATE:.2f} to {RATE_HIGH * FN_ENGINE_RATE:.2f}")
     return commands
 
 
@@ -711,6 +803,8 @@ CASES = {
     "reduce_rand_s1": case_of("reduce_rand_s1", 511, lambda case: reduce_random(case, 8)),
     "reduce_rand_s2": case_of("reduce_rand_s2", 512, lambda case: reduce_random(case, 8),
                               fence_each=False),
+    "reduce_both_cores": case_of("reduce_both_cores", 513, reduce_both_cores,
+                                 fence_each=False),
     "fn_exp": case_of("fn_exp", 521, fn_case(FUNC_EXP)),
     "fn_recip": case_of("fn_recip", 522, fn_case(FUNC_RECIP)),
     "fn_rsqrt": case_of("fn_rsqrt", 523, fn_case(FUNC_RSQRT)),
@@ -718,6 +812,7 @@ CASES = {
     "fn_malformed": case_of("fn_malformed", 527, fn_malformed),
     "fn_table_order": case_of("fn_table_order", 525, fn_table_order, fence_each=False),
     "fn_two_cores": case_of("fn_two_cores", 526, fn_two_cores, fence_each=False),
+    "fn_both_cores": case_of("fn_both_cores", 528, fn_both_cores, fence_each=False),
     "softmax_causal": case_of("softmax_causal", 531, softmax_causal),
     "rmsnorm_512": case_of("rmsnorm_512", 532, rmsnorm_512),
     "operand_raw": case_of("operand_raw", 535, operand_raw, fence_each=False),

@@ -24,7 +24,7 @@ def test_red_cases_are_their_writers_output(tmp_path):
                             capture_output=True, text=True)
     assert "tolerance" in result.stdout
     names = sorted(p.name for p in tmp_path.iterdir())
-    assert len(names) == 23
+    assert len(names) == 25
     for name in names:
         for file in ("case.cfg", "mem.hex", "expect.hex"):
             assert (tmp_path / name / file).read_text() == \
