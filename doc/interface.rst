@@ -338,9 +338,11 @@ the written value. A WAIT does not pass in the cycle its counter is written.
 WAIT holds the issue of its whole ring, and rings are served round robin at
 job boundaries. Two clients whose jobs wait on each other across two NPUs can
 therefore deadlock when the NPUs start their jobs in different orders. Every
-job that contains a WAIT must run on one designated ring of each NPU, and the
-host posts such jobs in the same order on every peer. Other rings carry only
-jobs without WAIT.
+job that contains a WAIT, and every job that signals a WAIT of a peer, must
+run on one designated ring of each NPU, and the host posts these jobs in the
+same order on every peer. A job that only signals is otherwise started
+behind a waiting job of its own NPU, whose signal may come from the job that
+the signal is for. Other rings carry only jobs without SYNC.
 
 .. table:: SYNC fields
 

@@ -286,8 +286,12 @@ probes of the testbenches, and are open.
        allows 8,192-bit flop arrays for these two.
    * - Sync rule for signal-only jobs
      - A job that only signals a waiting job on a peer must follow the same
-       designated-ring rule as jobs with WAIT. Found by reasoning, not
-       model-checked.
+       designated-ring rule as jobs with WAIT (interface specification,
+       section 5.4). The rule is the host's and the design cannot enforce
+       it. The sync model finds the deadlock without it (sync_signal_cross)
+       and ends every job with it (sync_signal_only, make model,
+       doc/model.rst). The top-level case sync_ring_rule covers jobs with
+       WAIT only.
    * - Mutant M12
      - Waived. Believed equivalent, but no proof at the ports has been run
        (doc/mutants.rst).

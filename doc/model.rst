@@ -203,6 +203,13 @@ Both NPUs run the same program, made of job pairs in which each job signals
 its partner and then waits for it. Client P uses sync ID 0 and runs WORK,
 SIGNAL, WAIT. Client Q uses ID 1 and runs SIGNAL, SIGNAL, WAIT, WAIT, so that
 a signal can arrive in the cycle in which a WAIT decrements the same counter.
+
+The signal-only configurations give the two NPUs different programs, made of
+jobs that only signal (WORK, SIGNAL) and jobs that only wait (WAIT, WORK).
+Pair 0 is a waiting job on NPU 0 and a signalling job on NPU 1, on ID 0, and
+pair 1 is the same with the NPUs swapped, on ID 1. NPU 0 posts its pair 0
+job and then its pair 1 job on ring 0, and ring 1 holds a job without sync.
+
 The configurations below differ in the programs, the events allowed, and one
 design choice.
 
@@ -228,6 +235,14 @@ design choice.
    * - sync_cross
      - P
      - Q
+     - post, WORK end
+   * - sync_signal_only
+     - signal-only programs, pair 0 then pair 1 on both NPUs
+     - a job of one WORK
+     - post, WORK end
+   * - sync_signal_cross
+     - signal-only programs, on NPU 1 its waiting job (pair 1) alone
+     - on NPU 1 its signalling job (pair 0)
      - post, WORK end
 
 3.3 Sizes
@@ -304,7 +319,11 @@ The configurations below were run three times by
 ``make -f model/model.mk model`` on an 8-thread machine shared with other
 jobs (load average 17 to 45), and the shortest and longest run times are
 given. The state counts were the same in every run. A pass means that rumur
-found no error, and sync_cross passes only if the cross deadlock is found.
+found no error, and sync_cross and sync_signal_cross pass only if the cross
+deadlock is found. The two signal-only configurations were added later and
+run once each, with the other sync configurations, through the same runner
+at a load average of about 28. In that run the four older sync
+configurations gave the state counts below again.
 
 .. list-table::
    :header-rows: 1
@@ -345,6 +364,14 @@ found no error, and sync_cross passes only if the cross deadlock is found.
      - deadlock found as expected
      - 462
      - 0.1 to 0.2
+   * - sync_signal_only
+     - pass
+     - 1,755
+     - 0.2
+   * - sync_signal_cross
+     - deadlock found as expected
+     - 443
+     - 0.1
 
 ``make -f model/model.mk model-mutants`` plants the bugs below in copies of
 the models, and each must be caught. All nine were caught.
@@ -462,10 +489,13 @@ and its testbench.
        in reset drives neither request nor acknowledge.
      - Signals lost at reset are the only loss allowed.
    * - D13
-     - Software rule: every job that contains WAIT is posted on one
-       designated ring of each NPU, in the same order on every peer.
-     - Without it two clients deadlock across the rings (sync_cross, F1).
-       With it, sync, sync_bypass and sync_faults end every job.
+     - Software rule: every job that contains WAIT, and every job that
+       signals a WAIT of a peer, is posted on one designated ring of each
+       NPU, in the same order on every peer.
+     - Without it two clients deadlock across the rings (sync_cross, F1),
+       and so do a waiting job and a job that only signals it
+       (sync_signal_cross, F11). With it, sync, sync_bypass, sync_faults
+       and sync_signal_only end every job.
 
 6 Findings and Test Cases to Add
 ================================
@@ -547,20 +577,27 @@ models.
        aborts A's job.
      - The abort never ended. Test: design review finding R5, abort of a
        job whose signal waits for a peer in reset.
+   * - F11
+     - sync_signal_cross
+     - NPU 0 posts a job without sync on ring 1, then its waiting job
+       (pair 0) and its signalling job (pair 1) on ring 0. NPU 1 posts its
+       waiting job (pair 1) on ring 0 and its signalling job (pair 0) on
+       ring 1, and starts the waiting job first.
+     - NPU 1 waits for NPU 0's pair 1 signal, which NPU 0 sends only after
+       its pair 0 WAIT, which waits for the signalling job behind NPU 1's
+       running job. Test with two NPUs: a job that only signals, posted off
+       the designated ring, never starts while the waiting job runs, and
+       the same program under rule D13 ends.
 
-The points below were found by reasoning while writing the models and are
-not checked by them.
+The point below was found by reasoning while writing the models and is not
+checked by them. F11, found the same way, is checked by the signal-only
+configurations.
 
 .. list-table::
    :header-rows: 1
 
    * - No.
      - Finding
-   * - F11
-     - Rule D13 covers jobs that signal and then wait. A job that only
-       signals, for a WAIT job on the peer, must also be posted on the
-       designated ring in the pair order, or it can be starved behind a job
-       that waits on the same NPU.
    * - F12
      - After an abort, a signal of the aborted pair can still arrive, because
        the queue is outside the job and the counters are kept. The host must
@@ -600,8 +637,8 @@ The sync model leaves out the items below.
   reset, the two being symmetric.
 * Counter writes over APB and the host's recovery after an abort (F12).
 * Two host or engine events in one cycle.
-* Jobs that only signal or only wait (F11), and sync IDs reused by two job
-  pairs.
+* Sync IDs reused by two job pairs, and jobs that only signal or only wait
+  together with host aborts and resets.
 
 8 Running
 =========

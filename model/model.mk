@@ -61,9 +61,13 @@ model-tools:
 	@mkdir -p $(MODEL_BUILD_DIR)
 
 # The cmd_issue_live runs prove the liveness property at two tags, where it
-# fits the time limit. sync_cross is the two-ring cross deadlock and must fail.
-MODEL_ABORTS := s/ABORTS         : false;/ABORTS         : true;/
-MODEL_LIVE   := s/CHECK_LIVENESS : false;/CHECK_LIVENESS : true;/;s/NUM_TAGS       : 3;/NUM_TAGS       : 2;/
+# fits the time limit. sync_cross is the two-ring cross deadlock and must fail,
+# as must sync_signal_cross, whose jobs that only signal ignore the designated
+# ring.
+MODEL_ABORTS       := s/ABORTS         : false;/ABORTS         : true;/
+MODEL_LIVE         := s/CHECK_LIVENESS : false;/CHECK_LIVENESS : true;/;s/NUM_TAGS       : 3;/NUM_TAGS       : 2;/
+MODEL_SIGNAL_ONLY  := s/SIGNAL_ONLY     : false;/SIGNAL_ONLY     : true;/
+MODEL_SIGNAL_CROSS := s/SIGNAL_RING     : true;/SIGNAL_RING     : false;/
 
 model: model-tools
 	@printf '%-28s %-7s %17s %10s\n' configuration result "states explored" "run time"
@@ -75,6 +79,8 @@ model: model-tools
 	@$(call model_run,sync_bypass,sync.m,s/WAIT_BYPASS     : false;/WAIT_BYPASS     : true;/,off,pass)
 	@$(call model_run,sync_faults,sync.m,s/FAULTS          : false;/FAULTS          : true;/,off,pass)
 	@$(call model_run,sync_cross,sync.m,s/DESIGNATED_RING : true;/DESIGNATED_RING : false;/,off,"every job ends" violated)
+	@$(call model_run,sync_signal_only,sync.m,$(MODEL_SIGNAL_ONLY),off,pass)
+	@$(call model_run,sync_signal_cross,sync.m,$(MODEL_SIGNAL_ONLY);$(MODEL_SIGNAL_CROSS),off,"every job ends" violated)
 
 # Mutant edits
 EDIT_FENCE_AT_RELEASE       := s/dec.kind = FENCE & !tags_in_use()/dec.kind = FENCE \& !exists u : tag_t do holds(u) endexists/

@@ -28,6 +28,10 @@ const
   WAIT_BYPASS     : false;
   -- host abort on either NPU, NPU 1 held in reset
   FAULTS          : false;
+  -- programs of jobs that only signal and jobs that only wait
+  SIGNAL_ONLY     : false;
+  -- jobs that only signal follow the designated ring too
+  SIGNAL_RING     : true;
 
 type
   npu_t      : 0..1;
@@ -43,6 +47,7 @@ type
   signals_t  : 0..MAX_SIGNALS;
 
   op_t      : enum { WORK, SIGNAL, WAIT };
+  kind_t    : enum { JOB_WORK, JOB_P, JOB_Q, JOB_SIGNAL, JOB_WAIT };
   event_t   : enum { EV_NONE, EV_POST_RING0, EV_POST_RING1, EV_WORK_DONE,
                      EV_ABORT, EV_RESET };
 
@@ -104,65 +109,100 @@ var
 -- Programs
 -- ============================================================================
 
--- Both NPUs run the same program, and each job of a pair signals its partner
--- and then waits for it. Client P uses sync ID 0 and runs WORK, SIGNAL, WAIT.
--- Client Q uses ID 1 and runs SIGNAL, SIGNAL, WAIT, WAIT, so that a signal
--- can arrive in the cycle in which a WAIT decrements the same counter. With
--- the designated ring, P then Q are posted on ring 0 and ring 1 holds a job
--- without sync. Without it, P posts on ring 0 and Q on ring 1.
+-- Each job of a pair signals its partner on the peer and waits for it.
+-- Client P uses sync ID 0 and runs WORK, SIGNAL, WAIT. Client Q uses ID 1
+-- and runs SIGNAL, SIGNAL, WAIT, WAIT, so that a signal can arrive in the
+-- cycle in which a WAIT decrements the same counter. With the designated
+-- ring, both NPUs post P then Q on ring 0 and ring 1 holds a job without
+-- sync. Without it, P posts on ring 0 and Q on ring 1.
+--
+-- With SIGNAL_ONLY the two NPUs differ. Pair 0 is a job of NPU 0 that runs
+-- WAIT, WORK on ID 0 and a job of NPU 1 that runs WORK, SIGNAL. Pair 1 is
+-- the same with the NPUs swapped, on ID 1. NPU 0 posts its pair 0 job, then
+-- its pair 1 job, on ring 0. NPU 1 does the same under SIGNAL_RING, and
+-- otherwise posts its waiting job on ring 0 and its signalling job on ring 1.
+-- Ring 1 holds a job without sync wherever ring 0 holds two jobs.
 
-function job_count(r : ring_t) : jobs_t;
+function job_kind(n : npu_t; r : ring_t; j : job_t) : kind_t;
 begin
-  if DESIGNATED_RING then
+  if SIGNAL_ONLY then
+    if n = 1 & !SIGNAL_RING then
+      if r = 0 then return JOB_WAIT; else return JOB_SIGNAL; endif;
+    elsif r = 1 then
+      return JOB_WORK;
+    elsif (j = 0) = (n = 0) then
+      return JOB_WAIT;
+    else
+      return JOB_SIGNAL;
+    endif;
+  elsif DESIGNATED_RING then
+    if r = 1 then
+      return JOB_WORK;
+    elsif j = 0 then
+      return JOB_P;
+    else
+      return JOB_Q;
+    endif;
+  elsif r = 0 then
+    return JOB_P;
+  else
+    return JOB_Q;
+  endif;
+end;
+
+function job_count(n : npu_t; r : ring_t) : jobs_t;
+begin
+  if (SIGNAL_ONLY & !(n = 1 & !SIGNAL_RING)) | (!SIGNAL_ONLY & DESIGNATED_RING) then
     if r = 0 then return 2; else return 1; endif;
   else
     return 1;
   endif;
 end;
 
-function pair_of(r : ring_t; j : job_t) : pair_t;
+function pair_of(n : npu_t; r : ring_t; j : job_t) : pair_t;
+var k : kind_t;
 begin
-  if DESIGNATED_RING then
-    return j;
-  else
-    return r;
-  endif;
-end;
-
-function has_sync(r : ring_t) : boolean;
-begin
-  return !DESIGNATED_RING | r = 0;
-end;
-
-function job_length(r : ring_t; j : job_t) : pc_t;
-begin
-  if !has_sync(r) then
+  k := job_kind(n, r, j);
+  if k = JOB_Q | (k = JOB_WAIT & n = 1) | (k = JOB_SIGNAL & n = 0) then
     return 1;
-  elsif pair_of(r, j) = 0 then
-    return 3;
   else
-    return 4;
+    return 0;
   endif;
 end;
 
-function command(r : ring_t; j : job_t; pc : pc_t) : command_t;
+function job_length(n : npu_t; r : ring_t; j : job_t) : pc_t;
+begin
+  switch job_kind(n, r, j)
+    case JOB_WORK : return 1;
+    case JOB_P    : return 3;
+    case JOB_Q    : return 4;
+    else            return 2;
+  endswitch;
+end;
+
+function command(n : npu_t; r : ring_t; j : job_t; pc : pc_t) : command_t;
 var c : command_t;
 begin
-  if !has_sync(r) then
-    c.op := WORK;
-  elsif pair_of(r, j) = 0 then
-    switch pc
-      case 0 : c.op := WORK;
-      case 1 : c.op := SIGNAL;
-      else     c.op := WAIT;
-    endswitch;
-  else
-    if pc < 2 then c.op := SIGNAL; else c.op := WAIT; endif;
-  endif;
+  switch job_kind(n, r, j)
+    case JOB_WORK :
+      c.op := WORK;
+    case JOB_P :
+      switch pc
+        case 0 : c.op := WORK;
+        case 1 : c.op := SIGNAL;
+        else     c.op := WAIT;
+      endswitch;
+    case JOB_Q :
+      if pc < 2 then c.op := SIGNAL; else c.op := WAIT; endif;
+    case JOB_SIGNAL :
+      if pc = 0 then c.op := WORK; else c.op := SIGNAL; endif;
+    case JOB_WAIT :
+      if pc = 0 then c.op := WAIT; else c.op := WORK; endif;
+  endswitch;
   if c.op = WORK then
     undefine c.id;
   else
-    c.id := pair_of(r, j);
+    c.id := pair_of(n, r, j);
   endif;
   return c;
 end;
@@ -196,7 +236,7 @@ begin
            npu[n].in_reset
          | (!npu[n].running
             & (npu[n].oq_count = 0 | npu[peer(n)].in_reset)
-            & forall r : ring_t do npu[n].taken[r] = job_count(r) endforall)
+            & forall r : ring_t do npu[n].taken[r] = job_count(n, r) endforall)
          endforall;
 end;
 
@@ -301,8 +341,8 @@ begin
 
       -- issue
       if npu[n].running & !npu[n].aborting
-         & npu[n].pc < job_length(npu[n].ring, npu[n].job) then
-        c := command(npu[n].ring, npu[n].job, npu[n].pc);
+         & npu[n].pc < job_length(n, npu[n].ring, npu[n].job) then
+        c := command(n, npu[n].ring, npu[n].job, npu[n].pc);
         switch c.op
           case WORK :
             nx[n].work_busy := true;
@@ -312,7 +352,7 @@ begin
             -- after every earlier command of the job has completed
             if !npu[n].work_busy & npu[n].oq_count < OQ_DEPTH then
               s.id := c.id;
-              s.pair := pair_of(npu[n].ring, npu[n].job);
+              s.pair := pair_of(n, npu[n].ring, npu[n].job);
               s.after_work := work_done[n];
               nx[n].oq[nx[n].oq_count] := s;
               nx[n].oq_count := nx[n].oq_count + 1;
@@ -326,7 +366,7 @@ begin
             endif;
             if seen > 0 then
               dec[n][c.id] := true;
-              consume(n, c.id, pair_of(npu[n].ring, npu[n].job));
+              consume(n, c.id, pair_of(n, npu[n].ring, npu[n].job));
               nx[n].pc := npu[n].pc + 1;
             endif;
         endswitch;
@@ -335,7 +375,7 @@ begin
       -- job end, after abort once the engine is idle
       if npu[n].running & !npu[n].work_busy
          & (npu[n].aborting
-            | npu[n].pc = job_length(npu[n].ring, npu[n].job)) then
+            | npu[n].pc = job_length(n, npu[n].ring, npu[n].job)) then
         nx[n].running := false;
         nx[n].aborting := false;
         undefine nx[n].ring;
@@ -434,8 +474,8 @@ ruleset n : npu_t; event : event_t do
   rule "cycle"
     !npu[n].in_reset
     & (event = EV_NONE -> n = 0)
-    & (event = EV_POST_RING0 -> npu[n].posted[0] < job_count(0))
-    & (event = EV_POST_RING1 -> npu[n].posted[1] < job_count(1))
+    & (event = EV_POST_RING0 -> npu[n].posted[0] < job_count(n, 0))
+    & (event = EV_POST_RING1 -> npu[n].posted[1] < job_count(n, 1))
     & (event = EV_WORK_DONE -> npu[n].work_busy)
     & (event = EV_ABORT -> (FAULTS & npu[n].running & !npu[n].aborting))
     & (event = EV_RESET -> (FAULTS & n = 1))
@@ -464,6 +504,8 @@ invariant "counter equals signals received and not consumed"
 invariant "no counter overflow"
   forall n : npu_t do !npu[n].overflow endforall;
 
-cover "signal arrives as a WAIT decrements" collision;
+-- The programs of SIGNAL_ONLY send one signal a pair, so no WAIT can see a
+-- second signal arrive and the cover is left to the other configurations.
+cover "signal arrives as a WAIT decrements" SIGNAL_ONLY | collision;
 
 liveness "every job ends" all_done();
