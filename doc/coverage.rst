@@ -64,43 +64,63 @@ any test of the full or the reduced top-level build reached it.
 2 Running
 =========
 
-``make coverage`` builds the testbenches into ``$(BUILD)/coverage``, runs the
-tests, merges the counts and writes the reports. It fails when a test fails,
-a passing test leaves no counts, an RTL file of ``rtl/cpr_npu.f`` or
-``rtl/cpr_npu_reduced.f`` is not measured, an exclusion is stale or was
-reached, a cover point is missed, or the line or branch total is below the
-target. A test in the known-issues list may fail without failing the target,
-but its counts are left out.
-
-The builds and tests that are run are given below. Each uses the file list,
-top module and plusargs of the ``make test`` target named.
+The tests are run in four parts, each a make target that builds its
+testbenches into ``$(BUILD)/coverage``, runs its tests and merges their
+counts into one data file of its own. A part runs whole or leaves no data
+file, so a long run that is stopped keeps the parts that had finished. The
+parts are independent and can run at the same time. The two top-level parts
+share the full-size top-level build, which the calling make builds once
+before either starts. The parts are given below.
 
 .. list-table::
    :header-rows: 1
 
-   * - Build
+   * - Part (``make coverage-<part>``)
+     - Builds
      - Tests
      - ``make test`` target
-   * - One per unit testbench (``UNITS``)
-     - ``unit-<unit>``, seed 1
-     - ``test-unit-<unit>``
-   * - One per unit testbench with ``CPR_REDUCED`` (``UNITS_RED``)
-     - ``unit-reduced-<unit>``, seed 2
-     - ``test-unit-reduced-<unit>``
-   * - ``tb_core``, full and ``CPR_REDUCED``
-     - Every ``dv/tests/cases/core_*`` on the build its ``tb.args`` names
-     - ``test-unit-core``
-   * - ``tb_func``, full and ``CPR_REDUCED``
-     - Every ``dv/tests/cases/func_*`` on the build its ``tb.args`` names
-     - ``test-unit-func``
-   * - ``tb_top``, full
-     - ``TOP_CASES`` and ``TOP_MODES``
+   * - ``units``
+     - One per unit testbench (``UNITS``), and one per unit testbench with
+       ``CPR_REDUCED`` (``UNITS_RED``)
+     - ``unit-<unit>`` with seed 1, ``unit-reduced-<unit>`` with seed 2
+     - ``test-unit-<unit>``, ``test-unit-reduced-<unit>``
+   * - ``core``
+     - ``tb_core`` and ``tb_func``, each full and ``CPR_REDUCED``
+     - Every ``dv/tests/cases/core_*`` and ``func_*`` on the build its
+       ``tb.args`` names
+     - ``test-unit-core``, ``test-unit-func``
+   * - ``top-cases``
+     - ``tb_top``, full and reduced
+     - ``TOP_CASES`` and ``RED_CASES``
+     - ``test-top``, ``test-reduced``
+   * - ``top-modes``
+     - ``tb_top``, full
+     - ``TOP_MODES``
      - ``test-top``
-   * - ``tb_top``, reduced
-     - ``RED_CASES``
-     - ``test-reduced``
 
-The following variables select a part of the run. The default is all of it.
+Each test uses the file list, top module and plusargs of the ``make test``
+target named. The commands below run the whole measurement, the first at
+once and the second part by part, for example with parts on different days
+or machines of the same tree. Run with ``-j``, the parts share the jobs.
+
+.. code-block:: sh
+
+   make coverage COV_JOBS=2 NPROC=2
+   make -j2 NPROC=2 coverage-units coverage-core coverage-top-cases coverage-top-modes
+   make coverage-report
+
+``make coverage`` empties the coverage folder, runs the four parts, then the
+summary. ``make coverage-report`` is the summary alone. It merges the parts'
+data files and writes the reports, and it fails when a part has not run
+whole or a test of it failed, a part's data file is missing or cannot be
+read, an RTL file of ``rtl/cpr_npu.f`` or ``rtl/cpr_npu_reduced.f`` is not
+measured, an exclusion is stale or was reached, a cover point is missed, or
+the line or branch total is below the target. A test in the known-issues
+list may fail without failing its part, but its counts are left out.
+
+The following variables select tests within a part. The default is all of
+them. A part run with fewer tests writes a data file as usual, and the
+summary then fails on the files that it did not measure.
 
 .. list-table::
    :header-rows: 1
@@ -127,15 +147,8 @@ The following variables select a part of the run. The default is all of it.
      - 90
      - Target in percent, the specification's
    * - ``COV_JOBS``
-     - number of cores
-     - Parallel builds and tests
-
-A partial run still writes every report, but it fails because the files that
-it did not build are not measured. ``make coverage-run`` with some of the
-variables above set runs those tests alone and replaces their counts in
-``$(BUILD)/coverage/dat``, and ``make coverage-report`` then merges and
-summarizes every count held there. ``make coverage`` is the two in turn, on an
-emptied folder of counts.
+     - ``NPROC``
+     - Parallel builds and tests of ``make coverage``
 
 The outputs are written to ``$(BUILD)/coverage`` as listed below.
 
@@ -144,17 +157,22 @@ The outputs are written to ``$(BUILD)/coverage`` as listed below.
 
    * - File
      - Contents
-   * - ``dat/<test>.dat``
+   * - ``dat/<part>/<test>.dat``
      - Counts of one passing test
-   * - ``dat/<test>.missing``
+   * - ``dat/<part>/<test>.missing``
      - Reason a test left no counts
+   * - ``parts/<part>.dat``
+     - Counts of the part's passing tests, merged
+   * - ``parts/<part>.done``
+     - The part's make status, test count and run time, written when it
+       ends
    * - ``merged.dat``
-     - All passing tests, testbench included
+     - All parts, testbench included
    * - ``rtl.dat``
      - RTL points folded over instances, exclusions removed
    * - ``summary.txt``
      - Per-unit and per-file tables, uncovered regions, exclusions, cover
-       points and the verdict
+       points, parts and the verdict
    * - ``uncovered.txt``
      - Every uncovered point, grouped into regions
    * - ``annotated/``
@@ -213,10 +231,13 @@ block reaches them.
 4 Results
 =========
 
-The figures below were measured on the RTL of this tree by the runs listed
-next, on eight cores that other jobs loaded to a load average of 16 to 36.
-Each cell gives the percentage and, in parentheses, covered points over
-points after the exclusions.
+The figures of this section are those of the last whole run of
+``make coverage``, with every part run on one tree. The run that gave the
+figures below was made before the tests were split into parts. Each cell
+gives the percentage and, in parentheses, covered points over points after
+the exclusions. The figures were measured on eight cores that other jobs
+loaded to a load average of 16 to 36, by the runs listed next, which used
+the make targets of that time.
 
 .. code-block:: sh
 
@@ -239,11 +260,11 @@ measured. Its reduced top-level testbench had been built before the last
 change to the testbench, so the third run built it again, in a second build
 folder, and its counts replaced those of the first. The fourth run measured
 the core cases in under a minute and the fifth the twelve remaining
-top-level modes in 7 minutes, and the summary took 17 seconds. A full
-``make coverage`` at this load therefore takes about an hour and a half,
-nearly all of it in the two top-level builds (about 18 minutes) and the
-top-level tests, which ran about 4.8 times slower than in ``make test`` of
-the CI log while the load was highest. It is not part of CI.
+top-level modes in 7 minutes, and the summary took 17 seconds. A full run
+at this load therefore takes about an hour and a half, nearly all of it in
+the two top-level builds (about 18 minutes) and the top-level tests, which
+ran about 4.8 times slower than in ``make test`` of the CI log while the
+load was highest. It is not part of CI.
 
 The figures of each unit with every test merged, and with its own
 testbench alone, are given below.

@@ -101,11 +101,15 @@ The targets of the specification below are missed or have not been measured.
        measured by make coverage with the partial runs of doc/coverage.rst,
        section 4. On the shared machine the first run was stopped after 84
        minutes, before its core cases and its last twelve top-level modes,
-       which later runs of make coverage-run measured in 8 minutes, so no
-       single run of make coverage has passed from start to end. A full
-       run takes about an hour and a half at that load. It is not part of
-       CI, because with the rest of .ci/run it would pass the 120-minute
-       limit of a landing run.
+       which later partial runs measured in 8 minutes, so no single run of
+       make coverage has passed from start to end. A full run takes about
+       an hour and a half at that load. make coverage now runs in four
+       parts (units, core, top-cases, top-modes), each of which runs whole
+       and writes its own data file, and a summary that fails on a missing
+       part (doc/coverage.rst, section 2). Only the units part has been run
+       so, and the figures above are those of the earlier partial runs.
+       Coverage is not part of CI, because with the rest of .ci/run it
+       would pass the 120-minute limit of a landing run.
    * - Formal proofs, place and route, equivalence, gate-level simulation
      - Formal proofs: make formal, which CI runs, proves the FIFO, the
        region scoreboard, the sync counters and the gbuf arbitration and

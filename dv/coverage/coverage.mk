@@ -4,16 +4,24 @@
 # Included from the Makefile after its test rules, whose variables it reuses.
 # Every testbench is built a second time with coverage counters and runs the
 # same cases with the same plusargs as make test. A test that fails, or ends
-# without writing its counts, adds nothing to the merged figures.
+# without writing its counts, adds nothing to the merged figures. The tests
+# are split into parts (units, core, top-cases, top-modes), each a target of
+# its own that can run beside the others.
 
 COV_DIR       := $(BUILD)/coverage
-COV_DAT       := $(COV_DIR)/dat
+COV_PARTS_DIR := $(COV_DIR)/parts
 COV_LOGS      := $(COV_DIR)/logs
 COV_FLAGS     := --coverage-line --coverage-user
 COV_MERGE     ?= verilator_coverage
 COV_TARGET    ?= 90
 COV_EXCLUDE   := dv/coverage/exclusions.txt
 COV_JOBS      ?= $(NPROC)
+
+# Each part keeps the counts of its own tests in a folder of its own, so that
+# parts can run at the same time. The part is passed down to the make that
+# runs its tests.
+COV_PART      ?= adhoc
+COV_DAT        = $(COV_DIR)/dat/$(COV_PART)
 
 # Testbenches measured; all by default
 COV_UNITS     ?= $(UNITS)
@@ -36,29 +44,81 @@ COV_CORE_FLAGS := --binary --timing --assert -Wall -Wno-fatal -j $(NPROC)
 COV_FUNC_F     := dv/unit/func/func.f
 COV_FUNC_FLAGS := --binary --timing --assert -Wall -Wno-fatal -j $(NPROC) $(VL_OPT)
 
-.PHONY: coverage coverage-run coverage-report
+# ============================================================================
+# Parts
+# ============================================================================
+COV_PARTS      := units core top-cases top-modes
+COV_TESTS_units     := $(addprefix cov-unit-,$(COV_UNITS)) $(addprefix cov-unit-reduced-,$(COV_UNITS_RED))
+COV_TESTS_core      := $(addprefix cov-func-,$(COV_FUNC)) $(addprefix cov-core-,$(COV_CORE))
+COV_TESTS_top-cases := $(addprefix cov-top-case-,$(COV_TOP)) $(addprefix cov-red-case-,$(COV_RED))
+COV_TESTS_top-modes := $(addprefix cov-top-mode-,$(COV_MODES))
+
+# Builds that two parts share are made by the calling make, once
+COV_BUILDS_units     :=
+COV_BUILDS_core      :=
+COV_BUILDS_top-cases := $(if $(COV_TOP),$(COV_TOP_BIN)) $(if $(COV_RED),$(COV_TOP_RED_BIN))
+COV_BUILDS_top-modes := $(if $(COV_MODES),$(COV_TOP_BIN))
+
+.PHONY: coverage coverage-report $(addprefix coverage-,$(COV_PARTS)) \
+        $(addprefix coverage-tests-,$(COV_PARTS))
 
 # ============================================================================
-# Run, merge and summarize
+# Whole run: every part, then the summary
 # ============================================================================
 coverage:
-	@rm -rf $(COV_DAT) $(COV_LOGS) $(COV_DIR)/annotated
-	@mkdir -p $(COV_DAT) $(COV_LOGS)
+	@rm -rf $(COV_DIR)/dat $(COV_PARTS_DIR) $(COV_LOGS) $(COV_DIR)/annotated
 	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j $(COV_JOBS) coverage-run; status=$$?; \
-	echo "coverage runs took $$(( $$(date +%s) - start )) s"; \
+	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j $(COV_JOBS) \
+	  $(addprefix coverage-,$(COV_PARTS)); status=$$?; \
+	echo "coverage parts took $$(( $$(date +%s) - start )) s"; \
 	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) coverage-report || status=1; \
 	exit $$status
 
-# Merges and summarizes the counts already in $(COV_DAT). After a full run,
-# make coverage-run with a few tests selected replaces their counts only.
+# One part: its tests, then the merge of their counts into parts/PART.dat and
+# a status line in parts/PART.done. The part's old files go first, so that a
+# part that stops midway leaves no data file behind.
+define cov_part_rules
+coverage-$(1): $$(COV_BUILDS_$(1))
+	@rm -rf $$(COV_DIR)/dat/$(1) $$(COV_PARTS_DIR)/$(1).*
+	@mkdir -p $$(COV_DIR)/dat/$(1) $$(COV_PARTS_DIR) $$(COV_LOGS)
+	@start=$$$$(date +%s); \
+	$$(MAKE) --no-print-directory -f $$(firstword $$(MAKEFILE_LIST)) -k COV_PART=$(1) \
+	  coverage-tests-$(1); status=$$$$?; \
+	seconds=$$$$(( $$$$(date +%s) - start )); \
+	dats=$$$$(ls $$(COV_DIR)/dat/$(1)/*.dat 2> /dev/null); \
+	tests=$$$$(echo $$$$dats | wc -w); \
+	if [ $$$$tests -eq 0 ]; then \
+	  echo "FAIL   coverage-$(1): no test left counts"; exit 1; \
+	fi; \
+	$$(COV_MERGE) --write $$(COV_PARTS_DIR)/$(1).dat $$$$dats > $$(COV_LOGS)/merge-$(1).log 2>&1 \
+	  || { cat $$(COV_LOGS)/merge-$(1).log; rm -f $$(COV_PARTS_DIR)/$(1).dat; exit 1; }; \
+	echo "part $(1) status $$$$status tests $$$$tests seconds $$$$seconds" > $$(COV_PARTS_DIR)/$(1).done; \
+	echo "coverage-$(1): $$$$tests tests merged in $$$$seconds s, status $$$$status"; \
+	exit $$$$status
+
+coverage-tests-$(1): $$(COV_TESTS_$(1))
+endef
+$(foreach p,$(COV_PARTS),$(eval $(call cov_part_rules,$(p))))
+
+# ============================================================================
+# Summary of the parts
+# ============================================================================
+# Fails on a part that has not run whole, a data file that is missing or
+# cannot be read, a missed cover point, or a figure below the target.
 coverage-report:
 	@rm -rf $(COV_DIR)/annotated
-	@$(COV_MERGE) --write $(COV_DIR)/merged.dat $(COV_DAT)/*.dat > $(COV_LOGS)/merge.log 2>&1 \
+	@mkdir -p $(COV_LOGS)
+	@parts=""; for part in $(COV_PARTS); do \
+	  [ -f $(COV_PARTS_DIR)/$$part.dat ] && parts="$$parts $(COV_PARTS_DIR)/$$part.dat"; \
+	done; \
+	[ -n "$$parts" ] || { echo "FAIL coverage summary: no part has a data file in $(COV_PARTS_DIR)"; exit 1; }; \
+	$(COV_MERGE) --write $(COV_DIR)/merged.dat $$parts > $(COV_LOGS)/merge.log 2>&1 \
 	  || { cat $(COV_LOGS)/merge.log; exit 1; }
 	@$(PYTHON) dv/coverage/summarize.py \
 	  --merged $(COV_DIR)/merged.dat \
-	  --runs $(COV_DAT) \
+	  $(foreach p,$(COV_PARTS),--part $(p)) \
+	  --parts-dir $(COV_PARTS_DIR) \
+	  --runs-root $(COV_DIR)/dat \
 	  --filelist $(RTL_F) \
 	  --filelist $(RTL_RED_F) \
 	  --exclusions $(COV_EXCLUDE) \
@@ -66,16 +126,10 @@ coverage-report:
 	  --tool $(COV_MERGE) \
 	  --out $(COV_DIR)
 
-coverage-run: $(if $(COV_TOP)$(COV_MODES),$(COV_TOP_BIN)) $(if $(COV_RED),$(COV_TOP_RED_BIN)) \
-              $(addprefix cov-unit-,$(COV_UNITS)) $(addprefix cov-unit-reduced-,$(COV_UNITS_RED)) \
-              $(addprefix cov-func-,$(COV_FUNC)) $(addprefix cov-core-,$(COV_CORE)) \
-              $(addprefix cov-top-case-,$(COV_TOP)) $(addprefix cov-top-mode-,$(COV_MODES)) \
-              $(addprefix cov-red-case-,$(COV_RED))
-
 # $(call cov_run,NAME,EXPECT,COMMAND): run one test and keep its counts only
 # if it passed, with the list of sources its build read
 cov_run = \
-  rm -f $(COV_DAT)/$(1).*; \
+  mkdir -p $(COV_DAT) $(COV_LOGS); rm -f $(COV_DAT)/$(1).*; \
   verdict=$$($(RUN) $(1) $(COV_LOGS)/$(1).log $(2) $(3) \
     +verilator+coverage+file+$(COV_DAT)/$(1).dat); status=$$?; \
   echo "$$verdict"; \

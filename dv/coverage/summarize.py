@@ -5,6 +5,11 @@
 """Reads the merged and per-test coverage counts, applies the exclusions and
 writes the RTL tables, the uncovered regions and the annotated sources.
 
+The counts come in parts, each run by a make target of its own that writes
+PART.dat and PART.done in the parts folder, and keeps the counts of each of
+its tests in a folder PART under the runs root. Every part named must have
+run whole.
+
 A point is one counter of the simulator. Line points are straight-line
 blocks of statements (a process body, a case item, an else-if body). Branch
 points are the two arms of every if, including an absent else, and of every
@@ -46,6 +51,7 @@ KNOWN_TYPES = {"line", "branch", "user", "covergroup"}
 HEADER = "# SystemC::Coverage-3"
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
 REPORT_LINE = re.compile(r"^\s+(\w+)\s*:\s+([\d.]+)% \(\s*(\d+)/\s*(\d+)\)$")
+PART_DONE = re.compile(r"^part (\S+) status (\d+) tests (\d+) seconds (\d+)$")
 MODULE_DECL = re.compile(r"^\s*module\s+\w+", re.MULTILINE)
 REGIONS_SHOWN = 5
 
@@ -262,13 +268,13 @@ def read_filelist(path, seen=None):
     return seen
 
 
-def built_files(runs_dir):
+def built_files(runs_dirs):
     """RTL files read by the builds of the passing tests."""
     files = set()
     stale = []
-    deps = sorted(Path(runs_dir).glob("*.deps"))
+    deps = sorted(dep for runs_dir in runs_dirs for dep in Path(runs_dir).glob("*.deps"))
     for dep in deps:
-        counted = Path(runs_dir) / (dep.stem + ".dat")
+        counted = dep.parent / (dep.stem + ".dat")
         measured = counted.stat().st_mtime
         for word in dep.read_text(encoding="utf-8").split():
             if word.startswith("rtl/"):
@@ -278,6 +284,37 @@ def built_files(runs_dir):
     if stale:
         raise CoverageError("sources newer than their counts:\n  " + "\n  ".join(sorted(set(stale))))
     return files, len(deps)
+
+
+def check_parts(names, parts_dir):
+    """Problems of the parts: not run whole, failed, or data missing or
+    unreadable. Returns the problems and a line per part for the report."""
+    problems, lines = [], []
+    for name in names:
+        done = Path(parts_dir) / f"{name}.done"
+        data = Path(parts_dir) / f"{name}.dat"
+        if not done.is_file():
+            problems.append(f"part {name} has not run whole: {done} missing")
+            lines.append(f"  {name:10} not run")
+            continue
+        text = done.read_text(encoding="utf-8").strip()
+        match = PART_DONE.match(text)
+        if not match or match.group(1) != name:
+            problems.append(f"part {name}: unparsed status line {text[:120]!r} in {done}")
+            lines.append(f"  {name:10} status unreadable")
+            continue
+        status, tests, seconds = (int(match.group(i)) for i in (2, 3, 4))
+        lines.append(f"  {name:10} {tests} tests, {seconds} s, make status {status}")
+        if status:
+            problems.append(f"part {name}: a test failed or did not run (make status {status})")
+        if not data.is_file():
+            problems.append(f"part {name}: data file {data} missing")
+            continue
+        try:
+            parse_dat(data)
+        except (CoverageError, UnicodeDecodeError, ValueError) as error:
+            problems.append(f"part {name}: data file unreadable: {error}")
+    return problems, lines
 
 
 # ============================================================================
@@ -405,7 +442,10 @@ def tool_summary(tool, filtered, annotated):
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--merged", required=True, help="merged .dat file")
-    parser.add_argument("--runs", required=True, help="folder of per-test .dat and .missing files")
+    parser.add_argument("--part", action="append", required=True, help="part that must have run")
+    parser.add_argument("--parts-dir", required=True, help="folder of PART.dat and PART.done")
+    parser.add_argument("--runs-root", required=True,
+                        help="folder holding a folder of per-test .dat and .missing files a part")
     parser.add_argument("--filelist", action="append", required=True, help="RTL file list")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--target", type=float, required=True, help="percent for lines and branches")
@@ -417,15 +457,21 @@ def main():
     out = Path(args.out)
     failures = []
 
+    # Parts
+    part_problems, part_lines = check_parts(args.part, args.parts_dir)
+    failures += part_problems
+    runs_dirs = [Path(args.runs_root) / name for name in args.part
+                 if (Path(args.runs_root) / name).is_dir()]
+
     # Design files and what was built
     design = []
     for filelist in args.filelist:
         for path in read_filelist(filelist):
             if path.startswith("rtl/") and path not in design:
                 design.append(path)
-    built, dep_count = built_files(args.runs)
+    built, dep_count = built_files(runs_dirs)
     if not dep_count:
-        raise CoverageError(f"no source lists of passing tests in {args.runs}")
+        raise CoverageError(f"no source lists of passing tests under {args.runs_root}")
     sources = {path: Path(path).read_text(encoding="utf-8").splitlines() for path in design}
 
     # Merged counts
@@ -441,11 +487,13 @@ def main():
 
     # Per-test counts
     runs = {}
-    for dat in sorted(Path(args.runs).glob("*.dat")):
-        runs[dat.stem] = collect_rtl(parse_dat(dat), {})
-    missing = [m.read_text(encoding="utf-8").strip() for m in sorted(Path(args.runs).glob("*.missing"))]
+    missing = []
+    for runs_dir in runs_dirs:
+        for dat in sorted(runs_dir.glob("*.dat")):
+            runs[dat.stem] = collect_rtl(parse_dat(dat), {})
+        missing += [m.read_text(encoding="utf-8").strip() for m in sorted(runs_dir.glob("*.missing"))]
     if not runs:
-        raise CoverageError(f"no passing test left counts in {args.runs}")
+        raise CoverageError(f"no passing test left counts under {args.runs_root}")
 
     # Exclusions
     entries = parse_exclusions(args.exclusions)
@@ -550,7 +598,11 @@ def main():
         failures.append(f"cover points: {len(unhit)} not reached")
     lines.append("")
 
-    # Runs without counts and files not measured
+    # Parts, runs without counts and files not measured
+    lines.append("Parts")
+    lines.append("")
+    lines += part_lines
+    lines.append("")
     lines.append(f"Tests merged: {len(runs)}")
     for text in missing:
         lines.append(f"  not merged: {text}")
