@@ -106,8 +106,10 @@ The targets of the specification below are missed or have not been measured.
        an hour and a half at that load. make coverage now runs in four
        parts (units, core, top-cases, top-modes), each of which runs whole
        and writes its own data file, and a summary that fails on a missing
-       part (doc/coverage.rst, section 2). Only the units part has been run
-       so, and the figures above are those of the earlier partial runs.
+       part (doc/coverage.rst, section 2). No part has run to its end yet.
+       A run of the units part at a load average of 40 to 57 was stopped
+       after 80 minutes with its builds not all done, and the figures above
+       are those of the earlier partial runs.
        Coverage is not part of CI, because with the rest of .ci/run it
        would pass the 120-minute limit of a landing run.
    * - Formal proofs, place and route, equivalence, gate-level simulation
@@ -297,8 +299,11 @@ probes of the testbenches, and are open.
        doc/model.rst). The top-level case sync_ring_rule covers jobs with
        WAIT only.
    * - Mutant M12
-     - Waived. Believed equivalent, but no proof at the ports has been run
-       (doc/mutants.rst).
+     - Waived. The proof at the ports of cpr_cmd_issue (make mutants-equiv
+       EQUIV_IDS=M12, dv/mutants/equiv/M12.sby) passed once when its
+       generated description was run with sby directly, and has not yet
+       ended through make, nor has the check that the same harness fails
+       on a killed row (doc/mutants.rst, section 4.3).
    * - Command-processor coverage holes
      - 91.7 % of lines and 95.2 % of branches by test-unit-cmd alone (make
        coverage, doc/coverage.rst). The arms of the decoder's tile_words

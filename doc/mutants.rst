@@ -69,7 +69,8 @@ such row has a proof description ``dv/mutants/equiv/<id>.eqy`` (an
 equivalence check by eqy of the source against a copy with the row applied)
 or ``<id>.sby`` (a property proof by SymbiYosys). The RTL files are those of
 the unit testbench's file list (``dv/unit/dma/dma.f`` for the DMA rows,
-``dv/unit/acc/acc.f`` for the PPA rows). The copy is made in
+``dv/unit/acc/acc.f`` for the PPA rows, ``dv/unit/cmd/cmd.f`` for the
+command-unit rows). The copy is made in
 ``$(BUILD)/mutants/equiv/<id>`` as ``run_mutants.py`` makes it, so a row whose
 line is gone fails. The run passes only when every proof reports ``PASS``. A
 failed, undecided or timed-out proof fails it. The proofs are not part of
@@ -1058,8 +1059,18 @@ believed equivalent. ``job_ending_r`` is read only in ``job_end`` together
 with ``job_active_r``, which is cleared by reset and set only at the start of
 a job, in the same cycle that writes ``job_ending_r``. eqy with partitions at
 the registers proves 179 of 180 partitions equal and fails only on
-``job_ending_r`` itself, whose reset value differs. An equivalence proof at
-the ports has not been run, so the row is waived and not marked equivalent.
+``job_ending_r`` itself, whose reset value differs. ``M12.sby`` proves the
+ports of ``cpr_cmd_issue`` equal by k-induction. It joins the two designs in
+a miter whose ports are those of the unit, every flop but ``job_ending_r``,
+and ``job_ending_r`` AND ``job_active_r`` (bound in by
+``dv/mutants/equiv/m12_probe.sv``), with every flop starting at zero and
+every input, reset included, free. The description that
+``make mutants-equiv EQUIV_IDS=M12`` writes passed at depth 1 with bitwuzla
+when run with sby directly, in about 13 minutes at a load average near 30.
+With yices the induction step gave no answer in 15 minutes. The run through
+make, and a run of the same harness on a copy with M13 applied, which must
+fail, did not end on the loaded machine, so the row stays waived until both
+have run.
 
 M25 (``cpr_dma_track.sv:81``, default of ``cmp_slot`` set to all ones) changes
 the slot whose tag is registered into ``o_complete.tag`` in a cycle in which

@@ -29,7 +29,7 @@ REPO = os.path.dirname(os.path.dirname(os.path.dirname(HERE)))
 
 
 # Unit testbench file list that names the RTL of a row's unit
-UNIT_LISTS = {"dma": "dv/unit/dma/dma.f", "ppa": "dv/unit/acc/acc.f"}
+UNIT_LISTS = {"cmd": "dv/unit/cmd/cmd.f", "dma": "dv/unit/dma/dma.f", "ppa": "dv/unit/acc/acc.f"}
 
 
 def file_list(root, unit):
