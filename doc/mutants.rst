@@ -1066,7 +1066,7 @@ and ``job_ending_r`` AND ``job_active_r`` (bound in by
 ``dv/mutants/equiv/m12_probe.sv``), with every flop starting at zero and
 every input, reset included, free. The description that
 ``make mutants-equiv EQUIV_IDS=M12`` writes passed at depth 1 with bitwuzla
-when run with sby directly, in about 13 minutes at a load average near 30.
+when run with sby directly, in 3 minutes at a load average near 30.
 With yices the induction step gave no answer in 15 minutes. The run through
 make, and a run of the same harness on a copy with M13 applied, which must
 fail, did not end on the loaded machine, so the row stays waived until both
