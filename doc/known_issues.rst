@@ -24,7 +24,7 @@ it.
 2 Failing Tests
 ===============
 
-The test below runs in ``make test`` and fails, and the equivalence proofs
+The tests below run in ``make test`` and fail, and the equivalence proofs
 and the layout below fail outside CI.
 
 .. list-table:: Failing tests
@@ -58,6 +58,15 @@ and the layout below fail outside CI.
        read ports give 64 words in 32 cycles, so the rate cannot pass 0.97
        with one-word ports. Its MXINT8 x MXINT4 command reaches 1.0000,
        which shows that the drain is hidden at K = 2.
+   * - fn_both_cores and reduce_both_cores, in normal and backpressure
+       mode (test-top, test-top-sim2)
+     - They check the rates of the eight-lane table engine and of the one
+       reduction unit that both cores share (interface specification,
+       sections 5.6.1 and 5.8), which the current design does not have.
+       Their memory matches the model. In fn_both_cores the PPAs reach 7.89
+       and 8.00 values a cycle against 3.50 to 4.25, and the table engine
+       15.85 against 7.00 to 8.50. In reduce_both_cores the two reduction
+       channels take 1.93 words a cycle against 0.875 to 1.0625.
 
 3 Targets Missed or Not Measured
 ================================
@@ -108,11 +117,17 @@ The targets of the specification below are missed or have not been measured.
        measured by make coverage with the partial runs of doc/coverage.rst,
        section 4. On the shared machine the first run was stopped after 84
        minutes, before its core cases and its last twelve top-level modes,
-       which later runs of make coverage-run measured in 8 minutes, so no
-       single run of make coverage has passed from start to end. A full
-       run takes about an hour and a half at that load. It is not part of
-       CI, because with the rest of .ci/run it would pass the 120-minute
-       limit of a landing run.
+       which later partial runs measured in 8 minutes, so no single run of
+       make coverage has passed from start to end. A full run takes about
+       an hour and a half at that load. make coverage now runs in four
+       parts (units, core, top-cases, top-modes), each of which runs whole
+       and writes its own data file, and a summary that fails on a missing
+       part (doc/coverage.rst, section 2). No part has run to its end yet.
+       A run of the units part at a load average of 40 to 57 was stopped
+       after 80 minutes with its builds not all done, and the figures above
+       are those of the earlier partial runs.
+       Coverage is not part of CI, because with the rest of .ci/run it
+       would pass the 120-minute limit of a landing run.
    * - Formal proofs, place and route, equivalence, gate-level simulation
      - Formal proofs: make formal, which CI runs, proves the FIFO, the
        region scoreboard, the sync counters and the gbuf arbitration and
@@ -297,11 +312,18 @@ probes of the testbenches, and are open.
        allows 8,192-bit flop arrays for these two.
    * - Sync rule for signal-only jobs
      - A job that only signals a waiting job on a peer must follow the same
-       designated-ring rule as jobs with WAIT. Found by reasoning, not
-       model-checked.
+       designated-ring rule as jobs with WAIT (interface specification,
+       section 5.4). The rule is the host's and the design cannot enforce
+       it. The sync model finds the deadlock without it (sync_signal_cross)
+       and ends every job with it (sync_signal_only, make model,
+       doc/model.rst). The top-level case sync_ring_rule covers jobs with
+       WAIT only.
    * - Mutant M12
-     - Waived. Believed equivalent, but no proof at the ports has been run
-       (doc/mutants.rst).
+     - Waived. The proof at the ports of cpr_cmd_issue (make mutants-equiv
+       EQUIV_IDS=M12, dv/mutants/equiv/M12.sby) passed once when its
+       generated description was run with sby directly, and has not yet
+       ended through make, nor has the check that the same harness fails
+       on a killed row (doc/mutants.rst, section 4.3).
    * - Command-processor coverage holes
      - 91.7 % of lines and 95.2 % of branches by test-unit-cmd alone (make
        coverage, doc/coverage.rst). The arms of the decoder's tile_words
