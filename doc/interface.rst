@@ -662,7 +662,7 @@ listed below.
    Field            Bits         Meaning
    ===============  ===========  =============================================
    opcode           dw0[7:0]     0x05
-   core             dw0[8]       Core whose reduction channel runs it
+   core             dw0[8]       Core whose PPA ports the reduction unit uses
    kind             dw0[10:9]    0 max, 1 sum, 2 sum of squares
    in_fi32          dw0[11]      Input is FI32 (max only)
    in_masked        dw0[12]      MXINT8 input is a masked tensor (3.3)
@@ -706,27 +706,33 @@ rows or blocks out of range, a pitch below the tile it holds, or an input
 tile or the output vector reaching beyond the gbuf is malformed. Overlap of
 the input and the output vector gives results that are not specified.
 
-**Schedule.** The core's reduction channel (cpr_red) runs a REDUCE. It reads
-the tiles of row group g for k = 0 to blocks - 1, keeping the running values
-of the group's BLOCK rows (BLOCK row contexts), and writes the group's vector
-words after its last block. It reads one gbuf word a cycle, the exponent
-word of an MXINT8 tile first, and uses the core's PPA read and write ports.
-The core hands a REDUCE to the channel once every earlier command of the
+**Schedule.** One reduction unit (cpr_red) serves both cores and runs one
+REDUCE at a time. A core hands it a REDUCE once every earlier command of the
 core has left the PPA, and takes no further command until the REDUCE has
-completed, so REDUCE commands of one core run one at a time and the other
-core runs in parallel. The reduction unit's busy and stall counters (engine
-4, section 8) count either channel.
+completed. The unit reads and writes on the PPA read and write ports of the
+core whose REDUCE it runs. When both cores have a REDUCE waiting, the unit
+takes them in turn, and the REDUCE of one core waits until the other's has
+completed. The unit reads the tiles of row group g for k = 0 to blocks - 1,
+the exponent word of an MXINT8 tile first, and keeps the running values of
+the group's BLOCK rows in BLOCK row contexts. In the group's last block it
+writes each vector word as soon as the rows of its lanes are final, so the
+vector words of a group go out while its last tiles are read. The reduction
+unit's busy and stall counters (engine 4, section 8) count the unit.
 
-**Rate.** The channel takes one word a cycle. A maximum updates its row
-context in the cycle it arrives. A sum or sum of squares adds each block
-value to its row context through one FI32 adder, and a row context takes its
-next block value at the earliest 11 cycles after the last one. The tiles of a
-sum or sum of squares with fewer than 10 rows (fewer than 11 words) are
-therefore read at one tile per 11 cycles. The group's vector words are
-written once the last adds of the group have been made, which costs about
-15 cycles per row group, and the next group's words wait until then. A full
-group of K blocks takes about 33 x K cycles (make test-unit-red, rate
-cases).
+**Rate.** The unit takes one gbuf word a cycle: 32 MXINT8 elements a cycle
+(a tile of 32 rows is 33 words with its exponent word) or 8 FI32 values a
+cycle. The rate is that of the unit, not of a core: while both cores issue
+REDUCE commands, their commands alternate and each core receives half of it
+on average, 16 MXINT8 elements a cycle. A maximum updates its row context in
+the cycle it leaves the candidate queue. A sum or sum of squares adds each
+block value to its row context through one FI32 adder, and a row context
+takes its next block value at the earliest 11 cycles after the last one. The
+tiles of a sum or sum of squares with fewer than 10 rows (fewer than 11
+words) are therefore read at one tile per 11 cycles. In the last block of a
+group, a vector word of a sum or sum of squares waits until the previous
+vector word has been written, which costs up to 4 cycles for each vector word
+after the first. A full group of K blocks takes about 33 x K cycles (make
+test-unit-red, rate cases).
 
 **Events and abort.** Release and completion are given together, once the
 last vector word has been written in its bank. On an abort the channel
