@@ -4,6 +4,8 @@
 module cpr_ram_1r1w #(
   parameter int unsigned WIDTH = 32,
   parameter int unsigned DEPTH = 32,
+  // Macros also below the flop limit of 4,096 bits
+  parameter bit          MACRO = (WIDTH * DEPTH > 4096),
 
   localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
@@ -18,12 +20,10 @@ module cpr_ram_1r1w #(
   input logic [ WIDTH-1:0] i_wdata
 );
 
-  localparam int unsigned MAX_FLOP = 4096;
-
   // ==========================================================================
   // Macro grid
   // ==========================================================================
-  if (WIDTH * DEPTH > MAX_FLOP) begin : g_macro
+  if (MACRO) begin : g_macro
     // verilog_format: off
     localparam int unsigned MACRO_BITS   = 46;
     localparam int unsigned MACRO_WORDS  = 32;
