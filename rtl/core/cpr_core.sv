@@ -45,6 +45,15 @@ module cpr_core
   output func_e                  o_load_func,
   output word_t                  o_load_data,
 
+  // Reduction unit
+  output logic       o_red_cmd_valid,
+  input  logic       i_red_cmd_ready,
+  input  logic       i_red_busy,
+  input  gb_rd_req_t i_red_rd_req,
+  input  gb_wr_req_t i_red_wr_req,
+  input  tag_event_t i_red_release,
+  input  tag_event_t i_red_complete,
+
   // Tag events
   output tag_event_t o_release,
   output tag_event_t o_complete,
@@ -56,8 +65,6 @@ module cpr_core
   output logic o_stall,
   output logic o_ppa_busy,
   output logic o_ppa_stall,
-  output logic o_red_busy,
-  output logic o_red_stall,
   output logic o_lut_busy,
   output logic o_lut_stall
 );
@@ -221,48 +228,25 @@ module cpr_core
   );
 
   // ==========================================================================
-  // Reduction channel
+  // Reduction unit
   // ==========================================================================
-  gb_rd_req_t red_rd_req;
-  gb_rd_rsp_t red_rd_rsp;
-  gb_wr_req_t red_wr_req;
-  tag_event_t red_release;
-  tag_event_t red_complete;
-  logic       red_stall;
+  assign o_red_cmd_valid = take && is_reduce;
+  assign red_ready       = i_red_cmd_ready;
+  assign red_busy        = i_red_busy;
 
-  cpr_red u_red (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_cmd_valid(take && is_reduce),
-    .i_cmd      (i_issue),
-    .o_cmd_ready(red_ready),
-    .i_abort    (i_abort),
-    .o_rd_req   (red_rd_req),
-    .i_rd_ready (i_ppa_rd_ready && red_busy),
-    .i_rd_rsp   (red_rd_rsp),
-    .o_wr_req   (red_wr_req),
-    .i_wr_ready (i_ppa_wr_ready && red_busy),
-    .i_wr_done  (i_ppa_wr_done && red_busy),
-    .o_release  (red_release),
-    .o_complete (red_complete),
-    .o_busy     (red_busy),
-    .o_stall    (red_stall)
-  );
-
-  // The channel holds the PPA's gbuf ports while it runs. The PPA is idle
-  // then, with no read or write of its own in flight.
+  // The reduction unit holds the PPA's gbuf ports while it runs a REDUCE of
+  // this core. The PPA is idle then, with no read or write of its own in
+  // flight.
   always_comb begin
-    o_ppa_rd_req       = red_busy ? red_rd_req : port_rd_req;
+    o_ppa_rd_req       = red_busy ? i_red_rd_req : port_rd_req;
     port_rd_ready      = i_ppa_rd_ready && !red_busy;
     port_rd_rsp        = i_ppa_rd_rsp;
     port_rd_rsp.valid  = i_ppa_rd_rsp.valid && !red_busy;
-    red_rd_rsp         = i_ppa_rd_rsp;
-    red_rd_rsp.valid   = i_ppa_rd_rsp.valid && red_busy;
-    o_ppa_wr_req       = red_busy ? red_wr_req : ppa_wr_req;
+    o_ppa_wr_req       = red_busy ? i_red_wr_req : ppa_wr_req;
     ppa_wr_ready       = i_ppa_wr_ready && !red_busy;
     ppa_wr_done        = i_ppa_wr_done && !red_busy;
-    o_release          = red_release.valid ? red_release : ppa_release;
-    o_complete         = red_complete.valid ? red_complete : ppa_complete;
+    o_release          = i_red_release.valid ? i_red_release : ppa_release;
+    o_complete         = i_red_complete.valid ? i_red_complete : ppa_complete;
   end
 
   // The array is busy while the MPA runs or an ACC buffer holds a tile. The
@@ -273,8 +257,6 @@ module cpr_core
   assign o_ppa_busy  = ppa_busy;
   assign o_ppa_stall = ppa_busy && ((port_rd_req.valid && !port_rd_ready) ||
                                     (ppa_wr_req.valid && !ppa_wr_ready));
-  assign o_red_busy  = red_busy;
-  assign o_red_stall = red_stall;
 
   // ==========================================================================
   // Assertions
@@ -285,6 +267,6 @@ module cpr_core
 
   a_one_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(red_release.valid && ppa_release.valid) && !(red_complete.valid && ppa_complete.valid));
+    !(i_red_release.valid && ppa_release.valid) && !(i_red_complete.valid && ppa_complete.valid));
 
 endmodule

@@ -1,5 +1,5 @@
 // ============================================================================
-// cpr_red.sv  Reduction channel of one core (REDUCE)
+// cpr_red.sv  Reduction unit shared by the cores (REDUCE)
 // ============================================================================
 module cpr_red
   import cpr_pkg::*;
@@ -9,33 +9,34 @@ module cpr_red
   input logic i_clk,
   input logic i_rst_n,
 
-  // Commands
-  input  logic        i_cmd_valid,
-  input  core_issue_t i_cmd,
-  output logic        o_cmd_ready,
-  input  logic        i_abort,
+  // Commands of every core
+  input  logic        [NUM_CORES-1:0] i_cmd_valid,
+  input  core_issue_t [NUM_CORES-1:0] i_cmd,
+  output logic        [NUM_CORES-1:0] o_cmd_ready,
+  input  logic                        i_abort,
 
-  // gbuf read port
-  output gb_rd_req_t o_rd_req,
-  input  logic       i_rd_ready,
-  input  gb_rd_rsp_t i_rd_rsp,
+  // PPA read ports of the cores
+  output gb_rd_req_t                 o_rd_req,
+  input  logic       [NUM_CORES-1:0] i_rd_ready,
+  input  gb_rd_rsp_t [NUM_CORES-1:0] i_rd_rsp,
 
-  // gbuf write port
-  output gb_wr_req_t o_wr_req,
-  input  logic       i_wr_ready,
-  input  logic       i_wr_done,
+  // PPA write ports of the cores
+  output gb_wr_req_t                 o_wr_req,
+  input  logic       [NUM_CORES-1:0] i_wr_ready,
+  input  logic       [NUM_CORES-1:0] i_wr_done,
 
-  // Tag events
-  output tag_event_t o_release,
-  output tag_event_t o_complete,
+  // Tag events, per core
+  output tag_event_t [NUM_CORES-1:0] o_release,
+  output tag_event_t [NUM_CORES-1:0] o_complete,
 
-  output logic o_busy,
-  output logic o_stall
+  output logic [NUM_CORES-1:0] o_busy,
+  output logic                 o_stall
 );
 
-  // Words between read issue and candidate intake. The loop from issue to
-  // intake is about eleven cycles, so this depth keeps one word a cycle.
-  localparam int unsigned CAND_DEPTH = 16;
+  // Words between read issue and candidate intake. A credit comes back
+  // twelve cycles after its read is issued when nothing waits, so twelve
+  // entries keep one word a cycle and eleven do not (unit rate case).
+  localparam int unsigned CAND_DEPTH = 12;
   localparam int unsigned CREDIT_W   = $clog2(CAND_DEPTH + 1);
   localparam int unsigned WR_CNT_W   = 4;
 
@@ -50,7 +51,11 @@ module cpr_red
   cmd_reduce_t cmd;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  typedef logic [CORE_W-1:0] core_t;
+
   logic              active_r;
+  core_t             turn_r;
+  core_t             owner_r;
   tag_t              tag_r;
   reduce_e           kind_r;
   logic              fi32_r;
@@ -59,30 +64,57 @@ module cpr_red
   gaddr_t            pitch_k_r;
   gaddr_t            pitch_g_r;
   tag_event_t        event_r;
+  logic              idle;
   logic              start;
   logic              done;
+  logic              rd_ready;
+  gb_rd_rsp_t        rd_rsp;
+  logic              wr_ready;
+  logic              wr_done;
 
-  assign cmd         = cmd_reduce_t'(i_cmd.cmd);
-  assign o_cmd_ready = !active_r && !event_r.valid;
-  assign start       = i_cmd_valid && o_cmd_ready;
+  // The turn moves on every idle cycle, so that a ready never waits for a
+  // valid, and a lone core waits at most NUM_CORES - 1 cycles.
+  assign cmd   = cmd_reduce_t'(i_cmd[turn_r].cmd);
+  assign idle  = !active_r && !event_r.valid;
+  assign start = idle && i_cmd_valid[turn_r];
+
+  always_comb begin
+    o_cmd_ready         = '0;
+    o_cmd_ready[turn_r] = idle;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_r <= 1'b0;
+      turn_r   <= '0;
+      owner_r  <= '0;
       event_r  <= '0;
     end else begin
       if (start) begin
         active_r <= 1'b1;
+        owner_r  <= turn_r;
       end else if (done) begin
         active_r <= 1'b0;
+      end
+      if (idle) begin
+        turn_r <= (turn_r == core_t'(NUM_CORES - 1)) ? '0 : turn_r + core_t'(1);
       end
       event_r <= '{valid: done, tag: tag_r};
     end
   end
 
+  // Ports of the owner
+  always_comb begin
+    rd_ready     = i_rd_ready[owner_r] && active_r;
+    rd_rsp       = i_rd_rsp[owner_r];
+    rd_rsp.valid = i_rd_rsp[owner_r].valid && active_r;
+    wr_ready     = i_wr_ready[owner_r] && active_r;
+    wr_done      = i_wr_done[owner_r] && active_r;
+  end
+
   always_ff @(posedge i_clk) begin
     if (start) begin
-      tag_r     <= i_cmd.tag;
+      tag_r     <= i_cmd[turn_r].tag;
       kind_r    <= cmd.kind;
       fi32_r    <= cmd.in_fi32;
       masked_r  <= cmd.in_masked;
@@ -154,7 +186,7 @@ module cpr_red
 
   assign rd_end = walk_end(rd_walk_r, fi32_r, blocks_r);
   assign issue  = active_r && !rd_done_r && !i_abort && (credit_r < credit_t'(CAND_DEPTH)) &&
-                  (!req_valid_r || i_rd_ready);
+                  (!req_valid_r || rd_ready);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -169,7 +201,7 @@ module cpr_red
       end
       if (issue) begin
         req_valid_r <= 1'b1;
-      end else if (i_rd_ready) begin
+      end else if (rd_ready) begin
         req_valid_r <= 1'b0;
       end
       credit_r <= credit_r + credit_t'(issue) - credit_t'(exp_back) - credit_t'(cand_pop);
@@ -209,18 +241,19 @@ module cpr_red
 
   assign rt_end   = walk_end(rt_walk_r, fi32_r, blocks_r);
   assign rt_exp   = !fi32_r && (rt_walk_r.word == '0);
-  assign exp_back = i_rd_rsp.valid && rt_exp;
+  assign exp_back = rd_rsp.valid && rt_exp;
 
   always_comb begin
     rt_cls.row       = fi32_r ? ROW_W'(rt_walk_r.word >> 2) : ROW_W'(rt_walk_r.word - TILE_W'(1));
     rt_cls.fresh     = (rt_walk_r.block == '0) && (!fi32_r || rt_walk_r.word[1:0] == 2'd0);
+    rt_cls.last      = rt_end.last_block && (!fi32_r || rt_walk_r.word[1:0] == 2'd3);
     rt_cls.group_end = rt_end.last_word && rt_end.last_block;
   end
 
   always_ff @(posedge i_clk) begin
     if (start) begin
       rt_walk_r <= '{block: '0, word: '0, rows_left: ROWS_W'(cmd.rows)};
-    end else if (i_rd_rsp.valid) begin
+    end else if (rd_rsp.valid) begin
       rt_walk_r <= walk_step(rt_walk_r, rt_end);
     end
   end
@@ -242,10 +275,10 @@ module cpr_red
     .i_kind    (kind_r),
     .i_fi32    (fi32_r),
     .i_masked  (masked_r),
-    .i_valid   (i_rd_rsp.valid),
+    .i_valid   (rd_rsp.valid),
     .i_exp_word(rt_exp),
     .i_cls     (rt_cls),
-    .i_data    (i_rd_rsp.data),
+    .i_data    (rd_rsp.data),
     .o_valid   (word_valid),
     .o_cand    (word_cand),
     .o_busy    (word_busy)
@@ -277,14 +310,13 @@ module cpr_red
     .i_rst_n     (i_rst_n),
     .i_start     (start),
     .i_kind      (kind_r),
-    .i_rows      (ROWS_W'(cmd.rows)),
     .i_out_base  (gaddr_t'(cmd.out_base)),
     .i_abort     (i_abort),
     .i_cand_valid(cand_valid),
     .i_cand      (cand_head),
     .o_cand_pop  (cand_pop),
     .o_wr_req    (o_wr_req),
-    .i_wr_ready  (i_wr_ready),
+    .i_wr_ready  (wr_ready),
     .o_busy      (ctx_busy)
   );
 
@@ -300,7 +332,7 @@ module cpr_red
     if (!i_rst_n) begin
       wr_out_r <= '0;
     end else begin
-      wr_out_r <= wr_out_r + WR_CNT_W'(o_wr_req.valid && i_wr_ready) - WR_CNT_W'(i_wr_done);
+      wr_out_r <= wr_out_r + WR_CNT_W'(o_wr_req.valid && wr_ready) - WR_CNT_W'(wr_done);
     end
   end
 
@@ -308,10 +340,15 @@ module cpr_red
                 credit_r == '0 && !word_busy && !ctx_busy && wr_out_r == '0 &&
                 !(o_wr_req.valid);
 
-  assign o_release  = event_r;
-  assign o_complete = event_r;
-  assign o_busy     = active_r || event_r.valid;
-  assign o_stall    = o_rd_req.valid && !i_rd_ready;
+  always_comb begin
+    for (int c = 0; c < int'(NUM_CORES); c++) begin
+      o_release[c] = '{valid: event_r.valid && owner_r == core_t'(c), tag: event_r.tag};
+      o_busy[c]    = (active_r || event_r.valid) && owner_r == core_t'(c);
+    end
+  end
+
+  assign o_complete = o_release;
+  assign o_stall    = o_rd_req.valid && !rd_ready;
 
   // ==========================================================================
   // Assertions
@@ -325,17 +362,20 @@ module cpr_red
 
   a_rsp_owed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rd_rsp.valid |-> active_r && credit_r != '0);
+    rd_rsp.valid |-> active_r && credit_r != '0);
 
   a_done_owed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_done |-> wr_out_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_done |-> wr_out_r != '0);
 
   a_req_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req.valid && !i_rd_ready |=> o_rd_req.valid && $stable(o_rd_req.addr));
+    o_rd_req.valid && !rd_ready |=> o_rd_req.valid && $stable(o_rd_req.addr));
 
   a_cmd_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !$isunknown({i_cmd_valid, i_abort, i_rd_ready, i_rd_rsp.valid, i_wr_ready, i_wr_done}));
+    !$isunknown({i_cmd_valid, i_abort, rd_ready, rd_rsp.valid, wr_ready, wr_done}));
+
+  a_one_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_busy));
 
 endmodule

@@ -11,11 +11,10 @@ module cpr_red_ctx
   input logic i_rst_n,
 
   // Command settings, stable while a command runs
-  input logic                i_start,
-  input reduce_e             i_kind,
-  input logic   [ROWS_W-1:0] i_rows,
-  input gaddr_t              i_out_base,
-  input logic                i_abort,
+  input logic    i_start,
+  input reduce_e i_kind,
+  input gaddr_t  i_out_base,
+  input logic    i_abort,
 
   // Candidates
   input  logic  i_cand_valid,
@@ -30,55 +29,84 @@ module cpr_red_ctx
 );
 
   localparam int unsigned LANE_W = $clog2(FI32_PER_WORD);
-  localparam int unsigned VWORD_W = $clog2(FI32_ROW_WORDS);
 
-  typedef logic [BLOCK_W:0] rows_t;
+  typedef logic [ROW_W-1:0]  row_t;
+  typedef logic [LANE_W-1:0] lane_t;
 
   // ==========================================================================
-  // Candidate intake
+  // Candidate stage
   // ==========================================================================
-  // A maximum updates its context in the cycle it is taken. A sum waits
-  // while its row is in the adder, which happens only when a tile has
-  // fewer words than the add takes. No candidate is taken while the
-  // group's vector words are pending, and an abort drops them all.
-  logic [KEY_W-1:0] ctx_r  [BLOCK];
-  logic [BLOCK-1:0] busy_r;
-  logic             hold_r;
+  // A candidate reads its context in the cycle it leaves the queue and is
+  // applied in the next. While it waits, the read is issued again, because
+  // the register file holds its read data for one cycle only.
   logic             is_max;
+  logic [BLOCK-1:0] busy_r;
+  logic             cand_valid_r;
+  cand_t            cand_r;
   logic             hazard;
-  logic             take;
+  logic             emit_here;
+  logic             emit_wait;
+  logic             go;
   logic             apply;
-  logic [KEY_W-1:0] ctx_old;
+  logic             take;
+  logic [KEY_W-1:0] ctx_value;
+  logic [KEY_W-1:0] max_value;
   sum_pay_t         cand_sum;
+  logic             emit_pend_r;
+  logic             wr_valid_r;
 
   assign is_max     = (i_kind == RED_MAX);
-  assign hazard     = !is_max && busy_r[i_cand.cls.row];
-  assign take       = i_cand_valid && (i_abort || (!hold_r && !hazard));
-  assign apply      = take && !i_abort;
+  assign hazard     = !is_max && busy_r[cand_r.cls.row];
+  assign emit_here  = cand_r.cls.last &&
+                      (cand_r.cls.row[LANE_W-1:0] == '1 || cand_r.cls.group_end);
+  // A sum reaches the vector word after the adder, which cannot stall, so
+  // it starts only when the word register will be free when it arrives
+  assign emit_wait  = emit_here && ((wr_valid_r && !i_wr_ready) || (!is_max && emit_pend_r));
+  assign go         = cand_valid_r && (i_abort || (!hazard && !emit_wait));
+  assign apply      = go && !i_abort;
+  assign take       = i_cand_valid && (!cand_valid_r || go);
   assign o_cand_pop = take;
-  assign ctx_old    = ctx_r[i_cand.cls.row];
-  assign cand_sum   = sum_pay_t'(i_cand.pay[SUM_PAY_W-1:0]);
+  assign cand_sum   = sum_pay_t'(cand_r.pay[SUM_PAY_W-1:0]);
+  assign max_value  = key_max(cand_r.cls.fresh ? KEY_MASK : ctx_value, cand_r.pay[KEY_W-1:0]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cand_valid_r <= 1'b0;
+    end else if (take) begin
+      cand_valid_r <= 1'b1;
+    end else if (go) begin
+      cand_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      cand_r <= i_cand;
+    end
+  end
 
   // ==========================================================================
   // Add pipeline
   // ==========================================================================
-  // U0 reads the context, U1 counts its leading sign bits, and the adder
+  // U0 takes the context, U1 counts its leading sign bits, and the adder
   // returns the rounded sum ADD_LAT cycles later.
   typedef struct packed {
-    logic             valid;
-    logic [ROW_W-1:0] row;
+    logic valid;
+    row_t row;
+    logic last;
+    logic group_end;
   } add_tag_t;
 
-  add_tag_t                u0_tag_r;
-  fi32_t                   u0_run_r;
-  sum_pay_t                u0_sum_r;
-  add_tag_t                u1_tag_r;
-  fi32_t                   u1_run_r;
-  logic [ADD_LEAD_W-1:0]   u1_lead_r;
-  sum_pay_t                u1_sum_r;
-  add_tag_t                add_tag_r [ADD_LAT];
-  fi32_t                   add_sum;
-  add_tag_t                back;
+  add_tag_t              u0_tag_r;
+  fi32_t                 u0_run_r;
+  sum_pay_t              u0_sum_r;
+  add_tag_t              u1_tag_r;
+  fi32_t                 u1_run_r;
+  logic [ADD_LEAD_W-1:0] u1_lead_r;
+  sum_pay_t              u1_sum_r;
+  add_tag_t              add_tag_r [ADD_LAT];
+  fi32_t                 add_sum;
+  add_tag_t              back;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -98,16 +126,24 @@ module cpr_red_ctx
   end
 
   always_ff @(posedge i_clk) begin
-    u0_tag_r.row     <= i_cand.cls.row;
-    u0_run_r         <= i_cand.cls.fresh ? FI32_ZERO : fi32_t'(ctx_old);
-    u0_sum_r         <= cand_sum;
-    u1_tag_r.row     <= u0_tag_r.row;
-    u1_run_r         <= u0_run_r;
-    u1_lead_r        <= ADD_LEAD_W'(lead_signs(LEAD_MAX_W'($signed(u0_run_r.frac)), ADD_OP_W));
-    u1_sum_r         <= u0_sum_r;
-    add_tag_r[0].row <= u1_tag_r.row;
+    u0_tag_r.row           <= cand_r.cls.row;
+    u0_tag_r.last          <= cand_r.cls.last;
+    u0_tag_r.group_end     <= cand_r.cls.group_end;
+    u0_run_r               <= cand_r.cls.fresh ? FI32_ZERO : fi32_t'(ctx_value);
+    u0_sum_r               <= cand_sum;
+    u1_tag_r.row           <= u0_tag_r.row;
+    u1_tag_r.last          <= u0_tag_r.last;
+    u1_tag_r.group_end     <= u0_tag_r.group_end;
+    u1_run_r               <= u0_run_r;
+    u1_lead_r              <= ADD_LEAD_W'(lead_signs(LEAD_MAX_W'($signed(u0_run_r.frac)), ADD_OP_W));
+    u1_sum_r               <= u0_sum_r;
+    add_tag_r[0].row       <= u1_tag_r.row;
+    add_tag_r[0].last      <= u1_tag_r.last;
+    add_tag_r[0].group_end <= u1_tag_r.group_end;
     for (int s = 1; s < int'(ADD_LAT); s++) begin
-      add_tag_r[s].row <= add_tag_r[s-1].row;
+      add_tag_r[s].row       <= add_tag_r[s-1].row;
+      add_tag_r[s].last      <= add_tag_r[s-1].last;
+      add_tag_r[s].group_end <= add_tag_r[s-1].group_end;
     end
   end
 
@@ -128,27 +164,14 @@ module cpr_red_ctx
 
   assign back = add_tag_r[ADD_LAT-1];
 
-  // ==========================================================================
-  // Contexts
-  // ==========================================================================
-  always_ff @(posedge i_clk) begin
-    if (apply && is_max) begin
-      ctx_r[i_cand.cls.row] <= key_max(i_cand.cls.fresh ? KEY_MASK : ctx_old,
-                                       i_cand.pay[KEY_W-1:0]);
-    end
-    if (back.valid) begin
-      ctx_r[back.row] <= add_sum;
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       busy_r <= '0;
     end else begin
       for (int r = 0; r < int'(BLOCK); r++) begin
-        if (apply && !is_max && i_cand.cls.row == ROW_W'(r)) begin
+        if (apply && !is_max && cand_r.cls.row == row_t'(r)) begin
           busy_r[r] <= 1'b1;
-        end else if (back.valid && back.row == ROW_W'(r)) begin
+        end else if (back.valid && back.row == row_t'(r)) begin
           busy_r[r] <= 1'b0;
         end
       end
@@ -156,82 +179,123 @@ module cpr_red_ctx
   end
 
   // ==========================================================================
+  // Contexts
+  // ==========================================================================
+  // A read that meets a write of its row in the same cycle returns the old
+  // value, so the written value is taken instead in the next cycle.
+  logic             ctx_re;
+  row_t             ctx_raddr;
+  logic [KEY_W-1:0] ctx_rdata;
+  logic             ctx_we;
+  row_t             ctx_waddr;
+  logic [KEY_W-1:0] ctx_wdata;
+  logic             bypass_r;
+  logic [KEY_W-1:0] bypass_value_r;
+
+  assign ctx_re    = take || (cand_valid_r && !go);
+  assign ctx_raddr = take ? i_cand.cls.row : cand_r.cls.row;
+  assign ctx_we    = (apply && is_max) || back.valid;
+  assign ctx_waddr = back.valid ? back.row : cand_r.cls.row;
+  assign ctx_wdata = back.valid ? add_sum : max_value;
+  assign ctx_value = bypass_r ? bypass_value_r : ctx_rdata;
+
+  cpr_ram_1r1w #(
+    .WIDTH(KEY_W),
+    .DEPTH(BLOCK),
+    .MACRO(1'b1)
+  ) u_ctx (
+    .i_clk  (i_clk),
+    .i_re   (ctx_re),
+    .i_raddr(ctx_raddr),
+    .o_rdata(ctx_rdata),
+    .i_we   (ctx_we),
+    .i_waddr(ctx_waddr),
+    .i_wdata(ctx_wdata)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bypass_r <= 1'b0;
+    end else begin
+      bypass_r <= ctx_re && ctx_we && (ctx_raddr == ctx_waddr);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    bypass_value_r <= ctx_wdata;
+  end
+
+  // ==========================================================================
   // Vector words
   // ==========================================================================
-  // After the group's last word every context is final once the adder has
-  // drained. Word j of the group holds rows j x FI32_PER_WORD upwards.
-  logic [ROWS_W-1:0]  rows_left_r;
-  logic [VWORD_W-1:0] vword_r;
-  gaddr_t             out_addr_r;
-  logic               wr_valid_r;
-  gaddr_t             wr_addr_r;
-  word_t              wr_data_r;
-  rows_t              group_rows;
-  logic [VWORD_W-1:0] last_vword;
-  logic               write;
-  word_t              vdata;
-
-  assign group_rows = (rows_left_r >= ROWS_W'(BLOCK)) ? rows_t'(BLOCK) : rows_t'(rows_left_r);
-  assign last_vword = VWORD_W'((group_rows - rows_t'(1)) >> LANE_W);
-  assign write      = hold_r && !i_abort && (is_max || busy_r == '0) &&
-                      (!wr_valid_r || i_wr_ready);
+  // A row's final value goes to its lane of the staged word. The word is
+  // written when its last lane or the group's last row arrives, and the
+  // staged word starts again from zero, so that lanes past the last row
+  // are zero.
+  logic   capture;
+  logic   emit;
+  lane_t  capture_lane;
+  fi32_t  capture_value;
+  fi32_t  stage_r       [FI32_PER_WORD];
+  word_t  staged;
+  gaddr_t out_addr_r;
+  gaddr_t wr_addr_r;
+  word_t  wr_data_r;
 
   always_comb begin
-    vdata = '0;
+    capture       = !i_abort && ((apply && is_max && cand_r.cls.last) || (back.valid && back.last));
+    capture_lane  = back.valid ? back.row[LANE_W-1:0] : cand_r.cls.row[LANE_W-1:0];
+    capture_value = back.valid ? add_sum : fi32_of_key(max_value);
+    emit          = capture && (capture_lane == '1 ||
+                                (back.valid ? back.group_end : cand_r.cls.group_end));
     for (int l = 0; l < int'(FI32_PER_WORD); l++) begin
-      rows_t            row;
-      logic [KEY_W-1:0] value;
-      row   = rows_t'(vword_r) * rows_t'(FI32_PER_WORD) + rows_t'(l);
-      value = ctx_r[ROW_W'(row)];
-      if (row < group_rows) begin
-        vdata[l*FI32_W+:FI32_W] = is_max ? fi32_of_key(value) : value;
+      staged[l*FI32_W+:FI32_W] = (capture_lane == lane_t'(l)) ? capture_value : stage_r[l];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start || emit) begin
+      for (int l = 0; l < int'(FI32_PER_WORD); l++) begin
+        stage_r[l] <= FI32_ZERO;
       end
+    end else if (capture) begin
+      stage_r[capture_lane] <= capture_value;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hold_r     <= 1'b0;
-      wr_valid_r <= 1'b0;
+      wr_valid_r  <= 1'b0;
+      emit_pend_r <= 1'b0;
     end else begin
-      if (i_start || i_abort) begin
-        hold_r <= 1'b0;
-      end else if (apply && i_cand.cls.group_end) begin
-        hold_r <= 1'b1;
-      end else if (write && vword_r == last_vword) begin
-        hold_r <= 1'b0;
-      end
-      if (write) begin
+      if (emit) begin
         wr_valid_r <= 1'b1;
       end else if (i_wr_ready) begin
         wr_valid_r <= 1'b0;
+      end
+      if (apply && !is_max && emit_here) begin
+        emit_pend_r <= 1'b1;
+      end else if (back.valid && back.last &&
+                   (back.row[LANE_W-1:0] == '1 || back.group_end)) begin
+        emit_pend_r <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      rows_left_r <= i_rows;
-      out_addr_r  <= i_out_base;
-    end else if (write) begin
+      out_addr_r <= i_out_base;
+    end else if (emit) begin
       out_addr_r <= out_addr_r + gaddr_t'(1);
-      if (vword_r == last_vword) begin
-        rows_left_r <= rows_left_r - ROWS_W'(group_rows);
-      end
     end
-    if (apply && i_cand.cls.group_end) begin
-      vword_r <= '0;
-    end else if (write) begin
-      vword_r <= vword_r + VWORD_W'(1);
-    end
-    if (write) begin
+    if (emit) begin
       wr_addr_r <= out_addr_r;
-      wr_data_r <= vdata;
+      wr_data_r <= staged;
     end
   end
 
   assign o_wr_req = '{valid: wr_valid_r, addr: wr_addr_r, data: wr_data_r};
-  assign o_busy   = hold_r || wr_valid_r || (busy_r != '0) || u0_tag_r.valid;
+  assign o_busy   = cand_valid_r || wr_valid_r || (busy_r != '0);
 
   // ==========================================================================
   // Assertions
@@ -242,6 +306,10 @@ module cpr_red_ctx
     {o_wr_req.addr, o_wr_req.data}
   ));
 
+  a_emit_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    emit |-> !wr_valid_r || i_wr_ready);
+
   a_one_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(apply && is_max && back.valid));
@@ -250,8 +318,8 @@ module cpr_red_ctx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     back.valid |-> busy_r[back.row]);
 
-  a_rows_left :
+  a_pop_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    hold_r |-> rows_left_r != '0);
+    !$isunknown({cand_valid_r, go, take}));
 
 endmodule

@@ -34,10 +34,12 @@ package cpr_red_pkg;
   // Word classification and candidates
   // ==========================================================================
   // fresh marks the first word of a row in block 0, which starts the row's
-  // running value. group_end marks the last word of a row group.
+  // running value. last marks the word that makes the row's value final, in
+  // the last block, and group_end the last word of a row group.
   typedef struct packed {
     logic [ROW_W-1:0] row;
     logic             fresh;
+    logic             last;
     logic             group_end;
   } cls_t;
 

@@ -73,12 +73,27 @@ module cpr_red_word
   assign is_sq  = (i_kind == RED_SUMSQ);
 
   // ==========================================================================
-  // S0: input word and exponents
+  // S0: input word, exponents and FI32 shifts
   // ==========================================================================
-  logic  v0_r;
-  cls_t  cls0_r;
-  word_t data0_r;
-  word_t exps_r;
+  // The normalizing shift of each FI32 lane is found here, so that S1 only
+  // shifts and keys.
+  typedef logic [ADD_LEAD_W-1:0] shift_t;
+
+  function automatic shift_t norm_shift(fi32_t value);
+    lead_t          lead;
+    logic [EXP_W:0] room;
+    lead = lead_signs(LEAD_MAX_W'($signed(value.frac)), FRAC_W);
+    room = (EXP_W + 1)'($signed(value.exp)) + (EXP_W + 1)'(2 ** (EXP_W - 1));
+    return ((EXP_W + 1)'(lead) < room) ? shift_t'(lead) : shift_t'(room);
+  endfunction
+
+  logic                     v0_r;
+  cls_t                     cls0_r;
+  word_t                    data0_r;
+  word_t                    exps_r;
+  shift_t                   shift0_r [FI32_PER_WORD];
+  logic [FI32_PER_WORD-1:0] mask0_r;
+  logic [FI32_PER_WORD-1:0] zero0_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -93,6 +108,13 @@ module cpr_red_word
     data0_r <= i_data;
     if (i_valid && i_exp_word) begin
       exps_r <= i_data;
+    end
+    for (int l = 0; l < int'(FI32_PER_WORD); l++) begin
+      fi32_t value;
+      value       = i_data[l*FI32_W+:FI32_W];
+      shift0_r[l] <= norm_shift(value);
+      mask0_r[l]  <= (value == FI32_MASK);
+      zero0_r[l]  <= (value.frac == '0);
     end
   end
 
@@ -113,13 +135,16 @@ module cpr_red_word
   always_comb begin
     for (int l = 0; l < int'(FI32_PER_WORD); l++) begin
       fi32_t value;
-      value = data0_r[l*FI32_W+:FI32_W];
-      if (value == FI32_MASK) begin
+      fi32_t normal;
+      value       = data0_r[l*FI32_W+:FI32_W];
+      normal.frac = value.frac <<< shift0_r[l];
+      normal.exp  = value.exp - EXP_W'(shift0_r[l]);
+      if (mask0_r[l]) begin
         lane_key[l] = KEY_MASK;
-      end else if (value.frac == '0) begin
+      end else if (zero0_r[l]) begin
         lane_key[l] = KEY_ZERO;
       end else begin
-        lane_key[l] = key_of(fi32_normalize(value.frac, value.exp));
+        lane_key[l] = key_of(normal);
       end
     end
   end

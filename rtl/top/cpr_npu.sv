@@ -147,7 +147,7 @@ module cpr_npu
   logic         ppa_busy         [NUM_CORES];
   logic         ppa_stall        [NUM_CORES];
   logic [NUM_CORES-1:0] red_busy;
-  logic [NUM_CORES-1:0] red_stall;
+  logic                 red_stall;
   logic [NUM_CORES-1:0] lut_busy;
   logic [NUM_CORES-1:0] lut_stall;
 
@@ -430,11 +430,53 @@ module cpr_npu
   );
 
   // ==========================================================================
+  // Reduction unit
+  // ==========================================================================
+  // One unit for all cores. It reads and writes on the PPA ports of the core
+  // whose REDUCE it runs, through that core's port multiplexer.
+  logic        [NUM_CORES-1:0] red_cmd_valid;
+  core_issue_t [NUM_CORES-1:0] red_cmd;
+  logic        [NUM_CORES-1:0] red_cmd_ready;
+  gb_rd_req_t                  red_rd_req;
+  logic        [NUM_CORES-1:0] red_rd_ready;
+  gb_rd_rsp_t  [NUM_CORES-1:0] red_rd_rsp;
+  gb_wr_req_t                  red_wr_req;
+  logic        [NUM_CORES-1:0] red_wr_ready;
+  logic        [NUM_CORES-1:0] red_wr_done;
+  tag_event_t  [NUM_CORES-1:0] red_release;
+  tag_event_t  [NUM_CORES-1:0] red_complete;
+
+  cpr_red u_red (
+    .i_clk      (i_clk),
+    .i_rst_n    (rst_n_q),
+    .i_cmd_valid(red_cmd_valid),
+    .i_cmd      (red_cmd),
+    .o_cmd_ready(red_cmd_ready),
+    .i_abort    (abort),
+    .o_rd_req   (red_rd_req),
+    .i_rd_ready (red_rd_ready),
+    .i_rd_rsp   (red_rd_rsp),
+    .o_wr_req   (red_wr_req),
+    .i_wr_ready (red_wr_ready),
+    .i_wr_done  (red_wr_done),
+    .o_release  (red_release),
+    .o_complete (red_complete),
+    .o_busy     (red_busy),
+    .o_stall    (red_stall)
+  );
+
+  // ==========================================================================
   // Matrix cores
   // ==========================================================================
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
     localparam int unsigned RD = GB_RD_CORE0 + GB_RD_PER_CORE * c;
     localparam int unsigned WR = GB_WR_CORE0 + c;
+
+    assign red_cmd[c]      = core_issue[c];
+    assign red_rd_ready[c] = gb_rd_ready[RD+2];
+    assign red_rd_rsp[c]   = gb_rd_rsp[RD+2];
+    assign red_wr_ready[c] = gb_wr_ready[WR];
+    assign red_wr_done[c]  = gb_wr_done[WR];
 
     cpr_core u_core (
       .i_clk          (i_clk),
@@ -465,6 +507,13 @@ module cpr_npu
       .o_load_first   (load_first[c]),
       .o_load_func    (load_func[c]),
       .o_load_data    (load_data[c]),
+      .o_red_cmd_valid(red_cmd_valid[c]),
+      .i_red_cmd_ready(red_cmd_ready[c]),
+      .i_red_busy     (red_busy[c]),
+      .i_red_rd_req   (red_rd_req),
+      .i_red_wr_req   (red_wr_req),
+      .i_red_release  (red_release[c]),
+      .i_red_complete (red_complete[c]),
       .o_release      (core_release[c]),
       .o_complete     (core_complete[c]),
       .i_abort        (abort),
@@ -472,8 +521,6 @@ module cpr_npu
       .o_stall        (core_stall[c]),
       .o_ppa_busy     (ppa_busy[c]),
       .o_ppa_stall    (ppa_stall[c]),
-      .o_red_busy     (red_busy[c]),
-      .o_red_stall    (red_stall[c]),
       .o_lut_busy     (lut_busy[c]),
       .o_lut_stall    (lut_stall[c])
     );
@@ -520,8 +567,8 @@ module cpr_npu
   assign engine_busy[3]  = |lut_busy;
   assign engine_stall[3] = |lut_stall;
 
-  // Reduction unit: the channels of all cores
+  // Reduction unit
   assign engine_busy[4]  = |red_busy;
-  assign engine_stall[4] = |red_stall;
+  assign engine_stall[4] = red_stall;
 
 endmodule

@@ -83,8 +83,7 @@ module tb_core;
   logic                       stall;
   logic                       ppa_busy;
   logic                       ppa_stall;
-  logic                       red_busy;
-  logic                       red_stall;
+  logic                       red_cmd_valid;
 
   // The cases here use no function, so the table engine is left out
   logic  [LUT_GROUPS-1:0] lut_req_valid;
@@ -128,6 +127,13 @@ module tb_core;
     .o_load_first   (load_first),
     .o_load_func    (load_func),
     .o_load_data    (load_data),
+    .o_red_cmd_valid(red_cmd_valid),
+    .i_red_cmd_ready(1'b0),
+    .i_red_busy     (1'b0),
+    .i_red_rd_req   ('0),
+    .i_red_wr_req   ('0),
+    .i_red_release  ('0),
+    .i_red_complete ('0),
     .o_release     (release_event),
     .o_complete    (complete_event),
     .i_abort       (abort),
@@ -135,8 +141,6 @@ module tb_core;
     .o_stall       (stall),
     .o_ppa_busy    (ppa_busy),
     .o_ppa_stall   (ppa_stall),
-    .o_red_busy    (red_busy),
-    .o_red_stall   (red_stall),
     .o_lut_busy    (lut_busy),
     .o_lut_stall   (lut_stall)
   );
@@ -772,9 +776,9 @@ module tb_core;
   a_ppa_stall_busy :
   assert property (@(posedge clk) ppa_stall |-> ppa_busy);
 
-  // The cases hold no REDUCE, so the reduction channel stays idle
+  // The cases hold no REDUCE, so the core hands none to the reduction unit
   a_red_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !red_busy && !red_stall);
+  assert property (@(posedge clk) disable iff (!rst_n) !red_cmd_valid);
 
   a_no_lookup :
   assert property (@(posedge clk) disable iff (!rst_n) lut_req_valid == '0 && !load_valid);

@@ -84,8 +84,7 @@ module tb_func;
   logic                       stall         [NUM_CORES];
   logic                       ppa_busy      [NUM_CORES];
   logic                       ppa_stall     [NUM_CORES];
-  logic                       red_busy      [NUM_CORES];
-  logic                       red_stall     [NUM_CORES];
+  logic                       red_cmd_valid [NUM_CORES];
   logic        [NUM_CORES-1:0] lut_busy;
   logic        [NUM_CORES-1:0] lut_stall;
 
@@ -158,6 +157,13 @@ module tb_func;
       .o_load_first   (load_first[c]),
       .o_load_func    (load_func[c]),
       .o_load_data    (load_data[c]),
+      .o_red_cmd_valid(red_cmd_valid[c]),
+      .i_red_cmd_ready(1'b0),
+      .i_red_busy     (1'b0),
+      .i_red_rd_req   ('0),
+      .i_red_wr_req   ('0),
+      .i_red_release  ('0),
+      .i_red_complete ('0),
       .o_release      (release_event[c]),
       .o_complete     (complete_event[c]),
       .i_abort        (1'b0),
@@ -165,8 +171,6 @@ module tb_func;
       .o_stall        (stall[c]),
       .o_ppa_busy     (ppa_busy[c]),
       .o_ppa_stall    (ppa_stall[c]),
-      .o_red_busy     (red_busy[c]),
-      .o_red_stall    (red_stall[c]),
       .o_lut_busy     (lut_busy[c]),
       .o_lut_stall    (lut_stall[c])
     );
@@ -484,10 +488,10 @@ module tb_func;
     $finish;
   end
 
-  // The cases hold no REDUCE, so the reduction channels stay idle
+  // The cases hold no REDUCE, so no core hands one to the reduction unit
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_red_idle
     a_red_idle :
-    assert property (@(posedge clk) disable iff (!rst_n) !red_busy[c] && !red_stall[c]);
+    assert property (@(posedge clk) disable iff (!rst_n) !red_cmd_valid[c]);
   end
 
   a_lut_stall_busy :

@@ -6,7 +6,8 @@
 
 The results follow the Cupar-NPU Interface Specification, section 5.8, with
 the rounding of section 3.2 taken from the reference model
-(cprmodel.formats.fi32_round). Two files are written for each build size
+(cprmodel.formats.fi32_round). At BLOCK = 32 the commands name core 0 and
+core 1 in turn. Two files are written for each build size
 (BLOCK of 32 and 8):
 
   mem_<B>.hex   the gbuf image, one word a line, from address 0
@@ -15,6 +16,8 @@ the rounding of section 3.2 taken from the reference model
                   per command:
                     16 command dwords
                     flags: [0] abort, [1] rate case (no other traffic),
+                           [2] rate case together with the next command,
+                           which is of the other core,
                            [31:16] idle cycles before the command
                     abort delay in cycles after the command is taken
                     number of vector words W
@@ -181,7 +184,7 @@ def row_result(kind, fi32, masked, blocks_of_row):
 # ----------------------------------------------------------------------------
 
 def make_case(img, kind, fi32, masked, rows, blocks, style, layout="plain",
-              flags=0, gap=0, abort_delay=0):
+              flags=0, gap=0, abort_delay=0, core=0):
     rng = img.rng
     block = img.block
     groups = (rows + block - 1) // block
@@ -241,7 +244,7 @@ def make_case(img, kind, fi32, masked, rows, blocks, style, layout="plain",
         vector.append((out + w, lanes))
 
     dw = [0] * 16
-    dw[0] = 0x05 | (kind << 9) | (fi32 << 11) | (masked << 12)
+    dw[0] = 0x05 | (core << 8) | (kind << 9) | (fi32 << 11) | (masked << 12)
     dw[1] = rows | (blocks << 16)
     dw[2] = base | (pitch_k << 16)
     dw[3] = pitch_g | (out << 16)
@@ -258,6 +261,7 @@ def build_cases(block, seed):
 
     def add(*args, **kw):
         kw.setdefault("gap", rng.choice([0, 0, 0, 1, 5, 20]))
+        kw.setdefault("core", len(cases) % 2 if big else 0)
         cases.append(make_case(img, *args, **kw))
 
     add(MAX, 0, 0, b + b // 4, 3, "rand")
@@ -284,6 +288,10 @@ def build_cases(block, seed):
     # Rate: one full group of many blocks with no other traffic
     add(SUM, 0, 0, b, 40 if big else 16, "rand", flags=2, gap=4)
     add(MAX, 1, 0, b, 6 if big else 3, "fi32", flags=2, gap=4)
+    if big:
+        # Rate with both cores: two commands given together
+        add(MAX, 0, 0, b, 8, "rand", flags=4, gap=4, core=0)
+        add(SUM, 0, 1, b, 8, "masked", gap=0, core=1)
     # Aborts in the middle of a command and near its start
     add(SUMSQ, 0, 0, 3 * b, 12 if big else 8, "rand", flags=1, gap=3, abort_delay=300)
     add(MAX, 1, 0, 2 * b if big else b, 6 if big else 2, "fi32", flags=1, gap=3,

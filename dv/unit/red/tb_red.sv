@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_red.sv  Unit testbench of the reduction channel on the gbuf
+// tb_red.sv  Unit testbench of the reduction unit on the gbuf
 // ============================================================================
 
 // Test code computes in int and updates its state with blocking assignments
@@ -16,12 +16,13 @@ module tb_red;
   localparam longint unsigned CYCLE_LIMIT = 2000000;
   localparam int LANES        = FI32_PER_WORD;
   localparam int RD_PORT      = GB_RD_CORE0 + 2;
+  localparam int RD_STEP      = GB_RD_PER_CORE;
   localparam int WR_PORT      = GB_WR_CORE0;
   localparam int MAX_ERRORS   = 10;
   localparam int CMD_WORDS    = 65536;
   localparam int EVENT_WAIT   = 200000;
-  // Cycles beyond one a word that a rate case may take: read latency,
-  // the word and add pipelines and the vector words of each group
+  // Cycles beyond one a word that a rate case may take: read latency and
+  // the word and add pipelines
   localparam int RATE_SLACK   = 48;
   // Cycles from taking a row's block sum to taking its next one
   localparam int ADD_LOOP     = 11;
@@ -42,14 +43,18 @@ module tb_red;
   logic       [GB_WR_PORTS-1:0] wr_ready;
   logic       [GB_WR_PORTS-1:0] wr_done;
 
-  logic        cmd_valid;
-  core_issue_t cmd;
-  logic        cmd_ready;
-  tag_event_t  release_ev;
-  tag_event_t  complete_ev;
-  logic        abort;
-  logic        busy;
-  logic        stall;
+  logic        [NUM_CORES-1:0] cmd_valid;
+  core_issue_t [NUM_CORES-1:0] cmd;
+  logic        [NUM_CORES-1:0] cmd_ready;
+  tag_event_t  [NUM_CORES-1:0] release_ev;
+  tag_event_t  [NUM_CORES-1:0] complete_ev;
+  logic                        abort;
+  logic        [NUM_CORES-1:0] busy;
+  logic                        stall;
+  logic        [NUM_CORES-1:0] core_rd_ready;
+  gb_rd_rsp_t  [NUM_CORES-1:0] core_rd_rsp;
+  logic        [NUM_CORES-1:0] core_wr_ready;
+  logic        [NUM_CORES-1:0] core_wr_done;
 
   gb_rd_req_t tb_rd_req;
   gb_wr_req_t tb_wr_req;
@@ -77,24 +82,33 @@ module tb_red;
     .o_cmd_ready(cmd_ready),
     .i_abort    (abort),
     .o_rd_req   (dut_rd_req),
-    .i_rd_ready (rd_ready[RD_PORT]),
-    .i_rd_rsp   (rd_rsp[RD_PORT]),
+    .i_rd_ready (core_rd_ready),
+    .i_rd_rsp   (core_rd_rsp),
     .o_wr_req   (dut_wr_req),
-    .i_wr_ready (wr_ready[WR_PORT]),
-    .i_wr_done  (wr_done[WR_PORT]),
+    .i_wr_ready (core_wr_ready),
+    .i_wr_done  (core_wr_done),
     .o_release  (release_ev),
     .o_complete (complete_ev),
     .o_busy     (busy),
     .o_stall    (stall)
   );
 
+  // The unit's requests reach the PPA ports of the core that it serves, as
+  // the core's port multiplexer passes them. A core's PPA is idle while its
+  // REDUCE waits or runs, so the PPA ports carry no noise.
   always_comb begin
     for (int p = 0; p < GB_RD_PORTS; p++) rd_req[p] = noise_rd[p];
     for (int p = 0; p < GB_WR_PORTS; p++) wr_req[p] = noise_wr[p];
     rd_req[GB_RD_DMA] = tb_rd_req;
     wr_req[GB_WR_DMA] = tb_wr_req;
-    rd_req[RD_PORT]   = dut_rd_req;
-    wr_req[WR_PORT]   = dut_wr_req;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      rd_req[RD_PORT+RD_STEP*c] = busy[c] ? dut_rd_req : '0;
+      wr_req[WR_PORT+c]         = busy[c] ? dut_wr_req : '0;
+      core_rd_ready[c] = rd_ready[RD_PORT+RD_STEP*c];
+      core_rd_rsp[c]   = rd_rsp[RD_PORT+RD_STEP*c];
+      core_wr_ready[c] = wr_ready[WR_PORT+c];
+      core_wr_done[c]  = wr_done[WR_PORT+c];
+    end
   end
 
   // ==========================================================================
@@ -117,6 +131,10 @@ module tb_red;
   int          tag_next;
   tag_t        pend_tag  [$];
   int          pend_cmd  [$];
+  int          pend_core [$];
+  int          slot_cmd  [NUM_CORES];
+  int          served    [NUM_CORES];
+  int          both_busy;
 
   function automatic void fail(string msg);
     errors++;
@@ -165,17 +183,24 @@ module tb_red;
   always_ff @(posedge clk) begin
     if (rst_n) begin
       if (release_ev !== complete_ev) fail("release and completion differ");
-      if (complete_ev.valid) begin
-        if (pend_tag.size() == 0) begin
-          fail("completion without a command");
-        end else begin
-          if (complete_ev.tag != pend_tag[0]) fail("completion out of order");
-          void'(pend_tag.pop_front());
-          void'(pend_cmd.pop_front());
-          events++;
+      if (!$onehot0(busy)) fail("busy for two cores");
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (complete_ev[c].valid) begin
+          if (pend_tag.size() == 0) begin
+            fail("completion without a command");
+          end else begin
+            if (complete_ev[c].tag != pend_tag[0]) fail("completion out of order");
+            if (pend_core[0] != c) fail($sformatf("completion of core %0d on core %0d",
+                                                  pend_core[0], c));
+            void'(pend_tag.pop_front());
+            void'(pend_cmd.pop_front());
+            void'(pend_core.pop_front());
+            events++;
+          end
         end
       end
-      if (dut_wr_req.valid && wr_ready[WR_PORT]) begin
+      if (cmd_valid == '1 && NUM_CORES > 1) both_busy++;
+      if (dut_wr_req.valid && (busy & core_wr_ready) != '0) begin
         int a;
         a = int'(dut_wr_req.addr);
         if (!is_out[a] || pend_cmd.size() == 0 || owner[a] != pend_cmd[0]) begin
@@ -184,11 +209,12 @@ module tb_red;
           fail($sformatf("command %0d: vector word %0d is %h, expected %h", owner[a], a,
                          dut_wr_req.data, expect_w[a]));
         end
+        if (pend_core.size() != 0 && !busy[pend_core[0]]) fail("write for an idle core");
         writes_at[a]++;
         checks++;
       end
-      if (dut_rd_req.valid && !busy) fail("read request while idle");
-      if (stall !== (dut_rd_req.valid && !rd_ready[RD_PORT])) fail("stall flag differs");
+      if (dut_rd_req.valid && busy == '0) fail("read request while idle");
+      if (stall !== (dut_rd_req.valid && (busy & core_rd_ready) == '0)) fail("stall flag differs");
     end
   end
 
@@ -235,29 +261,56 @@ module tb_red;
   // ==========================================================================
   // Commands
   // ==========================================================================
+  // Each core has a command slot. A command waits in its slot until the
+  // unit takes it, so that commands of both cores can wait at once.
+  task automatic take_slot(input int c);
+    do @(posedge clk); while (!cmd_ready[c]);
+    pend_tag.push_back(cmd[c].tag);
+    pend_cmd.push_back(slot_cmd[c]);
+    pend_core.push_back(c);
+    served[c]++;
+    #0;
+    cmd_valid[c] = 1'b0;
+  endtask
+
+  function automatic int core_of(logic [CMD_W-1:0] raw);
+    return (NUM_CORES > 1) ? int'(raw[8]) : 0;
+  endfunction
+
   task automatic issue(input logic [CMD_W-1:0] raw, input int index);
+    int c;
+    c = core_of(raw);
+    while (cmd_valid[c]) @(posedge clk);
     #0;
-    cmd_valid = 1'b1;
-    cmd.tag   = tag_t'(tag_next);
-    cmd.cmd   = raw;
-    do @(posedge clk); while (!cmd_ready);
-    pend_tag.push_back(tag_t'(tag_next));
-    pend_cmd.push_back(index);
-    tag_next = (tag_next + 1) % NUM_TAGS;
-    #0;
-    cmd_valid = 1'b0;
+    cmd_valid[c]  = 1'b1;
+    cmd[c].tag    = tag_t'(tag_next);
+    cmd[c].cmd    = raw;
+    slot_cmd[c]   = index;
+    tag_next      = (tag_next + 1) % NUM_TAGS;
+    fork
+      begin
+        automatic int slot = c;
+        take_slot(slot);
+      end
+    join_none
+  endtask
+
+  task automatic issue_wait(input logic [CMD_W-1:0] raw, input int index);
+    issue(raw, index);
+    while (cmd_valid[core_of(raw)]) @(posedge clk);
   endtask
 
   task automatic wait_events(input string what);
     int guard;
     guard = 0;
-    while (pend_tag.size() != 0) begin
+    while (pend_tag.size() != 0 || cmd_valid != '0) begin
       @(posedge clk);
       guard++;
       if (guard > EVENT_WAIT) begin
         fail($sformatf("%s: the channel does not complete", what));
         pend_tag.delete();
         pend_cmd.delete();
+        pend_core.delete();
         return;
       end
     end
@@ -277,6 +330,11 @@ module tb_red;
       tile = c.in_fi32 ? 4 * rg : 1 + rg;
       if (cycles && c.kind != RED_MAX && tile < ADD_LOOP) tile = ADD_LOOP;
       words += int'(c.blocks) * tile;
+      // The row that completes a vector word of a sum comes at the earliest
+      // ADD_LOOP cycles after the row that completed the previous one
+      if (cycles && c.kind != RED_MAX && ADD_LOOP > LANES) begin
+        words += ((rg + LANES - 1) / LANES - 1) * (ADD_LOOP - LANES);
+      end
     end
     return words;
   endfunction
@@ -305,8 +363,13 @@ module tb_red;
     tag_next     = 0;
     aborts       = 0;
     rate_cases   = 0;
-    cmd_valid    = 1'b0;
+    cmd_valid    = '0;
     cmd          = '0;
+    both_busy    = 0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      slot_cmd[c] = -1;
+      served[c]   = 0;
+    end
     abort        = 1'b0;
     tb_rd_req    = '0;
     tb_wr_req    = '0;
@@ -364,17 +427,43 @@ module tb_red;
       int          gap;
       c   = cmd_reduce_t'(raws[n]);
       gap = flags[n] >> 16;
-      if (flags[n][0] || flags[n][1]) wait_events($sformatf("before command %0d", n));
+      if (flags[n][2:0] != 0) wait_events($sformatf("before command %0d", n));
       repeat (gap) @(posedge clk);
 
-      if (flags[n][1]) begin
+      if (flags[n][2]) begin
+        // Rate of two commands of different cores given together: the unit
+        // runs them one after the other, so they share one word a cycle
+        longint start;
+        longint took;
+        int     words;
+        cmd_reduce_t d;
+        d = cmd_reduce_t'(raws[n+1]);
+        if (core_of(raws[n]) == core_of(raws[n+1])) $fatal(1, "paired rate case on one core");
+        noise_rate = 0;
+        repeat (4) @(posedge clk);
+        issue(raws[n], n);
+        issue(raws[n+1], n + 1);
+        start = cycle;
+        wait_events($sformatf("paired rate commands %0d and %0d", n, n + 1));
+        took  = cycle - start;
+        words = read_words(c, 0) + read_words(d, 0);
+        $display("tb_red: commands %0d and %0d read %0d words in %0d cycles", n, n + 1, words,
+                 took);
+        if (took > longint'(read_words(c, 1) + read_words(d, 1) + 2 * RATE_SLACK)) begin
+          fail($sformatf("commands %0d and %0d: %0d cycles for %0d words", n, n + 1, took,
+                         words));
+        end
+        rate_cases++;
+        noise_rate = 30;
+        n++;
+      end else if (flags[n][1]) begin
         // Rate: no other traffic, one word a cycle but for the fixed latencies
         longint start;
         longint took;
         int     words;
         noise_rate = 0;
         repeat (4) @(posedge clk);
-        issue(raws[n], n);
+        issue_wait(raws[n], n);
         start = cycle;
         wait_events($sformatf("rate command %0d", n));
         took  = cycle - start;
@@ -386,13 +475,13 @@ module tb_red;
         rate_cases++;
         noise_rate = 30;
       end else if (flags[n][0]) begin
-        issue(raws[n], n);
+        issue_wait(raws[n], n);
         repeat (delays[n]) @(posedge clk);
         #0;
         abort = 1'b1;
         wait_events($sformatf("aborted command %0d", n));
         @(posedge clk);
-        if (busy) fail("busy after the aborted command's event");
+        if (busy != '0) fail("busy after the aborted command's event");
         #0;
         abort = 1'b0;
         aborts++;
@@ -402,7 +491,7 @@ module tb_red;
     end
     wait_events("last command");
     repeat (20) @(posedge clk);
-    if (busy) fail("busy after the last event");
+    if (busy != '0) fail("busy after the last event");
     if (events != count) fail($sformatf("%0d events for %0d commands", events, count));
 
     // Final image
@@ -423,9 +512,13 @@ module tb_red;
     end
 
     if (aborts == 0 || rate_cases == 0) fail("the command file has no abort or rate case");
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (served[c] == 0) fail($sformatf("no command of core %0d", c));
+    end
+    if (NUM_CORES > 1 && both_busy == 0) fail("the cores never waited at once");
     if (errors == 0) begin
-      $display("PASS tb_red: %0d commands, %0d vector words checked, %0d aborted", count,
-               checks, aborts);
+      $display("PASS tb_red: %0d commands, %0d vector words checked, %0d aborted, %0d cycles with both cores waiting",
+               count, checks, aborts, both_busy);
     end else begin
       $display("FAIL tb_red: %0d errors", errors);
     end
