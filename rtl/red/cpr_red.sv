@@ -247,7 +247,7 @@ module cpr_red
     rt_cls.row       = fi32_r ? ROW_W'(rt_walk_r.word >> 2) : ROW_W'(rt_walk_r.word - TILE_W'(1));
     rt_cls.fresh     = (rt_walk_r.block == '0) && (!fi32_r || rt_walk_r.word[1:0] == 2'd0);
     rt_cls.last      = rt_end.last_block && (!fi32_r || rt_walk_r.word[1:0] == 2'd3);
-    rt_cls.group_end = rt_end.last_word && rt_end.last_block;
+    rt_cls.tile_end  = rt_end.last_word;
   end
 
   always_ff @(posedge i_clk) begin

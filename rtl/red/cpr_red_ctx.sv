@@ -58,7 +58,7 @@ module cpr_red_ctx
   assign is_max     = (i_kind == RED_MAX);
   assign hazard     = !is_max && busy_r[cand_r.cls.row];
   assign emit_here  = cand_r.cls.last &&
-                      (cand_r.cls.row[LANE_W-1:0] == '1 || cand_r.cls.group_end);
+                      (cand_r.cls.row[LANE_W-1:0] == '1 || cand_r.cls.tile_end);
   // A sum reaches the vector word after the adder, which cannot stall, so
   // it starts only when the word register will be free when it arrives
   assign emit_wait  = emit_here && ((wr_valid_r && !i_wr_ready) || (!is_max && emit_pend_r));
@@ -94,7 +94,7 @@ module cpr_red_ctx
     logic valid;
     row_t row;
     logic last;
-    logic group_end;
+    logic tile_end;
   } add_tag_t;
 
   add_tag_t              u0_tag_r;
@@ -128,22 +128,22 @@ module cpr_red_ctx
   always_ff @(posedge i_clk) begin
     u0_tag_r.row           <= cand_r.cls.row;
     u0_tag_r.last          <= cand_r.cls.last;
-    u0_tag_r.group_end     <= cand_r.cls.group_end;
+    u0_tag_r.tile_end      <= cand_r.cls.tile_end;
     u0_run_r               <= cand_r.cls.fresh ? FI32_ZERO : fi32_t'(ctx_value);
     u0_sum_r               <= cand_sum;
     u1_tag_r.row           <= u0_tag_r.row;
     u1_tag_r.last          <= u0_tag_r.last;
-    u1_tag_r.group_end     <= u0_tag_r.group_end;
+    u1_tag_r.tile_end      <= u0_tag_r.tile_end;
     u1_run_r               <= u0_run_r;
     u1_lead_r              <= ADD_LEAD_W'(lead_signs(LEAD_MAX_W'($signed(u0_run_r.frac)), ADD_OP_W));
     u1_sum_r               <= u0_sum_r;
     add_tag_r[0].row       <= u1_tag_r.row;
     add_tag_r[0].last      <= u1_tag_r.last;
-    add_tag_r[0].group_end <= u1_tag_r.group_end;
+    add_tag_r[0].tile_end  <= u1_tag_r.tile_end;
     for (int s = 1; s < int'(ADD_LAT); s++) begin
       add_tag_r[s].row       <= add_tag_r[s-1].row;
       add_tag_r[s].last      <= add_tag_r[s-1].last;
-      add_tag_r[s].group_end <= add_tag_r[s-1].group_end;
+      add_tag_r[s].tile_end  <= add_tag_r[s-1].tile_end;
     end
   end
 
@@ -247,7 +247,7 @@ module cpr_red_ctx
     capture_lane  = back.valid ? back.row[LANE_W-1:0] : cand_r.cls.row[LANE_W-1:0];
     capture_value = back.valid ? add_sum : fi32_of_key(max_value);
     emit          = capture && (capture_lane == '1 ||
-                                (back.valid ? back.group_end : cand_r.cls.group_end));
+                                (back.valid ? back.tile_end : cand_r.cls.tile_end));
     for (int l = 0; l < int'(FI32_PER_WORD); l++) begin
       staged[l*FI32_W+:FI32_W] = (capture_lane == lane_t'(l)) ? capture_value : stage_r[l];
     end
@@ -276,7 +276,7 @@ module cpr_red_ctx
       if (apply && !is_max && emit_here) begin
         emit_pend_r <= 1'b1;
       end else if (back.valid && back.last &&
-                   (back.row[LANE_W-1:0] == '1 || back.group_end)) begin
+                   (back.row[LANE_W-1:0] == '1 || back.tile_end)) begin
         emit_pend_r <= 1'b0;
       end
     end

@@ -35,12 +35,12 @@ package cpr_red_pkg;
   // ==========================================================================
   // fresh marks the first word of a row in block 0, which starts the row's
   // running value. last marks the word that makes the row's value final, in
-  // the last block, and group_end the last word of a row group.
+  // the last block, and tile_end the last word of a tile.
   typedef struct packed {
     logic [ROW_W-1:0] row;
     logic             fresh;
     logic             last;
-    logic             group_end;
+    logic             tile_end;
   } cls_t;
 
   // Payload: the key of a maximum, or block sum, exponent and lead count

@@ -289,6 +289,10 @@ def build_cases(block, seed):
     add(SUM, 0, 0, b, 40 if big else 16, "rand", flags=2, gap=4)
     add(MAX, 1, 0, b, 6 if big else 3, "fi32", flags=2, gap=4)
     if big:
+        # Rate over four row groups: a 128 x 128 tile
+        add(MAX, 0, 0, 4 * b, 4, "rand", flags=2, gap=4)
+        add(SUM, 0, 0, 4 * b, 4, "rand", flags=2, gap=4)
+    if big:
         # Rate with both cores: two commands given together
         add(MAX, 0, 0, b, 8, "rand", flags=4, gap=4, core=0)
         add(SUM, 0, 1, b, 8, "masked", gap=0, core=1)

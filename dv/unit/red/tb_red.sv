@@ -330,11 +330,11 @@ module tb_red;
       tile = c.in_fi32 ? 4 * rg : 1 + rg;
       if (cycles && c.kind != RED_MAX && tile < ADD_LOOP) tile = ADD_LOOP;
       words += int'(c.blocks) * tile;
-      // The row that completes a vector word of a sum comes at the earliest
-      // ADD_LOOP cycles after the row that completed the previous one
-      if (cycles && c.kind != RED_MAX && ADD_LOOP > LANES) begin
-        words += ((rg + LANES - 1) / LANES - 1) * (ADD_LOOP - LANES);
-      end
+    end
+    // The row that completes a vector word of a sum comes at the earliest
+    // ADD_LOOP cycles after the row that completed the previous one
+    if (cycles && c.kind != RED_MAX && ADD_LOOP > LANES) begin
+      words += ((rows + LANES - 1) / LANES - 1) * (ADD_LOOP - LANES);
     end
     return words;
   endfunction
