@@ -728,17 +728,18 @@ the cycle it leaves the candidate queue. A sum or sum of squares adds each
 block value to its row context through one FI32 adder, and a row context
 takes its next block value at the earliest 11 cycles after the last one. The
 tiles of a sum or sum of squares with fewer than 10 rows (fewer than 11
-words) are therefore read at one tile per 11 cycles. In the last block of a
-group, a vector word of a sum or sum of squares waits until the previous
-vector word has been written, which costs up to 4 cycles for each vector word
-after the first. A full group of K blocks takes about 33 x K cycles (make
-test-unit-red, rate cases).
+words) are therefore read at one tile per 11 cycles. The row that completes
+a vector word of a sum or sum of squares is taken at the earliest 11 cycles
+after the row that completed the previous vector word, so each vector word
+after the first can cost up to 11 - BLOCK / 4 cycles. A full group of K
+blocks takes about 33 x K cycles (make test-unit-red, rate cases).
 
 **Events and abort.** Release and completion are given together, once the
-last vector word has been written in its bank. On an abort the channel
+last vector word has been written in its bank. On an abort the unit
 issues no further read, drops the words that it has read and finishes the
-vector word that it is writing, if any, before it gives its events. The
-vector words of row groups that were not finished are not written. A core
+vector word that it is writing, if any, before it gives its events. A vector
+word whose rows were not all final is not written, and the words written
+before the abort keep their values. A core
 also holds a REDUCE back until the operand and partial-sum reads of an
 aborted TMATMUL have ended, which can be after that TMATMUL has left the
 PPA.
@@ -1296,7 +1297,7 @@ which gives 9 engines in the default build and 7 in the reduced build.
    3         Table engine          A table load runs, or a PPA holds values    A PPA's function value waits for its
                                    with a function between acceptance and      share of the engine (5.6.1)
                                    output
-   4         Reduction unit        A REDUCE command is in progress on a core   A read of a channel waits for its bank
+   4         Reduction unit        A REDUCE command is in progress             A read of the unit waits for its bank
    5 + 2c    Array of core c       A TMATMUL holds the array, its operand      A K step waits for operand rows, the
                                    fetch or an accumulator buffer              stationary tile or accumulator room
    6 + 2c    PPA of core c         An output tile or POST input is in the PPA  A PPA read or write waits for its bank

@@ -222,16 +222,16 @@ probes of the testbenches, and are open.
        472 um2. The unit is 13,079.2 um2, against about 9,000 um2 that would
        leave room for cpr_red within the 6 % limit. The path report of the
        same run meets the clock with 154.6 ps to spare.
-   * - Reduction channel area and timing
-     - Per channel, the one-off synthesis gives 1,330 um2 for the word
-       stages (the exponent and data words, 32 squarers and the sum trees,
-       eight FI32 normalizers), 979 um2 for the 32 row contexts in flops
-       with the vector-word mux, 263 um2 for the FI32 adder and its rounding
-       unit and 326 um2 for the candidate queue of 16 entries. Its path
-       report meets the clock by 18.6 ps and its layout estimate by 1 ps,
-       on the path from the candidate queue through a maximum's context
-       update. The contexts could move into the 32 x 46 register-file
-       macro, with the read a cycle ahead and a bypass for the maximum.
+   * - Reduction unit area and timing
+     - One reduction unit serves both cores, so a REDUCE of one core waits
+       while the other core's REDUCE runs. Its 32 row contexts are in one
+       32 x 46 register-file macro. In the unit synthesis
+       (doc/synthesis.rst, section 3.5) it is 2,455.9 um2 of standard cells
+       and meets the clock with 266.7 ps to spare, against 3,036.7 um2 for
+       each of the two channels before. make synth has not been run on it,
+       so the figures of the rows above still give the two channels. The
+       table engine and the unit together stay above the 6 % limit unless
+       the table engine comes down to about 10,200 um2.
    * - Table loads and lookups
      - The engine requires that no table word arrives while a lookup that
        has been taken has not yet read the tables (two cycles), and that no

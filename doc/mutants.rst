@@ -200,6 +200,31 @@ M56 (a word stage valid out of reset) by the credit assertion
 ``a_credit_bound``. M55 and M56 moved down one line after the draw, when the
 FI32 key comparison of the word stages was spread over three stages.
 
+When the two reduction channels became one unit shared by the cores, with
+its row contexts in a register file, the lines of M54 to M56 were kept and
+moved (to ``cpr_red.sv:332``, ``cpr_red_word.sv:107`` and
+``cpr_red_word.sv:278``), and three rows were drawn on the new RTL with the
+command below.
+
+.. code-block:: sh
+
+   dv/mutants/draw_mutants.py --seed 9 --count 3 --status ci --append \
+     --unit red test-unit-red rtl/red/cpr_red.sv rtl/red/cpr_red_ctx.sv \
+     rtl/red/cpr_red_word.sv
+
+The third row of that draw changed nothing that the tests could see: it
+dropped the last-block term of the flag that marks the group's last word,
+and the unit read that flag only together with the last-block flag. The term
+was then taken out of the RTL (the flag now marks the last word of every
+tile), so the row's line was gone and the row left the table. Its number,
+M67, went to one row drawn with ``--seed 10 --count 1`` and the same unit
+arguments. The six rows M54 to M56 and M65 to M67 were run with
+``run_mutants.py --ids M54,M55,M56,M65,M66,M67`` and are all killed by
+``test-unit-red``: M54, M55 and M56 as before, M65 (the last word stage
+valid out of reset) by the queue assertion ``a_cand_room``, M66 (completion
+events given to both cores) by the testbench's check of completions, and M67
+(every MXINT8 element read as zero) by the vector-word check.
+
 The table engine and the function stage of the PPA got four rows each once
 their unit tests had passed, drawn at commit 9adc31c with the commands
 below. The engine's rows name ``test-unit-lut``, and those of the function
@@ -876,7 +901,7 @@ build, so no mutant run shows that it catches that slip.
      - killed
    * - M54
      - red
-     - ``cpr_red.sv:300``
+     - ``cpr_red.sv:332``
      - control
      - invert-condition
      - ``test-unit-red``
@@ -884,7 +909,7 @@ build, so no mutant run shows that it catches that slip.
      - killed
    * - M55
      - red
-     - ``cpr_red_word.sv:92``
+     - ``cpr_red_word.sv:107``
      - datapath
      - stuck-at
      - ``test-unit-red``
@@ -892,7 +917,7 @@ build, so no mutant run shows that it catches that slip.
      - killed
    * - M56
      - red
-     - ``cpr_red_word.sv:253``
+     - ``cpr_red_word.sv:278``
      - datapath
      - off-by-one
      - ``test-unit-red``
@@ -952,6 +977,30 @@ build, so no mutant run shows that it catches that slip.
      - control
      - off-by-one
      - ``test-unit-func``
+     - ci
+     - killed
+   * - M65
+     - red
+     - ``cpr_red_word.sv:337``
+     - datapath
+     - stuck-at
+     - ``test-unit-red``
+     - ci
+     - killed
+   * - M66
+     - red
+     - ``cpr_red.sv:345``
+     - datapath
+     - drop-term
+     - ``test-unit-red``
+     - ci
+     - killed
+   * - M67
+     - red
+     - ``cpr_red_word.sv:158``
+     - datapath
+     - stuck-at
+     - ``test-unit-red``
      - ci
      - killed
 

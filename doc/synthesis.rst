@@ -314,6 +314,78 @@ limit of 6 % for it and ``cpr_red`` together. A unit of about 9,000 um2 would
 leave room for ``cpr_red``. The parts named above make up most of a lane, and
 each serves all 16 values of a cycle.
 
+3.5 Reduction Unit
+------------------
+
+One reduction unit (``cpr_red``) serves both cores at one gbuf word a
+cycle. Its 32 row contexts are held in one ``fakeregfile_32x46`` macro
+behind ``cpr_ram_1r1w``, and each vector word is staged as its rows become
+final. The totals and the slack below come from the unit synthesis that
+``make equivalence-unit-red`` runs first, which synthesizes ``cpr_red``
+alone from ``rtl/cpr_npu.f`` with the settings of ``make synth`` into
+``build/equivalence/red/in``. The area per module comes from the script of
+``make synth`` run on ``cpr_red`` alone up to its reports, as in section
+3.4, which gave the same total and slack and is not a make target. The
+earlier channel was measured in the same two ways on the tree before the
+change. ``make synth`` has not been run since, so sections 3.1 to 3.3 still
+give the two channels inside the cores.
+
+.. table:: Area of the reduction unit (unit synthesis of cpr_red)
+
+   ==================================================  ===========  ===========
+   Module                                              Channel      Shared unit
+                                                       (um2)        (um2)
+   ==================================================  ===========  ===========
+   cpr_red_word (word stages)                              1,330.4      1,378.0
+   cpr_red_ctx (contexts, candidate stage, vectors)          978.6        441.3
+   cpr_ppa_fi32_add with cpr_ppa_fi32_round                   262.8        261.2
+   cpr_fifo (candidate queue)                                 325.6        242.4
+   cpr_red (command, walk, credits, core turn)                139.5        132.9
+   cpr_ram_1r1w (standard cells)                                  -          0.1
+   Standard cells                                           3,036.7      2,455.9
+   Places in the design                                           2            1
+   Standard cells in the design                             6,073.4      2,455.9
+   Macro fakeregfile_32x46                                        -         82.4
+   ==================================================  ===========  ===========
+
+The channel had 22,561 cells, of which 3,931 flip-flops, and the unit has
+17,961 cells, of which 3,147 flip-flops. Moving the contexts removed
+1,024 flip-flops with their write decoding and the read multiplexers of the
+candidate and the vector words, and the staged vector word added 256. The
+candidate queue went from 16 to 12 entries, the depth at which the rate case
+of ``make test-unit-red`` still reads one word a cycle (11 entries gave
+1,473 cycles for 1,320 words instead of 1,356). The word stages grew by
+47.6 um2 with the FI32 shift amounts registered in S0.
+
+Before the change two forms were weighed, each with the contexts still in
+flip-flops. For a channel per core at half a word a cycle (16 elements,
+16 squarers, four FI32 lanes), the channel was synthesized with a copy of
+``cpr_red_word`` narrowed to half a word, not kept in the tree. It gave
+2,499.1 um2 per channel (795.9 um2 of word stages), 4,998 um2 for the two.
+The shared unit was estimated as one channel of that time (3,036.7 um2)
+with a core turn and a selection of the owner's read data (256 bits),
+handshakes and events, put at under 100 um2 (about 300 two-input
+multiplexers of 0.13 um2). The
+shared unit was built. As built, ``cpr_red`` with its core turn and port
+selection is 6.6 um2 smaller than the channel's own logic, because its
+credit counter is narrower.
+
+The unit synthesis meets the clock with 266.7 ps to spare and has no failing
+endpoint, and its layout estimate meets it with 250 ps. The channel met it
+by 18.6 ps, on the FI32 normalization of S1, and its layout estimate by
+1 ps. In ``make synth`` the channel missed by 128.6 ps from ``data0_r`` to
+``part1_r`` and by 124.4 ps from the candidate queue pointer to the row
+contexts (section 4.5). The normalizing shift of each FI32 lane is now found
+in S0, and the candidate queue feeds a candidate stage whose context read
+is issued a cycle ahead, so neither path exists in this form. Whether
+``make synth`` meets the clock in the unit has not been checked.
+
+Taking the totals of ``make synth`` in section 3.1 with the two channels
+replaced by the unit gives 2,455.9 um2 for ``cpr_red`` and 15,599.1 um2 with
+the table engine, 7.40 % of 210,858.0 um2 of standard cells, above the
+specification's limit of 6 %. That estimate is not a run. At that total the
+limit leaves about 10,200 um2 for the table engine.
+
 4 Timing
 ========
 
