@@ -265,7 +265,7 @@ set unit_rows {
   issue  g_core[*].u_core.u_mpa.u_issue  cpr_mpa_issue
   acc    g_core[*].u_core.u_acc  cpr_acc
   ppa    g_core[*].u_core.u_ppa  cpr_ppa
-  red    g_core[*].u_core.u_red  cpr_red
+  red    u_red                   cpr_red
   lut    u_lut                   cpr_lut
   tmu    u_tmu                   cpr_tmu
 }
