@@ -202,7 +202,7 @@ FI32 key comparison of the word stages was spread over three stages.
 
 When the two reduction channels became one unit shared by the cores, with
 its row contexts in a register file, the lines of M54 to M56 were kept and
-moved (to ``cpr_red.sv:332``, ``cpr_red_word.sv:107`` and
+moved (to ``cpr_red.sv:361``, ``cpr_red_word.sv:107`` and
 ``cpr_red_word.sv:278``), and three rows were drawn on the new RTL with the
 command below.
 
@@ -901,7 +901,7 @@ build, so no mutant run shows that it catches that slip.
      - killed
    * - M54
      - red
-     - ``cpr_red.sv:332``
+     - ``cpr_red.sv:361``
      - control
      - invert-condition
      - ``test-unit-red``
@@ -989,7 +989,7 @@ build, so no mutant run shows that it catches that slip.
      - killed
    * - M66
      - red
-     - ``cpr_red.sv:345``
+     - ``cpr_red.sv:374``
      - datapath
      - drop-term
      - ``test-unit-red``

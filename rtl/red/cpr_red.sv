@@ -51,6 +51,8 @@ module cpr_red
   cmd_reduce_t cmd;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  localparam int unsigned SLOTS = 2 ** CORE_W;
+
   typedef logic [CORE_W-1:0] core_t;
 
   logic              active_r;
@@ -72,15 +74,42 @@ module cpr_red
   logic              wr_ready;
   logic              wr_done;
 
-  // The turn moves on every idle cycle, so that a ready never waits for a
-  // valid, and a lone core waits at most NUM_CORES - 1 cycles.
-  assign cmd   = cmd_reduce_t'(i_cmd[turn_r].cmd);
-  assign idle  = !active_r && !event_r.valid;
-  assign start = idle && i_cmd_valid[turn_r];
+  // Core ports padded to a power of two, so that a core index never passes
+  // the end of an array
+  logic        [SLOTS-1:0] cmd_valid;
+  core_issue_t [SLOTS-1:0] cmd_in;
+  logic        [SLOTS-1:0] rd_ready_in;
+  gb_rd_rsp_t  [SLOTS-1:0] rd_rsp_in;
+  logic        [SLOTS-1:0] wr_ready_in;
+  logic        [SLOTS-1:0] wr_done_in;
 
   always_comb begin
-    o_cmd_ready         = '0;
-    o_cmd_ready[turn_r] = idle;
+    cmd_valid   = '0;
+    cmd_in      = '0;
+    rd_ready_in = '0;
+    rd_rsp_in   = '0;
+    wr_ready_in = '0;
+    wr_done_in  = '0;
+    for (int c = 0; c < int'(NUM_CORES); c++) begin
+      cmd_valid[c]   = i_cmd_valid[c];
+      cmd_in[c]      = i_cmd[c];
+      rd_ready_in[c] = i_rd_ready[c];
+      rd_rsp_in[c]   = i_rd_rsp[c];
+      wr_ready_in[c] = i_wr_ready[c];
+      wr_done_in[c]  = i_wr_done[c];
+    end
+  end
+
+  // The turn moves on every idle cycle, so that a ready never waits for a
+  // valid, and a lone core waits at most NUM_CORES - 1 cycles.
+  assign cmd   = cmd_reduce_t'(cmd_in[turn_r].cmd);
+  assign idle  = !active_r && !event_r.valid;
+  assign start = idle && cmd_valid[turn_r];
+
+  always_comb begin
+    for (int c = 0; c < int'(NUM_CORES); c++) begin
+      o_cmd_ready[c] = idle && turn_r == core_t'(c);
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -105,16 +134,16 @@ module cpr_red
 
   // Ports of the owner
   always_comb begin
-    rd_ready     = i_rd_ready[owner_r] && active_r;
-    rd_rsp       = i_rd_rsp[owner_r];
-    rd_rsp.valid = i_rd_rsp[owner_r].valid && active_r;
-    wr_ready     = i_wr_ready[owner_r] && active_r;
-    wr_done      = i_wr_done[owner_r] && active_r;
+    rd_ready     = rd_ready_in[owner_r] && active_r;
+    rd_rsp       = rd_rsp_in[owner_r];
+    rd_rsp.valid = rd_rsp_in[owner_r].valid && active_r;
+    wr_ready     = wr_ready_in[owner_r] && active_r;
+    wr_done      = wr_done_in[owner_r] && active_r;
   end
 
   always_ff @(posedge i_clk) begin
     if (start) begin
-      tag_r     <= i_cmd[turn_r].tag;
+      tag_r     <= cmd_in[turn_r].tag;
       kind_r    <= cmd.kind;
       fi32_r    <= cmd.in_fi32;
       masked_r  <= cmd.in_masked;
