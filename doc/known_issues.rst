@@ -226,8 +226,8 @@ probes of the testbenches, and are open.
      - One reduction unit serves both cores, so a REDUCE of one core waits
        while the other core's REDUCE runs. Its 32 row contexts are in one
        32 x 46 register-file macro. In the unit synthesis
-       (doc/synthesis.rst, section 3.5) it is 2,455.9 um2 of standard cells
-       and meets the clock with 266.7 ps to spare, against 3,036.7 um2 for
+       (doc/synthesis.rst, section 3.5) it is 2,461.3 um2 of standard cells
+       and meets the clock with 75.1 ps to spare, against 3,036.7 um2 for
        each of the two channels before. make synth has not been run on it,
        so the figures of the rows above still give the two channels. The
        table engine and the unit together stay above the 6 % limit unless

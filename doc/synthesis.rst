@@ -336,26 +336,28 @@ give the two channels inside the cores.
    Module                                              Channel      Shared unit
                                                        (um2)        (um2)
    ==================================================  ===========  ===========
-   cpr_red_word (word stages)                              1,330.4      1,378.0
-   cpr_red_ctx (contexts, candidate stage, vectors)          978.6        441.3
-   cpr_ppa_fi32_add with cpr_ppa_fi32_round                   262.8        261.2
-   cpr_fifo (candidate queue)                                 325.6        242.4
+   cpr_red_word (word stages)                              1,330.4      1,377.1
+   cpr_red_ctx (contexts, candidate stage, vectors)          978.6        448.1
+   cpr_ppa_fi32_add with cpr_ppa_fi32_round                   262.8        260.8
+   cpr_fifo (candidate queue)                                 325.6        242.3
    cpr_red (command, walk, credits, core turn)                139.5        132.9
    cpr_ram_1r1w (standard cells)                                  -          0.1
-   Standard cells                                           3,036.7      2,455.9
+   Standard cells                                           3,036.7      2,461.3
    Places in the design                                           2            1
-   Standard cells in the design                             6,073.4      2,455.9
+   Standard cells in the design                             6,073.4      2,461.3
    Macro fakeregfile_32x46                                        -         82.4
    ==================================================  ===========  ===========
 
 The channel had 22,561 cells, of which 3,931 flip-flops, and the unit has
-17,961 cells, of which 3,147 flip-flops. Moving the contexts removed
+18,023 cells, of which 3,147 flip-flops. Moving the contexts removed
 1,024 flip-flops with their write decoding and the read multiplexers of the
 candidate and the vector words, and the staged vector word added 256. The
 candidate queue went from 16 to 12 entries, the depth at which the rate case
 of ``make test-unit-red`` still reads one word a cycle (11 entries gave
-1,473 cycles for 1,320 words instead of 1,356). The word stages grew by
-47.6 um2 with the FI32 shift amounts registered in S0.
+1,473 cycles for 1,320 words instead of 1,356). The design-rule
+elaboration (``make elab``) warns that the read of a queue of 12 entries
+could pass its end, but its pointers wrap after entry 11. The word stages
+grew by 46.7 um2 with the FI32 shift amounts registered in S0.
 
 Before the change two forms were weighed, each with the contexts still in
 flip-flops. For a channel per core at half a word a cycle (16 elements,
@@ -370,8 +372,12 @@ shared unit was built. As built, ``cpr_red`` with its core turn and port
 selection is 6.6 um2 smaller than the channel's own logic, because its
 credit counter is narrower.
 
-The unit synthesis meets the clock with 266.7 ps to spare and has no failing
-endpoint, and its layout estimate meets it with 250 ps. The channel met it
+The unit synthesis meets the clock with 75.1 ps to spare and has no failing
+endpoint, and its layout estimate meets it with 146 ps. Its worst paths start
+at the ready of a core's write port (666 ps of input delay) and run through
+the wait of a vector word to the staged word. The worst path between
+registers has 272.2 ps to spare, from the bypass flag through a maximum to
+the vector word register. The channel met it
 by 18.6 ps, on the FI32 normalization of S1, and its layout estimate by
 1 ps. In ``make synth`` the channel missed by 128.6 ps from ``data0_r`` to
 ``part1_r`` and by 124.4 ps from the candidate queue pointer to the row
@@ -381,8 +387,8 @@ is issued a cycle ahead, so neither path exists in this form. Whether
 ``make synth`` meets the clock in the unit has not been checked.
 
 Taking the totals of ``make synth`` in section 3.1 with the two channels
-replaced by the unit gives 2,455.9 um2 for ``cpr_red`` and 15,599.1 um2 with
-the table engine, 7.40 % of 210,858.0 um2 of standard cells, above the
+replaced by the unit gives 2,461.3 um2 for ``cpr_red`` and 15,604.5 um2 with
+the table engine, 7.40 % of 210,863.4 um2 of standard cells, above the
 specification's limit of 6 %. That estimate is not a run. At that total the
 limit leaves about 10,200 um2 for the table engine.
 
