@@ -34,12 +34,13 @@ and the layout below fail outside CI.
    * - Test
      - Reason
    * - equivalence-reduced (make equivalence-reduced)
-     - The module tree of the reduced top level fails in three modules
+     - The module tree of the reduced top level fails in four modules
        (doc/synthesis.rst, section 8.2). cpr_cmd_fetch differs at
-       o_err_entry after reset, because seven bits of err_entry_r without
-       a reset only load constants in the reduced build and synthesis keeps
-       them as constants. cpr_cmd_decode (1,732 s) and cpr_acc (1,611 s)
-       end undecided. The run was stopped after 18 modules of the tree.
+       o_err_entry and cpr_dma_rows at o_row after reset, because bits of
+       err_entry_r and geo_r, which have no reset, only load constants in
+       the reduced build and synthesis keeps them as constants.
+       cpr_cmd_decode (1,732 s) and cpr_acc (1,611 s) end undecided. The
+       run was stopped after 34 modules of the tree, 30 of them equal.
    * - equivalence-routed-synth (make equivalence-routed)
      - Not run. The routed netlist of make pnr is proved equal to its
        synthesized netlist (equivalence-routed-layout), but that netlist

@@ -1043,9 +1043,9 @@ In a probe on a copy of the ``cpr_red_ctx`` netlist with one AND gate
 changed to an OR gate, the checker found the designs different (exit 1) in
 100 s.
 
-``make equivalence-reduced`` fails. On the current RTL it was stopped
-after 18 modules of the reduced tree, of which 15 were proved equal. The
-table below gives the three that were not.
+``make equivalence-reduced`` fails. On the current RTL it was stopped after
+34 modules of the reduced tree (1 h 46 min at one job), of which 30 were
+proved equal. The table below gives the four that were not.
 
 .. table:: Failing module proofs of the reduced top level (make equivalence-reduced)
 
@@ -1055,17 +1055,18 @@ table below gives the three that were not.
    cpr_cmd_fetch       BUF_DEPTH 16    4,990  different           26
    cpr_cmd_decode      META_W 19      26,500  undecided        1,732
    cpr_acc             reduced         2,425  undecided        1,611
+   cpr_dma_rows        reduced         1,541  different            6
    ==================  =============  ======  ============  ========
 
-The difference in ``cpr_cmd_fetch`` is real and comes from the RTL. In the
-reduced build seven bits of ``err_entry_r`` (``rtl/ctrl/cpr_cmd_fetch.sv``)
-only ever load constants, and the register has no reset. Synthesis keeps
-them as constants, while the RTL lets them power up to any value, and
-``o_err_entry`` shows them before the first fetch error, so the netlist
-differs at that output in the cycles after reset. In a probe with the one-way
-claim the same netlist was proved equal. A reset of ``err_entry_r``, or
-``o_err_entry`` held at zero while no error is pending, would remove the
-difference. ``cpr_cmd_decode`` and ``cpr_acc`` spent their budgets without
+Both differences are real and come from the RTL. In the reduced build
+seven bits of ``err_entry_r`` (``rtl/ctrl/cpr_cmd_fetch.sv``) and bit 37 of
+``geo_r`` (``rtl/mem/cpr_dma_rows.sv``) only ever load constants, and
+neither register has a reset. Synthesis keeps those bits as constants,
+while the RTL lets them power up to any value, and ``o_err_entry`` and
+``o_row`` show them before their first load, so the netlists differ at
+these outputs in the cycles after reset. In probes with the one-way claim
+both netlists were proved equal. A reset of the two registers would remove
+the differences. ``cpr_cmd_decode`` and ``cpr_acc`` spent their budgets without
 a proof or a difference, with registers of the reference left without a
 partner in the netlist (1,472 in ``cpr_cmd_decode``).
 
@@ -1093,7 +1094,8 @@ without a result (section 8.3).
 - ``equivalence-routed-synth`` (section 8.2) was not run, so the routed
   netlist of the reduced top level is proved against its synthesized
   netlist but not against the RTL.
-- ``make equivalence-reduced`` was stopped before the end of its tree, and
+- ``make equivalence-reduced`` was stopped before the end of its tree
+  (34 modules run), and
   the routed netlists of the units (section 7.3) were neither simulated nor
   proved.
 - No simulation with cell or wire delays (SDF) was run.
