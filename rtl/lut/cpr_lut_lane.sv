@@ -363,16 +363,16 @@ module cpr_lut_lane
   // ==========================================================================
   // L4: slope and residual products, output factor
   // ==========================================================================
-  // w is aligned to 12 bits. The factor of Largest is 1, which the rounding
+  // w is aligned to 12 bits. The residual r0 x 2^12 + (r1 - r0) x w is
+  // formed as r1 x w + r0 x ~w + r0, so that no subtraction stands ahead
+  // of the product rows. The factor of Largest is 1, which the rounding
   // unit saturates from the exponent 255, far above the FI32 range.
   logic [11:0]              w_align;
-  logic signed [8:0]        step;
   logic signed [25:0]       line;
-  logic signed [20:0]       curve;
+  logic signed [21:0]       residual;
   logic signed [25:0]       line4_r;
-  logic signed [20:0]       curve4_r;
+  logic signed [21:0]       residual4_r;
   logic [15:0]              base4_r;
-  knot_t                    left4_r;
   logic [3:0]               scale4_r;
   lexp_t                    exp4_r;
   lut_special_e             special4_r;
@@ -387,21 +387,20 @@ module cpr_lut_lane
       FUNC_SILU:  w_align = {t3_r[10:2], 3'b0};
       default:    w_align = t3_r[11:0];
     endcase
-    step  = 9'(right3_r) - 9'(left3_r);
-    line  = $signed(entry3_r.slope) * $signed({1'b0, t3_r});
-    curve = step * $signed({1'b0, w_align});
+    line     = $signed(entry3_r.slope) * $signed({1'b0, t3_r});
+    residual = right3_r * $signed({1'b0, w_align}) + left3_r * $signed({1'b0, ~w_align}) +
+               22'(left3_r);
   end
 
   always_ff @(posedge i_clk) begin
-    line4_r    <= line;
-    curve4_r   <= curve;
-    base4_r    <= entry3_r.base;
-    left4_r    <= left3_r;
-    scale4_r   <= entry3_r.scale;
-    exp4_r     <= exp3_r;
-    special4_r <= special3_r;
-    pass4_r    <= pass3_r;
-    factor4_r  <= (special3_r == SPECIAL_LARGEST) ? FRAC_W'(1) : factor3_r;
+    line4_r     <= line;
+    residual4_r <= residual;
+    base4_r     <= entry3_r.base;
+    scale4_r    <= entry3_r.scale;
+    exp4_r      <= exp3_r;
+    special4_r  <= special3_r;
+    pass4_r     <= pass3_r;
+    factor4_r   <= (special3_r == SPECIAL_LARGEST) ? FRAC_W'(1) : factor3_r;
     // Shifts of line and residual as one-hot selects: by 2 or 3, else 5,
     // and by 3 or 4, else 8 (SiLU)
     line_sel4_r  <= {func3_r inside {FUNC_EXP, FUNC_RECIP}, func3_r == FUNC_RSQRT};
@@ -420,12 +419,10 @@ module cpr_lut_lane
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [33:0] sum;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [21:0] residual;
   logic [15:0]        value;
   lexp_t              value_exp;
 
   always_comb begin
-    residual = (22'(left4_r) <<< 12) + 22'(curve4_r);
     // The selects are one-hot or zero while a value is valid. They are
     // datapath flops without reset, so no unique check is placed on them.
     if (line_sel4_r[0]) begin
@@ -436,11 +433,11 @@ module cpr_lut_lane
       line_term = 34'(line4_r) <<< 5;
     end
     if (curve_sel4_r[0]) begin
-      curve_term = 34'(residual) <<< 3;
+      curve_term = 34'(residual4_r) <<< 3;
     end else if (curve_sel4_r[1]) begin
-      curve_term = 34'(residual) <<< 4;
+      curve_term = 34'(residual4_r) <<< 4;
     end else begin
-      curve_term = 34'(residual) <<< 8;
+      curve_term = 34'(residual4_r) <<< 8;
     end
     sum = (34'($signed({1'b0, base4_r})) <<< 14) + line_term + curve_term + 34'sd8192;
 
