@@ -39,12 +39,13 @@ module cpr_ppa
   input  logic  [LUT_GROUPS-1:0] i_lut_rsp_valid,
   input  fi32_t [LUT_LANES-1:0]  i_lut_rsp_value,
 
-  // Share of the engine: this PPA holds it alone, or must wait for the
-  // other PPA's full-rate lookups; want and full go to the other PPA
+  // Share of the engine: this PPA holds it alone, or must wait for its
+  // turn or the other PPA's lookups; want, full and post go to the share
   input  logic i_lut_alone,
   input  logic i_lut_block,
   output logic o_lut_want,
   output logic o_lut_full,
+  output logic o_lut_post,
 
   // Table load (core 0)
   output logic  o_load_valid,
@@ -238,11 +239,10 @@ module cpr_ppa
   end
 
   // Function beats of one route and format share the pipeline. A PPA that
-  // holds the table engine alone takes a beat a cycle, and one cycle is
-  // left free where the function changes, so that the port presents one
-  // function at a time. A PPA that shares it takes a function beat every
-  // other cycle, and none while the other PPA's full-rate lookups are on
-  // their way.
+  // holds the table engine alone takes a beat every LUT_GROUPS cycles, and
+  // with one group one cycle is left free where the function changes, so
+  // that the port presents one function at a time. A PPA that shares it
+  // takes a function beat in the cycles its share leaves unblocked.
   func_route_e next_route;
   func_route_e route_r;
   logic        func_gap_r;
@@ -260,7 +260,7 @@ module cpr_ppa
     if (next_route == ROUTE_NONE) begin
       func_ok = 1'b1;
     end else if (i_lut_alone) begin
-      func_ok = !func_gap_r || (func_last_r == rec.func);
+      func_ok = !func_gap_r || (LUT_GROUPS == 1 && func_last_r == rec.func);
     end else begin
       func_ok = !func_gap_r && !i_lut_block;
     end
@@ -357,6 +357,7 @@ module cpr_ppa
 
   assign o_lut_want = (next.valid && next_route != ROUTE_NONE) || (func_span_r != '0);
   assign o_lut_full = (full_span_r != '0);
+  assign o_lut_post = (next_route == ROUTE_POST);
 
   // ==========================================================================
   // Lanes: bias, rescale, rotary and combine

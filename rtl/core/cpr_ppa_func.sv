@@ -28,22 +28,20 @@ module cpr_ppa_func
   // ==========================================================================
   // Request and results
   // ==========================================================================
-  // The upper group of a beat is presented one cycle after the lower one,
-  // and the lower group's result is held one cycle, so every beat takes
-  // the same number of cycles. A beat every cycle then presents both groups of
-  // the port each cycle, both of one function, which the engine takes when
-  // this port is alone. With beats two cycles apart the port presents one
-  // group a cycle, which the engine takes when it is shared.
+  // The engine takes one group of a beat a cycle. The upper group is
+  // presented one cycle after the lower one, and the lower group's result is
+  // held one cycle, so every beat takes the same number of cycles. Beats
+  // come at least two cycles apart, so the port presents one group a cycle.
   if (LUT_GROUPS == 1) begin : g_one
     assign o_req_valid = i_valid;
     assign o_req_func  = i_func;
     assign o_req_value = i_value;
     assign o_value     = i_rsp_value;
   end else if (LUT_GROUPS == 2) begin : g_two
-    logic                      upper_valid_r;
-    func_e                     upper_func_r;
-    fi32_t [LUT_GROUP-1:0]     upper_value_r;
-    fi32_t [LUT_GROUP-1:0]     lower_result_r;
+    logic                  upper_valid_r;
+    func_e                 upper_func_r;
+    fi32_t [LUT_LANES-1:0] upper_value_r;
+    fi32_t [LUT_LANES-1:0] lower_result_r;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -55,19 +53,18 @@ module cpr_ppa_func
 
     always_ff @(posedge i_clk) begin
       upper_func_r   <= i_func;
-      upper_value_r  <= i_value[LUT_GROUP+:LUT_GROUP];
-      lower_result_r <= i_rsp_value[0+:LUT_GROUP];
+      upper_value_r  <= i_value[LUT_LANES+:LUT_LANES];
+      lower_result_r <= i_rsp_value;
     end
 
     assign o_req_valid = {upper_valid_r, i_valid};
     assign o_req_func  = upper_valid_r ? upper_func_r : i_func;
-    assign o_req_value = {upper_value_r, i_value[0+:LUT_GROUP]};
-    assign o_value     = {i_rsp_value[LUT_GROUP+:LUT_GROUP], lower_result_r};
+    assign o_req_value = upper_valid_r ? upper_value_r : i_value[0+:LUT_LANES];
+    assign o_value     = {i_rsp_value, lower_result_r};
 
 `ifndef SYNTHESIS
-    a_one_func :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && upper_valid_r |-> upper_func_r == i_func);
+    a_beat_apart :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_valid && upper_valid_r));
 `endif
   end else begin : g_unsupported
     $error("cpr_ppa_func: one or two lane groups only");

@@ -3,20 +3,22 @@
 // ============================================================================
 module cpr_ppa_share
   import cpr_pkg::*;
+  import cpr_ppa_pkg::*;
 (
   // A single core holds the engine alone and reads none of these
   /* verilator lint_off UNUSEDSIGNAL */
   input logic i_clk,
   input logic i_rst_n,
 
-  // Per PPA: function beats waiting or in flight, and full-rate lookups
-  // still on their way to the engine
+  // Per PPA: function beats waiting or in flight, lookups taken alone still
+  // on their way to the engine, and the next function beat runs after
+  // rotary
   input logic [NUM_CORES-1:0] i_want,
   input logic [NUM_CORES-1:0] i_full,
+  input logic [NUM_CORES-1:0] i_post,
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Per PPA: may take a function beat a cycle, or must wait for the other
-  // PPA's full-rate lookups
+  // Per PPA: holds the engine alone, or may not take a function beat now
   output logic [NUM_CORES-1:0] o_alone,
   output logic [NUM_CORES-1:0] o_block
 );
@@ -24,42 +26,44 @@ module cpr_ppa_share
   // ==========================================================================
   // Grant
   // ==========================================================================
-  // A PPA holds the engine alone from the cycle after it is the only one
-  // that wants it, until another PPA wants it. A PPA that does not hold it
-  // runs at half rate, which both can do at once, and waits until no other
-  // PPA holds it or has full-rate lookups left.
+  // A PPA holds the engine alone while no other PPA wants it or has lookups
+  // taken alone left, and then takes a beat every other cycle. Otherwise
+  // PPAs take turns of two cycles at the engine: PPA c presents its groups
+  // in the cycles where the phase counter, moved by the extra lane stages
+  // of a beat after rotary, is 2c and 2c + 1. It also waits until the other
+  // PPA's lookups taken alone have reached the engine.
   if (NUM_CORES == 1) begin : g_one
     assign o_alone = 1'b1;
     assign o_block = 1'b0;
-  end else begin : g_many
-    logic [NUM_CORES-1:0] alone_r;
-    logic [NUM_CORES-1:0] others_want;
-    logic [NUM_CORES-1:0] others_hold;
+  end else if (NUM_CORES == 2) begin : g_two
+    localparam logic [1:0] POST_SHIFT = 2'(LANE_LAT - COMB_AT);
+
+    logic [1:0] phase_r;
+    logic [1:0] in_turn;
 
     always_comb begin
-      for (int c = 0; c < NUM_CORES; c++) begin
-        others_want[c] = |(i_want & ~(NUM_CORES'(1) << c));
-        others_hold[c] = |((alone_r | i_full) & ~(NUM_CORES'(1) << c));
+      for (int c = 0; c < 2; c++) begin
+        o_alone[c] = !i_want[1-c] && !i_full[1-c];
+        in_turn[c] = (phase_r + (i_post[c] ? POST_SHIFT : 2'd0)) == 2'(2 * c);
+        o_block[c] = i_full[1-c] || !in_turn[c];
       end
     end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        alone_r <= '0;
+        phase_r <= '0;
       end else begin
-        for (int c = 0; c < NUM_CORES; c++) begin
-          alone_r[c] <= i_want[c] && !others_want[c] && (alone_r[c] || alone_r == '0);
-        end
+        phase_r <= phase_r + 2'd1;
       end
     end
 
-    assign o_alone = alone_r;
-    assign o_block = others_hold;
-
 `ifndef SYNTHESIS
-    a_one_alone :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(alone_r));
+    // Lookups taken alone by both PPAs would meet at the engine
+    a_one_full :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&i_full));
 `endif
+  end else begin : g_unsupported
+    $error("cpr_ppa_share: one or two cores only");
   end
 
 endmodule

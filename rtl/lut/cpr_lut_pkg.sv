@@ -11,11 +11,11 @@ package cpr_lut_pkg;
   // ==========================================================================
   // Lanes, groups and latency
   // ==========================================================================
-  // A request port carries one PPA beat. Lanes are granted in groups of
-  // eight, and a port's request has one valid and one ready per group.
-  localparam int unsigned LUT_LANES  = DRAIN_LANES;
-  localparam int unsigned LUT_GROUP  = 8;
-  localparam int unsigned LUT_GROUPS = LUT_LANES / LUT_GROUP;
+  // The engine has one group of eight lanes. A request port carries one
+  // group of a PPA beat a cycle, with one valid, ready and result valid per
+  // group of the beat.
+  localparam int unsigned LUT_LANES  = 8;
+  localparam int unsigned LUT_GROUPS = DRAIN_LANES / LUT_LANES;
   localparam int unsigned LUT_PORTS  = NUM_CORES;
   localparam int unsigned LUT_HALF_W = (LUT_GROUPS > 1) ? $clog2(LUT_GROUPS) : 1;
   localparam int unsigned LUT_PORT_W = (LUT_PORTS > 1) ? $clog2(LUT_PORTS) : 1;

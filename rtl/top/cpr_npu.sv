@@ -392,9 +392,10 @@ module cpr_npu
   func_e [LUT_PORTS-1:0]                 lut_req_func;
   fi32_t [LUT_PORTS-1:0][LUT_LANES-1:0]  lut_req_value;
   logic  [LUT_PORTS-1:0][LUT_GROUPS-1:0] lut_rsp_valid;
-  fi32_t [LUT_PORTS-1:0][LUT_LANES-1:0]  lut_rsp_value;
+  fi32_t [LUT_LANES-1:0]                 lut_rsp_value;
   logic  [NUM_CORES-1:0]                 lut_want;
   logic  [NUM_CORES-1:0]                 lut_full;
+  logic  [NUM_CORES-1:0]                 lut_post;
   logic  [NUM_CORES-1:0]                 lut_alone;
   logic  [NUM_CORES-1:0]                 lut_block;
   // The load outputs of the other cores stay idle
@@ -425,6 +426,7 @@ module cpr_npu
     .i_rst_n(rst_n_q),
     .i_want (lut_want),
     .i_full (lut_full),
+    .i_post (lut_post),
     .o_alone(lut_alone),
     .o_block(lut_block)
   );
@@ -456,11 +458,12 @@ module cpr_npu
       .o_lut_req_func (lut_req_func[c]),
       .o_lut_req_value(lut_req_value[c]),
       .i_lut_rsp_valid(lut_rsp_valid[c]),
-      .i_lut_rsp_value(lut_rsp_value[c]),
+      .i_lut_rsp_value(lut_rsp_value),
       .i_lut_alone    (lut_alone[c]),
       .i_lut_block    (lut_block[c]),
       .o_lut_want     (lut_want[c]),
       .o_lut_full     (lut_full[c]),
+      .o_lut_post     (lut_post[c]),
       .o_load_valid   (load_valid[c]),
       .o_load_first   (load_first[c]),
       .o_load_func    (load_func[c]),

@@ -94,9 +94,10 @@ module tb_func;
   func_e [LUT_PORTS-1:0]                 lut_req_func;
   fi32_t [LUT_PORTS-1:0][LUT_LANES-1:0]  lut_req_value;
   logic  [LUT_PORTS-1:0][LUT_GROUPS-1:0] lut_rsp_valid;
-  fi32_t [LUT_PORTS-1:0][LUT_LANES-1:0]  lut_rsp_value;
+  fi32_t [LUT_LANES-1:0]                 lut_rsp_value;
   logic  [NUM_CORES-1:0]                 lut_want;
   logic  [NUM_CORES-1:0]                 lut_full;
+  logic  [NUM_CORES-1:0]                 lut_post;
   logic  [NUM_CORES-1:0]                 lut_alone;
   logic  [NUM_CORES-1:0]                 lut_block;
   logic  [NUM_CORES-1:0]                 load_valid;
@@ -124,6 +125,7 @@ module tb_func;
     .i_rst_n(rst_n),
     .i_want (lut_want),
     .i_full (lut_full),
+    .i_post (lut_post),
     .o_alone(lut_alone),
     .o_block(lut_block)
   );
@@ -149,11 +151,12 @@ module tb_func;
       .o_lut_req_func (lut_req_func[c]),
       .o_lut_req_value(lut_req_value[c]),
       .i_lut_rsp_valid(lut_rsp_valid[c]),
-      .i_lut_rsp_value(lut_rsp_value[c]),
+      .i_lut_rsp_value(lut_rsp_value),
       .i_lut_alone    (lut_alone[c]),
       .i_lut_block    (lut_block[c]),
       .o_lut_want     (lut_want[c]),
       .o_lut_full     (lut_full[c]),
+      .o_lut_post     (lut_post[c]),
       .o_load_valid   (load_valid[c]),
       .o_load_first   (load_first[c]),
       .o_load_func    (load_func[c]),
@@ -490,8 +493,13 @@ module tb_func;
     assert property (@(posedge clk) disable iff (!rst_n) !red_busy[c] && !red_stall[c]);
   end
 
-  a_lut_stall_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) |lut_stall |-> |lut_busy);
+  // A PPA waits for the engine only while it is in use or the other PPA
+  // wants it
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_stall_check
+    a_lut_stall_busy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      lut_stall[c] |-> |lut_busy || |(lut_want & ~(NUM_CORES'(1) << c)));
+  end
 
   // A core that has not yet been offered a command shows no activity and
   // reads nothing. This ends a case at once when a unit starts out of reset,

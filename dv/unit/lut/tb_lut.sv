@@ -4,6 +4,7 @@
 module tb_lut;
   import cpr_pkg::*;
   import cpr_cmd_pkg::*;
+  import cpr_core_pkg::*;
   import cpr_lut_pkg::*;
 
   logic clk = 1'b0;
@@ -23,7 +24,7 @@ module tb_lut;
   func_e [LUT_PORTS-1:0]                 req_func;
   fi32_t [LUT_PORTS-1:0][LUT_LANES-1:0]  req_value;
   logic  [LUT_PORTS-1:0][LUT_GROUPS-1:0] rsp_valid;
-  fi32_t [LUT_PORTS-1:0][LUT_LANES-1:0]  rsp_value;
+  fi32_t [LUT_LANES-1:0]                 rsp_value;
 
   cpr_lut u_dut (
     .i_clk       (clk),
@@ -104,17 +105,17 @@ module tb_lut;
   typedef struct packed {
     func_e                         func;
     logic [LUT_GROUPS-1:0]         mask;
-    logic [LUT_LANES-1:0]          real_lane;
-    fi32_t [LUT_LANES-1:0]         value;
-    fi32_t [LUT_LANES-1:0]         want;
+    logic [DRAIN_LANES-1:0]        real_lane;
+    fi32_t [DRAIN_LANES-1:0]       value;
+    fi32_t [DRAIN_LANES-1:0]       want;
   } request_t;
 
   typedef struct packed {
     int                           due;
     int                           half;
-    logic [LUT_GROUP-1:0]         real_lane;
-    fi32_t [LUT_GROUP-1:0]        value;
-    fi32_t [LUT_GROUP-1:0]        want;
+    logic [LUT_LANES-1:0]         real_lane;
+    fi32_t [LUT_LANES-1:0]        value;
+    fi32_t [LUT_LANES-1:0]        want;
     func_e                        func;
   } expect_t;
 
@@ -131,6 +132,7 @@ module tb_lut;
   longint   lanes_taken;
   int       busy_cycles;
   int       shared_cycles;
+  int       turn;
 
   // Splits the vectors into requests of one function. With random masks a
   // request may fill only some groups of lanes.
@@ -146,9 +148,9 @@ module tb_lut;
       req = '0;
       req.func = func;
       req.mask = random_masks ? LUT_GROUPS'($urandom_range(1, (1 << LUT_GROUPS) - 1)) : '1;
-      for (int l = 0; l < LUT_LANES; l++) begin
+      for (int l = 0; l < DRAIN_LANES; l++) begin
         req.value[l] = fi32_t'($urandom);
-        if (req.mask[l / LUT_GROUP] && n < vectors.size() && vectors[n].func == func) begin
+        if (req.mask[l / LUT_LANES] && n < vectors.size() && vectors[n].func == func) begin
           req.value[l] = vectors[n].value;
           req.want[l] = vectors[n].want;
           req.real_lane[l] = 1'b1;
@@ -156,7 +158,7 @@ module tb_lut;
         end
       end
       for (int h = 0; h < LUT_GROUPS; h++) begin
-        if (req.real_lane[h*LUT_GROUP+:LUT_GROUP] == '0) req.mask[h] = 1'b0;
+        if (req.real_lane[h*LUT_LANES+:LUT_LANES] == '0) req.mask[h] = 1'b0;
       end
       if (req.mask != '0) begin
         port_q[port].push_back(req);
@@ -209,9 +211,13 @@ module tb_lut;
             idle[p]      = (random_gaps && $urandom_range(0, 3) == 0) ? $urandom_range(1, 3) : 0;
           end
         end
-        req_valid[p] = remaining[p];
+        // A port presents its lowest waiting group
+        req_valid[p] = remaining[p] & -remaining[p];
         req_func[p]  = remaining[p] != '0 ? current[p].func : func_e'($urandom_range(0, 7));
-        req_value[p] = current[p].value;
+        req_value[p] = {LUT_LANES{fi32_t'($urandom)}};
+        for (int h = 0; h < LUT_GROUPS; h++) begin
+          if (req_valid[p][h]) req_value[p] = current[p].value[h*LUT_LANES+:LUT_LANES];
+        end
       end
 
       #3;
@@ -222,10 +228,11 @@ module tb_lut;
         taken[p] = req_valid[p] & req_ready[p];
         busy[p]  = |req_valid[p];
       end
+      // One group a cycle, the ports in turn when both request
       for (int p = 0; p < LUT_PORTS; p++) begin
         logic [LUT_GROUPS-1:0] want_taken;
         want_taken = req_valid[p];
-        if (&busy && LUT_PORTS > 1) want_taken = req_valid[p] & -req_valid[p];
+        if (&busy && LUT_PORTS > 1 && p != turn) want_taken = '0;
         if (taken[p] !== want_taken) begin
           errors++;
           $display("tb_lut: cycle %0d port %0d valid %b ready %b, expected %b taken", cycle, p,
@@ -233,7 +240,10 @@ module tb_lut;
         end
       end
       if (|busy) busy_cycles++;
-      if (&busy && LUT_PORTS > 1) shared_cycles++;
+      if (&busy && LUT_PORTS > 1) begin
+        shared_cycles++;
+        turn = 1 - turn;
+      end
 
       // Results due in this cycle
       for (int p = 0; p < LUT_PORTS; p++) begin
@@ -243,16 +253,16 @@ module tb_lut;
           expect_t item;
           item = expect_q[p].pop_front();
           due[item.half] = 1'b1;
-          for (int l = 0; l < LUT_GROUP; l++) begin
+          for (int l = 0; l < LUT_LANES; l++) begin
             fi32_t got;
-            got = rsp_value[p][item.half*LUT_GROUP+l];
+            got = rsp_value[l];
             if (!item.real_lane[l]) continue;
             checked++;
             if (got !== item.want[l]) begin
               errors++;
               if (errors < 30) begin
                 $display("tb_lut: cycle %0d port %0d lane %0d func %0d in %h got %h want %h",
-                         cycle, p, item.half * LUT_GROUP + l, item.func, item.value[l], got,
+                         cycle, p, item.half * LUT_LANES + l, item.func, item.value[l], got,
                          item.want[l]);
               end
             end
@@ -277,12 +287,12 @@ module tb_lut;
             expect_t item;
             item.due       = cycle + LUT_LAT;
             item.half      = h;
-            item.real_lane = current[p].real_lane[h*LUT_GROUP+:LUT_GROUP];
-            item.value     = current[p].value[h*LUT_GROUP+:LUT_GROUP];
-            item.want      = current[p].want[h*LUT_GROUP+:LUT_GROUP];
+            item.real_lane = current[p].real_lane[h*LUT_LANES+:LUT_LANES];
+            item.value     = current[p].value[h*LUT_LANES+:LUT_LANES];
+            item.want      = current[p].want[h*LUT_LANES+:LUT_LANES];
             item.func      = current[p].func;
             expect_q[p].push_back(item);
-            lanes_taken += LUT_GROUP;
+            lanes_taken += LUT_LANES;
             last_accept = cycle;
           end
         end
@@ -303,10 +313,18 @@ module tb_lut;
     repeat (LUT_LAT + 2) @(negedge clk);
   endtask
 
-  // Throughput of one phase in lanes a busy cycle
+  // Throughput of one phase in lanes a busy cycle, which with requests
+  // waiting in every cycle must be the engine's eight values a cycle
   task automatic report_rate(string name, int start_cycles, longint start_lanes);
-    $display("tb_lut: %s %0d lanes in %0d busy cycles", name, lanes_taken - start_lanes,
-             busy_cycles - start_cycles);
+    longint lanes;
+    longint cycles;
+    lanes  = lanes_taken - start_lanes;
+    cycles = longint'(busy_cycles - start_cycles);
+    $display("tb_lut: %s %0d lanes in %0d busy cycles", name, lanes, cycles);
+    if (cycles == 0 || lanes != cycles * LUT_LANES) begin
+      errors++;
+      $display("tb_lut: %s took fewer than %0d values a busy cycle", name, LUT_LANES);
+    end
   endtask
 
   // ==========================================================================
@@ -324,6 +342,7 @@ module tb_lut;
     lanes_taken = 0;
     busy_cycles = 0;
     shared_cycles = 0;
+    turn = 0;
     random_gaps = 1'b0;
     for (int p = 0; p < LUT_PORTS; p++) begin
       remaining[p] = '0;
@@ -355,7 +374,8 @@ module tb_lut;
       report_rate($sformatf("port %0d alone:", p), start_cycles, start_lanes);
     end
 
-    // Both ports at once with whole beats: eight lanes each per cycle
+    // Both ports at once with whole beats: a group of each port every other
+    // cycle
     if (LUT_PORTS > 1) begin
       start_cycles = busy_cycles;
       start_lanes = lanes_taken;
