@@ -40,14 +40,14 @@ MODEL_STAGES = pm.run_stages
 
 
 def stages_with_function(image, values, m_coords, n_coords, ppa, block, combine_tensor=None,
-                         rotary=None):
+                         rotary=None, tables=None):
     """Bias, rescale and rotary from the model, then the function, then combine."""
     ahead = dataclasses.replace(ppa, func=0, combine=0)
     MODEL_STAGES(image, values, m_coords, n_coords, ahead, block, None, rotary)
     for r, row in enumerate(values):
         for c in range(len(row)):
             if ppa.func:
-                row[c] = lut.lut_eval(ppa.func, row[c], TABLES)
+                row[c] = lut.lut_eval(ppa.func, row[c], tables or TABLES)
             if ppa.combine:
                 element, exponent = combine_tensor(r, c)
                 row[c] = pm.combine_stage(row[c], ppa.combine, element, exponent)
@@ -245,26 +245,26 @@ def fixed_cases():
             (T, dict(m=16, n=32, k=1, in0_fmt=core.I8, in1_fmt=core.I8, func=RSQRT,
                      rotary=2, exp_range=(-9, -6))),
         ], ""),
-        # One PPA alone on the engine keeps 16 values a cycle
+        # One PPA alone on the engine takes all eight lanes
         "rate_one": (FULL, 63, [
             (P, dict(rows=256, blocks=4, func=SILU)),
-        ], FAST + " +min_rate0=15.5"),
-        # FI32 output with a function keeps the write port's eight values a
-        # cycle
+        ], FAST + " +min_rate0=7.75 +max_rate0=8.25"),
+        # FI32 output with a function keeps eight values a cycle, the rate
+        # of both the write port and the engine
         "rate_fi32": (FULL, 69, [
             (P, dict(rows=256, blocks=4, func=RECIP, out_fmt=FI32)),
-        ], FAST + " +min_rate0=7.8"),
+        ], FAST + " +min_rate0=7.75 +max_rate0=8.25"),
         # MXINT8 output with a function on TMATMUL output, one core on the
         # engine
         "rate_mx8": (FULL, 70, [
             (T, dict(m=256, n=128, k=1, in0_fmt=core.I8, in1_fmt=core.I8, func=EXP,
                      out_fmt=MX8, scale_mode=3, exp_range=(-10, -6))),
-        ], FAST + " +min_rate0=15.5"),
-        # Both PPAs on the engine at once fall to eight values a cycle each
+        ], FAST + " +min_rate0=7.75 +max_rate0=8.25"),
+        # Both PPAs on the engine at once take four values a cycle each
         "rate_two": (FULL, 64, [
             (P, dict(rows=256, blocks=4, func=EXP)),
             (P, dict(rows=256, blocks=4, func=SILU, core=1)),
-        ], FAST + " +min_rate0=7.5 +min_rate1=7.5 +max_rate0=8.5 +max_rate1=8.5"),
+        ], FAST + " +min_rate0=3.75 +min_rate1=3.75 +max_rate0=4.25 +max_rate1=4.25"),
         # Function beats from both cores, one after the other and overlapping,
         # with every port ready only part of the time
         "shared_mix": (FULL, 65, [
@@ -291,8 +291,8 @@ def fixed_cases():
             (T, dict(m=12, n=14, k=1, in0_fmt=core.I8, in1_fmt=core.I8, func=SILU,
                      rotary=3, exp_range=(-8, -5))),
         ], ""),
-        # A long run at the reduced build's eight values a cycle, whose rate
-        # is printed and not checked
+        # A long POST in the reduced build, whose rate the read port bounds
+        # and which is printed and not checked
         "r8_long": (REDUCED, 68, [
             (P, dict(rows=128, blocks=4, func=EXP)),
         ], FAST),
