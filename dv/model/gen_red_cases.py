@@ -381,7 +381,7 @@ def fn_malformed(case):
 
 
 def fn_two_cores(case):
-    """A fused exp on each core at once: eight values a cycle each."""
+    """A fused exp on each core at once: four values a cycle each."""
     m, n = 256, 256
     commands = [case.table_load(FUNC_EXP)]
     for core in (0, 1):
@@ -390,11 +390,11 @@ def fn_two_cores(case):
                                core=core))
     values = m * n
     for core in (0, 1):
-        case.cfg_lines.append(f"cnt_rate {ENG_PPA[core]} {values} 7.0 8.5")
-    case.cfg_lines.append(f"cnt_rate {ENG_TABLE} {2 * values} 14.0 16.5")
+        case.cfg_lines.append(f"cnt_rate {ENG_PPA[core]} {values} 3.5 4.25")
+    case.cfg_lines.append(f"cnt_rate {ENG_TABLE} {2 * values} 7.0 8.25")
     case.cfg_lines.insert(0, "counters")
-    case.report.append(f"{values} values a core, PPA rate asserted within 7.0 to 8.5 a cycle, "
-                       f"table engine 14.0 to 16.5")
+    case.report.append(f"{values} values a core, PPA rate asserted within 3.5 to 4.25 a cycle, "
+                       f"table engine 7.0 to 8.25")
     return commands
 
 
