@@ -549,28 +549,36 @@ their pitch_g. Output row m of the command uses row init_a + m, so init_a is
 the position of the command's first token. Rotary is allowed only with IN1
 stationary, where the output is blocked along N, and with init 0.
 
-**Rates.** The PPA takes 16 values a cycle through bias, rescale, function,
-combine and MXINT8 output, and eight a cycle with rotary or FI32 output.
+**Rates.** The PPA takes 16 values a cycle through bias, rescale, combine
+and MXINT8 output, and eight a cycle with a function, with rotary or with
+FI32 output.
 
-**Function stage.** The table engine (5.10) is shared by the PPAs of both
-cores. A PPA that alone has function values takes all 16 lanes of the
-engine. While both have function values, each takes eight values a cycle,
-and a PPA that was running at 16 falls to eight by taking a beat of 16
-values every other cycle. No value is lost or reordered. A POST with a
-function measures 16.00 values a cycle alone and 8.00 on each core when both
-run one (make test-unit-func, cases func_rate_one and func_rate_two). With
-FI32 output a POST with a function measures 8.05 values a cycle
-(func_rate_fi32), and a TMATMUL with a function and MXINT8 output 16.00
-(func_rate_mx8).
+**Function stage.** The table engine (5.10) has one group of eight lanes and
+is shared by the PPAs of both cores. A PPA that alone has function values
+takes all eight lanes, eight values a cycle, so a beat of 16 values passes
+the engine in two cycles. While both have function values, they take turns
+of two cycles at the engine, and each takes four values a cycle. A PPA that
+was running alone falls to four once the lookups it took alone have reached
+the engine, and the other PPA starts after them. No value is lost or
+reordered. A POST with a function measures 8.00 values a cycle alone and
+4.00 on each core when both run one (make test-unit-func, cases
+func_rate_one and func_rate_two). With FI32 output a POST with a function
+measures 8.00 values a cycle (func_rate_fi32), and a TMATMUL with a
+function and MXINT8 output 8.00 (func_rate_mx8). In the reduced build a
+beat holds eight values, and the engine takes one beat a cycle, eight values
+a cycle. The engine testbench checks eight values every busy cycle in both
+builds (make test-unit-lut, make test-unit-reduced-lut).
 
 A command without a function does not pass the stage, adds no latency and
 keeps its rate. With a function, every value takes LUT_LAT + 1 cycles more
-through the PPA (10 cycles, from the engine's 9), and LUT_LAT in the
-reduced build, whose engine has a single group of eight lanes. The stage
-sits ahead of combine when rotary is off, and behind rotary when it is on. A
-PPA changes between these two places, or to and from a command without a
-function, only when its pipeline is empty, and it leaves one cycle free
-where the function changes between two commands.
+through the PPA (10 cycles, from the engine's 9), the second cycle for the
+upper half of the beat, and LUT_LAT in the reduced build. The stage sits
+ahead of combine when rotary is off, and behind rotary when it is on. A PPA
+changes between these two places, or to and from a command without a
+function, only when its pipeline is empty. Since the PPA takes a function
+beat at most every other cycle, the engine sees one function at a time. In
+the reduced build the PPA leaves one cycle free where the function changes
+between two commands.
 
 The vector words, combine rows and cos and sin rows come through the core's
 single PPA read port at one word a cycle, one tile ahead of the values that
@@ -811,11 +819,11 @@ so the command ends on a whole word.
 -----------------
 
 The function stage (5.6.1, step 5) evaluates exp, reciprocal, inverse square
-root and SiLU in the table engine (cpr_lut). The engine takes 16 values a
-cycle, shared by the PPAs of both cores. Each value is reduced to a 16-bit
-reduced input u and an output exponent, u selects a segment of a table of
-chords, a residual curve is added, and the table value is scaled to the
-result and rounded once to FI32 (3.2). The tables are held in flops and
+root and SiLU in the table engine (cpr_lut). The engine has eight lanes and
+takes eight values a cycle, shared by the PPAs of both cores. Each value is
+reduced to a 16-bit reduced input u and an output exponent, u selects a
+segment of a table of chords, a residual curve is added, and the table value
+is scaled to the result and rounded once to FI32 (3.2). The tables are held in flops and
 loaded by POST with table_load (5.7). The definition below is bit-exact,
 and the reference model implements it in ``cprmodel/lut.py``.
 
@@ -877,7 +885,8 @@ step registers the input. The exp product F x L takes the second and third
 steps, and the other functions pass their operand through them. The fourth
 step holds the shift of the reduction, the table and residual selection and
 the special inputs, the fifth the 12 x 14-bit slope product with the
-9 x 12-bit residual product, and the sixth their sum with the base. The
+residual r1 x w + r0 x (2^W - w), taken as two 8 x 12-bit products in one
+sum, and the sixth their sum with the base. The
 24 x 16-bit output product (F x m for SiLU, the sign of the result for the
 others) takes the seventh step and part of the eighth, which also finds the
 leading sign bits and the shift of the output rounding of 3.2. The ninth

@@ -210,18 +210,22 @@ probes of the testbenches, and are open.
        brings the MAC arrays and accumulators below the 55 % target
        (section 3 above).
    * - Table engine area
-     - Each of the 16 lanes of cpr_lut has the exp product of x and log2 e,
-       a 49-bit shifter, the entry and knot multiplexers, the 12 x 14 and
-       9 x 12 products, the 24 x 16 output product and an FI32 rounding
-       unit, with nine stages of flops. In the synthesis of the unit alone
-       (doc/synthesis.rst, section 3.4) a lane takes 735 um2 with its
-       rounding unit, of which the output product takes about 152 um2, the
-       table selection 88 um2, the slope and residual products 75 um2 and
-       the exp product 70 um2. The table flops take 851 um2, and the lane
-       grant, the two group views of the tables and the result routing
-       472 um2. The unit is 13,079.2 um2, against about 9,000 um2 that would
-       leave room for cpr_red within the 6 % limit. The path report of the
-       same run meets the clock with 154.6 ps to spare.
+     - The table engine has one group of eight lanes, which two PPAs share
+       in turns. Each lane has the exp product of x and log2 e, a 49-bit
+       shifter, the entry and knot multiplexers, the 12 x 14 slope product,
+       the residual as two 8 x 12 products in one sum, the 24 x 16 output
+       product and an FI32 rounding unit, with nine stages of flops. In the
+       synthesis of the unit alone (doc/synthesis.rst, section 3.4) a lane
+       takes 732.5 um2 with its rounding unit, the table flops 849.2 um2,
+       and the grant, the table view and the stage control 231.0 um2. The
+       unit is 6,940.4 um2 (13,071.3 um2 with 16 lanes in the same run),
+       against about 6,500 um2 that would leave room for cpr_red within the
+       6 % limit. Two attempts were made: the eight lanes, and then the
+       output product on radix-4 digits of the table value, which saved
+       67 um2 but missed the clock by 161.2 ps and was not kept. The path
+       report meets the clock with 192.2 ps to spare. The largest parts of
+       a lane left are the output product, which SiLU alone needs, and the
+       table selection.
    * - Reduction channel area and timing
      - Per channel, the one-off synthesis gives 1,330 um2 for the word
        stages (the exponent and data words, 32 squarers and the sum trees,
@@ -254,9 +258,13 @@ probes of the testbenches, and are open.
        control through the 10 extra stages of a value with a function, and
        holds half a beat for one cycle on each side of the engine, about
        2,900 flops a core in all by count of the used bits. make synth
-       includes the function stage. Its own module, cpr_ppa_func, is
-       180.4 um2 with 516 flops per core, while the delay stages lie in the
-       lanes and the PPA's own logic and are not reported apart. The PPA's
+       includes the function stage. Its own module, cpr_ppa_func, was
+       180.4 um2 with 516 flops per core with the engine of 16 lanes. With
+       eight lanes it keeps the same flops (the upper half of the beat and
+       the lower half's results, one cycle each) and also selects the half
+       it presents to the engine. It has not been synthesized since. The
+       delay stages lie in the lanes and the PPA's own logic and are not
+       reported apart. The PPA's
        route and the lanes' function select reach the lane multiplier
        inputs at -115.0 ps and -94.3 ps in the path report (doc/synthesis.rst,
        section 4.5). A PPA with a function keeps one route

@@ -208,35 +208,50 @@ meets the clock with 6 ps to spare, on the same route.
 3.4 Table Engine
 ----------------
 
-The figures of this section come from a synthesis of ``cpr_lut`` alone,
-made before the unit was instantiated in ``cpr_npu``, from the sources of
+The table engine has one group of eight lanes, each with its own rounding
+unit, the table flops, one view of the tables for the function in the table
+stage, and the grant of the two request ports. The figures of this section
+come from a synthesis of ``cpr_lut`` alone, from the sources of
 ``dv/unit/lut/lut.f`` without the testbench, with the settings of
-``make synth`` and the constraints ``syn/cpr_npu.sdc``, which give its ports
-the NPU's input and output delays. The run used the synthesis script up to
-its reports, because the script's unit table needs the units of
-``cpr_npu``, and two threads instead of eight. No make target runs it.
-The area per module is given below.
+``make synth``. The command is ``$(SYNTH_TOOL) tools/synth.tcl OUTDIR
+FILELIST cpr_lut`` with two threads instead of eight and
+``syn/cpr_npu.sdc`` copied as the unit's constraints, which gives its ports
+the NPU's input and output delays. The script stops after its reports, at
+the unit table, which needs the units of ``cpr_npu``. No make target runs
+it. The area per module before and after the change to eight lanes, both
+from this command on the same day, is given below.
 
 .. table:: Area of the table engine (synthesis of cpr_lut alone)
 
-   ==================================  ======  ================  ===========
-   Module                              Places  Each (um2)        Cells (um2)
-   ==================================  ======  ================  ===========
-   cpr_lut_lane, without rounding      16                 635.9     10,175.0
-   cpr_lut_round                       16                  98.8      1,581.2
-   cpr_lut_table                       1                  851.1        851.1
-   cpr_lut (grant, view, routing)      1                  472.0        472.0
-   Total                                                            13,079.2
-   ==================================  ======  ================  ===========
+   ==================================  =========  ==========  ============  =========  ==========  ============
+   Module                              16 lanes   Each (um2)  Cells (um2)   8 lanes    Each (um2)  Cells (um2)
+   ==================================  =========  ==========  ============  =========  ==========  ============
+   cpr_lut_lane, without rounding      16              635.0      10,160.5  8               633.7       5,069.9
+   cpr_lut_round                       16               99.2       1,587.7  8                98.8         790.4
+   cpr_lut_table                       1               851.1         851.1  1               849.2         849.2
+   cpr_lut (grant, view, routing)      1               472.0         472.0  1               231.0         231.0
+   Total                                                          13,071.3                              6,940.4
+   ==================================  =========  ==========  ============  =========  ==========  ============
 
-The unit has 95,788 cells, of which 12,283 are flip-flops: 530 in each lane,
-104 in each rounding unit and 2,067 in the tables. The path report meets the
-clock with 154.6 ps to spare, on the lower sum of the exp product in the
-lanes, and the layout estimate with 83 ps. A synthesis of copies of the
-lane without one part each gives the cost of the largest parts per lane:
-the SiLU output product about 152 um2, the table selection 88 um2 (and
-217 um2 for both group views), the slope and residual products 75 um2 and
-the exp product 70 um2.
+The columns 16 lanes and 8 lanes give the places of each module.
+
+The unit of eight lanes has 50,285 cells, of which 7,104 are flip-flops:
+521 in each lane, 104 in each rounding unit, 2,067 in the tables and 37 in
+the stage control of the grant. Its path report meets the clock with
+192.2 ps to spare, on the slope product, and the layout estimate with
+215 ps. The unit of 16 lanes had 95,805 cells and 12,283 flip-flops, and met
+the clock by 106.8 ps and 83 ps. The grant keeps one view of the tables
+instead of one per group and no select of the results, since every port
+reads the lanes' results and the valid of its group marks them.
+
+A second attempt at the area took the radix-4 digits of the table value for
+the output product (nine rows instead of 16). The lane fell to 624.9 um2,
+the unit to 6,873.3 um2, but the lower sum of the product missed the clock
+by 161.2 ps in the path report, so it was not kept. Storing the table flops
+inverted, to save the inverters at their outputs, moved the inverters to
+the flop inputs and added 12.6 um2. The figure of the unit therefore stays
+at 6,940.4 um2, against about 6,500 um2 that would leave room for
+``cpr_red`` within the specification's 6 %.
 
 The steps that brought the unit to these figures are listed below, each
 measured by the same synthesis on the tree after it.
@@ -308,11 +323,11 @@ where its timing estimate allows, so a product and its full final sum do not
 fit one stage in the path report. The split products keep the final sums
 within one stage each.
 
-In ``make synth`` the table engine is 13,143.2 um2 with 12,213 flip-flops,
-6.13 % of the standard-cell area (section 3.1), above the specification's
-limit of 6 % for it and ``cpr_red`` together. A unit of about 9,000 um2 would
-leave room for ``cpr_red``. The parts named above make up most of a lane, and
-each serves all 16 values of a cycle.
+In ``make synth`` before the change the table engine was 13,143.2 um2 with
+12,213 flip-flops, 6.13 % of the standard-cell area (section 3.1), above the
+specification's limit of 6 % for it and ``cpr_red`` together. The
+eight-lane engine has not yet been through a ``make synth`` run, so the
+tables of sections 3.1, 3.2 and 4.5 still give the engine of 16 lanes.
 
 4 Timing
 ========
