@@ -226,6 +226,15 @@ probes of the testbenches, and are open.
        report meets the clock with 192.2 ps to spare. The largest parts of
        a lane left are the output product, which SiLU alone needs, and the
        table selection.
+   * - Eight-lane engine checks not run
+     - The engine of eight lanes passes test-unit-lut,
+       test-unit-reduced-lut and test-unit-func. The top-level cases of the
+       function stage (fn_exp, fn_recip, fn_rsqrt, fn_silu, fn_two_cores,
+       fn_table_order, softmax_causal, rmsnorm_512, reduced_fn), the sweep
+       make lut-mape-rtl and make synth had not finished on it, and the
+       mutant rows M57 to M60 and M65 ran out of time (doc/mutants.rst). The
+       lane stage that missed by 99.8 ps in make synth is met by 192.2 ps in
+       the synthesis of the unit alone, but not yet shown in make synth.
    * - Reduction channel area and timing
      - Per channel, the one-off synthesis gives 1,330 um2 for the word
        stages (the exponent and data words, 32 squarers and the sum trees,

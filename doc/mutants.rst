@@ -268,6 +268,27 @@ rows listed below with their changes.
      - ``cpr_ppa_tload.sv:72``
      - The table load is active out of reset
 
+When the table engine was narrowed to eight lanes, the share lost its alone
+register, and M61 left the table because its line is gone. The rows of the
+engine (M57 to M60) keep their lines. One row of the function stage replaces
+M61, drawn on the new RTL with the command below, which gave
+``cpr_ppa_share.sv:47`` (M65, stuck-at, the turn of both PPAs held at zero,
+so that two PPAs that want the engine never take a function beat). The id
+M65 had been given to two earlier draws that left the table.
+
+.. code-block:: sh
+
+   dv/mutants/draw_mutants.py --seed 11 --count 1 --status ci --append \
+     --unit func test-unit-func rtl/core/cpr_ppa_func.sv rtl/core/cpr_ppa_share.sv \
+     rtl/core/cpr_ppa_tload.sv
+
+A run of M57 to M60 and M65 on the new RTL with ``run_mutants.py --ids``
+did not finish: on a machine loaded far beyond its cores, the baseline of
+``test-unit-func`` and the copy of M57 both ran out of their 2,400 s, and
+the run was stopped. Their outcome on the eight-lane RTL is therefore not
+known. The results table gives M57 to M60 as killed on the 16-lane RTL and
+M65 as not run.
+
 The 30 rows of the earlier draws are shared out by the candidate lines
 counted in the table below. The seed 6 rows are four for each unit, and
 their counts are those of commit c4cb6e2 without the lines already in the
@@ -930,14 +951,14 @@ build, so no mutant run shows that it catches that slip.
      - ``test-unit-lut``
      - ci
      - killed
-   * - M61
+   * - M65
      - func
-     - ``cpr_ppa_share.sv:48``
+     - ``cpr_ppa_share.sv:47``
      - datapath
      - stuck-at
      - ``test-unit-func``
      - ci
-     - killed
+     - not run
    * - M62
      - func
      - ``cpr_ppa_tload.sv:88``
