@@ -117,6 +117,7 @@ synthesize -stages [file join $out_dir stages]
 # ============================================================================
 write_netlist [file join $out_dir $top.v]
 report_results > [file join $out_dir results.rpt]
+report_cell_usage > [file join $out_dir cells.rpt]
 
 set macro_cells [get_cells -filter "is_macro == true" *]
 set channel [open [file join $out_dir summary.rpt] w]
