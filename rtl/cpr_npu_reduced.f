@@ -28,6 +28,7 @@ rtl/core/cpr_mpa_seq.sv
 rtl/core/cpr_mpa_stat.sv
 rtl/core/cpr_mpa_stream.sv
 rtl/core/cpr_ppa.sv
+rtl/core/cpr_ppa_walk.sv
 rtl/core/cpr_ppa_fetch.sv
 rtl/core/cpr_ppa_func.sv
 rtl/core/cpr_ppa_fi32_add.sv

@@ -66,21 +66,22 @@ module cpr_ppa
   // ==========================================================================
   localparam int unsigned FI32_BEAT_WORDS = DRAIN_LANES / FI32_PER_WORD;
   localparam int unsigned PUSH = (FI32_BEAT_WORDS > 2) ? FI32_BEAT_WORDS : 2;
-  // The write queue holds every word that the beats in the lanes can
-  // still produce, so that the lanes never stall. At one word a cycle that
-  // is the 40-cycle loop of a beat with a function, from acceptance through
-  // the queue. The full build's banks fill their macros at this depth.
-  localparam int unsigned WRQ_DEPTH = 64;
   localparam int unsigned EVQ_DEPTH = 4;
   localparam int unsigned CNT_W = 9;
   localparam int unsigned PUSH_W = $clog2(PUSH + 1);
-  localparam int unsigned WRQ_CNT_W = $clog2(WRQ_DEPTH + 1);
   localparam int unsigned EVQ_CNT_W = $clog2(EVQ_DEPTH + 1);
   localparam int unsigned EVENT_W = TAG_W + CNT_W;
   // A beat with a function takes FUNC_LAT cycles more. FUNC_SPAN covers a
   // beat from acceptance until its last lookup is taken.
   localparam int unsigned FUNC_LAT = LUT_LAT + LUT_GROUPS - 1;
   localparam int unsigned CTL_LAT = LANE_LAT + FUNC_LAT;
+  // A write credit taken at acceptance returns CTL_LAT + 5 cycles later:
+  // the input register, the lanes and function stage, the push, the bank
+  // read, the output register and the pop. At one word a cycle on the port
+  // the queue holds that many words, so that full-rate beats never wait.
+  localparam int unsigned WRQ_LOOP = CTL_LAT + 5;
+  localparam int unsigned WRQ_DEPTH = (WRQ_LOOP + PUSH - 1) / PUSH * PUSH;
+  localparam int unsigned WRQ_CNT_W = $clog2(WRQ_DEPTH + 1);
   localparam int unsigned FUNC_SPAN = LANE_LAT + LUT_GROUPS + 1;
   localparam int unsigned SPAN_W = $clog2(FUNC_SPAN + 1);
   localparam int unsigned FLOW_W = $clog2(CTL_LAT + 2);
@@ -132,7 +133,7 @@ module cpr_ppa
 
   logic                     rec_valid;
   tile_rec_t                rec;
-  word_t                    rec_words [HDR_READS];
+  word_t                    rec_words [REC_WORDS];
   logic                     rec_pop;
   logic                     close;
   cmd_id_t                  close_id;

@@ -1,5 +1,5 @@
 // ============================================================================
-// cpr_ppa_fetch.sv  PPA tile walker and operand reads
+// cpr_ppa_fetch.sv  PPA operand reads: records and row streams
 // ============================================================================
 module cpr_ppa_fetch
   import cpr_pkg::*;
@@ -23,7 +23,7 @@ module cpr_ppa_fetch
   // Tile records, oldest first, with their vector words
   output logic      o_rec_valid,
   output tile_rec_t o_rec,
-  output word_t     o_rec_words[HDR_READS],
+  output word_t     o_rec_words[REC_WORDS],
   input  logic      i_rec_pop,
 
   // A TMATMUL closed by the MPA before its last tile
@@ -49,7 +49,6 @@ module cpr_ppa_fetch
   // ==========================================================================
   // Types
   // ==========================================================================
-  localparam int unsigned GROUP_W = ROWS_W;
   localparam int unsigned PEND_W = $clog2(HDR_READS + 1);
   localparam int unsigned FLIGHT_W = $clog2(RD_FLIGHT + 1);
   localparam int unsigned STEP_IN_EXP = 0;
@@ -59,201 +58,43 @@ module cpr_ppa_fetch
   localparam int unsigned STEP_W = $clog2(ROW_STEPS);
   localparam int unsigned VWORD_W = $clog2(VEC_WORDS);
 
-  typedef logic [GROUP_W-1:0] group_t;
   typedef logic [PEND_W-1:0] pend_t;
   typedef logic [FLIGHT_W-1:0] flight_t;
   typedef logic [STEP_W-1:0] step_t;
 
-  typedef struct packed {
-    logic     by_lane;
-    vofs_t    offset;
-    gaddr_t   word0;
-    row_cnt_t words;
-  } vec_place_t;
-
-  // The tail of a count reads only its low bits
+  // ==========================================================================
+  // Tile walker
+  // ==========================================================================
+  logic       tile_valid;
+  tile_rec_t  rec;
+  // The lane flag and offset of a place travel in the record
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic row_cnt_t group_tail(logic [12:0] rows);
-    return (rows[BLOCK_W-1:0] == '0) ? row_cnt_t'(BLOCK) : row_cnt_t'(rows[BLOCK_W-1:0]);
-  endfunction
+  vec_place_t bias_place;
+  vec_place_t scale_place;
   /* verilator lint_on UNUSEDSIGNAL */
+  row_job_t   job;
+  logic       job_need;
+  logic       build;
+  logic       walk_busy;
 
-  function automatic group_t last_group(logic [12:0] count);
-    return group_t'((count - 13'd1) >> BLOCK_W);
-  endfunction
-
-  // Placement of a tile's slice of an FI32 vector
-  function automatic vec_place_t vec_place(vec_mode_e mode, logic [15:0] base, vidx_t n_index,
-                                           vidx_t m_index, logic lane_is_n, row_cnt_t rows,
-                                           row_cnt_t lanes);
-    vec_place_t place;
-    vidx_t      first;
-    row_cnt_t   count;
-    vidx_t      span;
-    place.by_lane = (mode == VEC_N) ? lane_is_n : !lane_is_n;
-    first         = (mode == VEC_N) ? n_index : m_index;
-    count         = place.by_lane ? lanes : rows;
-    place.offset  = vofs_t'(first % vidx_t'(FI32_PER_WORD));
-    place.word0   = gaddr_t'(base + first / vidx_t'(FI32_PER_WORD));
-    span          = vidx_t'(place.offset) + vidx_t'(count) - vidx_t'(1);
-    place.words   = row_cnt_t'(span / vidx_t'(FI32_PER_WORD)) + row_cnt_t'(1);
-    if (mode == VEC_OFF || mode == VEC_IMM) begin
-      place.words = '0;
-    end
-    return place;
-  endfunction
-
-  // ==========================================================================
-  // Command
-  // ==========================================================================
-  // Each class view leaves the fields of the MPA and the checked reserved
-  // fields unread
-  /* verilator lint_off UNUSEDSIGNAL */
-  ppa_cmd_t  cmd_r;
-  cmd_mm_t   mm;
-  cmd_post_t post;
-  mm_seg_t   seg;
-  pp_ctl_t   pp;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic      is_post;
-  logic      cmd_active_r;
-  logic      setup_r;
-  logic      abort_seen_r;
-  cmd_id_t   cmd_id_r;
-  logic      take;
-  logic      close_here;
-
-  logic [1:0] seg_r;
-  gaddr_t     seg_next_base;
-
-  // The segment after seg_r, read with constant indices so that no read
-  // passes the three segments (the decoder rejects nseg_m1 = 3)
-  always_comb begin
-    case (seg_r)
-      2'd0:    seg_next_base = gaddr_t'(mm.seg[1].out_base);
-      default: seg_next_base = gaddr_t'(mm.seg[2].out_base);
-    endcase
-  end
-  group_t     gi_r;
-  group_t     gj_r;
-  vidx_t      nofs_r;
-  gaddr_t     out_row_r;
-  gaddr_t     out_tile_r;
-  gaddr_t     cmb_row_r;
-  gaddr_t     cmb_tile_r;
-  gaddr_t     in_row_r;
-  gaddr_t     in_tile_r;
-  vidx_t      rot_row_r;
-  vidx_t      rot_tile_r;
-  vidx_t      rot_first_r;
-
-  assign mm      = cmd_mm_t'(cmd_r.cmd);
-  assign post    = cmd_post_t'(cmd_r.cmd);
-  assign is_post = (cmd_r.cmd[7:0] == OP_POST);
-  always_comb begin
-    case (seg_r)
-      2'd0:    seg = mm.seg[0];
-      2'd1:    seg = mm.seg[1];
-      default: seg = mm.seg[2];
-    endcase
-  end
-  assign pp      = is_post ? post.pp : mm.pp;
-
-  assign take       = !cmd_active_r && i_cmd_valid;
-  assign o_cmd_pop  = take;
-  assign close_here = i_close && (i_close_id == cmd_id_r) && cmd_active_r;
-
-  // ==========================================================================
-  // Tile geometry
-  // ==========================================================================
-  logic [12:0] strm_count;
-  logic [12:0] stat_count;
-  group_t      gi_last;
-  group_t      gj_last;
-  logic        gi_end;
-  logic        gj_end;
-  logic        seg_end;
-  row_cnt_t    tile_rows;
-  row_cnt_t    tile_lanes;
-  logic        lane_is_n;
-  vidx_t       row_index;
-  vidx_t       lane_index;
-  vidx_t       n_index;
-  vidx_t       m_index;
-  logic        tile_last;
-  vec_place_t  bias_place;
-  vec_place_t  scale_place;
-  logic        rotary;
-  logic        use_cmb;
-  tile_rec_t   rec;
-  row_job_t    job;
-
-  always_comb begin
-    if (is_post) begin
-      strm_count = post.rows;
-      stat_count = 13'(post.blocks) << BLOCK_W;
-      gj_last    = group_t'(post.blocks) - group_t'(1);
-    end else begin
-      strm_count = seg.in0_stationary ? seg.n : mm.m;
-      stat_count = seg.in0_stationary ? mm.m : seg.n;
-      gj_last    = last_group(stat_count);
-    end
-    gi_last    = last_group(strm_count);
-    gi_end     = (gi_r == gi_last);
-    gj_end     = (gj_r == gj_last);
-    seg_end    = is_post || (seg_r == mm.nseg_m1);
-    tile_rows  = gi_end ? group_tail(strm_count) : row_cnt_t'(BLOCK);
-    tile_lanes = gj_end ? group_tail(stat_count) : row_cnt_t'(BLOCK);
-    tile_last  = gi_end && gj_end && seg_end;
-
-    // Index of the first row and lane of the tile along N and M
-    lane_is_n  = is_post || !seg.in0_stationary;
-    row_index  = vidx_t'(gi_r) << BLOCK_W;
-    lane_index = vidx_t'(gj_r) << BLOCK_W;
-    n_index    = nofs_r + (lane_is_n ? lane_index : row_index);
-    m_index    = lane_is_n ? row_index : lane_index;
-
-    bias_place  = vec_place(pp.bias_mode, mm.bias_arg[15:0], n_index, m_index, lane_is_n,
-                            tile_rows, tile_lanes);
-    scale_place = vec_place(pp.scale_mode, mm.scale_arg[15:0], n_index, m_index, lane_is_n,
-                            tile_rows, tile_lanes);
-    rotary      = !is_post && seg.rotary;
-    use_cmb     = (pp.combine != COMB_NONE);
-
-    rec                = '0;
-    rec.id             = cmd_id_r;
-    rec.post           = is_post;
-    rec.last           = tile_last || (is_post && (abort_seen_r || i_abort));
-    rec.desc.tag       = cmd_r.tag;
-    rec.desc.last_tile = rec.last;
-    rec.desc.fmt       = is_post ? post.out_fmt : mm.out_fmt;
-    rec.desc.masked    = is_post ? post.out_masked : mm.out_masked;
-    rec.desc.out_addr  = out_tile_r;
-    rec.desc.rows      = tile_rows;
-    rec.desc.lanes     = tile_lanes;
-    rec.in_fi32        = is_post && post.in_fi32;
-    rec.in_masked      = is_post && post.in_masked;
-    rec.negate         = pp.bias_negate;
-    rec.bias           = '{mode: pp.bias_mode, by_lane: bias_place.by_lane,
-                           offset: bias_place.offset, imm: mm.bias_arg};
-    rec.scale          = '{mode: pp.scale_mode, by_lane: scale_place.by_lane,
-                           offset: scale_place.offset, imm: mm.scale_arg};
-    rec.combine        = pp.combine;
-    rec.rotary         = rotary;
-    rec.func           = is_post ? post.func : mm.func;
-
-    job.post      = is_post;
-    job.in_fi32   = is_post && post.in_fi32;
-    job.in_addr   = in_tile_r;
-    job.cmb       = use_cmb;
-    job.cmb_addr  = cmb_tile_r;
-    job.rotary    = rotary;
-    job.cos_addr  = gaddr_t'(mm.aux_a + rot_tile_r);
-    job.sin_addr  = gaddr_t'(mm.aux_b + rot_tile_r);
-    job.rot_row   = row_idx_t'(mm.init_a[BLOCK_W-1:0]);
-    job.rot_pitch = gaddr_t'(mm.init_b);
-    job.rows      = tile_rows;
-  end
+  cpr_ppa_walk u_walk (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_abort      (i_abort),
+    .i_cmd_valid  (i_cmd_valid),
+    .i_cmd        (i_cmd),
+    .o_cmd_pop    (o_cmd_pop),
+    .i_close      (i_close),
+    .i_close_id   (i_close_id),
+    .o_tile_valid (tile_valid),
+    .o_rec        (rec),
+    .o_bias_place (bias_place),
+    .o_scale_place(scale_place),
+    .o_job        (job),
+    .o_job_need   (job_need),
+    .i_build      (build),
+    .o_busy       (walk_busy)
+  );
 
   // ==========================================================================
   // Record slots
@@ -267,13 +108,12 @@ module cpr_ppa_fetch
   logic                 wr_slot_r;
   logic                 rd_slot_r;
   tile_rec_t            slot_rec_r   [2];
-  // Bias and rescale words are held apart, each under 4,096 bits of flops
-  word_t                bias_words_r [2] [VEC_WORDS];
-  word_t                scale_words_r[2] [VEC_WORDS];
+  // Bias and rescale values are held apart, each under 4,096 bits of flops
+  fi32_t [BLOCK-1:0]    bias_vals_r  [2];
+  fi32_t [BLOCK-1:0]    scale_vals_r [2];
   pend_t                slot_pend_r  [2];
   logic       [1:0]     slot_issued_r;
   logic                 job_ready;
-  logic                 build;
   logic                 hdr_load;
   logic                 rsp_hdr;
   rd_tag_t              rsp_tag;
@@ -285,8 +125,35 @@ module cpr_ppa_fetch
     end
   end
 
-  assign build = cmd_active_r && !setup_r && (hdr_mask_r == '0) && (rec_count_r != 2'd2) &&
-                 job_ready && !close_here;
+  // Header words are stored from the slice's first value on. Value j of the
+  // tile is element (offset + j) of the slice's words, so a word is turned
+  // by the offset and each value takes it from one of two words.
+  logic                           rsp_scale;
+  logic  [      VWORD_W-1:0]      rsp_word;
+  vofs_t                          rsp_offset;
+  fi32_t [FI32_PER_WORD-1:0]      rsp_values;
+  fi32_t [FI32_PER_WORD-1:0]      rsp_turned;
+  logic  [        BLOCK-1:0]      rsp_hit;
+
+  always_comb begin
+    rsp_scale  = (32'(rsp_tag.index) >= VEC_WORDS);
+    rsp_word   = rsp_scale ? VWORD_W'(32'(rsp_tag.index) - VEC_WORDS) : VWORD_W'(rsp_tag.index);
+    rsp_offset = rsp_scale ? slot_rec_r[rsp_tag.sel].scale.offset :
+                             slot_rec_r[rsp_tag.sel].bias.offset;
+    rsp_values = i_rd_rsp.data;
+    for (int r = 0; r < FI32_PER_WORD; r++) begin
+      rsp_turned[r] = rsp_values[vofs_t'(r)+rsp_offset];
+    end
+    for (int j = 0; j < BLOCK; j++) begin
+      if (32'(rsp_offset) + j % FI32_PER_WORD < FI32_PER_WORD) begin
+        rsp_hit[j] = (32'(rsp_word) == j / FI32_PER_WORD);
+      end else begin
+        rsp_hit[j] = (32'(rsp_word) == j / FI32_PER_WORD + 1);
+      end
+    end
+  end
+
+  assign build = tile_valid && (hdr_mask_r == '0) && (rec_count_r != 2'd2) && job_ready;
 
   always_ff @(posedge i_clk) begin
     if (build) begin
@@ -295,11 +162,13 @@ module cpr_ppa_fetch
       hdr_bias_r            <= bias_place.word0;
       hdr_scale_r           <= scale_place.word0;
     end
-    if (rsp_hdr) begin
-      if (32'(rsp_tag.index) < VEC_WORDS) begin
-        bias_words_r[rsp_tag.sel][VWORD_W'(rsp_tag.index)] <= i_rd_rsp.data;
-      end else begin
-        scale_words_r[rsp_tag.sel][VWORD_W'(32'(rsp_tag.index) - VEC_WORDS)] <= i_rd_rsp.data;
+    for (int j = 0; j < BLOCK; j++) begin
+      if (rsp_hdr && rsp_hit[j]) begin
+        if (rsp_scale) begin
+          scale_vals_r[rsp_tag.sel][j] <= rsp_turned[j%FI32_PER_WORD];
+        end else begin
+          bias_vals_r[rsp_tag.sel][j] <= rsp_turned[j%FI32_PER_WORD];
+        end
       end
     end
   end
@@ -357,88 +226,10 @@ module cpr_ppa_fetch
                        (slot_pend_r[rd_slot_r] == '0);
   assign o_rec       = slot_rec_r[rd_slot_r];
 
-  for (genvar w = 0; w < VEC_WORDS; w++) begin : g_rec_word
-    assign o_rec_words[w]           = bias_words_r[rd_slot_r][w];
-    assign o_rec_words[VEC_WORDS+w] = scale_words_r[rd_slot_r][w];
-  end
-
-  // ==========================================================================
-  // Walker
-  // ==========================================================================
-  // The setup cycle forms the offset of the first cos and sin tile group.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cmd_active_r <= 1'b0;
-      setup_r      <= 1'b0;
-      abort_seen_r <= 1'b0;
-      cmd_id_r     <= '0;
-    end else begin
-      setup_r <= take;
-      if (take) begin
-        cmd_active_r <= 1'b1;
-        abort_seen_r <= i_abort;
-        cmd_id_r     <= cmd_id_r + cmd_id_t'(1);
-      end else begin
-        if (i_abort && cmd_active_r) begin
-          abort_seen_r <= 1'b1;
-        end
-        if (close_here || (build && rec.last)) begin
-          cmd_active_r <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (take) begin
-      cmd_r <= i_cmd;
-    end
-    if (setup_r) begin
-      seg_r       <= '0;
-      gi_r        <= '0;
-      gj_r        <= '0;
-      nofs_r      <= '0;
-      out_row_r   <= gaddr_t'(is_post ? post.out_base : mm.seg[0].out_base);
-      out_tile_r  <= gaddr_t'(is_post ? post.out_base : mm.seg[0].out_base);
-      cmb_row_r   <= gaddr_t'(mm.aux_a);
-      cmb_tile_r  <= gaddr_t'(mm.aux_a);
-      in_row_r    <= gaddr_t'(post.in_base);
-      in_tile_r   <= gaddr_t'(post.in_base);
-      rot_first_r <= vidx_t'((mm.init_a >> BLOCK_W) * mm.init_b);
-      rot_row_r   <= vidx_t'((mm.init_a >> BLOCK_W) * mm.init_b);
-      rot_tile_r  <= vidx_t'((mm.init_a >> BLOCK_W) * mm.init_b);
-    end else if (build) begin
-      if (!gj_end) begin
-        gj_r       <= gj_r + group_t'(1);
-        out_tile_r <= out_tile_r + gaddr_t'(is_post ? post.out_pitch_k : mm.out_pitch_k);
-        cmb_tile_r <= cmb_tile_r + gaddr_t'(is_post ? post.out_pitch_k : mm.out_pitch_k);
-        in_tile_r  <= in_tile_r + gaddr_t'(post.in_pitch_k);
-        rot_tile_r <= rot_tile_r + vidx_t'(BLOCK + 1);
-      end else if (!gi_end) begin
-        gj_r       <= '0;
-        gi_r       <= gi_r + group_t'(1);
-        out_row_r  <= out_row_r + gaddr_t'(is_post ? post.out_pitch_g : mm.out_pitch_g);
-        out_tile_r <= out_row_r + gaddr_t'(is_post ? post.out_pitch_g : mm.out_pitch_g);
-        cmb_row_r  <= cmb_row_r + gaddr_t'(is_post ? post.out_pitch_g : mm.out_pitch_g);
-        cmb_tile_r <= cmb_row_r + gaddr_t'(is_post ? post.out_pitch_g : mm.out_pitch_g);
-        in_row_r   <= in_row_r + gaddr_t'(post.in_pitch_g);
-        in_tile_r  <= in_row_r + gaddr_t'(post.in_pitch_g);
-        rot_row_r  <= rot_row_r + vidx_t'(mm.init_b);
-        rot_tile_r <= rot_row_r + vidx_t'(mm.init_b);
-      end else begin
-        // Next segment: its own output base, N counted on
-        seg_r      <= seg_r + 2'd1;
-        gi_r       <= '0;
-        gj_r       <= '0;
-        nofs_r     <= nofs_r + vidx_t'(seg.n);
-        out_row_r  <= seg_next_base;
-        out_tile_r <= seg_next_base;
-        cmb_row_r  <= gaddr_t'(mm.aux_a);
-        cmb_tile_r <= gaddr_t'(mm.aux_a);
-        rot_row_r  <= rot_first_r;
-        rot_tile_r <= rot_first_r;
-      end
-    end
+  for (genvar w = 0; w < FI32_ROW_WORDS; w++) begin : g_rec_word
+    assign o_rec_words[w] = bias_vals_r[rd_slot_r][w*FI32_PER_WORD+:FI32_PER_WORD];
+    assign o_rec_words[FI32_ROW_WORDS+w] =
+        scale_vals_r[rd_slot_r][w*FI32_PER_WORD+:FI32_PER_WORD];
   end
 
   // ==========================================================================
@@ -450,7 +241,7 @@ module cpr_ppa_fetch
   logic     job_pop;
   logic [1:0] job_count;
 
-  assign job_push = build && (is_post || use_cmb || rotary);
+  assign job_push = build && job_need;
 
   cpr_fifo #(
     .WIDTH($bits(row_job_t)),
@@ -744,7 +535,7 @@ module cpr_ppa_fetch
     end
   end
 
-  assign o_busy = cmd_active_r || (rec_count_r != '0) || row_active_r || job_valid ||
+  assign o_busy = walk_busy || (rec_count_r != '0) || row_active_r || job_valid ||
                   req_valid_r || (flight_r != '0) || (in_reserved_r != '0) ||
                   (aux_reserved_r != '0);
 
@@ -771,10 +562,5 @@ module cpr_ppa_fetch
   a_job_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) job_count <= 2'd2 &&
                    tag_count <= FLIGHT_W'(RD_FLIGHT));
-
-  // Rotary runs only on segments with IN1 stationary
-  a_rotary_in1_stat :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    build && !is_post |-> !(seg.rotary && seg.in0_stationary));
 
 endmodule

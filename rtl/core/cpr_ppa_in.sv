@@ -21,7 +21,7 @@ module cpr_ppa_in
   // Tile records
   input  logic      i_rec_valid,
   input  tile_rec_t i_rec,
-  input  word_t     i_rec_words[HDR_READS],
+  input  word_t     i_rec_words[REC_WORDS],
   output logic      o_rec_pop,
   output logic      o_close,
   output cmd_id_t   o_close_id,
@@ -55,6 +55,13 @@ module cpr_ppa_in
   localparam int unsigned LAST_BEAT = DRAIN_BEATS - 1;
 
   typedef logic [DRAIN_BEAT_W-1:0] beat_idx_t;
+  typedef logic [BLOCK_W-1:0] col_t;
+
+  // Column of a lane in the beat. Beats times lanes is BLOCK, so the
+  // column never wraps.
+  function automatic col_t column(beat_idx_t beat, int unsigned lane);
+    return col_t'(int'(beat) * DRAIN_LANES + lane);
+  endfunction
 
   // ==========================================================================
   // Records of a closed command
@@ -200,11 +207,8 @@ module cpr_ppa_in
 
   always_comb begin
     for (int l = 0; l < DRAIN_LANES; l++) begin
-      int unsigned col;
-      elem_t       elem;
-      // A row holds BLOCK elements, so the column is taken modulo BLOCK
-      col  = (int'(next.beat) * DRAIN_LANES + l) % BLOCK;
-      elem = i_in_head[0].word[col*ELEM_W+:ELEM_W];
+      elem_t elem;
+      elem = i_in_head[0].word[column(next.beat, l)*ELEM_W+:ELEM_W];
       if (!i_rec.post) begin
         value[l] = i_drain.value[l];
       end else if (i_rec.in_fi32) begin
@@ -222,33 +226,38 @@ module cpr_ppa_in
   // ==========================================================================
   // Bias and rescale operands
   // ==========================================================================
-  fi32_t [VEC_VALUES-1:0] bias_vec;
-  fi32_t [VEC_VALUES-1:0] scale_vec;
+  // The record holds the tile's values from its first row or lane on. A
+  // vector along the lanes gives each lane the value of its column, and a
+  // vector along the rows one value to the whole beat.
+  fi32_t [      BLOCK-1:0] bias_vals;
+  fi32_t [      BLOCK-1:0] scale_vals;
+  fi32_t                   bias_row;
+  fi32_t                   scale_row;
   fi32_t [DRAIN_LANES-1:0] bias;
   fi32_t [DRAIN_LANES-1:0] scale;
 
-  function automatic fi32_t vec_pick(vec_sel_t sel, fi32_t [VEC_VALUES-1:0] vec, row_idx_t row,
-                                     beat_idx_t beat, int unsigned lane, fi32_t off);
-    int unsigned index;
-    index = sel.by_lane ? int'(sel.offset) + int'(beat) * DRAIN_LANES + lane
-                        : int'(sel.offset) + int'(row);
-    case (sel.mode)
+  // The slice offset was spent by the fetch when it stored the values
+  function automatic fi32_t vec_pick(vec_mode_e mode, logic by_lane, fi32_t imm,
+                                     fi32_t lane_value, fi32_t row_value, fi32_t off);
+    case (mode)
       VEC_OFF: return off;
-      VEC_IMM: return sel.imm;
-      default: return (index < VEC_VALUES) ? vec[index%VEC_VALUES] : off;
+      VEC_IMM: return imm;
+      default: return by_lane ? lane_value : row_value;
     endcase
   endfunction
 
   always_comb begin
-    for (int w = 0; w < VEC_WORDS; w++) begin
-      for (int k = 0; k < FI32_PER_WORD; k++) begin
-        bias_vec[w*FI32_PER_WORD+k]  = i_rec_words[w][k*FI32_W+:FI32_W];
-        scale_vec[w*FI32_PER_WORD+k] = i_rec_words[VEC_WORDS+w][k*FI32_W+:FI32_W];
-      end
+    for (int w = 0; w < FI32_ROW_WORDS; w++) begin
+      bias_vals[w*FI32_PER_WORD+:FI32_PER_WORD]  = i_rec_words[w];
+      scale_vals[w*FI32_PER_WORD+:FI32_PER_WORD] = i_rec_words[FI32_ROW_WORDS+w];
     end
+    bias_row  = bias_vals[next.row];
+    scale_row = scale_vals[next.row];
     for (int l = 0; l < DRAIN_LANES; l++) begin
-      bias[l]  = vec_pick(i_rec.bias, bias_vec, next.row, next.beat, l, FI32_ZERO);
-      scale[l] = vec_pick(i_rec.scale, scale_vec, next.row, next.beat, l, FI32_ONE);
+      bias[l]  = vec_pick(i_rec.bias.mode, i_rec.bias.by_lane, i_rec.bias.imm,
+                          bias_vals[column(next.beat, l)], bias_row, FI32_ZERO);
+      scale[l] = vec_pick(i_rec.scale.mode, i_rec.scale.by_lane, i_rec.scale.imm,
+                          scale_vals[column(next.beat, l)], scale_row, FI32_ONE);
     end
   end
 
@@ -273,10 +282,10 @@ module cpr_ppa_in
     comb_exp[0] = i_aux_head[0].exp;
     comb_exp[1] = i_aux_head[1].exp;
     for (int l = 0; l < DRAIN_LANES; l++) begin
-      int unsigned col;
-      int unsigned even_col;
-      col      = (int'(next.beat) * DRAIN_LANES + l) % BLOCK;
-      even_col = ((col / 2) * 2) % BLOCK;
+      col_t col;
+      col_t even_col;
+      col      = column(next.beat, l);
+      even_col = col & ~col_t'(1);
       if (i_rec.rotary) begin
         comb_elem[l] = i_aux_head[l%2].word[even_col*ELEM_W+:ELEM_W];
       end else begin

@@ -98,9 +98,10 @@ package cpr_ppa_pkg;
   // A tile's vector slice can start inside a word, so it may take one word
   // more than BLOCK values
   localparam int unsigned VEC_WORDS   = FI32_ROW_WORDS + 1;
-  localparam int unsigned VEC_VALUES  = VEC_WORDS * FI32_PER_WORD;
   localparam int unsigned VOFS_W      = (FI32_PER_WORD > 1) ? $clog2(FI32_PER_WORD) : 1;
   localparam int unsigned HDR_READS   = 2 * VEC_WORDS;
+  // A record holds the tile's BLOCK values of each vector, first value first
+  localparam int unsigned REC_WORDS   = 2 * FI32_ROW_WORDS;
   localparam int unsigned HDR_IDX_W   = $clog2(HDR_READS);
   // Words of POST input that one drain beat takes
   localparam int unsigned IN_BEAT_WORDS = DRAIN_LANES / FI32_PER_WORD;
@@ -115,6 +116,14 @@ package cpr_ppa_pkg;
 
   typedef logic [IDX_W-1:0] vidx_t;
   typedef logic [VOFS_W-1:0] vofs_t;
+
+  // Place of a tile's slice of an FI32 vector
+  typedef struct packed {
+    logic     by_lane;
+    vofs_t    offset;
+    gaddr_t   word0;
+    row_cnt_t words;
+  } vec_place_t;
 
   localparam int unsigned TAG_IDX_W = (HDR_IDX_W > BLOCK_W) ? HDR_IDX_W : BLOCK_W;
   localparam int unsigned CMD_ID_W  = 2;

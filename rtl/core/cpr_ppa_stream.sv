@@ -66,9 +66,9 @@ module cpr_ppa_stream #(
   for (genvar k = 0; k < POP; k++) begin : g_head
     ptr_t head_ptr;
     assign head_ptr  = ptr_add(rd_ptr_r, k);
-    // The pointer stays below DEPTH; the guard keeps the read in range for
-    // depths that are not a power of two
-    assign o_head[k] = (32'(head_ptr) < DEPTH) ? mem_r[32'(head_ptr)%DEPTH] : '0;
+    // The pointer stays below DEPTH. The guard keeps the read in range for
+    // depths that are not a power of two.
+    assign o_head[k] = (32'(head_ptr) < DEPTH) ? mem_r[head_ptr] : '0;
   end
 
   assign o_count = count_r;

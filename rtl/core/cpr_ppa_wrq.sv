@@ -21,35 +21,57 @@ module cpr_ppa_wrq
 );
 
   localparam int unsigned BANK_DEPTH = DEPTH / PUSH;
-  localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam int unsigned PCNT_W = $clog2(PUSH + 1);
-  localparam int unsigned SLOT_W = (PUSH > 1) ? $clog2(PUSH) : 1;
-  localparam int unsigned ROW_W = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1;
+  localparam int unsigned SLOT_W = $clog2(PUSH);
   localparam int unsigned ENTRY_W = GADDR_W + WORD_W;
+  // The RAM wrapper builds up to 4,096 bits of flops and larger RAMs of
+  // 32-word macros. A bank that one macro row can hold is given the rows
+  // that keep it in macros, because its flops would cost more cells than
+  // the macro row. Rows past BANK_DEPTH are never used.
+  localparam int unsigned RAM_FLOP_BITS = 4096;
+  localparam int unsigned MACRO_WORDS = 32;
+  localparam int unsigned RAM_MIN = RAM_FLOP_BITS / ENTRY_W + 1;
+  localparam int unsigned RAM_DEPTH = (BANK_DEPTH < RAM_MIN && RAM_MIN <= MACRO_WORDS) ?
+                                      RAM_MIN : BANK_DEPTH;
+  localparam int unsigned ROW_W = (RAM_DEPTH > 1) ? $clog2(RAM_DEPTH) : 1;
 
-  if (DEPTH % PUSH != 0 || (DEPTH & (DEPTH - 1)) != 0 || (PUSH & (PUSH - 1)) != 0) begin : g_check
-    $error("the write queue depth and push width must be powers of two");
+  if (DEPTH % PUSH != 0 || PUSH < 2 || (PUSH & (PUSH - 1)) != 0) begin : g_check
+    $error("the write queue push width must be a power of two that divides the depth");
   end
 
-  typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [SLOT_W-1:0] bank_t;
   typedef logic [ROW_W-1:0] row_t;
+
+  // Entry e lives in bank e mod PUSH at row e / PUSH, so the words of one
+  // push go to different banks
+  typedef struct packed {
+    row_t  row;
+    bank_t bank;
+  } ptr_t;
 
   typedef struct packed {
     gaddr_t addr;
     word_t  data;
   } entry_t;
 
-  // Entry e lives in bank e mod PUSH, so the words of one push go to
-  // different banks
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic bank_t bank_of(ptr_t ptr);
-    return bank_t'(ptr % PTR_W'(PUSH));
+    return ptr.bank;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic row_t row_of(ptr_t ptr);
-    return row_t'(ptr / PTR_W'(PUSH));
+  function automatic ptr_t ptr_add(ptr_t ptr, logic [PCNT_W-1:0] step);
+    logic [SLOT_W:0] sum;
+    ptr_t            next;
+    sum       = (SLOT_W + 1)'(ptr.bank) + (SLOT_W + 1)'(step);
+    next.bank = sum[SLOT_W-1:0];
+    next.row  = ptr.row;
+    if (sum[SLOT_W]) begin
+      next.row = (ptr.row == row_t'(BANK_DEPTH - 1)) ? '0 : ptr.row + row_t'(1);
+    end
+    return next;
   endfunction
 
   // ==========================================================================
@@ -73,11 +95,11 @@ module cpr_ppa_wrq
     bank_wdata = '0;
     for (int k = 0; k < PUSH; k++) begin
       ptr_t entry;
-      entry = wr_ptr_r + ptr_t'(k);
+      entry = ptr_add(wr_ptr_r, PCNT_W'(k));
       if (PCNT_W'(k) < i_push_count) begin
-        bank_we[bank_of(entry)]    = 1'b1;
-        bank_waddr[bank_of(entry)] = row_of(entry);
-        bank_wdata[bank_of(entry)] = '{addr: i_push_addr[k], data: i_push_data[k]};
+        bank_we[entry.bank]    = 1'b1;
+        bank_waddr[entry.bank] = entry.row;
+        bank_wdata[entry.bank] = '{addr: i_push_addr[k], data: i_push_data[k]};
       end
     end
   end
@@ -85,11 +107,11 @@ module cpr_ppa_wrq
   for (genvar b = 0; b < PUSH; b++) begin : g_bank
     cpr_ram_1r1w #(
       .WIDTH(ENTRY_W),
-      .DEPTH(BANK_DEPTH)
+      .DEPTH(RAM_DEPTH)
     ) u_ram (
       .i_clk  (i_clk),
       .i_re   (read && bank_of(rd_ptr_r) == bank_t'(b)),
-      .i_raddr(row_of(rd_ptr_r)),
+      .i_raddr(rd_ptr_r.row),
       .o_rdata(bank_rdata[b]),
       .i_we   (bank_we[b]),
       .i_waddr(bank_waddr[b]),
@@ -119,8 +141,8 @@ module cpr_ppa_wrq
       read_valid_r <= 1'b0;
       out_count_r  <= '0;
     end else begin
-      wr_ptr_r     <= wr_ptr_r + ptr_t'(i_push_count);
-      rd_ptr_r     <= rd_ptr_r + ptr_t'(read);
+      wr_ptr_r     <= ptr_add(wr_ptr_r, i_push_count);
+      rd_ptr_r     <= ptr_add(rd_ptr_r, PCNT_W'(read));
       stored_r     <= stored_r + count_t'(i_push_count) - count_t'(read);
       read_valid_r <= read;
       out_count_r  <= out_after;
@@ -153,6 +175,10 @@ module cpr_ppa_wrq
 
   a_out_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_after <= 2'd2);
+
+  a_ptr_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(wr_ptr_r.row) < BANK_DEPTH && 32'(rd_ptr_r.row) < BANK_DEPTH);
 
   a_push_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_push_count));

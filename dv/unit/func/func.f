@@ -24,6 +24,7 @@ rtl/core/cpr_ppa_wrq.sv
 rtl/core/cpr_ppa_requant.sv
 rtl/core/cpr_ppa_stream.sv
 rtl/core/cpr_ppa.sv
+rtl/core/cpr_ppa_walk.sv
 rtl/core/cpr_ppa_fetch.sv
 rtl/core/cpr_ppa_fi32_add.sv
 rtl/core/cpr_ppa_fi32_mul.sv

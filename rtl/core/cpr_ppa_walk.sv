@@ -1,0 +1,328 @@
+// ============================================================================
+// cpr_ppa_walk.sv  PPA tile walker: tile records and row jobs
+// ============================================================================
+module cpr_ppa_walk
+  import cpr_pkg::*;
+  import cpr_cmd_pkg::*;
+  import cpr_core_pkg::*;
+  import cpr_ppa_pkg::*;
+(
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_abort,
+
+  // Commands in issue order
+  input  logic     i_cmd_valid,
+  input  ppa_cmd_t i_cmd,
+  output logic     o_cmd_pop,
+
+  // A TMATMUL closed by the MPA before its last tile
+  input logic    i_close,
+  input cmd_id_t i_close_id,
+
+  // Next tile, taken by i_build
+  output logic       o_tile_valid,
+  output tile_rec_t  o_rec,
+  output vec_place_t o_bias_place,
+  output vec_place_t o_scale_place,
+  output row_job_t   o_job,
+  output logic       o_job_need,
+  input  logic       i_build,
+
+  output logic o_busy
+);
+
+  // ==========================================================================
+  // Types
+  // ==========================================================================
+  localparam int unsigned GROUP_W = ROWS_W;
+  localparam int unsigned FI32_SHIFT = $clog2(FI32_PER_WORD);
+
+  typedef logic [GROUP_W-1:0] group_t;
+
+  // The tail of a count reads only its low bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic row_cnt_t group_tail(logic [12:0] rows);
+    return (rows[BLOCK_W-1:0] == '0) ? row_cnt_t'(BLOCK) : row_cnt_t'(rows[BLOCK_W-1:0]);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic group_t last_group(logic [12:0] count);
+    return group_t'((count - 13'd1) >> BLOCK_W);
+  endfunction
+
+  // Placement of a tile's slice of an FI32 vector
+  function automatic vec_place_t vec_place(vec_mode_e mode, logic [15:0] base, vidx_t n_index,
+                                           vidx_t m_index, logic lane_is_n, row_cnt_t rows,
+                                           row_cnt_t lanes);
+    vec_place_t place;
+    vidx_t      first;
+    row_cnt_t   count;
+    vidx_t      span;
+    place.by_lane = (mode == VEC_N) ? lane_is_n : !lane_is_n;
+    first         = (mode == VEC_N) ? n_index : m_index;
+    count         = place.by_lane ? lanes : rows;
+    place.offset  = vofs_t'(first & vidx_t'(FI32_PER_WORD - 1));
+    place.word0   = gaddr_t'(base + (first >> FI32_SHIFT));
+    span          = vidx_t'(place.offset) + vidx_t'(count) - vidx_t'(1);
+    place.words   = row_cnt_t'(span >> FI32_SHIFT) + row_cnt_t'(1);
+    if (mode == VEC_OFF || mode == VEC_IMM) begin
+      place.words = '0;
+    end
+    return place;
+  endfunction
+
+  // ==========================================================================
+  // Command
+  // ==========================================================================
+  // Each class view leaves the fields of the MPA and the checked reserved
+  // fields unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  ppa_cmd_t  cmd_r;
+  cmd_mm_t   mm;
+  cmd_post_t post;
+  mm_seg_t   seg;
+  pp_ctl_t   pp;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      is_post;
+  logic      cmd_active_r;
+  logic      setup_r;
+  logic      abort_seen_r;
+  cmd_id_t   cmd_id_r;
+  logic      take;
+  logic      close_here;
+
+  logic [1:0] seg_r;
+  gaddr_t     seg_next_base;
+
+  // The segment after seg_r, read with constant indices so that no read
+  // passes the three segments (the decoder rejects nseg_m1 = 3)
+  always_comb begin
+    case (seg_r)
+      2'd0:    seg_next_base = gaddr_t'(mm.seg[1].out_base);
+      default: seg_next_base = gaddr_t'(mm.seg[2].out_base);
+    endcase
+  end
+  group_t     gi_r;
+  group_t     gj_r;
+  vidx_t      nofs_r;
+  gaddr_t     out_row_r;
+  gaddr_t     out_tile_r;
+  gaddr_t     cmb_row_r;
+  gaddr_t     cmb_tile_r;
+  gaddr_t     in_row_r;
+  gaddr_t     in_tile_r;
+  vidx_t      rot_row_r;
+  vidx_t      rot_tile_r;
+  vidx_t      rot_first_r;
+
+  assign mm      = cmd_mm_t'(cmd_r.cmd);
+  assign post    = cmd_post_t'(cmd_r.cmd);
+  assign is_post = (cmd_r.cmd[7:0] == OP_POST);
+  always_comb begin
+    case (seg_r)
+      2'd0:    seg = mm.seg[0];
+      2'd1:    seg = mm.seg[1];
+      default: seg = mm.seg[2];
+    endcase
+  end
+  assign pp      = is_post ? post.pp : mm.pp;
+
+  assign take       = !cmd_active_r && i_cmd_valid;
+  assign o_cmd_pop  = take;
+  assign close_here = i_close && (i_close_id == cmd_id_r) && cmd_active_r;
+
+  // ==========================================================================
+  // Tile geometry
+  // ==========================================================================
+  logic [12:0] strm_count;
+  logic [12:0] stat_count;
+  group_t      gi_last;
+  group_t      gj_last;
+  logic        gi_end;
+  logic        gj_end;
+  logic        seg_end;
+  row_cnt_t    tile_rows;
+  row_cnt_t    tile_lanes;
+  logic        lane_is_n;
+  vidx_t       row_index;
+  vidx_t       lane_index;
+  vidx_t       n_index;
+  vidx_t       m_index;
+  logic        tile_last;
+  vec_place_t  bias_place;
+  vec_place_t  scale_place;
+  logic        rotary;
+  logic        use_cmb;
+  tile_rec_t   rec;
+  row_job_t    job;
+
+  always_comb begin
+    if (is_post) begin
+      strm_count = post.rows;
+      stat_count = 13'(post.blocks) << BLOCK_W;
+      gj_last    = group_t'(post.blocks) - group_t'(1);
+    end else begin
+      strm_count = seg.in0_stationary ? seg.n : mm.m;
+      stat_count = seg.in0_stationary ? mm.m : seg.n;
+      gj_last    = last_group(stat_count);
+    end
+    gi_last    = last_group(strm_count);
+    gi_end     = (gi_r == gi_last);
+    gj_end     = (gj_r == gj_last);
+    seg_end    = is_post || (seg_r == mm.nseg_m1);
+    tile_rows  = gi_end ? group_tail(strm_count) : row_cnt_t'(BLOCK);
+    tile_lanes = gj_end ? group_tail(stat_count) : row_cnt_t'(BLOCK);
+    tile_last  = gi_end && gj_end && seg_end;
+
+    // Index of the first row and lane of the tile along N and M
+    lane_is_n  = is_post || !seg.in0_stationary;
+    row_index  = vidx_t'(gi_r) << BLOCK_W;
+    lane_index = vidx_t'(gj_r) << BLOCK_W;
+    n_index    = nofs_r + (lane_is_n ? lane_index : row_index);
+    m_index    = lane_is_n ? row_index : lane_index;
+
+    bias_place  = vec_place(pp.bias_mode, mm.bias_arg[15:0], n_index, m_index, lane_is_n,
+                            tile_rows, tile_lanes);
+    scale_place = vec_place(pp.scale_mode, mm.scale_arg[15:0], n_index, m_index, lane_is_n,
+                            tile_rows, tile_lanes);
+    rotary      = !is_post && seg.rotary;
+    use_cmb     = (pp.combine != COMB_NONE);
+
+    rec                = '0;
+    rec.id             = cmd_id_r;
+    rec.post           = is_post;
+    rec.last           = tile_last || (is_post && (abort_seen_r || i_abort));
+    rec.desc.tag       = cmd_r.tag;
+    rec.desc.last_tile = rec.last;
+    rec.desc.fmt       = is_post ? post.out_fmt : mm.out_fmt;
+    rec.desc.masked    = is_post ? post.out_masked : mm.out_masked;
+    rec.desc.out_addr  = out_tile_r;
+    rec.desc.rows      = tile_rows;
+    rec.desc.lanes     = tile_lanes;
+    rec.in_fi32        = is_post && post.in_fi32;
+    rec.in_masked      = is_post && post.in_masked;
+    rec.negate         = pp.bias_negate;
+    rec.bias           = '{mode: pp.bias_mode, by_lane: bias_place.by_lane,
+                           offset: bias_place.offset, imm: mm.bias_arg};
+    rec.scale          = '{mode: pp.scale_mode, by_lane: scale_place.by_lane,
+                           offset: scale_place.offset, imm: mm.scale_arg};
+    rec.combine        = pp.combine;
+    rec.rotary         = rotary;
+    rec.func           = is_post ? post.func : mm.func;
+
+    job.post      = is_post;
+    job.in_fi32   = is_post && post.in_fi32;
+    job.in_addr   = in_tile_r;
+    job.cmb       = use_cmb;
+    job.cmb_addr  = cmb_tile_r;
+    job.rotary    = rotary;
+    job.cos_addr  = gaddr_t'(mm.aux_a + rot_tile_r);
+    job.sin_addr  = gaddr_t'(mm.aux_b + rot_tile_r);
+    job.rot_row   = row_idx_t'(mm.init_a[BLOCK_W-1:0]);
+    job.rot_pitch = gaddr_t'(mm.init_b);
+    job.rows      = tile_rows;
+  end
+
+  // ==========================================================================
+  // Walker
+  // ==========================================================================
+  // The setup cycle forms the offset of the first cos and sin tile group.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_active_r <= 1'b0;
+      setup_r      <= 1'b0;
+      abort_seen_r <= 1'b0;
+      cmd_id_r     <= '0;
+    end else begin
+      setup_r <= take;
+      if (take) begin
+        cmd_active_r <= 1'b1;
+        abort_seen_r <= i_abort;
+        cmd_id_r     <= cmd_id_r + cmd_id_t'(1);
+      end else begin
+        if (i_abort && cmd_active_r) begin
+          abort_seen_r <= 1'b1;
+        end
+        if (close_here || (i_build && rec.last)) begin
+          cmd_active_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      cmd_r <= i_cmd;
+    end
+    if (setup_r) begin
+      seg_r       <= '0;
+      gi_r        <= '0;
+      gj_r        <= '0;
+      nofs_r      <= '0;
+      out_row_r   <= gaddr_t'(is_post ? post.out_base : mm.seg[0].out_base);
+      out_tile_r  <= gaddr_t'(is_post ? post.out_base : mm.seg[0].out_base);
+      cmb_row_r   <= gaddr_t'(mm.aux_a);
+      cmb_tile_r  <= gaddr_t'(mm.aux_a);
+      in_row_r    <= gaddr_t'(post.in_base);
+      in_tile_r   <= gaddr_t'(post.in_base);
+      rot_first_r <= vidx_t'((mm.init_a >> BLOCK_W) * mm.init_b);
+      rot_row_r   <= vidx_t'((mm.init_a >> BLOCK_W) * mm.init_b);
+      rot_tile_r  <= vidx_t'((mm.init_a >> BLOCK_W) * mm.init_b);
+    end else if (i_build) begin
+      if (!gj_end) begin
+        gj_r       <= gj_r + group_t'(1);
+        out_tile_r <= out_tile_r + gaddr_t'(is_post ? post.out_pitch_k : mm.out_pitch_k);
+        cmb_tile_r <= cmb_tile_r + gaddr_t'(is_post ? post.out_pitch_k : mm.out_pitch_k);
+        in_tile_r  <= in_tile_r + gaddr_t'(post.in_pitch_k);
+        rot_tile_r <= rot_tile_r + vidx_t'(BLOCK + 1);
+      end else if (!gi_end) begin
+        gj_r       <= '0;
+        gi_r       <= gi_r + group_t'(1);
+        out_row_r  <= out_row_r + gaddr_t'(is_post ? post.out_pitch_g : mm.out_pitch_g);
+        out_tile_r <= out_row_r + gaddr_t'(is_post ? post.out_pitch_g : mm.out_pitch_g);
+        cmb_row_r  <= cmb_row_r + gaddr_t'(is_post ? post.out_pitch_g : mm.out_pitch_g);
+        cmb_tile_r <= cmb_row_r + gaddr_t'(is_post ? post.out_pitch_g : mm.out_pitch_g);
+        in_row_r   <= in_row_r + gaddr_t'(post.in_pitch_g);
+        in_tile_r  <= in_row_r + gaddr_t'(post.in_pitch_g);
+        rot_row_r  <= rot_row_r + vidx_t'(mm.init_b);
+        rot_tile_r <= rot_row_r + vidx_t'(mm.init_b);
+      end else begin
+        // Next segment: its own output base, N counted on
+        seg_r      <= seg_r + 2'd1;
+        gi_r       <= '0;
+        gj_r       <= '0;
+        nofs_r     <= nofs_r + vidx_t'(seg.n);
+        out_row_r  <= seg_next_base;
+        out_tile_r <= seg_next_base;
+        cmb_row_r  <= gaddr_t'(mm.aux_a);
+        cmb_tile_r <= gaddr_t'(mm.aux_a);
+        rot_row_r  <= rot_first_r;
+        rot_tile_r <= rot_first_r;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  assign o_tile_valid  = cmd_active_r && !setup_r && !close_here;
+  assign o_rec         = rec;
+  assign o_bias_place  = bias_place;
+  assign o_scale_place = scale_place;
+  assign o_job         = job;
+  assign o_job_need    = is_post || use_cmb || rotary;
+  assign o_busy        = cmd_active_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  a_build_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_build |-> o_tile_valid);
+
+  // Rotary runs only on segments with IN1 stationary
+  a_rotary_in1_stat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_build && !is_post |-> !(seg.rotary && seg.in0_stationary));
+
+endmodule
