@@ -287,6 +287,7 @@ module cpr_ppa_fetch
   logic                 step_ok;
   logic                 row_load;
   logic                 row_done;
+  logic                 job_end;
   logic                 new_group;
   logic [IN_CNT_W-1:0]  in_reserved_r;
   logic [AUX_CNT_W-1:0] aux_reserved_r;
@@ -352,7 +353,10 @@ module cpr_ppa_fetch
     row_done = row_load && ((left & ~(ROW_STEPS'(1) << step)) == '0);
   end
 
-  assign job_pop = !row_active_r && job_valid;
+  // The next job is taken in the cycle of the last row's last read, so
+  // that the port does not idle for a cycle between tiles
+  assign job_end = row_done && (row_r + row_cnt_t'(1) == job_r.rows);
+  assign job_pop = job_valid && (!row_active_r || job_end);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -364,7 +368,7 @@ module cpr_ppa_fetch
         done_r       <= '0;
       end else if (row_done) begin
         done_r <= '0;
-        if (row_r + row_cnt_t'(1) == job_r.rows) begin
+        if (job_end) begin
           row_active_r <= 1'b0;
         end
       end else if (row_load) begin
