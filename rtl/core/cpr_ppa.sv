@@ -77,10 +77,14 @@ module cpr_ppa
   localparam int unsigned CTL_LAT = LANE_LAT + FUNC_LAT;
   // A write credit taken at acceptance returns CTL_LAT + 5 cycles later:
   // the input register, the lanes and function stage, the push, the bank
-  // read, the output register and the pop. At one word a cycle on the port
-  // the queue holds that many words, so that full-rate beats never wait.
+  // read, the output register and the pop. The queue must hold that loop at
+  // one word a cycle. It holds 64 words, the 32 macro rows of each bank in
+  // the full build, because FI32 output at K = 4 writes a tile's 128 words
+  // while the next tile computes, and the drain can only run ahead of the
+  // port by what the queue holds. At the 40 words of the loop the array
+  // waits for the drain (core_preload_fi32_k4).
   localparam int unsigned WRQ_LOOP = CTL_LAT + 5;
-  localparam int unsigned WRQ_DEPTH = (WRQ_LOOP + PUSH - 1) / PUSH * PUSH;
+  localparam int unsigned WRQ_DEPTH = 64;
   localparam int unsigned WRQ_CNT_W = $clog2(WRQ_DEPTH + 1);
   localparam int unsigned FUNC_SPAN = LANE_LAT + LUT_GROUPS + 1;
   localparam int unsigned SPAN_W = $clog2(FUNC_SPAN + 1);
@@ -99,6 +103,10 @@ module cpr_ppa
     tag_t tag;
     cnt_t target;
   } event_t;
+
+  if (WRQ_DEPTH < WRQ_LOOP || WRQ_DEPTH % PUSH != 0) begin : g_wrq_check
+    $error("the write queue must hold its credit loop in whole pushes");
+  end
 
   // ==========================================================================
   // Command queue
