@@ -352,13 +352,18 @@ include dv/formal/formal.mk
 # ============================================================================
 # Synthesis (outside CI)
 # ============================================================================
-.PHONY: synth synth-reduced
+.PHONY: synth synth-reduced synth-unit
 
 synth:
 	$(call synth_run,$(BUILD)/synth,$(RTL_F),cpr_npu)
 
 synth-reduced:
 	$(call synth_run,$(BUILD)/synth-reduced,$(RTL_RED_F),cpr_npu)
+
+# One module of the full build alone, with its cells per module in cells.rpt
+UNIT ?= cpr_ppa
+synth-unit:
+	$(call eq_synth,$(BUILD)/synth-unit/$(UNIT),$(RTL_F),$(UNIT),)
 
 include syn/pnr/pnr.mk
 include dv/gls/gls.mk
