@@ -162,8 +162,16 @@ probes of the testbenches, and are open.
        0.7483 at K = 4 (core_preload_pp_k4) and 0.9195 at K = 5
        (core_preload_pp_k5), where the port would allow 0.7574 and 0.9467,
        so the port takes no word in about five cycles of each tile. The
-       cause has not been analysed. The same commands without the preload
-       keep 1.0000 (make test-unit-core for all three).
+       same commands without the preload keep 1.0000 (make test-unit-core
+       for all three). The cause has not been found. A probe outside the
+       project that counted the idle cycles of the port over the whole of
+       core_preload_pp_k4 found the preload without a request in most of
+       them and the PPA's combine reads held by a full auxiliary stream in
+       about two thirds, but it did not separate the tiles of the second
+       command from those of the first, which has no preload, and its
+       rerun per command did not complete. A third preload job that waits
+       for room in the loader's two-entry job queue while the PPA's
+       auxiliary stream is full would leave the port idle in this way.
    * - Partial-sum preload at K = 4
      - The reads of a full tile take all 128 cycles of the tile before it,
        so a read that the port does not take at once delays the rest of the
@@ -203,7 +211,11 @@ probes of the testbenches, and are open.
      - Each of the 16 lanes of a core has a 24 x 24 rescale multiplier and
        a 24 x 9 multiplier that rotary and combine share, two FI32 adders
        and 25 pipeline stages. The write queue holds 64 words in twelve
-       32 x 46 register-file macros, which it filled only half at 32 words.
+       32 x 46 register-file macros. Its credit loop (CTL_LAT + 5 cycles)
+       needs only 40, but at 40 words FI32 output at K = 4 with the preload
+       made the array wait for the drain (core_preload_fi32_k4, 0.9865
+       streamed rows a cycle against the bound of 0.99, make
+       test-unit-core), and a bank of 20 rows takes the same macro row.
        In the reduced build it holds them in 4,800 bits of flops. With the
        deeper queue and the function stage the PPA is 32,969.5 um2 of
        standard cells and 989.0 um2 of macros per core by make synth, which
@@ -243,12 +255,18 @@ probes of the testbenches, and are open.
        table load behind POST and TMATMUL commands that use the image
        before it, ordered by the scoreboard alone.
    * - POST MXINT8 rate in the reduced build
-     - A long POST with MXINT8 output and a function measures 6.42 values
-       a cycle (func_r8_long, test-unit-func, printed only), as did a
-       one-off run of the same POST without a function. Both are below the
-       7.11 that the tile's exponent word on the single write port would
-       allow. The cause has not been analysed. The
-       specification gives no rate for the reduced build.
+     - A long POST with MXINT8 output and a function measures 6.68 values
+       a cycle (func_r8_long, make test-unit-func, printed only), below the
+       7.11 that the tile's exponent word on each of the read and write
+       ports allows. It measured 6.42 while the PPA's row walker left the
+       read port idle for one cycle between tiles as it took its next job,
+       so that a tile of eight beats took ten reads' time instead of nine.
+       The walker now takes the next job in the cycle of the last read.
+       The rest of the loss has not been traced. By a count of the cycles,
+       a tile's record and row job are built only when the record two tiles
+       before it leaves, and a tile of the reduced build is eight beats, so
+       the first input word of a tile can arrive after the last beat of the
+       tile before. The specification gives no rate for the reduced build.
    * - Function stage area
      - Each core's PPA carries the combine operands (138 bits) and the beat
        control through the 10 extra stages of a value with a function, and

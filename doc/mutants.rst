@@ -1100,4 +1100,6 @@ the output buffer is proven by induction over them. With the read enables
 matched, eqy reports their partitions not equivalent, as it must. Every
 partition is proven equal (``make mutants-equiv EQUIV_IDS=M47``, 489 s). The
 queue at depth 64, and that of the reduced build in four banks of flops,
-were not checked.
+were not checked. The queue's pointers have since been split into a bank
+and a row that wraps at the bank depth, with the line of M47 kept, and the
+proof has not been rerun on that version.

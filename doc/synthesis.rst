@@ -314,6 +314,52 @@ limit of 6 % for it and ``cpr_red`` together. A unit of about 9,000 um2 would
 leave room for ``cpr_red``. The parts named above make up most of a lane, and
 each serves all 16 values of a cycle.
 
+3.5 Post-Processing Input, Fetch and Write Queue
+------------------------------------------------
+
+The figures of this section come from ``make synth-unit UNIT=cpr_ppa``,
+which synthesizes one ``cpr_ppa`` of the full build alone with the
+libraries, settings and constraints of ``make synth`` on two threads, and
+writes the cells of every module to ``build/synth-unit/cpr_ppa/cells.rpt``.
+The areas below are those of one core, each with the modules below it.
+
+.. table:: PPA input, fetch and write queue, one core (make synth-unit UNIT=cpr_ppa)
+
+   ===============================================  ===========  ===========
+   Module                                           Before (um2) After (um2)
+   ===============================================  ===========  ===========
+   cpr_ppa_in                                           2,770.0      1,691.9
+   cpr_ppa_fetch, with the walker and streams           4,970.0      4,916.2
+   cpr_ppa_walk (part of the row above)                       -        387.1
+   cpr_ppa_requant                                      1,721.3      1,721.6
+   cpr_ppa_wrq, standard cells                            432.9        433.1
+   cpr_ppa_wrq, macros                                    989.0        989.0
+   cpr_ppa, standard cells                             32,892.3     32,016.6
+   ===============================================  ===========  ===========
+
+The input stage lost its largest part, a 40-way selection of a bias and a
+rescale value for each of the 16 lanes. The fetch now stores a tile's 32
+values of each vector from the slice's first value on, turning each word by
+the slice offset as it arrives. A lane then takes the value of its column
+(two candidates) and a row vector one value for the whole beat. The stored
+values take 4,096 flops instead of the 5,120 of the five words they were
+read from, which pays for the turn of the response word. The walker was
+split from the fetch as a module of its own, which costs some 70 um2 of
+logic that the two halves shared before.
+
+The write queue keeps 64 words. Its credit loop needs 40 words
+(``CTL_LAT`` + 5 cycles at one word a cycle), but FI32 output at K = 4 with
+the preload waited for the drain at 40 words (``core_preload_fi32_k4``
+measured 0.9865 streamed rows a cycle against the bound of 0.99), and a
+bank of 32 rows or fewer takes one macro row in any case.
+
+The layout estimate of the run meets the clock with 75 ps to spare (4 ps
+before), with its latest path from the record slot select of the fetch to
+the drain ready output. The path report of the unit run misses by 130.3 ps
+(100.3 ps before). The unit run writes no path report of its own, so the
+endpoints of that miss were not read, and ``make synth`` was not run on
+these changes.
+
 4 Timing
 ========
 
