@@ -363,7 +363,7 @@ include dv/formal/formal.mk
 # ============================================================================
 # Synthesis (outside CI)
 # ============================================================================
-.PHONY: synth synth-reduced
+.PHONY: synth synth-reduced synth-unit
 
 synth:
 	$(call synth_run,$(BUILD)/synth,$(RTL_F),cpr_npu)

@@ -67,21 +67,26 @@ module cpr_ppa
   // ==========================================================================
   localparam int unsigned FI32_BEAT_WORDS = DRAIN_LANES / FI32_PER_WORD;
   localparam int unsigned PUSH = (FI32_BEAT_WORDS > 2) ? FI32_BEAT_WORDS : 2;
-  // The write queue holds every word that the beats in the lanes can
-  // still produce, so that the lanes never stall. At one word a cycle that
-  // is the 40-cycle loop of a beat with a function, from acceptance through
-  // the queue. The full build's banks fill their macros at this depth.
-  localparam int unsigned WRQ_DEPTH = 64;
   localparam int unsigned EVQ_DEPTH = 4;
   localparam int unsigned CNT_W = 9;
   localparam int unsigned PUSH_W = $clog2(PUSH + 1);
-  localparam int unsigned WRQ_CNT_W = $clog2(WRQ_DEPTH + 1);
   localparam int unsigned EVQ_CNT_W = $clog2(EVQ_DEPTH + 1);
   localparam int unsigned EVENT_W = TAG_W + CNT_W;
   // A beat with a function takes FUNC_LAT cycles more. FUNC_SPAN covers a
   // beat from acceptance until its last lookup is taken.
   localparam int unsigned FUNC_LAT = LUT_LAT + LUT_GROUPS - 1;
   localparam int unsigned CTL_LAT = LANE_LAT + FUNC_LAT;
+  // A write credit taken at acceptance returns CTL_LAT + 5 cycles later:
+  // the input register, the lanes and function stage, the push, the bank
+  // read, the output register and the pop. The queue must hold that loop at
+  // one word a cycle. It holds 64 words, the 32 macro rows of each bank in
+  // the full build, because FI32 output at K = 4 writes a tile's 128 words
+  // while the next tile computes, and the drain can only run ahead of the
+  // port by what the queue holds. At the 40 words of the loop the array
+  // waits for the drain (core_preload_fi32_k4).
+  localparam int unsigned WRQ_LOOP = CTL_LAT + 5;
+  localparam int unsigned WRQ_DEPTH = 64;
+  localparam int unsigned WRQ_CNT_W = $clog2(WRQ_DEPTH + 1);
   localparam int unsigned FUNC_SPAN = LANE_LAT + LUT_GROUPS + 1;
   localparam int unsigned SPAN_W = $clog2(FUNC_SPAN + 1);
   localparam int unsigned FLOW_W = $clog2(CTL_LAT + 2);
@@ -99,6 +104,10 @@ module cpr_ppa
     tag_t tag;
     cnt_t target;
   } event_t;
+
+  if (WRQ_DEPTH < WRQ_LOOP || WRQ_DEPTH % PUSH != 0) begin : g_wrq_check
+    $error("the write queue must hold its credit loop in whole pushes");
+  end
 
   // ==========================================================================
   // Command queue
@@ -133,7 +142,7 @@ module cpr_ppa
 
   logic                     rec_valid;
   tile_rec_t                rec;
-  word_t                    rec_words [HDR_READS];
+  word_t                    rec_words [REC_WORDS];
   logic                     rec_pop;
   logic                     close;
   cmd_id_t                  close_id;
