@@ -2,7 +2,8 @@
 # synth_unit.tcl  Synthesis of one module for the equivalence check
 # ============================================================================
 # Same libraries, barred cells, constraints and design rules as synth.tcl,
-# with the inner stages written for eqcheck. Words after TOP are parameters
+# with the inner stages written for eqcheck, and the area per module and
+# the worst paths for unit studies. Words after TOP are parameters
 # of the top module (NAME=VALUE).
 if {[llength $argv] < 3} {
   puts stderr "usage: gatesyn tools/synth_unit.tcl OUTDIR FILELIST TOP \[NAME=VALUE ..\]"
@@ -116,7 +117,9 @@ synthesize -stages [file join $out_dir stages]
 # Netlist and summary
 # ============================================================================
 write_netlist [file join $out_dir $top.v]
-report_results > [file join $out_dir results.rpt]
+report_results              > [file join $out_dir results.rpt]
+report_cell_usage           > [file join $out_dir cells.rpt]
+report_checks -path_count 20 > [file join $out_dir timing.rpt]
 
 set macro_cells [get_cells -filter "is_macro == true" *]
 set channel [open [file join $out_dir summary.rpt] w]
@@ -124,5 +127,6 @@ puts $channel [format "%-20s %s" top $top]
 puts $channel [format "%-20s %s" parameters [expr {[llength $parameters] ? $parameters : "-"}]]
 puts $channel [format "%-20s %d" cells [llength [get_cells *]]]
 puts $channel [format "%-20s %d" macros [llength $macro_cells]]
+puts $channel [format "%-20s %.1f" "worst slack ps" [worst_slack]]
 puts $channel [format "%-20s %.0f" "wall time s" [expr {([clock milliseconds] - $start_ms) / 1000.0}]]
 close $channel
