@@ -77,10 +77,12 @@ module cpr_ppa
   localparam int unsigned WRQ_CNT_W = $clog2(WRQ_DEPTH + 1);
   localparam int unsigned EVQ_CNT_W = $clog2(EVQ_DEPTH + 1);
   localparam int unsigned EVENT_W = TAG_W + CNT_W;
-  // A beat with a function takes FUNC_LAT cycles more. FUNC_SPAN covers a
-  // beat from acceptance until its last lookup is taken.
+  // A beat with a function takes FUNC_LAT cycles more, and FUNC_HOLD more
+  // ahead of combine. FUNC_SPAN covers a beat from acceptance until its
+  // last lookup is taken.
   localparam int unsigned FUNC_LAT = LUT_LAT + LUT_GROUPS - 1;
-  localparam int unsigned CTL_LAT = LANE_LAT + FUNC_LAT;
+  localparam int unsigned PRE_LAT = FUNC_LAT + FUNC_HOLD;
+  localparam int unsigned CTL_LAT = LANE_LAT + PRE_LAT;
   localparam int unsigned FUNC_SPAN = LANE_LAT + LUT_GROUPS + 1;
   localparam int unsigned SPAN_W = $clog2(FUNC_SPAN + 1);
   localparam int unsigned FLOW_W = $clog2(CTL_LAT + 2);
@@ -369,20 +371,21 @@ module cpr_ppa
   // drop the beats of a route without a function.
   beat_ctl_t                    ctl_r       [CTL_LAT];
   func_e                        func_r      [LANE_LAT];
-  comb_mode_e                   comb_mode_r [COMB_AT];
-  elem_t      [DRAIN_LANES-1:0] comb_elem_r [COMB_AT];
-  bexp_t      [            1:0] comb_exp_r  [COMB_AT];
-  comb_mode_e                   cmb_mode_x  [FUNC_LAT];
-  elem_t      [DRAIN_LANES-1:0] cmb_elem_x  [FUNC_LAT];
-  bexp_t                        cmb_exp_x   [FUNC_LAT];
+  comb_mode_e                   comb_mode_r [COMB_AT-1];
+  elem_t      [DRAIN_LANES-1:0] comb_elem_r [COMB_AT-1];
+  bexp_t      [            1:0] comb_exp_r  [COMB_AT-1];
+  comb_mode_e                   cmb_mode_x  [PRE_LAT];
+  elem_t      [DRAIN_LANES-1:0] cmb_elem_x  [PRE_LAT];
+  bexp_t                        cmb_exp_x   [PRE_LAT];
   logic       [    COMB_AT:0]   rot_valid_r;
   fi32_t      [DRAIN_LANES-1:0] scaled;
+  logic       [DRAIN_LANES-1:0] scaled_mask;
   fi32_t      [DRAIN_LANES-1:0] result;
   fi32_t      [DRAIN_LANES-1:0] func_value;
   logic                         func_pre;
   comb_mode_e                   lane_mode;
-  elem_t      [DRAIN_LANES-1:0] lane_elem;
-  bexp_t      [            1:0] lane_exp;
+  elem_t      [DRAIN_LANES-1:0] lane_elem_r;
+  bexp_t      [            1:0] lane_exp_r;
 
   assign func_pre = (route_r == ROUTE_PRE);
 
@@ -402,6 +405,9 @@ module cpr_ppa
     end
   end
 
+  // The last stage of the combine operands selects between the direct
+  // path and the path through the function stage, so that the route is
+  // off the path to the lane multipliers
   always_ff @(posedge i_clk) begin
     {ctl_r[0].row, ctl_r[0].beat, ctl_r[0].last, ctl_r[0].desc} <=
         {in_beat.row, in_beat.beat, in_beat.last, in_beat.desc};
@@ -416,32 +422,29 @@ module cpr_ppa
     comb_mode_r[0] <= in_comb_mode;
     comb_elem_r[0] <= in_comb_elem;
     comb_exp_r[0]  <= in_comb_exp;
-    for (int s = 1; s < COMB_AT; s++) begin
+    for (int s = 1; s < COMB_AT - 1; s++) begin
       comb_mode_r[s] <= comb_mode_r[s-1];
       comb_elem_r[s] <= comb_elem_r[s-1];
       comb_exp_r[s]  <= comb_exp_r[s-1];
     end
-    cmb_mode_x[0] <= comb_mode_r[COMB_AT-1];
-    cmb_elem_x[0] <= comb_elem_r[COMB_AT-1];
-    cmb_exp_x[0]  <= comb_exp_r[COMB_AT-1][0];
-    for (int s = 1; s < FUNC_LAT; s++) begin
+    cmb_mode_x[0] <= comb_mode_r[COMB_AT-2];
+    cmb_elem_x[0] <= comb_elem_r[COMB_AT-2];
+    cmb_exp_x[0]  <= comb_exp_r[COMB_AT-2][0];
+    for (int s = 1; s < PRE_LAT; s++) begin
       cmb_mode_x[s] <= cmb_mode_x[s-1];
       cmb_elem_x[s] <= cmb_elem_x[s-1];
       cmb_exp_x[s]  <= cmb_exp_x[s-1];
     end
-  end
-
-  always_comb begin
     if (func_pre) begin
-      lane_mode = cmb_mode_x[FUNC_LAT-1];
-      lane_elem = cmb_elem_x[FUNC_LAT-1];
-      lane_exp  = {cmb_exp_x[FUNC_LAT-1], cmb_exp_x[FUNC_LAT-1]};
+      lane_elem_r <= cmb_elem_x[PRE_LAT-1];
+      lane_exp_r  <= {cmb_exp_x[PRE_LAT-1], cmb_exp_x[PRE_LAT-1]};
     end else begin
-      lane_mode = comb_mode_r[COMB_AT-1];
-      lane_elem = comb_elem_r[COMB_AT-1];
-      lane_exp  = comb_exp_r[COMB_AT-1];
+      lane_elem_r <= comb_elem_r[COMB_AT-2];
+      lane_exp_r  <= comb_exp_r[COMB_AT-2];
     end
   end
+
+  assign lane_mode = func_pre ? cmb_mode_x[PRE_LAT-1] : comb_mode_r[COMB_AT-2];
 
   for (genvar l = 0; l < DRAIN_LANES; l++) begin : g_lane
     localparam int unsigned PAIR = l ^ 1;
@@ -449,14 +452,29 @@ module cpr_ppa
     mx_value_t comb_t;
     mx_value_t comb_s;
 
+    // Each lane keeps its own copy of the mode, which selects the
+    // multiplier operands. One register for all lanes would drive about
+    // a thousand loads on that path.
+    (* keep *) comb_mode_e lane_mode_r;
+    (* keep *) logic       second_r;
+    (* keep *) logic       take_hold_r;
+    (* keep *) logic       take_pair_r;
+
+    always_ff @(posedge i_clk) begin
+      lane_mode_r <= lane_mode;
+      second_r    <= rot_valid_r[COMB_AT-1];
+      take_hold_r <= rot_valid_r[COMB_AT-1] || (func_pre && lane_mode != COMB_MODE_ROT);
+      take_pair_r <= !rot_valid_r[COMB_AT-1] && (l % 2 == 1) && lane_mode == COMB_MODE_ROT;
+    end
+
     // Combine takes the lane's own element. Rotary takes the pair's cos
     // (even lane) and sin (odd lane) elements with their exponents.
     always_comb begin
-      if (lane_mode == COMB_MODE_ROT) begin
-        comb_t = '{elem: lane_elem[EVEN_L], exp: lane_exp[0]};
-        comb_s = '{elem: lane_elem[EVEN_L+1], exp: lane_exp[1]};
+      if (lane_mode_r == COMB_MODE_ROT) begin
+        comb_t = '{elem: lane_elem_r[EVEN_L], exp: lane_exp_r[0]};
+        comb_s = '{elem: lane_elem_r[EVEN_L+1], exp: lane_exp_r[1]};
       end else begin
-        comb_t = '{elem: lane_elem[l], exp: lane_exp[0]};
+        comb_t = '{elem: lane_elem_r[l], exp: lane_exp_r[0]};
         comb_s = comb_t;
       end
     end
@@ -469,12 +487,16 @@ module cpr_ppa
       .i_bias       (in_bias[l]),
       .i_negate     (in_negate),
       .i_scale      (in_scale[l]),
-      .i_comb_mode  (lane_mode),
-      .i_comb_second(rot_valid_r[COMB_AT]),
+      .i_comb_mode  (lane_mode_r),
+      .i_comb_second(second_r),
+      .i_take_hold  (take_hold_r),
+      .i_take_pair  (take_pair_r),
       .i_comb_t     (comb_t),
       .i_comb_s     (comb_s),
       .i_pair       (scaled[PAIR]),
+      .i_pair_mask  (scaled_mask[PAIR]),
       .o_scaled     (scaled[l]),
+      .o_scaled_mask(scaled_mask[l]),
       .i_func_sel   (func_pre),
       .i_func_value (func_value[l]),
       .o_result     (result[l])
@@ -532,7 +554,13 @@ module cpr_ppa
   // Lanes at and above the tile's lanes leave as zero
   beat_ctl_t out_ctl;
 
-  assign out_ctl = (route_r == ROUTE_NONE) ? ctl_r[LANE_LAT-1] : ctl_r[CTL_LAT-1];
+  always_comb begin
+    case (route_r)
+      ROUTE_PRE:  out_ctl = ctl_r[CTL_LAT-1];
+      ROUTE_POST: out_ctl = ctl_r[CTL_LAT-2];
+      default:    out_ctl = ctl_r[LANE_LAT-1];
+    endcase
+  end
 
   always_comb begin
     out_beat       = '0;
@@ -873,8 +901,11 @@ module cpr_ppa
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rot_valid_r[COMB_AT] |-> !ctl_r[COMB_AT-1].valid);
 
+  // The bound can be the counter's largest value
+  /* verilator lint_off CMPCONST */
   a_flow_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flow_r <= flow_t'(CTL_LAT + 1));
+  /* verilator lint_on CMPCONST */
 
   a_load_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -29,14 +29,9 @@ module cpr_ppa_fi32_add
   localparam int unsigned ALIGN_W = OP_W + GUARD_W;
   localparam int unsigned SUM_W = ALIGN_W + 2;
   localparam int unsigned GAP_W = $clog2(ALIGN_W + 1);
-  localparam int unsigned LOW_W = ALIGN_W / 2;
-  localparam int unsigned HIGH_W = ALIGN_W - LOW_W;
 
   typedef logic signed [OP_W-1:0] op_t;
   typedef logic signed [ALIGN_W-1:0] align_t;
-  typedef logic signed [HIGH_W-1:0] high_t;
-  typedef logic signed [HIGH_W:0] high_sum_t;
-  typedef logic [LOW_W:0] low_sum_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic [GAP_W-1:0] gap_t;
 
@@ -107,66 +102,75 @@ module cpr_ppa_fi32_add
   end
 
   // ==========================================================================
-  // A3: align the smaller operand and add the low half
+  // A3: align the smaller operand and add
   // ==========================================================================
-  align_t   big_ext;
-  align_t   small_ext;
-  align_t   small_shift;
-  low_sum_t low_sum;
-  high_t    big3_r;
-  high_t    small3_r;
-  low_sum_t low3_r;
-  logic     sticky3_r;
-  xexp_t    exp3_r;
-  logic     mask3_r;
+  // The sticky bit sits below the sum. When it can be set the larger operand
+  // is normalized and the gap is above the guard bits, so the sum keeps more
+  // significant bits than the fraction and the guard never reaches it. The
+  // sum is formed in three parts, the upper two for either carry into them.
+  // The part sums carry keep, because synthesis otherwise joins the selects
+  // back into one carry chain, which does not fit the stage behind the
+  // shift.
+  localparam int unsigned WIDE_W = ALIGN_W + 1;
+  localparam int unsigned PART_W = (WIDE_W + 2) / 3;
+  localparam int unsigned TOP_W = WIDE_W - 2 * PART_W;
+
+  typedef logic signed [WIDE_W-1:0] wide_t;
+  typedef logic [PART_W:0] part_sum_t;
+  typedef logic [TOP_W-1:0] top_sum_t;
+
+  align_t               big_ext;
+  align_t               small_ext;
+  align_t               small_shift;
+  wide_t                big_wide;
+  wide_t                small_wide;
+  (* keep *) part_sum_t low_sum;
+  (* keep *) part_sum_t mid_sum;
+  (* keep *) part_sum_t mid_sum_inc;
+  (* keep *) top_sum_t  top_sum;
+  (* keep *) top_sum_t  top_sum_inc;
+  part_sum_t            mid_sel;
+  sum_t                 sum3_r;
+  xexp_t                exp3_r;
+  logic                 mask3_r;
 
   always_comb begin
     big_ext     = {big2_r, {GUARD_W{1'b0}}};
     small_ext   = {small2_r, {GUARD_W{1'b0}}};
     small_shift = small_ext >>> gap2_r;
-    low_sum     = low_sum_t'(big_ext[LOW_W-1:0]) + low_sum_t'(small_shift[LOW_W-1:0]);
+    big_wide    = wide_t'(big_ext);
+    small_wide  = wide_t'(small_shift);
+
+    low_sum     = part_sum_t'(big_wide[0+:PART_W]) + part_sum_t'(small_wide[0+:PART_W]);
+    mid_sum     = part_sum_t'(big_wide[PART_W+:PART_W]) + part_sum_t'(small_wide[PART_W+:PART_W]);
+    mid_sum_inc = part_sum_t'(big_wide[PART_W+:PART_W]) + part_sum_t'(small_wide[PART_W+:PART_W]) +
+                  part_sum_t'(1);
+    top_sum     = big_wide[WIDE_W-1:2*PART_W] + small_wide[WIDE_W-1:2*PART_W];
+    top_sum_inc = big_wide[WIDE_W-1:2*PART_W] + small_wide[WIDE_W-1:2*PART_W] + top_sum_t'(1);
+    mid_sel     = low_sum[PART_W] ? mid_sum_inc : mid_sum;
   end
 
   always_ff @(posedge i_clk) begin
-    big3_r    <= big_ext[ALIGN_W-1:LOW_W];
-    small3_r  <= small_shift[ALIGN_W-1:LOW_W];
-    low3_r    <= low_sum;
-    sticky3_r <= |(small_ext & ~({ALIGN_W{1'b1}} << gap2_r));
-    exp3_r    <= exp2_r;
-    mask3_r   <= mask2_r;
-  end
-
-  // ==========================================================================
-  // A4: add the high half
-  // ==========================================================================
-  // The sticky bit sits below the sum. When it can be set the larger operand
-  // is normalized and the gap is above the guard bits, so the sum keeps more
-  // significant bits than the fraction and the guard never reaches it.
-  high_sum_t high_sum;
-  sum_t      sum4_r;
-  xexp_t     exp4_r;
-  logic      mask4_r;
-
-  assign high_sum = high_sum_t'(big3_r) + high_sum_t'(small3_r) +
-                    high_sum_t'({1'b0, low3_r[LOW_W]});
-
-  always_ff @(posedge i_clk) begin
-    sum4_r  <= {high_sum, low3_r[LOW_W-1:0], sticky3_r};
-    exp4_r  <= exp3_r - xexp_t'(GUARD_W + 1);
-    mask4_r <= mask3_r;
+    sum3_r  <= {mid_sel[PART_W] ? top_sum_inc : top_sum, mid_sel[PART_W-1:0],
+                low_sum[PART_W-1:0], |(small_ext & ~({ALIGN_W{1'b1}} << gap2_r))};
+    exp3_r  <= exp2_r - xexp_t'(GUARD_W + 1);
+    mask3_r <= mask2_r;
   end
 
   // ==========================================================================
   // Rounding
   // ==========================================================================
+  /* verilator lint_off PINCONNECTEMPTY */
   cpr_ppa_fi32_round #(
     .NUM_W(SUM_W)
   ) u_round (
     .i_clk   (i_clk),
-    .i_num   (sum4_r),
-    .i_exp   (exp4_r),
-    .i_mask  (mask4_r),
-    .o_result(o_result)
+    .i_num   (sum3_r),
+    .i_exp   (exp3_r),
+    .i_mask  (mask3_r),
+    .o_result(o_result),
+    .o_mask  ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
 endmodule

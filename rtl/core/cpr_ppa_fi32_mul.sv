@@ -16,7 +16,8 @@ module cpr_ppa_fi32_mul
   input xexp_t                    i_b_exp,
   input logic                     i_mask,
 
-  output fi32_t o_result
+  output fi32_t o_result,
+  output logic  o_mask
 );
 
   localparam int unsigned PROD_W = FRAC_W + B_W;
@@ -130,7 +131,8 @@ module cpr_ppa_fi32_mul
     .i_num   (prod2_r),
     .i_exp   (exp2_r),
     .i_mask  (mask2_r),
-    .o_result(o_result)
+    .o_result(o_result),
+    .o_mask  (o_mask)
   );
 
 endmodule

@@ -21,12 +21,17 @@ module cpr_ppa_lane
   // operands of the lane's pair (t or c, and s)
   input comb_mode_e i_comb_mode,
   input logic       i_comb_second,
+  input logic       i_take_hold,
+  input logic       i_take_pair,
   input mx_value_t  i_comb_t,
   input mx_value_t  i_comb_s,
   input fi32_t      i_pair,
+  input logic       i_pair_mask,
   output fi32_t     o_scaled,
+  output logic      o_scaled_mask,
 
-  // Function result, which replaces the rescaled value ahead of combine
+  // Function result, which replaces the rescaled value ahead of combine.
+  // It is held one cycle and multiplied from the hold register.
   input logic  i_func_sel,
   input fi32_t i_func_value,
 
@@ -51,11 +56,13 @@ module cpr_ppa_lane
   // ==========================================================================
   // The adder negates b after its first shift. The count of -b differs from
   // that of b by one when b is a power of two: one more for 2^k, one less for
-  // -2^k. A mask code in the vector makes the result the mask code.
+  // -2^k. The power of two is found beside the count, not from it, to keep
+  // the count off a longer path: 2^k has one bit set, and -2^k one sign
+  // change. A mask code in the vector makes the result the mask code.
   op_t      bias_b;
   op_t      value_a;
+  op_t      bias_edges;
   op_lead_t bias_lead;
-  op_lead_t bias_trail;
   logic     bias_pow2;
   op_lead_t bias_b_lead;
   fi32_t    biased;
@@ -64,9 +71,9 @@ module cpr_ppa_lane
   assign bias_b  = op_t'(i_bias.frac);
 
   always_comb begin
+    bias_edges  = bias_b[OP_W-1] ? (bias_b ^ (bias_b <<< 1)) : bias_b;
     bias_lead   = op_lead_t'(lead_signs(LEAD_MAX_W'(bias_b), OP_W));
-    bias_trail  = op_lead_t'(trail_count(LEAD_MAX_W'(bias_b[OP_W-2:0]), OP_W - 1));
-    bias_pow2   = (bias_trail == op_lead_t'(OP_W - 2) - bias_lead + op_lead_t'(bias_b[OP_W-1]));
+    bias_pow2   = $onehot(bias_edges);
     bias_b_lead = bias_lead;
     if (i_negate && bias_pow2) begin
       bias_b_lead = bias_b[OP_W-1] ? bias_lead - op_lead_t'(1) : bias_lead + op_lead_t'(1);
@@ -91,6 +98,7 @@ module cpr_ppa_lane
   // ==========================================================================
   fi32_t scale_r[ADD_LAT];
   fi32_t scaled;
+  logic  scaled_mask;
 
   always_ff @(posedge i_clk) begin
     scale_r[0] <= i_scale;
@@ -106,10 +114,12 @@ module cpr_ppa_lane
     .i_b     (scale_r[ADD_LAT-1].frac),
     .i_b_exp (xexp_t'(scale_r[ADD_LAT-1].exp)),
     .i_mask  ((biased == FI32_MASK) || (scale_r[ADD_LAT-1] == FI32_MASK)),
-    .o_result(scaled)
+    .o_result(scaled),
+    .o_mask  (scaled_mask)
   );
 
-  assign o_scaled = scaled;
+  assign o_scaled      = scaled;
+  assign o_scaled_mask = scaled_mask;
 
   // ==========================================================================
   // Rotary and combine operands
@@ -119,7 +129,6 @@ module cpr_ppa_lane
   // product is x c (even lane) or x s (odd lane), the second -y s or y c,
   // and the adder sums them. A pair with a mask code passes unchanged as
   // x x 1 + y x 0 or x x 0 + y x 1.
-  fi32_t     x_value;
   fi32_t     y_value;
   logic      pass;
   mx_value_t first_b;
@@ -130,17 +139,21 @@ module cpr_ppa_lane
   // it from its own flop, which keeps the PPA-wide select off the
   // multiplier path
   logic  func_sel_r;
-  fi32_t comb_in;
 
   always_ff @(posedge i_clk) begin
     func_sel_r <= i_func_sel;
   end
 
-  assign comb_in  = func_sel_r ? i_func_value : scaled;
-  assign x_value  = EVEN ? scaled : i_pair;
+  // The mask flags of the rescaled values come registered with them
+  logic func_mask_r;
+
+  always_ff @(posedge i_clk) begin
+    func_mask_r <= (i_func_value == FI32_MASK);
+  end
+
   assign y_value  = EVEN ? i_pair : scaled;
-  assign pass     = (x_value == FI32_MASK) || (y_value == FI32_MASK);
-  assign own_mask = (comb_in == FI32_MASK);
+  assign pass     = scaled_mask || i_pair_mask;
+  assign own_mask = func_sel_r ? func_mask_r : scaled_mask;
 
   always_comb begin
     first_b  = MX_ONE;
@@ -173,7 +186,9 @@ module cpr_ppa_lane
   // Rotary and combine product
   // ==========================================================================
   // The second rotary product uses y and its operand, held from the cycle
-  // the beat arrived. -s is formed here, in nine bits.
+  // the beat arrived. -s is formed here, in nine bits. Rotary never runs
+  // with a function ahead of combine, so the same register holds the
+  // function result.
   fi32_t      y_hold_r;
   mx_value_t  second_hold_r;
   logic       negate_hold_r;
@@ -184,26 +199,34 @@ module cpr_ppa_lane
   bexp_t      mul_b_exp;
 
   always_ff @(posedge i_clk) begin
-    y_hold_r      <= y_value;
+    y_hold_r      <= func_sel_r ? i_func_value : y_value;
     second_hold_r <= second_b;
     negate_hold_r <= EVEN && (i_comb_mode == COMB_MODE_ROT) && !pass;
   end
 
+  // The selects of a come one-hot from registers of their own, because
+  // the multiplier leaves no time for a decode in front of it
+  logic take_scaled;
+
+  assign take_scaled = !i_take_hold && !i_take_pair;
+
   always_comb begin
+    mul_a = ({FI32_W{i_take_hold}} & y_hold_r) | ({FI32_W{i_take_pair}} & i_pair) |
+            ({FI32_W{take_scaled}} & scaled);
     if (i_comb_second) begin
-      mul_a     = y_hold_r;
       mul_b     = negate_hold_r ? -cb_t'(second_hold_r.elem) : cb_t'(second_hold_r.elem);
       mul_b_exp = second_hold_r.exp;
     end else begin
-      mul_a     = (i_comb_mode == COMB_MODE_ROT) ? x_value : comb_in;
       mul_b     = cb_t'(first_b.elem);
       mul_b_exp = first_b.exp;
     end
   end
 
-  // The product is formed as two halves of a, 12 x 9 bits each, and summed
-  // in the next stage with a split carry. Its leading sign count is taken
-  // there too, so that the adder's first stage only shifts.
+  // The operands are registered before the product, because the selects
+  // and the multiplier do not fit one stage. The product is formed as two
+  // halves of a, 12 x 9 bits each, and summed in the next stage with a
+  // split carry. Its leading sign count is taken there too, so that the
+  // adder's first stage only shifts.
   localparam int unsigned A_LOW_W = FRAC_W / 2;
   localparam int unsigned HALF_W = FRAC_W - A_LOW_W + CB_W;
   localparam int unsigned SPLIT_W = HALF_W / 2;
@@ -211,6 +234,9 @@ module cpr_ppa_lane
   typedef logic signed [HALF_W:0] half_t;
   typedef logic signed [HALF_W-1:0] upper_t;
 
+  logic signed [FRAC_W-1:0] op_a_r;
+  cb_t        op_b_r;
+  xexp_t      op_exp_r;
   half_t      low1_r;
   upper_t     high1_r;
   xexp_t      prod1_exp_r;
@@ -237,9 +263,12 @@ module cpr_ppa_lane
   end
 
   always_ff @(posedge i_clk) begin
-    low1_r       <= half_t'($signed({1'b0, mul_a.frac[A_LOW_W-1:0]}) * mul_b);
-    high1_r      <= upper_t'($signed(mul_a.frac[FRAC_W-1:A_LOW_W]) * mul_b);
-    prod1_exp_r  <= xexp_t'(mul_a.exp) + xexp_t'(mul_b_exp);
+    op_a_r       <= mul_a.frac;
+    op_b_r       <= mul_b;
+    op_exp_r     <= xexp_t'(mul_a.exp) + xexp_t'(mul_b_exp);
+    low1_r       <= half_t'($signed({1'b0, op_a_r[A_LOW_W-1:0]}) * op_b_r);
+    high1_r      <= upper_t'($signed(op_a_r[FRAC_W-1:A_LOW_W]) * op_b_r);
+    prod1_exp_r  <= op_exp_r;
     prod2_r      <= prod1;
     prod2_exp_r  <= prod1_exp_r;
     prod2_lead_r <= prod_lead_t'(lead_signs(LEAD_MAX_W'(prod1), PROD_W));
@@ -249,9 +278,9 @@ module cpr_ppa_lane
   end
 
   // Addend of a combine add, or the second product of a rotary beat
-  mx_value_t  addend_r[3];
-  comb_mode_e mode_r  [3];
-  logic       mask_r  [3];
+  mx_value_t  addend_r[4];
+  comb_mode_e mode_r  [4];
+  logic       mask_r  [4];
   prod_t      add_b;
   xexp_t      add_b_exp;
   prod_lead_t add_b_lead;
@@ -260,15 +289,15 @@ module cpr_ppa_lane
     addend_r[0] <= second_b;
     mode_r[0]   <= i_comb_mode;
     mask_r[0]   <= own_mask;
-    for (int s = 1; s < 3; s++) begin
+    for (int s = 1; s < 4; s++) begin
       addend_r[s] <= addend_r[s-1];
       mode_r[s]   <= mode_r[s-1];
       mask_r[s]   <= mask_r[s-1];
     end
   end
 
-  assign mode1_r = mode_r[2];
-  assign mask1_r = mask_r[2];
+  assign mode1_r = mode_r[3];
+  assign mask1_r = mask_r[3];
 
   always_comb begin
     if (mode1_r == COMB_MODE_ROT) begin
@@ -276,8 +305,8 @@ module cpr_ppa_lane
       add_b_exp  = prod2_exp_r;
       add_b_lead = prod2_lead_r;
     end else begin
-      add_b      = prod_t'(addend_r[2].elem);
-      add_b_exp  = xexp_t'(addend_r[2].exp);
+      add_b      = prod_t'(addend_r[3].elem);
+      add_b_exp  = xexp_t'(addend_r[3].exp);
       add_b_lead = prod_lead_t'(lead_signs(LEAD_MAX_W'(add_b), PROD_W));
     end
   end
@@ -304,6 +333,15 @@ module cpr_ppa_lane
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  a_take_onehot :
+  assert property (@(posedge i_clk) $onehot0({i_take_hold, i_take_pair}));
+
+  a_take_first :
+  assert property (@(posedge i_clk)
+    !i_comb_second |->
+      i_take_hold == (func_sel_r && i_comb_mode != COMB_MODE_ROT) &&
+      i_take_pair == (!EVEN && i_comb_mode == COMB_MODE_ROT));
+
   a_bias_lead :
   assert property (@(posedge i_clk)
     i_bias != FI32_MASK && bias_b != '0 |->

@@ -67,12 +67,15 @@ package cpr_ppa_pkg;
   endfunction
 
   // Stage latencies of the lane units
-  localparam int unsigned ROUND_LAT = 4;
-  localparam int unsigned ADD_LAT   = 4 + ROUND_LAT;
+  localparam int unsigned ROUND_LAT = 3;
+  localparam int unsigned ADD_LAT   = 3 + ROUND_LAT;
   localparam int unsigned MUL_LAT   = 2 + ROUND_LAT;
   localparam int unsigned COMB_AT   = ADD_LAT + MUL_LAT;
-  localparam int unsigned COMB_LAT  = 3 + ADD_LAT;
+  localparam int unsigned COMB_LAT  = 4 + ADD_LAT;
   localparam int unsigned LANE_LAT  = COMB_AT + COMB_LAT;
+  // A function result ahead of combine waits in its lane, so that the lane
+  // multiplier takes it from a register
+  localparam int unsigned FUNC_HOLD = 1;
 
   // Rotary and combine share one multiplier and adder a lane
   typedef enum logic [1:0] {

@@ -99,7 +99,8 @@ module tb_ppa_arith;
     .i_b     (b_fi32.frac),
     .i_b_exp (xexp_t'(b_fi32.exp)),
     .i_mask  (mul_mask),
-    .o_result(mul_result)
+    .o_result(mul_result),
+    .o_mask  ()
   );
 
   cpr_ppa_fi32_mul #(
@@ -111,7 +112,8 @@ module tb_ppa_arith;
     .i_b     (mx_elem),
     .i_b_exp (mx_exp),
     .i_mask  (a_in == FI32_MASK),
-    .o_result(mulmx_result)
+    .o_result(mulmx_result),
+    .o_mask  ()
   );
 
   // ==========================================================================
