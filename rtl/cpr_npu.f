@@ -34,6 +34,7 @@ rtl/core/cpr_ppa_fi32_mul.sv
 rtl/core/cpr_ppa_fi32_round.sv
 rtl/core/cpr_ppa_in.sv
 rtl/core/cpr_ppa_lane.sv
+rtl/core/cpr_ppa_pipe.sv
 rtl/core/cpr_ppa_requant.sv
 rtl/core/cpr_ppa_share.sv
 rtl/core/cpr_ppa_stream.sv

@@ -81,8 +81,7 @@ module cpr_ppa
   // ahead of combine. FUNC_SPAN covers a beat from acceptance until its
   // last lookup is taken.
   localparam int unsigned FUNC_LAT = LUT_LAT + LUT_GROUPS - 1;
-  localparam int unsigned PRE_LAT = FUNC_LAT + FUNC_HOLD;
-  localparam int unsigned CTL_LAT = LANE_LAT + PRE_LAT;
+  localparam int unsigned CTL_LAT = LANE_LAT + FUNC_LAT + FUNC_HOLD;
   localparam int unsigned FUNC_SPAN = LANE_LAT + LUT_GROUPS + 1;
   localparam int unsigned SPAN_W = $clog2(FUNC_SPAN + 1);
   localparam int unsigned FLOW_W = $clog2(CTL_LAT + 2);
@@ -361,221 +360,32 @@ module cpr_ppa
   assign o_lut_full = (full_span_r != '0);
 
   // ==========================================================================
-  // Lanes: bias, rescale, rotary and combine
+  // Lanes and function stage
   // ==========================================================================
-  // Every lane has one 24 x 24 multiplier for rescale and one 24 x 9
-  // multiplier that rotary and combine share, since a command never enables
-  // both. Rescale and combine multiply may run together at full rate.
-  // Beats with a function run FUNC_LAT cycles longer, and those ahead of
-  // combine carry its operands that much further. The stages past the lanes
-  // drop the beats of a route without a function.
-  beat_ctl_t                    ctl_r       [CTL_LAT];
-  func_e                        func_r      [LANE_LAT];
-  comb_mode_e                   comb_mode_r [COMB_AT-1];
-  elem_t      [DRAIN_LANES-1:0] comb_elem_r [COMB_AT-1];
-  bexp_t      [            1:0] comb_exp_r  [COMB_AT-1];
-  comb_mode_e                   cmb_mode_x  [PRE_LAT];
-  elem_t      [DRAIN_LANES-1:0] cmb_elem_x  [PRE_LAT];
-  bexp_t                        cmb_exp_x   [PRE_LAT];
-  logic       [    COMB_AT:0]   rot_valid_r;
-  fi32_t      [DRAIN_LANES-1:0] scaled;
-  logic       [DRAIN_LANES-1:0] scaled_mask;
-  fi32_t      [DRAIN_LANES-1:0] result;
-  fi32_t      [DRAIN_LANES-1:0] func_value;
-  logic                         func_pre;
-  comb_mode_e                   lane_mode;
-  elem_t      [DRAIN_LANES-1:0] lane_elem_r;
-  bexp_t      [            1:0] lane_exp_r;
 
-  assign func_pre = (route_r == ROUTE_PRE);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int s = 0; s < CTL_LAT; s++) begin
-        ctl_r[s].valid <= 1'b0;
-      end
-      rot_valid_r <= '0;
-    end else begin
-      ctl_r[0].valid <= in_beat.valid;
-      for (int s = 1; s < CTL_LAT; s++) begin
-        ctl_r[s].valid <= ctl_r[s-1].valid && (s != LANE_LAT || route_r != ROUTE_NONE);
-      end
-      rot_valid_r <= {rot_valid_r[COMB_AT-1:0],
-                      in_beat.valid && in_comb_mode == COMB_MODE_ROT};
-    end
-  end
-
-  // The last stage of the combine operands selects between the direct
-  // path and the path through the function stage, so that the route is
-  // off the path to the lane multipliers
-  always_ff @(posedge i_clk) begin
-    {ctl_r[0].row, ctl_r[0].beat, ctl_r[0].last, ctl_r[0].desc} <=
-        {in_beat.row, in_beat.beat, in_beat.last, in_beat.desc};
-    for (int s = 1; s < CTL_LAT; s++) begin
-      {ctl_r[s].row, ctl_r[s].beat, ctl_r[s].last, ctl_r[s].desc} <=
-          {ctl_r[s-1].row, ctl_r[s-1].beat, ctl_r[s-1].last, ctl_r[s-1].desc};
-    end
-    func_r[0] <= in_func;
-    for (int s = 1; s < LANE_LAT; s++) begin
-      func_r[s] <= func_r[s-1];
-    end
-    comb_mode_r[0] <= in_comb_mode;
-    comb_elem_r[0] <= in_comb_elem;
-    comb_exp_r[0]  <= in_comb_exp;
-    for (int s = 1; s < COMB_AT - 1; s++) begin
-      comb_mode_r[s] <= comb_mode_r[s-1];
-      comb_elem_r[s] <= comb_elem_r[s-1];
-      comb_exp_r[s]  <= comb_exp_r[s-1];
-    end
-    cmb_mode_x[0] <= comb_mode_r[COMB_AT-2];
-    cmb_elem_x[0] <= comb_elem_r[COMB_AT-2];
-    cmb_exp_x[0]  <= comb_exp_r[COMB_AT-2][0];
-    for (int s = 1; s < PRE_LAT; s++) begin
-      cmb_mode_x[s] <= cmb_mode_x[s-1];
-      cmb_elem_x[s] <= cmb_elem_x[s-1];
-      cmb_exp_x[s]  <= cmb_exp_x[s-1];
-    end
-    if (func_pre) begin
-      lane_elem_r <= cmb_elem_x[PRE_LAT-1];
-      lane_exp_r  <= {cmb_exp_x[PRE_LAT-1], cmb_exp_x[PRE_LAT-1]};
-    end else begin
-      lane_elem_r <= comb_elem_r[COMB_AT-2];
-      lane_exp_r  <= comb_exp_r[COMB_AT-2];
-    end
-  end
-
-  assign lane_mode = func_pre ? cmb_mode_x[PRE_LAT-1] : comb_mode_r[COMB_AT-2];
-
-  for (genvar l = 0; l < DRAIN_LANES; l++) begin : g_lane
-    localparam int unsigned PAIR = l ^ 1;
-    localparam int unsigned EVEN_L = l - (l % 2);
-    mx_value_t comb_t;
-    mx_value_t comb_s;
-
-    // Each lane keeps its own copy of the mode, which selects the
-    // multiplier operands. One register for all lanes would drive about
-    // a thousand loads on that path.
-    (* keep *) comb_mode_e lane_mode_r;
-    (* keep *) logic       second_r;
-    (* keep *) logic       take_hold_r;
-    (* keep *) logic       take_pair_r;
-
-    always_ff @(posedge i_clk) begin
-      lane_mode_r <= lane_mode;
-      second_r    <= rot_valid_r[COMB_AT-1];
-      take_hold_r <= rot_valid_r[COMB_AT-1] || (func_pre && lane_mode != COMB_MODE_ROT);
-      take_pair_r <= !rot_valid_r[COMB_AT-1] && (l % 2 == 1) && lane_mode == COMB_MODE_ROT;
-    end
-
-    // Combine takes the lane's own element. Rotary takes the pair's cos
-    // (even lane) and sin (odd lane) elements with their exponents.
-    always_comb begin
-      if (lane_mode_r == COMB_MODE_ROT) begin
-        comb_t = '{elem: lane_elem_r[EVEN_L], exp: lane_exp_r[0]};
-        comb_s = '{elem: lane_elem_r[EVEN_L+1], exp: lane_exp_r[1]};
-      end else begin
-        comb_t = '{elem: lane_elem_r[l], exp: lane_exp_r[0]};
-        comb_s = comb_t;
-      end
-    end
-
-    cpr_ppa_lane #(
-      .EVEN(l % 2 == 0)
-    ) u_lane (
-      .i_clk        (i_clk),
-      .i_value      (in_value[l]),
-      .i_bias       (in_bias[l]),
-      .i_negate     (in_negate),
-      .i_scale      (in_scale[l]),
-      .i_comb_mode  (lane_mode_r),
-      .i_comb_second(second_r),
-      .i_take_hold  (take_hold_r),
-      .i_take_pair  (take_pair_r),
-      .i_comb_t     (comb_t),
-      .i_comb_s     (comb_s),
-      .i_pair       (scaled[PAIR]),
-      .i_pair_mask  (scaled_mask[PAIR]),
-      .o_scaled     (scaled[l]),
-      .o_scaled_mask(scaled_mask[l]),
-      .i_func_sel   (func_pre),
-      .i_func_value (func_value[l]),
-      .o_result     (result[l])
-    );
-  end
-
-  // ==========================================================================
-  // Function stage
-  // ==========================================================================
-  // Ahead of combine the stage takes the rescaled values, after rotary the
-  // lane results
-  logic                         func_valid;
-  func_e                        func_in;
-  fi32_t      [DRAIN_LANES-1:0] func_arg;
-  fi32_t      [DRAIN_LANES-1:0] func_result;
-
-  always_comb begin
-    func_valid = 1'b0;
-    func_in    = func_r[COMB_AT-1];
-    func_arg   = scaled;
-    case (route_r)
-      ROUTE_PRE: begin
-        func_valid = ctl_r[COMB_AT-1].valid;
-      end
-      ROUTE_POST: begin
-        func_valid = ctl_r[LANE_LAT-1].valid;
-        func_in    = func_r[LANE_LAT-1];
-        func_arg   = result;
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  cpr_ppa_func u_func (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_valid    (func_valid),
-    .i_func     (func_in),
-    .i_value    (func_arg),
-    .o_value    (func_result),
-    .o_req_valid(o_lut_req_valid),
-    .i_req_ready(i_lut_req_ready),
-    .o_req_func (o_lut_req_func),
-    .o_req_value(o_lut_req_value),
-    .i_rsp_valid(i_lut_rsp_valid),
-    .i_rsp_value(i_lut_rsp_value)
+  cpr_ppa_pipe #(
+    .FUNC_LAT(FUNC_LAT)
+  ) u_pipe (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_route        (route_r),
+    .i_beat         (in_beat),
+    .i_value        (in_value),
+    .i_bias         (in_bias),
+    .i_negate       (in_negate),
+    .i_func         (in_func),
+    .i_scale        (in_scale),
+    .i_comb_mode    (in_comb_mode),
+    .i_comb_elem    (in_comb_elem),
+    .i_comb_exp     (in_comb_exp),
+    .o_beat         (out_beat),
+    .o_lut_req_valid(o_lut_req_valid),
+    .i_lut_req_ready(i_lut_req_ready),
+    .o_lut_req_func (o_lut_req_func),
+    .o_lut_req_value(o_lut_req_value),
+    .i_lut_rsp_valid(i_lut_rsp_valid),
+    .i_lut_rsp_value(i_lut_rsp_value)
   );
-
-  assign func_value = func_result;
-
-  // ==========================================================================
-  // Output beat
-  // ==========================================================================
-  // Lanes at and above the tile's lanes leave as zero
-  beat_ctl_t out_ctl;
-
-  always_comb begin
-    case (route_r)
-      ROUTE_PRE:  out_ctl = ctl_r[CTL_LAT-1];
-      ROUTE_POST: out_ctl = ctl_r[CTL_LAT-2];
-      default:    out_ctl = ctl_r[LANE_LAT-1];
-    endcase
-  end
-
-  always_comb begin
-    out_beat       = '0;
-    out_beat.valid = out_ctl.valid;
-    out_beat.row   = out_ctl.row;
-    out_beat.beat  = out_ctl.beat;
-    out_beat.last  = out_ctl.last;
-    out_beat.desc  = out_ctl.desc;
-    for (int l = 0; l < DRAIN_LANES; l++) begin
-      if ((BLOCK_W + 1)'(out_ctl.beat) * (BLOCK_W + 1)'(DRAIN_LANES) +
-          (BLOCK_W + 1)'(l) < out_ctl.desc.lanes) begin
-        out_beat.value[l] = (route_r == ROUTE_POST) ? func_result[l] : result[l];
-      end
-    end
-  end
 
   // ==========================================================================
   // Output: MXINT8 requantization
@@ -896,10 +706,6 @@ module cpr_ppa
     o_release.valid |-> o_release.tag == o_complete.tag && !$isunknown(
       o_release.tag
   ));
-
-  a_rotary_second_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rot_valid_r[COMB_AT] |-> !ctl_r[COMB_AT-1].valid);
 
   // The bound can be the counter's largest value
   /* verilator lint_off CMPCONST */

@@ -17,6 +17,7 @@ rtl/core/cpr_ppa_fi32_round.sv
 rtl/core/cpr_ppa_fi32_add.sv
 rtl/core/cpr_ppa_fi32_mul.sv
 rtl/core/cpr_ppa_lane.sv
+rtl/core/cpr_ppa_pipe.sv
 rtl/core/cpr_ppa_fetch.sv
 rtl/core/cpr_ppa_in.sv
 rtl/core/cpr_ppa_func.sv

@@ -30,6 +30,7 @@ rtl/core/cpr_ppa_fi32_mul.sv
 rtl/core/cpr_ppa_fi32_round.sv
 rtl/core/cpr_ppa_in.sv
 rtl/core/cpr_ppa_lane.sv
+rtl/core/cpr_ppa_pipe.sv
 rtl/red/cpr_red_word.sv
 rtl/red/cpr_red_ctx.sv
 rtl/red/cpr_red.sv
