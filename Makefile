@@ -54,6 +54,7 @@ help:
 	@echo "make lut-mape  function-table error against float64"
 	@echo "make formal  proofs of the FIFO, scoreboard, sync and gbuf blocks"
 	@echo "make synth  full-size synthesis and timing (outside CI)"
+	@echo "make synth-unit-MODULE  one module alone, area and timing (outside CI)"
 	@echo "make pnr    place and route unit by unit (outside CI)"
 	@echo "make gls    reduced gate netlist from unknown registers (outside CI)"
 	@echo "make equivalence  units' netlists against their RTL (outside CI)"
@@ -359,6 +360,12 @@ synth:
 
 synth-reduced:
 	$(call synth_run,$(BUILD)/synth-reduced,$(RTL_RED_F),cpr_npu)
+
+# One module alone from the full-size file list, with the settings of make
+# synth: area per module in cells.rpt, worst paths in timing.rpt
+synth-unit-%:
+	$(call eq_synth,$(BUILD)/synth-unit/$*,$(RTL_F),$*,)
+	@cat $(BUILD)/synth-unit/$*/summary.rpt
 
 include syn/pnr/pnr.mk
 include dv/gls/gls.mk
