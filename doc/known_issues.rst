@@ -201,14 +201,18 @@ probes of the testbenches, and are open.
        are still read and then dropped.
    * - PPA area and timing
      - Each of the 16 lanes of a core has a 24 x 24 rescale multiplier and
-       a 24 x 9 multiplier that rotary and combine share, two FI32 adders
-       and 25 pipeline stages. The write queue holds 64 words in twelve
-       32 x 46 register-file macros, which it filled only half at 32 words.
-       In the reduced build it holds them in 4,800 bits of flops. With the
-       deeper queue and the function stage the PPA is 32,969.5 um2 of
-       standard cells and 989.0 um2 of macros per core by make synth, which
-       brings the MAC arrays and accumulators below the 55 % target
-       (section 3 above).
+       a 24 x 9 multiplier that rotary and combine share, two FI32 adders,
+       three rounding units and 21 pipeline stages. The rescale operand
+       waits six stages in every lane (192 flops a lane), because the input
+       stage presents it with the value. The write queue holds 64 words in
+       twelve 32 x 46 register-file macros, which it filled only half at 32
+       words. In the reduced build it holds them in 4,800 bits of flops. By
+       make synth-unit-cpr_ppa one PPA is 30,240.0 um2 of standard cells and
+       1,318.6 um2 of macros, of which the lane datapath takes 19,475.6 um2
+       (doc/synthesis.rst, section 3.5). Its path report meets the clock by
+       45.9 ps. The share of the MAC arrays and accumulators has not been
+       measured by make synth since, and was below the 55 % target in the
+       last run (section 3 above).
    * - Table engine area
      - Each of the 16 lanes of cpr_lut has the exp product of x and log2 e,
        a 49-bit shifter, the entry and knot multiplexers, the 12 x 14 and
@@ -250,18 +254,18 @@ probes of the testbenches, and are open.
        allow. The cause has not been analysed. The
        specification gives no rate for the reduced build.
    * - Function stage area
-     - Each core's PPA carries the combine operands (138 bits) and the beat
-       control through the 10 extra stages of a value with a function, and
-       holds half a beat for one cycle on each side of the engine, about
-       2,900 flops a core in all by count of the used bits. make synth
-       includes the function stage. Its own module, cpr_ppa_func, is
-       180.4 um2 with 516 flops per core, while the delay stages lie in the
-       lanes and the PPA's own logic and are not reported apart. The PPA's
-       route and the lanes' function select reach the lane multiplier
-       inputs at -115.0 ps and -94.3 ps in the path report (doc/synthesis.rst,
-       section 4.5). A PPA with a function keeps one route
-       until its pipeline is empty, so that the two places of the stage
-       (ahead of combine, behind rotary) share these flops.
+     - Each core's PPA carries the beat control through the 11 extra stages
+       of a value with a function ahead of combine (10 behind rotary), and
+       holds half a beat for one cycle on each side of the engine. The
+       combine and rotary operands wait in a RAM of four register-file
+       macros instead of flops. make synth-unit-cpr_ppa gives 519.7 um2 of
+       standard cells for cpr_ppa_pipe, which holds the beat control, the
+       operand RAM and the lane selects, and 188.7 um2 for cpr_ppa_func. The
+       route and the function select no longer reach the lane multiplier
+       inputs, which take their operands from a register (doc/synthesis.rst,
+       section 3.5). A PPA with a function keeps one route until its
+       pipeline is empty, so that the two places of the stage (ahead of
+       combine, behind rotary) share the beat control and the operand RAM.
    * - Table load start
      - A table load waits until core 0's PPA has finished every earlier
        command, and an abort does not stop a load that has started, which

@@ -314,6 +314,72 @@ limit of 6 % for it and ``cpr_red`` together. A unit of about 9,000 um2 would
 leave room for ``cpr_red``. The parts named above make up most of a lane, and
 each serves all 16 values of a cycle.
 
+3.5 Post-Processing Lanes
+-------------------------
+
+The figures of this section come from ``make synth-unit-cpr_ppa``, which
+synthesizes one ``cpr_ppa`` alone from ``rtl/cpr_npu.f`` with the settings
+and constraints of ``make synth`` and two threads. The ports of the unit
+take the NPU's input and output delays (section 2), so a path from
+``i_lut_rsp_value``, which leaves a register of the table engine through one
+multiplexer, is timed more strictly than in ``make synth``. The table gives
+the standard-cell area per module for one core before and after the changes
+listed below it. The macros are not included.
+
+.. table:: Area of one cpr_ppa (make synth-unit-cpr_ppa)
+
+   ==============================  ======  ==============  ==============
+   Module                          Places  Before (um2)    After (um2)
+   ==============================  ======  ==============  ==============
+   cpr_ppa_fi32_round              48      6,249.6         5,115.0
+   cpr_ppa_fi32_add                32      5,839.3         5,477.7
+   cpr_ppa_fi32_mul                16      3,856.0         3,856.9
+   cpr_ppa_lane, own cells         16      3,824.0         3,852.1
+   cpr_ppa_pipe                    1       (in cpr_ppa)    519.7
+   cpr_ppa, own cells              1       2,386.4         654.2
+   Lane datapath                           22,155.3        19,475.6
+   Input, fetch, output, queues            10,737.0        10,764.4
+   Total standard cells                    32,892.3        30,240.0
+   Register-file macros            12, 16  989.0           1,318.6
+   ==============================  ======  ==============  ==============
+
+The lane datapath is the rows above it, with the cells of the operand RAM
+in ``cpr_ppa_pipe``. The worst slack of the path report rose from
+-100.3 ps (``i_lut_rsp_value`` to ``low1_r`` of a lane) to +45.9 ps
+(``high1_r`` of a lane from its operand register). A lane is 21 stages
+deep instead of 25, and a value with a function ahead of combine waits one
+cycle more. The changes are listed below.
+
+#. The rounding unit takes three stages instead of four. The first forms the
+   shift to the result window as the larger of the normalizing shift and the
+   shift to the exponent floor, side by side, so that the value is held once
+   instead of twice.
+#. The second and third adder stages are one. The aligned operands are
+   added in three parts of carry-select form, whose part sums carry
+   ``keep``, because a ripple sum behind the shift does not fit one stage.
+   ``ADD_LAT`` is 6 and ``MUL_LAT`` 5, so the rescale operand waits six
+   stages instead of eight.
+#. The rounding unit flags the mask code with its result, so that the
+   rotary pass of a pair no longer compares two 32-bit values in front of
+   the lane multiplier.
+#. Each lane keeps its own copy of the combine mode and of the one-hot
+   selects of the multiplier operand, and the operands are registered
+   before the product, which does not fit behind the selects in one stage.
+   A function result ahead of combine is held in the register of the second
+   rotary operand, which that route never uses.
+#. The combine and rotary operands wait in a RAM of 32 words
+   (``cpr_ram_1r1w``, four register-file macros at full size) instead of
+   21 stages of flops. The read address trails the write address by the
+   delay of the route, so the route selects no data on the way to the
+   lanes. In the reduced build the wrapper holds the RAM in flops, which
+   are more than the delay stages were.
+
+Two changes were not made. The rescale operand still passes the bias adder's
+six stages in every lane (192 flops a lane), because the input stage
+presents it with the value. A rounding of fewer times per lane, with the
+biased sum carried unrounded into the rescale, would change the
+specification's arithmetic and every expected value of the reference model.
+
 4 Timing
 ========
 
