@@ -476,13 +476,13 @@ limit leaves about 10,200 um2 for the table engine.
 3.5 Post-Processing Input, Fetch and Write Queue
 ------------------------------------------------
 
-The figures of this section come from ``make synth-unit UNIT=cpr_ppa``,
+The figures of this section come from ``make synth-unit-cpr_ppa``,
 which synthesizes one ``cpr_ppa`` of the full build alone with the
 libraries, settings and constraints of ``make synth`` on two threads, and
 writes the cells of every module to ``build/synth-unit/cpr_ppa/cells.rpt``.
 The areas below are those of one core, each with the modules below it.
 
-.. table:: PPA input, fetch and write queue, one core (make synth-unit UNIT=cpr_ppa)
+.. table:: PPA input, fetch and write queue, one core (make synth-unit-cpr_ppa)
 
    ===============================================  ===========  ===========
    Module                                           Before (um2) After (um2)
@@ -518,6 +518,72 @@ the drain ready output. The path report of the unit run misses by 130.3 ps
 (100.3 ps before). The unit run writes no path report of its own, so the
 endpoints of that miss were not read, and ``make synth`` was not run on
 these changes.
+
+3.5 Post-Processing Lanes
+-------------------------
+
+The figures of this section come from ``make synth-unit-cpr_ppa``, which
+synthesizes one ``cpr_ppa`` alone from ``rtl/cpr_npu.f`` with the settings
+and constraints of ``make synth`` and two threads. The ports of the unit
+take the NPU's input and output delays (section 2), so a path from
+``i_lut_rsp_value``, which leaves a register of the table engine through one
+multiplexer, is timed more strictly than in ``make synth``. The table gives
+the standard-cell area per module for one core before and after the changes
+listed below it. The macros are not included.
+
+.. table:: Area of one cpr_ppa (make synth-unit-cpr_ppa)
+
+   ==============================  ======  ==============  ==============
+   Module                          Places  Before (um2)    After (um2)
+   ==============================  ======  ==============  ==============
+   cpr_ppa_fi32_round              48      6,249.6         5,115.0
+   cpr_ppa_fi32_add                32      5,839.3         5,477.7
+   cpr_ppa_fi32_mul                16      3,856.0         3,856.9
+   cpr_ppa_lane, own cells         16      3,824.0         3,852.1
+   cpr_ppa_pipe                    1       (in cpr_ppa)    519.7
+   cpr_ppa, own cells              1       2,386.4         654.2
+   Lane datapath                           22,155.3        19,475.6
+   Input, fetch, output, queues            10,737.0        10,764.4
+   Total standard cells                    32,892.3        30,240.0
+   Register-file macros            12, 16  989.0           1,318.6
+   ==============================  ======  ==============  ==============
+
+The lane datapath is the rows above it, with the cells of the operand RAM
+in ``cpr_ppa_pipe``. The worst slack of the path report rose from
+-100.3 ps (``i_lut_rsp_value`` to ``low1_r`` of a lane) to +45.9 ps
+(``high1_r`` of a lane from its operand register). A lane is 21 stages
+deep instead of 25, and a value with a function ahead of combine waits one
+cycle more. The changes are listed below.
+
+#. The rounding unit takes three stages instead of four. The first forms the
+   shift to the result window as the larger of the normalizing shift and the
+   shift to the exponent floor, side by side, so that the value is held once
+   instead of twice.
+#. The second and third adder stages are one. The aligned operands are
+   added in three parts of carry-select form, whose part sums carry
+   ``keep``, because a ripple sum behind the shift does not fit one stage.
+   ``ADD_LAT`` is 6 and ``MUL_LAT`` 5, so the rescale operand waits six
+   stages instead of eight.
+#. The rounding unit flags the mask code with its result, so that the
+   rotary pass of a pair no longer compares two 32-bit values in front of
+   the lane multiplier.
+#. Each lane keeps its own copy of the combine mode and of the one-hot
+   selects of the multiplier operand, and the operands are registered
+   before the product, which does not fit behind the selects in one stage.
+   A function result ahead of combine is held in the register of the second
+   rotary operand, which that route never uses.
+#. The combine and rotary operands wait in a RAM of 32 words
+   (``cpr_ram_1r1w``, four register-file macros at full size) instead of
+   21 stages of flops. The read address trails the write address by the
+   delay of the route, so the route selects no data on the way to the
+   lanes. In the reduced build the wrapper holds the RAM in flops, which
+   are more than the delay stages were.
+
+Two changes were not made. The rescale operand still passes the bias adder's
+six stages in every lane (192 flops a lane), because the input stage
+presents it with the value. A rounding of fewer times per lane, with the
+biased sum carried unrounded into the rescale, would change the
+specification's arithmetic and every expected value of the reference model.
 
 4 Timing
 ========
