@@ -127,7 +127,7 @@ package cpr_cmd_decode_pkg;
     s      = '0;
     s.rd   = (mode == VEC_N) || (mode == VEC_M);
     s.base = base;
-    s.size = (count + 16'(FI32_PER_WORD - 1)) / 16'(FI32_PER_WORD);
+    s.size = (count + 16'(FI32_PER_WORD - 1)) >> $clog2(FI32_PER_WORD);
     return s;
   endfunction
 
