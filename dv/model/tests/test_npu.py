@@ -252,7 +252,7 @@ def test_sync_cases_are_their_writers_output(tmp_path):
                    capture_output=True)
     names = sorted(p.name for p in tmp_path.iterdir())
     assert names == ["sync_abort", "sync_apb", "sync_overflow", "sync_pair", "sync_peer_reset",
-                     "sync_ring_rule"]
+                     "sync_peer_reset_mid", "sync_ring_rule"]
     for name in names:
         for file in ("case.cfg", "mem.hex", "expect.hex"):
             assert (tmp_path / name / file).read_text() == \

@@ -90,6 +90,7 @@ module tb_acc;
   fi32_t [cpr_lut_pkg::LUT_LANES-1:0]  lut_req_value;
   logic                                lut_want;
   logic                                lut_full;
+  logic                                lut_post;
   logic                                load_valid;
   logic                                load_first;
   func_e                               load_func;
@@ -122,6 +123,7 @@ module tb_acc;
     .i_lut_block    (1'b0),
     .o_lut_want     (lut_want),
     .o_lut_full     (lut_full),
+    .o_lut_post     (lut_post),
     .o_load_valid   (load_valid),
     .o_load_first   (load_first),
     .o_load_func    (load_func),
