@@ -272,3 +272,155 @@ or test that covers it.
        output at K = 2 is now 0.5000, the specification's eight values a
        cycle). Their cost in a decoder layer has not been measured.
      - core_rate_k2 (XFAIL) and core_rate_k2_i8.
+
+4 Findings of the Area and Closure Review
+=========================================
+
+A second review of the landed RTL, the synthesis record, the layout and
+equivalence runs and the test plan found the cases below. The changes to
+the table engine and the reduction unit alter the architecture, so their
+rates were worked through the specification again before the RTL was
+changed (sections 5.6 and 5.8 of the interface specification).
+
+.. list-table:: Area and closure review
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - The PPA input stage picked each bias and rescale value with a
+       modulo of a signal index by 40, in 32 copies per core, and the
+       decoder formed a vector span with a divide of a signal.
+     - medium
+     - The fetch stores each tile's 32 vector values aligned to the
+       tile's first value, so a lane selects by its column. Every divide
+       and modulo of a signal in rtl/ is a shift, a bit select or a
+       wrapping pointer.
+     - test-unit-func, test-unit-core, test-reduced, make test;
+       make synth (cpr_ppa_in 2,770 to 1,692 um2 per core in the unit run).
+   * - A2
+     - A PPA lane was 25 stages deep, with three rounding units of four
+       stages each, and carried the combine operands (about 2,900 flops a
+       core) through the function stages.
+     - medium
+     - 21 stages: rounding in three stages, align and add in one. The
+       combine and rotary operands wait in a register-file RAM
+       (cpr_ppa_pipe) instead of flops.
+     - test-unit-ppaarith, test-unit-acc, test-unit-core, test-unit-func,
+       make test; make synth (cpr_ppa 65,939 to 57,973 um2 for two cores).
+   * - A3
+     - The PPA route and the lanes' function select reached the lane
+       multiplier inputs at -115.0 ps and -94.3 ps.
+     - high
+     - Per-lane copies of the combine mode and operand selects, operands
+       registered before the product, function result held one cycle.
+     - make synth: the groups no longer fail.
+   * - A4
+     - The PPA write queue of 64 words was sized for the function loop.
+     - low
+     - Sized from its credit loop (40 words), FI32 output at K = 4 with
+       the preload fell to 0.9865 rows a cycle. The depth stays 64, with
+       an elaboration check against the loop.
+     - core_preload_fi32_k4 (test-unit-core).
+   * - A5
+     - Queues deeper than their loop and registers held past their use
+       outside the PPA: tensor-unit data and output queues and the DMA
+       store buffer of eight places for a six-cycle loop, four 256-bit
+       write-data holds in the gbuf, an MPA exponent queue of four where
+       two is the bound.
+     - low
+     - Six places, write data read from the granted queue place, two
+       exponent words with assertion a_exp_room.
+     - test-unit-tmu (rate cycles unchanged), test-unit-dma,
+       test-unit-gbuf, make formal (gbuf), test-unit-core, make test.
+   * - A6
+     - The APB address decode of the CSR block missed by 19.0 ps.
+     - low
+     - The APB address is registered in every cycle, so the decode starts
+       from a flop.
+     - test-unit-csr, make test; make synth (the group no longer fails).
+   * - A7
+     - cpr_ppa.sv, cpr_ppa_fetch.sv and cpr_cmd_decode.sv had more than
+       600 lines of logic.
+     - low
+     - Split into cpr_ppa_pipe, cpr_ppa_walk, cpr_cmd_decode_mm and
+       cpr_cmd_decode_pkg.
+     - make lint, make test.
+   * - A8
+     - The table engine and the reduction channels took 8.98 % of the
+       standard cells against the limit of 6 %, and lane narrowing could
+       not close the gap.
+     - high
+     - Table engine of eight lanes, shared round robin at four each when
+       both PPAs use it. One reduction unit shared by the two cores at one
+       word a cycle, chosen as the smaller of the two forms (section 3.6
+       of the synthesis document).
+     - make synth (4.94 %); test-unit-lut, test-unit-func, test-unit-red,
+       fn_two_cores, fn_both_cores, reduce_both_cores.
+   * - A9
+     - With eight lanes, two PPAs collided at the engine when the turn
+       ignored that a beat after rotary reaches the engine later.
+     - high
+     - The share shifts the turn of a PPA on the later route, signalled
+       by the PPA (o_lut_post).
+     - test-unit-func (func_rotary, func_shared_mix and the engine's
+       assertions), fn_two_cores.
+   * - A10
+     - The reduction word pipeline (-128.6 ps) and the path from the
+       candidate queue to the row contexts (-124.4 ps) missed the clock.
+     - high
+     - FI32 shift amounts found in the first word stage. The contexts are
+       in a register file, read a cycle ahead by a candidate stage with a
+       bypass for back-to-back updates of one row.
+     - make synth (the groups no longer fail); test-unit-red.
+   * - A11
+     - The reduced top level had never been laid out, and the equivalence
+       proofs of cpr_red, cpr_lut and the reduced top level ended
+       undecided.
+     - medium
+     - make pnr lays out the reduced top level from one configuration and
+       checks the flow's reports. The equivalence proofs go module by
+       module along syn/equivalence.tbl, with proven children as black
+       boxes. make gls-routed runs the reduced cases on the routed netlist.
+     - make pnr (misses setup at WC, doc/known_issues.rst), make
+       equivalence, make equivalence-reduced, make gls-routed.
+   * - A12
+     - The memory model returned every read burst whole, so the DMA had
+       never seen interleaved R beats of different IDs.
+     - medium
+     - Interleave mode of the memory model, with error responses started
+       mid-burst, and cover point c_r_interleave.
+     - test-unit-dma, the interleave modes of make test in both
+       simulators.
+   * - A13
+     - A fetch error inside a started job and a peer reset in mid-traffic
+       had no test, and the second had no specified outcome.
+     - medium
+     - Cases that accept exactly the two outcomes of section 7 and check
+       the state of each. The peer reset rule and the host's recovery are
+       given in section 5.4 of the interface specification.
+     - abort_fetch_started, abort_fetch_queued, sync_peer_reset_mid, in
+       both simulators.
+   * - A14
+     - The sync rule for jobs that only signal was found by reasoning
+       alone.
+     - medium
+     - The rule is in the Murphi sync model, with the configuration that
+       deadlocks without it.
+     - make model (sync_signal_only, sync_signal_cross).
+   * - A15
+     - The PPA's row walker left the read port idle for a cycle between
+       tiles.
+     - low
+     - The walker takes its next job in the cycle of the last read.
+     - func_r8_long (printed rate, 6.42 to 6.68 values a cycle).
+   * - A16
+     - Coverage had never run from start to end.
+     - low
+     - make coverage runs in parts that each run whole, and its report
+       fails on a missing or partial part.
+     - make coverage (not yet run whole, doc/known_issues.rst).

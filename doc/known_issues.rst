@@ -81,37 +81,48 @@ The targets of the specification below are missed or have not been measured.
    * - Target
      - State
    * - 450 MHz at the ASAP7 slow corner
-     - Not shown. make synth misses 2,220 ps by 25 ps in its layout
-       estimate, on the PPA's route to the lane multiplier inputs, and by
-       128.6 ps at 526 endpoints in its path report before repair
-       (doc/synthesis.rst, section 4.5). The worst groups are the first
-       stage of the reduction word pipeline, the reduction channel's
-       candidate queue to its row contexts (-124.4 ps), the PPA's route
-       to the lane multiplier inputs (-115.0 ps), a table-engine lane
-       stage (-99.8 ps) and the APB address decode of u_csr (-19.0 ps).
-       An earlier round that closed the route, reduction-word, fetch and
-       table-lane groups moved the worst path to -322.3 ps and was not
-       taken. Place and route of the reduced top level (make pnr) misses
-       setup at WC by 34.2 ps at nine endpoints on input paths that carry
-       hold buffers, and meets hold at both corners (doc/synthesis.rst,
-       section 7.2). Unit by unit (make pnr-UNIT), seven of ten full-size
-       units meet the clock with no negative setup or hold slack at both
-       corners. At the slow corner cpr_ppa misses setup by 69.0 ps at 14
-       endpoints, cpr_gbuf by 14.6 ps at 29 and cpr_mpa by 28.8 ps at one,
-       on input paths that carry hold buffers (section 7.3). The paths
-       between full-size units have not been laid out, so no sign-off
-       figure exists for the full-size design.
-   * - MAC arrays and accumulators at least 55 % of cell area, table engine
-       and reduction unit at most 6 %
-     - Both missed (make synth, doc/synthesis.rst, section 3). 40.46 % for
+     - Not shown. make synth meets 2,220 ps in its layout estimate with
+       11 ps to spare, and misses it by 127.8 ps at 183 endpoints in its
+       path report (doc/synthesis.rst, section 4.6). The groups named in
+       the run before the area work (the reduction word pipeline and
+       candidate queue, the PPA route to the lane multiplier inputs, the
+       table-engine stage from left3_r to curve4_r and the APB address
+       decode) no longer fail. The failing groups are a table-engine lane
+       stage from the function select to the residual register
+       (-127.8 ps), the PPA tile walker's segment register to its row and
+       header registers (-124.8 ps), the PPA fetch row to its request
+       address (-101.9 ps), the accumulator loader's write slot to the
+       lanes' normalization (-77.5 ps) and the command fetch pointer to its
+       burst register (-20.9 ps). The last two come from RTL that did not
+       change, and moved between runs. Two rounds have been made on this
+       clock (the earlier one is in doc/synthesis.rst, section 4.5), so the
+       miss is recorded with the figures above. Place and route of the
+       reduced top level (make pnr) misses setup at WC by 34.2 ps at nine
+       endpoints on input paths that carry hold buffers, and meets hold at
+       both corners (doc/synthesis.rst, section 7.2). Unit by unit (make
+       pnr-UNIT), seven of ten full-size units met the clock at both
+       corners before the area work and cpr_ppa, cpr_gbuf and cpr_mpa
+       missed setup at WC by 69.0, 14.6 and 28.8 ps (section 7.3). The
+       paths between full-size units have not been laid out, so no
+       sign-off figure exists for the full-size design.
+   * - MAC arrays and accumulators at least 55 % of cell area
+     - Missed (make synth, doc/synthesis.rst, section 3.2): 44.48 % for
        cpr_mpa_array, cpr_mpa_stat and cpr_acc, the cells that the
-       specification counts, and 32.79 % for cpr_mpa_array and cpr_acc
-       alone. The PPA is 30.74 % of the standard-cell area. The table
-       engine and the two reduction channels are 8.98 % (13,143.2 um2 and
-       6,114.4 um2 of 214,516.5 um2). The table engine was narrowed from
-       13,969 um2 in a second round (split products, its own two-stage
-       rounding, per-group table views), and its 16 lanes of products and
-       selection set the rest (see Table engine area below).
+       specification counts, and 36.06 % for cpr_mpa_array and cpr_acc
+       alone (40.46 % and 32.79 % before the area work). At the present
+       area of the counted units the rest of the design must come to about
+       70,900 um2, against 108,154.4 um2. The post-processing array holds
+       most of the gap (57,972.8 um2 for the two cores, against a budget of
+       about 30,000 um2): its lanes keep a 24 x 24 rescale multiplier, a
+       24 x 9 multiplier, two FI32 adders and three rounding units each,
+       and the rescale operand still waits six stages in every lane
+       because the input stage presents it with the value. The control and
+       memory units outside the arrays stay above their budgets
+       (doc/synthesis.rst, section 3.5). Two rounds were made on this
+       target in this state of the design, and the best figure is the one
+       above. Rounding fewer times per lane would change the
+       specification's arithmetic and every expected value, and was not
+       done.
    * - 90 % line and branch coverage
      - 97.7 % of lines and 98.5 % of branches of rtl/, with every one of
        the 64 cover points of the test plan reached (doc/testplan.rst),
@@ -254,28 +265,23 @@ probes of the testbenches, and are open.
        preload made the array wait for the drain (core_preload_fi32_k4,
        0.9865 streamed rows a cycle against the bound of 0.99, make
        test-unit-core), and a bank of 20 rows takes the same macro row. In
-       the reduced build it holds them in 4,800 bits of flops. By make
-       synth-unit-cpr_ppa one PPA is 30,240.0 um2 of standard cells and
-       1,318.6 um2 of macros, of which the lane datapath takes 19,475.6 um2
-       (doc/synthesis.rst, section 3.5). Its path report meets the clock by
-       45.9 ps. The figures of make synth are given in section 3 above.
+       the reduced build it holds them in 4,800 bits of flops. In make
+       synth one PPA is 28,986.4 um2 of standard cells and 1,318.6 um2 of
+       macros, of which the lane arithmetic takes 14,697.7 um2
+       (doc/synthesis.rst, section 3.9), against 32,969.5 um2 before.
    * - Table engine area
      - The table engine has one group of eight lanes, which two PPAs share
        in turns. Each lane has the exp product of x and log2 e, a 49-bit
        shifter, the entry and knot multiplexers, the 12 x 14 slope product,
        the residual as two 8 x 12 products in one sum, the 24 x 16 output
-       product and an FI32 rounding unit, with nine stages of flops. In the
-       synthesis of the unit alone (doc/synthesis.rst, section 3.4) a lane
-       takes 732.5 um2 with its rounding unit, the table flops 849.2 um2,
-       and the grant, the table view and the stage control 231.0 um2. The
-       unit is 6,940.4 um2 (13,071.3 um2 with 16 lanes in the same run),
-       against about 6,500 um2 that would leave room for cpr_red within the
-       6 % limit. Two attempts were made: the eight lanes, and then the
-       output product on radix-4 digits of the table value, which saved
-       67 um2 but missed the clock by 161.2 ps and was not kept. The path
-       report meets the clock with 192.2 ps to spare. The largest parts of
-       a lane left are the output product, which SiLU alone needs, and the
-       table selection.
+       product and an FI32 rounding unit, with nine stages of flops. In make
+       synth it is 7,170.8 um2 (13,143.2 um2 with 16 lanes), and with the
+       reduction unit 4.94 % of the standard cells, within the 6 % limit.
+       The output product on radix-4 digits of the table value saved
+       67 um2 in the unit synthesis (doc/synthesis.rst, section 3.4) but
+       missed the clock by 161.2 ps and was not kept. The lane stage from
+       the function select to the residual register misses the clock by
+       127.8 ps in make synth (section 3 above).
    * - Eight-lane engine checks not run
      - The engine of eight lanes passes test-unit-lut,
        test-unit-reduced-lut and test-unit-func. The top-level cases of the
@@ -287,14 +293,11 @@ probes of the testbenches, and are open.
        the synthesis of the unit alone, but not yet shown in make synth.
    * - Reduction unit area and timing
      - One reduction unit serves both cores, so a REDUCE of one core waits
-       while the other core's REDUCE runs. Its 32 row contexts are in one
-       32 x 46 register-file macro. In the unit synthesis
-       (doc/synthesis.rst, section 3.5) it is 2,461.3 um2 of standard cells
-       and meets the clock with 75.1 ps to spare, against 3,036.7 um2 for
-       each of the two channels before. make synth has not been run on it,
-       so the figures of the rows above still give the two channels. The
-       table engine and the unit together stay above the 6 % limit unless
-       the table engine comes down to about 10,200 um2.
+       while the other core's REDUCE runs (interface specification, section
+       5.8). Its 32 row contexts are in one 32 x 46 register-file macro. In
+       make synth it is 2,453.9 um2 of standard cells and 82.4 um2 of
+       macro, against 6,114.4 um2 for the two channels before, and no path
+       of it fails.
    * - Table loads and lookups
      - The engine requires that no table word arrives while a lookup that
        has been taken has not yet read the tables (two cycles), and that no
@@ -324,15 +327,13 @@ probes of the testbenches, and are open.
        holds half a beat for one cycle on each side of the engine. With the
        engine of eight lanes the stage also selects the half of a beat that
        it presents. The combine and rotary operands wait in a RAM of four
-       register-file macros instead of flops. make synth-unit-cpr_ppa gave
-       519.7 um2 of standard cells for cpr_ppa_pipe, which holds the beat
-       control, the operand RAM and the lane selects, and 188.7 um2 for
-       cpr_ppa_func with the engine of 16 lanes. The route and the function
-       select no longer reach the lane multiplier inputs, which take their
-       operands from a register (doc/synthesis.rst, section 3.5). A PPA with
-       a function keeps one route until its pipeline is empty, so that the
-       two places of the stage (ahead of combine, behind rotary) share the
-       beat control and the operand RAM.
+       register-file macros instead of flops. In make synth cpr_ppa_pipe,
+       which holds the beat control, the operand RAM's control and the lane
+       selects, is 511.2 um2 and cpr_ppa_func 189.8 um2 per core
+       (doc/synthesis.rst, section 3.9). A PPA with a function keeps one
+       route until its pipeline is empty, so that the two places of the
+       stage (ahead of combine, behind rotary) share the beat control and
+       the operand RAM.
    * - Table load start
      - A table load waits until core 0's PPA has finished every earlier
        command, and an abort does not stop a load that has started, which

@@ -128,38 +128,35 @@ part of ``u_core``.
    ===============================  ==============  ======  ===========  ============  ========
    Instance                         Module          Places  Cells (um2)  Macros (um2)  Share
    ===============================  ==============  ======  ===========  ============  ========
-   u_cmd                            cpr_cmd         1           6,187.6         989.0    2.88 %
-   u_csr                            cpr_csr         1           1,003.9           0.0    0.47 %
-   u_dma                            cpr_dma         1           7,861.5           0.0    3.66 %
-   u_gbuf                           cpr_gbuf        1           7,969.9     176,120.5    3.72 %
-   g_core[*].u_core                 cpr_core        2         173,574.4       9,559.9   80.91 %
-   g_core[*].u_core.u_mpa           cpr_mpa         2          82,680.7           0.0   38.54 %
-   g_core[*].u_core.u_mpa.u_array   cpr_mpa_array   2          51,909.1           0.0   24.20 %
-   g_core[*].u_core.u_mpa.u_stat    cpr_mpa_stat    2          16,454.6           0.0    7.67 %
-   g_core[*].u_core.u_mpa.u_seq     cpr_mpa_seq     2             869.7           0.0    0.41 %
-   g_core[*].u_core.u_mpa.u_fetch   cpr_mpa_fetch   2           4,591.7           0.0    2.14 %
-   g_core[*].u_core.u_mpa.u_stream  cpr_mpa_stream  2           5,207.5           0.0    2.43 %
-   g_core[*].u_core.u_mpa.u_issue   cpr_mpa_issue   2           1,194.6           0.0    0.56 %
-   g_core[*].u_core.u_acc           cpr_acc         2          18,421.9       7,582.0    8.59 %
-   g_core[*].u_core.u_ppa           cpr_ppa         2          65,939.0       1,977.9   30.74 %
-   g_core[*].u_core.u_red           cpr_red         2           6,114.4           0.0    2.85 %
-   u_lut                            cpr_lut         1          13,143.2           0.0    6.13 %
-   u_tmu                            cpr_tmu         1           4,311.3           0.0    2.01 %
-   Top-level logic                  cpr_npu         1             463.7           0.0    0.22 %
-   Total                                                      214,516.5     186,669.4  100.00 %
+   u_cmd                            cpr_cmd         1           6,186.5         989.0    3.18 %
+   u_csr                            cpr_csr         1           1,014.7           0.0    0.52 %
+   u_dma                            cpr_dma         1           7,577.7           0.0    3.89 %
+   u_gbuf                           cpr_gbuf        1           7,554.5     176,120.5    3.88 %
+   g_core[*].u_core                 cpr_core        2         158,708.1      10,219.2   81.47 %
+   g_core[*].u_core.u_mpa           cpr_mpa         2          81,966.2           0.0   42.07 %
+   g_core[*].u_core.u_mpa.u_array   cpr_mpa_array   2          51,858.7           0.0   26.62 %
+   g_core[*].u_core.u_mpa.u_stat    cpr_mpa_stat    2          16,408.9           0.0    8.42 %
+   g_core[*].u_core.u_mpa.u_seq     cpr_mpa_seq     2             866.0           0.0    0.44 %
+   g_core[*].u_core.u_mpa.u_fetch   cpr_mpa_fetch   2           4,574.6           0.0    2.35 %
+   g_core[*].u_core.u_mpa.u_stream  cpr_mpa_stream  2           4,733.7           0.0    2.43 %
+   g_core[*].u_core.u_mpa.u_issue   cpr_mpa_issue   2           1,124.1           0.0    0.58 %
+   g_core[*].u_core.u_acc           cpr_acc         2          18,391.2       7,582.0    9.44 %
+   g_core[*].u_core.u_ppa           cpr_ppa         2          57,972.8       2,637.2   29.76 %
+   u_red                            cpr_red         1           2,453.9          82.4    1.26 %
+   u_lut                            cpr_lut         1           7,170.8           0.0    3.68 %
+   u_tmu                            cpr_tmu         1           3,755.5           0.0    1.93 %
+   Top-level logic                  cpr_npu         1             390.8           0.0    0.20 %
+   Total                                                      194,813.3     187,411.1  100.00 %
    ===============================  ==============  ======  ===========  ============  ========
 
-The rows of the top level add up to 1.0 um2 less than the total that the
-report gives. The difference has not been traced.
-
-The design has 1,470,010 cells, of which 296,815 are flip-flops, and 192
-macros. The post-processing array is 32,969.5 um2 of standard cells per
-core, with the function stage and the write queue of 64 words, the
-reduction channel 3,057.2 um2 per core and the table engine 13,143.2 um2.
-The run was made on the current RTL, which includes the decoder's region
-sets for the post-processing operands and the rescale multiplier of
-section 4.5. The run before that multiplier change gave 214,386.1 um2 in
-1,470,435 cells, of which 65,792.2 um2 in ``cpr_ppa``.
+The design has 1,334,011 cells, of which 264,482 are flip-flops, and 201
+macros. The post-processing array is 28,986.4 um2 of standard cells and
+1,318.6 um2 of macros per core, the shared reduction unit 2,453.9 um2 and
+the table engine of eight lanes 7,170.8 um2. The run before the area work
+of sections 3.4 to 3.8 gave 214,516.5 um2 in 1,470,010 cells, of which
+296,815 flip-flops, with 65,939.0 um2 in ``cpr_ppa``, 13,143.2 um2 in the
+table engine of 16 lanes and 6,114.4 um2 in the two reduction channels
+inside the cores.
 
 3.2 Share of the MAC Arrays and Accumulators
 --------------------------------------------
@@ -178,21 +175,24 @@ both.
    ============================================  ============  =======  ======
    Counted units                                 Cells (um2)   Share    Target
    ============================================  ============  =======  ======
-   cpr_mpa_array, cpr_mpa_stat and cpr_acc       86,785.6      40.46 %  missed
-   cpr_mpa_array and cpr_acc (narrow)            70,331.0      32.79 %  missed
+   cpr_mpa_array, cpr_mpa_stat and cpr_acc       86,658.9      44.48 %  missed
+   cpr_mpa_array and cpr_acc (narrow)            70,249.9      36.06 %  missed
    ============================================  ============  =======  ======
 
-Both figures miss the target. The post-processing array alone is almost a
-third of the standard-cell area. The specification also limits ``cpr_lut``
-with ``cpr_red`` to at most 6 %. ``make synth`` prints that share too, and
-it is missed: 19,257.6 um2, 8.98 % (13,143.2 um2 for the table engine and
-6,114.4 um2 for the two reduction channels). The run before the multiplier
-change gave 40.48 %, 32.80 % and 8.99 %.
+Both figures miss the target, against 40.46 % and 32.79 % before the area
+work. The post-processing array is still 29.76 % of the standard-cell area.
+At the present area of the counted units the rest of the design would have
+to come to about 70,900 um2 for the 55 % share, against 108,154.4 um2 now.
+The specification also limits ``cpr_lut`` with ``cpr_red`` to at most 6 %.
+``make synth`` prints that share too, and it is met: 9,624.7 um2, 4.94 %
+(7,170.8 um2 for the table engine and 2,453.9 um2 for the reduction unit),
+against 8.98 % before.
 
 3.3 Reduced Build
 -----------------
 
-``make synth-reduced`` on the current RTL gives 48,788.6 um2 of standard
+``make synth-reduced`` on the RTL before the area work of sections 3.4 to
+3.8 gave 48,788.6 um2 of standard
 cells and 23,004.0 um2 of macros, in 335,583 cells, of which 74,444 are
 flip-flops. The reduced build serves gate-level simulation and
 equivalence (section 8), and the area targets
@@ -473,7 +473,7 @@ the table engine, 7.40 % of 210,863.4 um2 of standard cells, above the
 specification's limit of 6 %. That estimate is not a run. At that total the
 limit leaves about 10,200 um2 for the table engine.
 
-3.5 Post-Processing Input, Fetch and Write Queue
+3.7 Post-Processing Input, Fetch and Write Queue
 ------------------------------------------------
 
 The figures of this section come from ``make synth-unit-cpr_ppa``,
@@ -519,7 +519,7 @@ the drain ready output. The path report of the unit run misses by 130.3 ps
 endpoints of that miss were not read, and ``make synth`` was not run on
 these changes.
 
-3.5 Post-Processing Lanes
+3.8 Post-Processing Lanes
 -------------------------
 
 The figures of this section come from ``make synth-unit-cpr_ppa``, which
@@ -584,6 +584,41 @@ six stages in every lane (192 flops a lane), because the input stage
 presents it with the value. A rounding of fewer times per lane, with the
 biased sum carried unrounded into the rescale, would change the
 specification's arithmetic and every expected value of the reference model.
+
+3.9 Post-Processing Array in make synth
+---------------------------------------
+
+The area of one PPA by module in ``make synth`` after the changes of
+sections 3.4, 3.7 and 3.8 is given below, summed from ``cells.rpt``. The
+before column gives the same modules in the ``make synth`` run of section
+3.1 before the changes where that run reported them, and otherwise the
+unit runs of sections 3.7 and 3.8, which are marked.
+
+.. table:: One PPA by module (make synth)
+
+   ==============================  ======  ================  ===========
+   Module                          Places  Before (um2)      After (um2)
+   ==============================  ======  ================  ===========
+   cpr_ppa_fi32_round              49      6,426             5,219.1
+   cpr_ppa_fi32_add                33      5,989             5,610.3
+   cpr_ppa_fi32_mul                16      3,865             3,868.3
+   cpr_ppa_lane, own cells         16      3,824.0 (unit)    3,858.5
+   cpr_ppa_pipe                    1       in cpr_ppa        511.2
+   cpr_ppa_func                    1       180.4             189.8
+   cpr_ppa_in                      1       2,886             1,829.8
+   cpr_ppa_fetch with walk and     4       4,970.0 (unit)    4,714.7
+   streams
+   cpr_ppa_requant                 1       1,721.3 (unit)    1,725.3
+   cpr_ppa_wrq                     1       432.9 (unit)      369.2
+   cpr_ppa, own cells and other    1       2,386.4 (unit)    1,090.2
+   modules
+   Total                                   32,969.5          28,986.4
+   ==============================  ======  ================  ===========
+
+The lanes' arithmetic (rounding units, adders and multipliers) is 14,697.7
+of the 28,986.4 um2. The budget of about 15,000 um2 per core would leave
+little beyond it, so the target needs fewer rounding units or narrower
+operators as well as the flop review.
 
 4 Timing
 ========
@@ -901,6 +936,43 @@ pipeline, fetch row counters, kept table-lane selects) closed those groups
 in its own ``make synth`` run, but moved the worst path to the lane
 multiplier inputs from the per-lane flag at -322.3 ps with 2,373 failing
 endpoints, so it was not taken.
+
+4.6 Run After the Area Work
+---------------------------
+
+``make synth`` on the RTL with the area work of sections 3.4 to 3.8 gives
+the figures below, beside those of section 4.5.
+
+.. table:: Setup timing at the slow corner (make synth)
+
+   ==================================  ==============  ==============
+   Figure                              Section 4.5     After the area
+                                                       work
+   ==================================  ==============  ==============
+   Worst slack, layout estimate        -25 ps          +11 ps
+   Worst slack, path report            -128.6 ps       -127.8 ps
+   Total negative slack, path report   -30,020.5 ps    -11,432.7 ps
+   Failing endpoints, path report      526             183
+   ==================================  ==============  ==============
+
+The groups of section 4.5 no longer fail. The failing groups of this run
+are listed below. The table-engine group runs through the residual sum
+that replaced the subtraction of the old ``left3_r`` to ``curve4_r`` stage,
+and the walker groups come from the split of the PPA fetch. The groups of
+``u_acc`` and ``u_cmd`` come from RTL that did not change.
+
+.. table:: Failing path groups (make synth, after the area work)
+
+   =============================  ==========  =========  ==================================================
+   Unit                           Slack       Endpoints  Worst group
+   =============================  ==========  =========  ==================================================
+   u_lut                          -127.8 ps   22         ``func3_r`` to ``residual4_r`` of a lane
+   g_core[*].u_core/u_ppa         -124.8 ps   126        ``u_walk/seg_r`` to ``in_row_r``, ``hdr_mask_r``
+                                                         and ``slot_issued_r``; ``u_fetch/row_r`` to
+                                                         ``req_addr_r`` (-101.9 ps)
+   g_core[*].u_core/u_acc         -77.5 ps    32         ``u_load/wr_slot_r`` to the lanes' ``norm_max_r``
+   u_cmd                          -20.9 ps    3          ``u_fetch/ptr_r`` to ``ring_burst_r``
+   =============================  ==========  =========  ==================================================
 
 5 Checks
 ========
