@@ -231,9 +231,11 @@ block reaches them.
 4 Results
 =========
 
-The figures of this section are those of the last whole run of
-``make coverage``, with every part run on one tree. The run that gave the
-figures below was made before the tests were split into parts. Each cell
+``make coverage`` has not yet run whole, with every part on one tree. The
+figures of this section come from the partial runs listed next, made before
+the tests were split into parts and on the RTL before the area work of the
+post-processing array, the table engine and the reduction unit, so they do
+not measure the current RTL. Each cell
 gives the percentage and, in parentheses, covered points over points after
 the exclusions. The figures were measured on eight cores that other jobs
 loaded to a load average of 16 to 36, by the runs listed next, which used

@@ -169,7 +169,7 @@ module cpr_ppa_fi32_round
   // ==========================================================================
 `ifndef SYNTHESIS
   a_mask_flag :
-  assert property (@(posedge i_clk) !$isunknown(o_mask) |-> o_mask == (o_result == FI32_MASK));
+  assert property (@(posedge i_clk) !$isunknown({o_mask, o_result}) |-> o_mask == (o_result == FI32_MASK));
 `endif
 
 endmodule
