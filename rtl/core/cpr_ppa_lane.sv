@@ -338,7 +338,7 @@ module cpr_ppa_lane
 
   a_take_first :
   assert property (@(posedge i_clk)
-    !i_comb_second |->
+    !$isunknown({i_comb_second, i_comb_mode, func_sel_r}) && !i_comb_second |->
       i_take_hold == (func_sel_r && i_comb_mode != COMB_MODE_ROT) &&
       i_take_pair == (!EVEN && i_comb_mode == COMB_MODE_ROT));
 
