@@ -46,13 +46,6 @@ and the layout below fail outside CI.
        synthesized netlist (equivalence-routed-layout), but that netlist
        has not been proved against the reduced RTL, and an earlier flat
        proof of a reduced netlist ended undecided after 1,186 s.
-   * - pnr (make pnr)
-     - The reduced top level is routed with no DRC violation and meets hold
-       at both corners, but misses setup at WC by 34.2 ps (total -180.4 ps)
-       at nine endpoints, on input paths through hold buffers
-       (doc/synthesis.rst, section 7.2). The second run, with a setup
-       margin of 80 ps, was stopped in the floorplan on an overloaded
-       machine.
    * - core_rate_k2 (test-unit-core)
      - Its MXINT8 x MXINT8 command reaches 0.9446 MAC rows a cycle against
        the test's 0.99. A K step needs 33 + 33 operand words and the two
@@ -97,9 +90,9 @@ The targets of the specification below are missed or have not been measured.
        change, and moved between runs. Two rounds have been made on this
        clock (the earlier one is in doc/synthesis.rst, section 4.5), so the
        miss is recorded with the figures above. Place and route of the
-       reduced top level (make pnr) misses setup at WC by 34.2 ps at nine
-       endpoints on input paths that carry hold buffers, and meets hold at
-       both corners (doc/synthesis.rst, section 7.2). Unit by unit (make
+       reduced top level (make pnr) meets setup and hold at both corners,
+       with 145.3 ps of setup slack at WC (doc/synthesis.rst, section 7.2),
+       but that is the reduced build. Unit by unit (make
        pnr-UNIT), seven of ten full-size units met the clock at both
        corners before the area work and cpr_ppa, cpr_gbuf and cpr_mpa
        missed setup at WC by 69.0, 14.6 and 28.8 ps (section 7.3). The

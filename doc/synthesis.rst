@@ -974,6 +974,23 @@ and the walker groups come from the split of the PPA fetch. The groups of
    u_cmd                          -20.9 ps    3          ``u_fetch/ptr_r`` to ``ring_burst_r``
    =============================  ==========  =========  ==================================================
 
+Two repairs were then made on this tree and each synthesized with
+``make synth``, and neither was taken. The first selected the residual
+weight of a table-engine lane a stage ahead of its products, in a register
+of each lane, because synthesis had merged the lanes' copies of the
+function select into one flop that fanned out to every lane. The lane
+group then met the clock (+23.5 ps), but the run missed by 259.6 ps at 249
+endpoints, on ``u_csr`` from the registered APB address to the error log
+(+393.4 ps in the run above) and on the command buffer of ``u_cmd``, whose
+RTL had not changed. The second held a copy of the current segment's
+geometry beside ``seg_r`` in the tile walker and read the input and
+combine rows from running pointers in the fetch. The walker groups no
+longer failed in any of three runs, the fetch group stayed at -125.0 ps,
+and the worst path moved to the table-engine group at -178.2 ps with 287
+failing endpoints. Groups whose RTL had not changed moved by up to 140 ps
+between these runs, more than either repair gained, so the tree above is
+the one kept and its figures are the ones recorded.
+
 5 Checks
 ========
 
@@ -1085,61 +1102,54 @@ cells by their unate arcs at both corners.
 7.2 Reduced Top Level
 ---------------------
 
-The table below gives the layout of the reduced top level by ``make pnr``
-on the current RTL. The first run used the settings of section 7.1 without
-a setup margin. Its layout was stopped once by the machine
-running out of memory during the clock tree and was taken up again from
-the placed design, so its wall time includes about ten lost minutes. Its
-steps took 2 min 30 s up to detailed placement, 9 min 11 s for the clock
-tree, 4 min for global routing, 7 min 43 s for detailed routing and
-7 min 30 s for fill, extraction and reports, at three threads.
+The table below gives the layout of the reduced top level by ``make pnr``.
+The first run was made on the RTL before the area work of section 3, with
+the settings of section 7.1 but no setup margin. Its layout was stopped
+once by the machine running out of memory during the clock tree and was
+taken up again from the placed design, so its wall time includes about ten
+lost minutes. The second run was made on the current RTL, with the setup
+repair aimed at a margin of 80 ps (``SETUP_SLACK_MARGIN`` in
+``syn/pnr/config.mk``) and the clock and constraints unchanged, at two
+threads.
 
 .. table:: Reduced top level in layout (make pnr)
 
-   ============================  =================
-   Figure                        First run
-   ============================  =================
-   Die                           384.9 x 384.9 um
-   Logic cells                   363,945
-   Macros                        20
-   Cell area                     51,264 um2
-   Macro area                    23,570 um2
-   Utilization of the core       51.6 %
-   Hold buffers in the netlist   10,012
-   Signal nets                   385,775
-   Unrouted nets                 0
-   Router DRC violations         0
-   WC setup, worst / total       -34.2 / -180.4 ps
-   WC hold, worst / total        39.0 / 0.0 ps
-   BC setup, worst / total       485.8 / 0.0 ps
-   BC hold, worst / total        13.3 / 0.0 ps
-   Wall time                     46 min 12 s
-   Result                        fail
-   ============================  =================
+   ============================  =================  =================
+   Figure                        First run          Current RTL
+   ============================  =================  =================
+   Die                           384.9 x 384.9 um   382.5 x 382.5 um
+   Logic cells                   363,945            355,022
+   Macros                        20                 21
+   Cell area                     51,264 um2         50,227 um2
+   Macro area                    23,570 um2         23,672 um2
+   Utilization of the core       51.6 %             51.6 %
+   Hold buffers                  10,012 in netlist  7,875 inserted
+   Signal nets                   385,775            377,154
+   Unrouted nets                 0                  0
+   Router DRC violations         0                  0
+   WC setup, worst / total       -34.2 / -180.4 ps  145.3 / 0.0 ps
+   WC hold, worst / total        39.0 / 0.0 ps      41.2 / 0.0 ps
+   BC setup, worst / total       485.8 / 0.0 ps     573.7 / 0.0 ps
+   BC hold, worst / total        13.3 / 0.0 ps      13.7 / 0.0 ps
+   Wall time                     46 min 12 s        20 min 46 s
+   Result                        fail               pass
+   ============================  =================  =================
 
 The cell and macro areas are those of the LEF outlines of the placed
 instances, without fill, tap and end cells. The macro area is larger than
-the 23,004.0 um2 of synthesis (section 3.3), which counts the Liberty area
-of the macros.
+the Liberty area of the macros that synthesis counts.
 
-The first run has every net routed and no router DRC violation, and meets
-hold at both corners, but misses setup at the slow corner by 34.2 ps at
-nine endpoints. Every failing path starts at an input port with 666 ps of
-input delay and passes a chain of hold buffers that hold repair put in for
-the fast corner, where the minimum input delay is zero and the clock
-reaches the registers after the insertion delay of the tree. The worst path
-runs from ``i_apb_pwdata[22]`` through 18 hold buffers (about 700 ps at the
-slow corner) to ``u_csr.ring_base_r[1][27]``. The other failing endpoints
-are further ``ring_base_r``, ``ptr_value_r`` and ``err_count_r`` bits of
-``u_csr`` and ``u_dma.u_st.aw_count_r[3:0]``. Repair after global routing
-had left a worst setup slack of 41.7 ps, and detailed routing took 76 ps of
-it. ``syn/pnr/config.mk`` therefore aims the setup repair of the top level
-at a margin of 80 ps (``SETUP_SLACK_MARGIN``), with the clock and the
-constraints unchanged. A second run with that margin was stopped in the
-floorplan, after 34 minutes, when the load of the shared machine had
-reached 52 on 8 cores, so the margin has no figures yet and the first run
-stands. The sign-off writes the failing endpoints and paths of a failing
-corner to ``build/pnr/reduced/paths.rpt``.
+The run on the current RTL has every net routed, no router DRC violation
+and no negative setup or hold slack at either corner, so the reduced top
+level passes the sign-off checks of ``make pnr``. In the first run every
+failing path started at an input port with 666 ps of input delay and
+passed a chain of hold buffers that hold repair put in for the fast
+corner, where the minimum input delay is zero. The worst ran from
+``i_apb_pwdata[22]`` through 18 hold buffers (about 700 ps at the slow
+corner) to ``u_csr.ring_base_r[1][27]``. Repair after global routing had
+left 41.7 ps there, and detailed routing took 76 ps of it, which is why
+the setup repair now aims at 80 ps. The sign-off writes the failing
+endpoints and paths of a failing corner to ``build/pnr/reduced/paths.rpt``.
 
 7.3 Units
 ---------
