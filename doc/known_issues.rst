@@ -87,9 +87,12 @@ The targets of the specification below are missed or have not been measured.
        address (-101.9 ps), the accumulator loader's write slot to the
        lanes' normalization (-77.5 ps) and the command fetch pointer to its
        burst register (-20.9 ps). The last two come from RTL that did not
-       change, and moved between runs. Two rounds have been made on this
-       clock (the earlier one is in doc/synthesis.rst, section 4.5), so the
-       miss is recorded with the figures above. Place and route of the
+       change, and moved between runs. Two repairs of the table-engine and
+       walker groups on this tree closed their own groups but moved the
+       worst path elsewhere (-259.6 ps and -178.2 ps), and were not taken
+       (doc/synthesis.rst, section 4.6). With the earlier round of section
+       4.5 that makes two rounds on this clock, so the miss is recorded
+       with the figures above. Place and route of the
        reduced top level (make pnr) meets setup and hold at both corners,
        with 145.3 ps of setup slack at WC (doc/synthesis.rst, section 7.2),
        but that is the reduced build. Unit by unit (make
