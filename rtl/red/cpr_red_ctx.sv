@@ -236,7 +236,7 @@ module cpr_red_ctx
   logic   emit;
   lane_t  capture_lane;
   fi32_t  capture_value;
-  fi32_t  stage_r       [FI32_PER_WORD];
+  fi32_t  stage_r       [FI32_PER_WORD-1];
   word_t  staged;
   gaddr_t out_addr_r;
   gaddr_t wr_addr_r;
@@ -248,18 +248,25 @@ module cpr_red_ctx
     capture_value = back.valid ? add_sum : fi32_of_key(max_value);
     emit          = capture && (capture_lane == '1 ||
                                 (back.valid ? back.tile_end : cand_r.cls.tile_end));
-    for (int l = 0; l < int'(FI32_PER_WORD); l++) begin
+    for (int l = 0; l < int'(FI32_PER_WORD) - 1; l++) begin
       staged[l*FI32_W+:FI32_W] = (capture_lane == lane_t'(l)) ? capture_value : stage_r[l];
     end
+    staged[WORD_W-1-:FI32_W] = (capture_lane == '1) ? capture_value : FI32_ZERO;
   end
 
+  // A capture into the last lane always emits the word, so that lane needs
+  // no register
   always_ff @(posedge i_clk) begin
     if (i_start || emit) begin
-      for (int l = 0; l < int'(FI32_PER_WORD); l++) begin
+      for (int l = 0; l < int'(FI32_PER_WORD) - 1; l++) begin
         stage_r[l] <= FI32_ZERO;
       end
     end else if (capture) begin
-      stage_r[capture_lane] <= capture_value;
+      for (int l = 0; l < int'(FI32_PER_WORD) - 1; l++) begin
+        if (capture_lane == lane_t'(l)) begin
+          stage_r[l] <= capture_value;
+        end
+      end
     end
   end
 
