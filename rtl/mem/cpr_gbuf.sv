@@ -123,7 +123,7 @@ module cpr_gbuf
 
     a_granted_word_kept :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      granted_valid_r |-> grant_wdata[w] == granted_r);
+      granted_valid_r |-> grant_wdata[w] === granted_r);
 `endif
   end
 
