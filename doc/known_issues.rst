@@ -40,7 +40,9 @@ and the layout below fail outside CI.
        err_entry_r and geo_r, which have no reset, only load constants in
        the reduced build and synthesis keeps them as constants.
        cpr_cmd_decode (1,732 s) and cpr_acc (1,611 s) end undecided. The
-       run was stopped after 34 modules of the tree, 30 of them equal.
+       run was stopped after 34 modules of the tree, 30 of them equal. It
+       was made on the RTL before the area work and has not been run on
+       the current RTL, whose module tree syn/equivalence.tbl now gives.
    * - equivalence-routed-synth (make equivalence-routed)
      - Not run. The routed netlist of make pnr is proved equal to its
        synthesized netlist (equivalence-routed-layout), but that netlist
@@ -143,8 +145,8 @@ The targets of the specification below are missed or have not been measured.
        reduced size with its bank data abstracted, and the DMA tracker,
        fetch, decoder and engines have no proof. Place and route: the
        reduced top level is laid out whole (make pnr), with every net
-       routed and no router DRC violation, and misses setup at WC by
-       34.2 ps (section 2). The full-size units are laid out alone (make
+       routed, no router DRC violation and no negative setup or hold slack
+       at WC and BC. The full-size units are laid out alone (make
        pnr-UNIT). cpr_csr, cpr_red, cpr_tmu, cpr_dma, cpr_cmd, cpr_acc and
        cpr_lut have every net routed, no router DRC violation and no
        negative slack at the WC and BC corners (doc/synthesis.rst, section
@@ -154,8 +156,8 @@ The targets of the specification below are missed or have not been measured.
        out. The synthesized and the routed reduced netlists pass the 13
        reduced cases from unknown registers, with every control output
        known out of reset (make gls, make gls-routed). make equivalence
-       proves cpr_fifo, cpr_csr, cpr_red and cpr_lut equal to their RTL,
-       module by module. make equivalence-reduced and the second step of
+       proves cpr_fifo, cpr_csr, cpr_red and cpr_lut of the current RTL
+       equal to their RTL, module by module. make equivalence-reduced and the second step of
        make equivalence-routed fail (section 2). The full-size netlist and
        the routed unit netlists have not been proved, and the full-size
        netlist has not been simulated (doc/synthesis.rst, section 8).

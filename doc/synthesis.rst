@@ -1366,38 +1366,49 @@ each child sees at least two cycles of reset whenever its parent does.
    Unit      Modules  Cells        Result        Time (s)
    ========  =======  ===========  ============  ========
    cpr_fifo        1          524  equal                4
-   cpr_csr         1        7,060  equal               15
-   cpr_red         6       22,014  equal               70
-   cpr_lut         4       14,839  equal               72
+   cpr_csr         1        7,259  equal               11
+   cpr_red         7       18,194  equal               42
+   cpr_lut         4       13,071  equal               39
    ========  =======  ===========  ============  ========
 
 The cells are the sum over the module netlists, each module counted once,
-and the times include synthesis. The modules of the two larger units are
-listed below.
+and the times are those of the proofs, without synthesis. The runs were
+made on the current RTL, with the shared reduction unit and the table
+engine of eight lanes. The modules of the two larger units are listed
+below.
 
 .. table:: Module proofs of cpr_red and cpr_lut (make equivalence)
 
-   ==================  ====================  =====  ======  ===========  ========
-   Module              Parameters            Boxes  Cells   Claim        Time (s)
-   ==================  ====================  =====  ======  ===========  ========
-   cpr_red             full size                 3     827  after reset         4
-   cpr_red_word        full size                 0  10,149  after reset        36
-   cpr_red_ctx         full size                 1   6,417  after reset        13
-   cpr_fifo            DEPTH 16, WIDTH 43        0   2,593  after reset         5
-   cpr_ppa_fi32_add    OP_W 25                   1   1,163  one way             6
-   cpr_ppa_fi32_round  NUM_W 30                  0     865  one way             6
-   cpr_lut             full size                 2   2,972  after reset        15
-   cpr_lut_table       full size                 0   6,566  after reset        10
-   cpr_lut_lane        full size                 1   4,540  after reset        39
-   cpr_lut_round       NUM_W 40                  0     761  one way             7
-   ==================  ====================  =====  ======  ===========  ========
+   ==================  ======================  =====  ======  ===========  ========
+   Module              Parameters              Boxes  Cells   Claim        Time (s)
+   ==================  ======================  =====  ======  ===========  ========
+   cpr_red             full size                   3   1,128  after reset         4
+   cpr_red_word        full size                   0  10,498  after reset        22
+   cpr_red_ctx         full size                   2   2,722  after reset         4
+   cpr_fifo            DEPTH 12, WIDTH 44          0   1,964  after reset         4
+   cpr_ppa_fi32_add    OP_W 25                     1   1,113  one way             3
+   cpr_ppa_fi32_round  NUM_W 30                    0     766  one way             3
+   cpr_ram_1r1w        DEPTH 32, WIDTH 32, macro   0       3  one way             2
+   cpr_lut             full size                   2   1,227  after reset         3
+   cpr_lut_table       full size                   0   6,566  after reset         4
+   cpr_lut_lane        full size                   1   4,517  one way            29
+   cpr_lut_round       NUM_W 40                    0     761  one way             3
+   ==================  ======================  =====  ======  ===========  ========
+
+The first run of ``cpr_red`` on the current RTL found ``cpr_red_ctx``
+different at its write request. The last lane of the staged vector word
+was a register that only ever loaded zero, because a capture into that lane
+always emits the word, and it had no reset. Synthesis kept it as a
+constant, while the RTL let it power up to any value, which showed on the
+write data before the first command. The lane is now formed without a
+register, which also removes 32 flip-flops, and the module is proved equal.
 
 In a probe on a copy of the ``cpr_red_ctx`` netlist with one AND gate
 changed to an OR gate, the checker found the designs different (exit 1) in
 100 s.
 
-``make equivalence-reduced`` fails. On the current RTL it was stopped after
-34 modules of the reduced tree (1 h 46 min at one job), of which 30 were
+``make equivalence-reduced`` fails. On the RTL before the area work of
+section 3 it was stopped after 34 modules of the reduced tree (1 h 46 min at one job), of which 30 were
 proved equal. The table below gives the four that were not.
 
 .. table:: Failing module proofs of the reduced top level (make equivalence-reduced)
@@ -1428,7 +1439,7 @@ two steps. ``equivalence-routed-layout`` proves it equal to the netlist
 that the layout started from, register by register from the first cycle,
 and ``equivalence-routed-synth`` proves that netlist, flat, against the
 reduced RTL. On the first layout run of section 7.2 the first step passed
-in 152 s. In a probe on ``cpr_csr`` with one AND gate of its routed netlist
+in 152 s, and on the run on the current RTL in 21 s. In a probe on ``cpr_csr`` with one AND gate of its routed netlist
 changed to an OR gate, that step found the designs different (exit 1) in
 5 s. The second step has not been run on this netlist, and an earlier flat
 proof of the reduced netlist of ``make synth-reduced`` spent 1,186 s
