@@ -296,6 +296,15 @@ probes of the testbenches, and are open.
        make synth it is 2,453.9 um2 of standard cells and 82.4 um2 of
        macro, against 6,114.4 um2 for the two channels before, and no path
        of it fails.
+   * - Warnings of the design-rule elaboration
+     - make elab passes but warns that reads can pass the end of an array
+       in three places: cpr_fifo of six entries (the tensor unit's queues
+       and the DMA store buffer) and of 12 entries (the reduction unit's
+       candidate queue), whose pointers wrap at the depth, and cpr_lut in
+       the reduced build, whose port index is the constant zero of its one
+       port. No read can pass the end in these places, but a FIFO depth
+       that is not a power of two relies on the wrap logic, which the FIFO's
+       own assertions and its formal proof (depths 2, 3, 4 and 8) cover.
    * - Table loads and lookups
      - The engine requires that no table word arrives while a lookup that
        has been taken has not yet read the tables (two cycles), and that no
