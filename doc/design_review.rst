@@ -386,8 +386,9 @@ changed (sections 5.6 and 5.8 of the interface specification).
        checks the flow's reports. The equivalence proofs go module by
        module along syn/equivalence.tbl, with proven children as black
        boxes. make gls-routed runs the reduced cases on the routed netlist.
-     - make pnr (misses setup at WC, doc/known_issues.rst), make
-       equivalence, make equivalence-reduced, make gls-routed.
+     - make pnr (passes at WC and BC), make equivalence (cpr_red and
+       cpr_lut proved), make gls-routed (13 cases). make
+       equivalence-reduced still fails (doc/known_issues.rst).
    * - A12
      - The memory model returned every read burst whole, so the DMA had
        never seen interleaved R beats of different IDs.
