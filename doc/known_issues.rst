@@ -54,15 +54,6 @@ and the layout below fail outside CI.
        read ports give 64 words in 32 cycles, so the rate cannot pass 0.97
        with one-word ports. Its MXINT8 x MXINT4 command reaches 1.0000,
        which shows that the drain is hidden at K = 2.
-   * - fn_both_cores and reduce_both_cores, in normal and backpressure
-       mode (test-top, test-top-sim2)
-     - They check the rates of the eight-lane table engine and of the one
-       reduction unit that both cores share (interface specification,
-       sections 5.6.1 and 5.8), which the current design does not have.
-       Their memory matches the model. In fn_both_cores the PPAs reach 7.89
-       and 8.00 values a cycle against 3.50 to 4.25, and the table engine
-       15.85 against 7.00 to 8.50. In reduce_both_cores the two reduction
-       channels take 1.93 words a cycle against 0.875 to 1.0625.
 
 3 Targets Missed or Not Measured
 ================================
@@ -280,15 +271,6 @@ probes of the testbenches, and are open.
        missed the clock by 161.2 ps and was not kept. The lane stage from
        the function select to the residual register misses the clock by
        127.8 ps in make synth (section 3 above).
-   * - Eight-lane engine checks not run
-     - The engine of eight lanes passes test-unit-lut,
-       test-unit-reduced-lut and test-unit-func. The top-level cases of the
-       function stage (fn_exp, fn_recip, fn_rsqrt, fn_silu, fn_two_cores,
-       fn_table_order, softmax_causal, rmsnorm_512, reduced_fn), the sweep
-       make lut-mape-rtl and make synth had not finished on it, and the
-       mutant rows M57 to M60 and M68 ran out of time (doc/mutants.rst). The
-       lane stage that missed by 99.8 ps in make synth is met by 192.2 ps in
-       the synthesis of the unit alone, but not yet shown in make synth.
    * - Reduction unit area and timing
      - One reduction unit serves both cores, so a REDUCE of one core waits
        while the other core's REDUCE runs (interface specification, section

@@ -531,7 +531,8 @@ own.
        turn, each case also in backpressure mode. They check the memory
        against the model and each engine's values a cycle, by its busy
        counter, against 0.875 to 1.0625 of the specification's rate. Both
-       fail on the current design (Known Issues, section 2).
+       pass in both simulators (3.975 and 4.001 values a cycle per PPA,
+       7.965 for the engine, 0.988 words a cycle for the reduction unit).
 
 4 Results
 =========

@@ -15,13 +15,11 @@ TOP_MODES    += $(RED_FN_MODES)
 RED_CASES    += reduced_reduce reduced_fn
 
 # Both cores on the table engine and on the reduction unit at once, with the
-# rates of the eight-lane engine and the shared unit. They fail on the current
-# design, see doc/known_issues.rst.
+# rates of the eight-lane engine and the shared unit
 BOTH_CORES_CASES := fn_both_cores reduce_both_cores
 BOTH_CORES_MODES := $(addsuffix --backpressure,$(BOTH_CORES_CASES))
 TOP_CASES        += $(BOTH_CORES_CASES)
 TOP_MODES        += $(BOTH_CORES_MODES)
-KNOWN_FAIL       += $(foreach c,$(BOTH_CORES_CASES) $(BOTH_CORES_MODES),top-$(c) sim2-$(c))
 
 # ============================================================================
 # Function sweep through the top level against the model and float64
