@@ -176,9 +176,16 @@ probes of the testbenches, and are open.
      - The layer's program (dv/model/gen_layer.py) has not been tuned. Its
        matrix products come to 452,984,832 MACs for the 128-token layer,
        which the two arrays could take in 221,184 cycles, and
-       layer_prefill takes 342,264 cycles (make layer-top-layer_prefill),
-       so the arrays run at about 65 % of their peak over the layer by this
-       count.
+       layer_prefill takes 352,752 cycles (make layer-top-layer_prefill),
+       so the arrays run at about 63 % of their peak over the layer by this
+       count. It took 342,264 cycles before the table engine was narrowed
+       to eight lanes and the two reduction channels became one shared
+       unit. The 3.1 % that the layer grew (10,488 cycles, and 10,350 for
+       layer_prompt) is the cost of that area: a function runs at eight
+       values a cycle for one core and four for each when both use it,
+       where it ran at 16 and eight, and a REDUCE of one core waits while
+       the other core's REDUCE runs. The decode step went from 116,544 to
+       116,076 cycles.
        On each core the attention of a head is a chain of six commands,
        each reading the output of the one before (scores, REDUCE maximum,
        POST with exp, REDUCE sum, POST with the reciprocal, product with
