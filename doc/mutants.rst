@@ -1143,9 +1143,9 @@ every input, reset included, free. The description that
 ``make mutants-equiv EQUIV_IDS=M12`` writes passed at depth 1 with bitwuzla
 when run with sby directly, in 3 minutes at a load average near 30.
 With yices the induction step gave no answer in 15 minutes. The run through
-make, and a run of the same harness on a copy with M13 applied, which must
-fail, did not end on the loaded machine, so the row stays waived until both
-have run.
+make has since passed in 33 s. A run of the same harness on a copy with M13
+applied, which must fail, has not been made, so the row stays waived until
+it shows that the harness can fail.
 
 M25 (``cpr_dma_track.sv:81``, default of ``cmp_slot`` set to all ones) changes
 the slot whose tag is registered into ``o_complete.tag`` in a cycle in which
