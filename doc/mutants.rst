@@ -584,7 +584,7 @@ build, so no mutant run shows that it catches that slip.
      - killed
    * - M08
      - gbuf
-     - ``cpr_gbuf.sv:217``
+     - ``cpr_gbuf.sv:254``
      - control
      - invert-condition
      - ``test-unit-gbuf``
