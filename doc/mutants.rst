@@ -313,12 +313,11 @@ M65 to M67 had been given to the rows of the reduction unit.
      --unit func test-unit-func rtl/core/cpr_ppa_func.sv rtl/core/cpr_ppa_share.sv \
      rtl/core/cpr_ppa_tload.sv
 
-A run of M57 to M60 and M68 on the new RTL with ``run_mutants.py --ids``
-did not finish: on a machine loaded far beyond its cores, the baseline of
-``test-unit-func`` and the copy of M57 both ran out of their 2,400 s, and
-the run was stopped. Their outcome on the eight-lane RTL is therefore not
-known. The results table gives M57 to M60 as killed on the 16-lane RTL and
-M68 as not run.
+In the run of ``make mutants`` on the eight-lane RTL, M57 to M60 were
+killed and the copy with M68 did not build (its change leaves the parameter
+POST_SHIFT of the share unused, which the function-stage testbench's build
+with all warnings refuses),
+so M68 left the table as a row that does not build. No row replaces it.
 
 The 30 rows of the earlier draws are shared out by the candidate lines
 counted in the table below. The seed 6 rows are four for each unit, and
@@ -982,14 +981,6 @@ build, so no mutant run shows that it catches that slip.
      - ``test-unit-lut``
      - ci
      - killed
-   * - M68
-     - func
-     - ``cpr_ppa_share.sv:47``
-     - datapath
-     - stuck-at
-     - ``test-unit-func``
-     - ci
-     - not run
    * - M62
      - func
      - ``cpr_ppa_tload.sv:88``
