@@ -153,12 +153,19 @@ The targets of the specification below are missed or have not been measured.
        the routed unit netlists have not been proved, and the full-size
        netlist has not been simulated (doc/synthesis.rst, section 8).
    * - CI time aim of half an hour
-     - Missed: .ci/run took 42 min 25 s on a clean clone with 8 cores, of
-       which make formal took 104 s and make mutants 1,288 s (55 rows at
-       four jobs; the function-stage rows take about five minutes each).
-       The REDUCE, function, softmax and RMSNorm cases add most of the
-       rest. It stays within the 120-minute limit of a landing run.
-       Coverage is outside CI (see above).
+     - Missed. The steps of .ci/run were last run on a clean clone of the
+       current tree with an empty HOME and 8 cores, with make's -k so that
+       every failure shows, while two decoder-layer runs shared the
+       machine: lint, elab and test passed in 28 min 26 s (448 tests, the
+       one known failure core_rate_k2), make formal in 105 s. make mutants
+       ran its rows in about 20 minutes at four jobs, and every row ran was
+       killed but two, whose rows were then mended: M08, whose line of
+       cpr_gbuf.sv had moved to a place where its text was no longer
+       unique (the row now names the new line, and the mutant was killed
+       by test-unit-gbuf on the current tree), and M68, whose copy does not
+       build and which left the table. The run of the mended table has
+       not been made. The whole run stays within the 120-minute limit of a
+       landing run. Coverage is outside CI (see above).
 
 4 Weaknesses
 ============
