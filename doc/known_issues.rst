@@ -158,14 +158,14 @@ The targets of the specification below are missed or have not been measured.
        every failure shows, while two decoder-layer runs shared the
        machine: lint, elab and test passed in 28 min 26 s (448 tests, the
        one known failure core_rate_k2), make formal in 105 s. make mutants
-       ran its rows in about 20 minutes at four jobs, and every row ran was
-       killed but two, whose rows were then mended: M08, whose line of
+       ran its 58 rows in 1,342 s at four jobs and killed 56. The other two
+       rows were then mended: M08, whose line of
        cpr_gbuf.sv had moved to a place where its text was no longer
        unique (the row now names the new line, and the mutant was killed
        by test-unit-gbuf on the current tree), and M68, whose copy does not
        build and which left the table. The run of the mended table has
-       not been made. The whole run stays within the 120-minute limit of a
-       landing run. Coverage is outside CI (see above).
+       not been made. The three steps took 52 min 34 s in all, within the
+       120-minute limit of a landing run. Coverage is outside CI (see above).
 
 4 Weaknesses
 ============
