@@ -52,9 +52,10 @@ PRELOAD_RATE_ARGS = RATE_K2_ARGS
 # needs up to 128 + 43 = 171 words of the PPA read port in the 32 x K cycles
 # of the tile before it. That holds from K = 6 on, where both commands keep
 # the rate of rate_k2. Below it the specification gives no rate, and the
-# cases at K = 4 and 5 print the rate only. Their slices are aligned, so the
-# port allows 32 x K / 169 rows a cycle (0.7574 and 0.9467).
-PRELOAD_PP_PRINT_ARGS = RATE_K2_ARGS.replace("+min_rate=0.99 ", "")
+# cases at K = 4 and 5 print the rate only, with the port's idle cycles by
+# cause. Their slices are aligned, so the port allows 32 x K / 169 rows a
+# cycle (0.7574 and 0.9467).
+PRELOAD_PP_PRINT_ARGS = RATE_K2_ARGS.replace("+min_rate=0.99 ", "") + " +port_probe"
 PRELOAD_PP_ARGS = RATE_K2_ARGS
 # FI32 output leaves the PPA at eight values a cycle, so a full tile takes
 # 128 cycles there against 64 of compute at K = 2, and the array runs at
@@ -534,7 +535,8 @@ def fixed_cases():
                                              out_fmt=MX8),
                                         dict(m=64, n=256, k=4, in0_fmt=I8, in1_fmt=I4,
                                              out_fmt=MX8, init=2)],
-                             RATE_K2_ARGS.replace("+min_rate=0.99 ", "") + " +ppa_ready_pct=98"),
+                             RATE_K2_ARGS.replace("+min_rate=0.99 ", "") +
+                             " +ppa_ready_pct=98 +port_probe"),
         # Preload and PPA operands on the one read port
         "preload_pp_k4": (FULL, 53, preload_pp(4, 2), PRELOAD_PP_PRINT_ARGS),
         "preload_pp_k5": (FULL, 54, preload_pp(5, 1), PRELOAD_PP_PRINT_ARGS),
@@ -543,7 +545,7 @@ def fixed_cases():
                                        out_fmt=MX8),
                                   dict(m=64, n=256, k=3, in0_fmt=I8, in1_fmt=I4,
                                        out_fmt=MX8, init=2)], RATE_K2_ARGS.replace(
-                                           "+min_rate=0.99 ", "")),
+                                           "+min_rate=0.99 ", "") + " +port_probe"),
         # Batched segments with their own N, stationary choice and output
         "seg2": (FULL, 47, [dict(m=40, k=2, in0_fmt=I8, in1_fmt=I4, out_fmt=MX8,
                                  segs=[dict(n=70, in0_stat=0), dict(n=33, in0_stat=1)])], ""),

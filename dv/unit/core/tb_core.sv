@@ -583,6 +583,160 @@ module tb_core;
   end
 
   // ==========================================================================
+  // PPA read port breakdown
+  // ==========================================================================
+  // With +port_probe, each cycle in which the PPA read port takes no word is
+  // counted against the tile in the array, by what held the PPA and the
+  // preload in the cycle before, since both register their requests. A
+  // request that the port does not take is counted apart. The causes are
+  // summed over every tile of a command but its last, whose count runs on
+  // to the end of the case.
+  localparam int unsigned MAX_TILES = 256;
+  localparam int unsigned PPA_WHY = 5;
+  localparam int unsigned LOAD_WHY = 6;
+
+  typedef enum int {
+    PPA_FLIGHT,
+    PPA_AUX_FULL,
+    PPA_IN_FULL,
+    PPA_NO_STEP,
+    PPA_OTHER
+  } ppa_why_e;
+
+  typedef enum int {
+    LOAD_NO_JOB,
+    LOAD_JOBS_FULL,
+    LOAD_SLOTS_DRAIN,
+    LOAD_SLOTS_LANES,
+    LOAD_SLOTS_OTHER,
+    LOAD_OTHER
+  } load_why_e;
+
+  bit port_probe;
+  int probe_tiles;
+  int probe_lost;
+  int tile_cmd    [MAX_TILES];
+  int tile_idle   [MAX_TILES];
+  int tile_refused[MAX_TILES];
+  int tile_why    [MAX_TILES] [PPA_WHY] [LOAD_WHY];
+  int ppa_why_r;
+  int load_why_r;
+
+  initial begin
+    port_probe  = $test$plusargs("port_probe");
+    probe_tiles = 0;
+    probe_lost  = 0;
+  end
+
+  function automatic int ppa_why();
+    if (!dut.u_ppa.u_fetch.flight_ok) return PPA_FLIGHT;
+    if (dut.u_ppa.u_fetch.load || dut.u_ppa.u_fetch.hdr_mask_r != '0) return PPA_OTHER;
+    if (!dut.u_ppa.u_fetch.row_active_r || !dut.u_ppa.u_fetch.step_any) return PPA_NO_STEP;
+    if (dut.u_ppa.u_fetch.step_aux) return PPA_AUX_FULL;
+    if (dut.u_ppa.u_fetch.step_in) return PPA_IN_FULL;
+    return PPA_OTHER;
+  endfunction
+
+  // An active job that does not request on a free port has every slot
+  // taken. The head row leaves by a write, which needs the drain of the
+  // buffer's previous tile and a cycle without a lane write, or by a pass.
+  function automatic int load_why();
+    if (dut.u_acc.u_load.req_next) return LOAD_OTHER;
+    if (dut.u_acc.u_load.req_active_r) begin
+      if (!dut.u_acc.u_load.port_free) return LOAD_OTHER;
+      if (!dut.u_acc.u_load.job_valid) return LOAD_SLOTS_OTHER;
+      if (dut.u_acc.u_load.wr_row_r >=
+          dut.u_acc.u_load.i_load.free_rows[dut.u_acc.u_load.job.buf_sel]) begin
+        return LOAD_SLOTS_DRAIN;
+      end
+      if (dut.u_acc.u_load.i_lane_write[dut.u_acc.u_load.job.buf_sel]) return LOAD_SLOTS_LANES;
+      return LOAD_SLOTS_OTHER;
+    end
+    if (dut.u_mpa.u_issue.i_tile_valid && dut.u_mpa.u_issue.i_tile.preload &&
+        !dut.u_mpa.u_issue.head_loaded_r && !dut.u_acc.u_load.jobs_room) begin
+      return LOAD_JOBS_FULL;
+    end
+    return LOAD_NO_JOB;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ppa_why_r  = PPA_OTHER;
+      load_why_r = LOAD_OTHER;
+    end else if (port_probe) begin
+      if (dut.mac_row.valid && dut.mac_row.desc_valid && probe_tiles == int'(MAX_TILES)) begin
+        probe_lost++;
+      end
+      if (dut.mac_row.valid && dut.mac_row.desc_valid && probe_tiles < int'(MAX_TILES)) begin
+        tile_cmd[probe_tiles]     = int'(dut.mac_row.desc.tag);
+        tile_idle[probe_tiles]    = 0;
+        tile_refused[probe_tiles] = 0;
+        for (int p = 0; p < PPA_WHY; p++) begin
+          for (int l = 0; l < LOAD_WHY; l++) tile_why[probe_tiles][p][l] = 0;
+        end
+        probe_tiles++;
+      end
+      if (probe_tiles > 0 && !(dut.port_rd_req.valid && dut.port_rd_ready)) begin
+        tile_idle[probe_tiles-1]++;
+        if (dut.port_rd_req.valid) begin
+          tile_refused[probe_tiles-1]++;
+        end else begin
+          tile_why[probe_tiles-1][ppa_why_r][load_why_r]++;
+        end
+      end
+      ppa_why_r  = ppa_why();
+      load_why_r = load_why();
+    end
+  end
+
+  task automatic print_port_probe();
+    string ppa_names[PPA_WHY];
+    string load_names[LOAD_WHY];
+    ppa_names  = '{"flight", "aux_full", "in_full", "no_step", "other"};
+    load_names = '{"no_job", "jobs_full", "slots_drain", "slots_lanes", "slots_other", "other"};
+    if (probe_lost != 0) begin
+      $display("ERROR tb_core: %0d tiles beyond the probe's %0d", probe_lost, MAX_TILES);
+      errors++;
+    end
+    for (int n = 0; n < num_accepted; n++) begin
+      string line;
+      int    last;
+      int    refused;
+      int    why      [PPA_WHY] [LOAD_WHY];
+      line    = "";
+      last    = -1;
+      refused = 0;
+      for (int t = 0; t < probe_tiles; t++) begin
+        if (tile_cmd[t] == n) begin
+          line = {line, $sformatf(" %0d", tile_idle[t])};
+          last = t;
+        end
+      end
+      $display("tb_core: cmd %0d PPA read port idle cycles by tile:%s", n, line);
+      for (int p = 0; p < PPA_WHY; p++) begin
+        for (int l = 0; l < LOAD_WHY; l++) why[p][l] = 0;
+      end
+      for (int t = 0; t < last; t++) begin
+        if (tile_cmd[t] == n) begin
+          refused += tile_refused[t];
+          for (int p = 0; p < PPA_WHY; p++) begin
+            for (int l = 0; l < LOAD_WHY; l++) why[p][l] += tile_why[t][p][l];
+          end
+        end
+      end
+      $display("tb_core: cmd %0d idle with a request the port did not take: %0d", n, refused);
+      for (int p = 0; p < PPA_WHY; p++) begin
+        for (int l = 0; l < LOAD_WHY; l++) begin
+          if (why[p][l] != 0) begin
+            $display("tb_core: cmd %0d idle with PPA %s and preload %s: %0d", n, ppa_names[p],
+                     load_names[l], why[p][l]);
+          end
+        end
+      end
+    end
+  endtask
+
+  // ==========================================================================
   // Stimulus
   // ==========================================================================
   initial begin
@@ -758,6 +912,9 @@ module tb_core;
           n, cmd_rows[n], window, min_rate);
         errors++;
       end
+    end
+    if (port_probe) begin
+      print_port_probe();
     end
     $display("tb_core: %0d operand words read, %0.4f a MAC row, %0.4f a cycle of the row window",
              operand_words, real'(operand_words) / real'(rows_checked),
