@@ -210,28 +210,44 @@ probes of the testbenches, and are open.
        cycle against the bound of 0.99. Below K = 6 the specification gives
        no rate and the cases print it only. The preload command reaches
        0.7483 at K = 4 (core_preload_pp_k4) and 0.9195 at K = 5
-       (core_preload_pp_k5), where the port would allow 0.7574 and 0.9467,
-       so the port takes no word in about five cycles of each tile. The
-       same commands without the preload keep 1.0000 (make test-unit-core
-       for all three). The cause has not been found. A probe outside the
-       project that counted the idle cycles of the port over the whole of
-       core_preload_pp_k4 found the preload without a request in most of
-       them and the PPA's combine reads held by a full auxiliary stream in
-       about two thirds, but it did not separate the tiles of the second
-       command from those of the first, which has no preload, and its
-       rerun per command did not complete. A third preload job that waits
-       for room in the loader's two-entry job queue while the PPA's
-       auxiliary stream is full would leave the port idle in this way.
+       (core_preload_pp_k5), where the port would allow 0.7574 and 0.9467.
+       The same commands without the preload keep 1.0000 (make test-unit-core
+       for all three). The loss comes from the loader's four slot rows,
+       which are taken in order. At the port's bound the last rows of a
+       tile's preload arrive after the tile's first K step has taken the
+       buffer's write port, so they stay in the slots until the lanes reach
+       them and take them as passed rows at the end of that step. The rows
+       of the next tile queue behind them, and once every slot is taken the
+       loader stops its reads. In the same cycles the PPA's combine reads
+       wait for room in its auxiliary stream, which the lanes empty by one
+       word every other cycle, so the port is idle in every other cycle of
+       the stop. The cases print the port's idle cycles by tile and cause
+       (+port_probe). Over the 15 tiles of the preload command before its
+       last, the port is idle in 37 cycles at K = 4 and in 74 at K = 5,
+       about 2.5 and 5 a tile. In each of them every slot is taken, the
+       head row waits for the lanes, and the auxiliary stream is full. No
+       preload job waits for room in the loader's two-entry job queue. The
+       same stop holds the preload command at K = 3 without PPA operands
+       (core_preload_k3) for 97 cycles over its 15 tiles before the last,
+       so it reaches 0.7215 where the port would allow 0.75. A fifth slot
+       row gives 0.7608 at K = 4, 0.9474 at K = 5 and 0.7438 at K = 3 in
+       simulation, but adds 487 um2 to the 2,269 um2 of the loader in each
+       core (make synth-unit-cpr_acc_load), so it is not built while the
+       specification gives no rate below K = 6.
    * - Partial-sum preload at K = 4
      - The reads of a full tile take all 128 cycles of the tile before it,
        so a read that the port does not take at once delays the rest of the
        command. With the PPA read port ready in 98 % of cycles the preload
-       command reaches 0.9006 streamed rows a cycle (make test-unit-core,
+       command reaches 0.8994 streamed rows a cycle (make test-unit-core,
        case core_preload_k4_ppa98) where the port would allow 0.98. A row
        that arrives after the lanes have taken the buffer's write port
        waits in one of the loader's four slot rows until it is passed, and
        the rows of the next tile queue behind it, so the reads stop until
-       the pass. More slot rows or slots taken out of order would shorten
+       the pass. Over the 15 tiles of the preload command before its last,
+       the port takes no word in 235 cycles. In 45 of them it refuses a
+       request, and in the other 190 every slot is taken and the head row
+       waits for the lanes. A fifth slot row gives 0.9246 at the area given
+       in the row above, and slots taken out of order would also shorten
        the stop.
    * - FI32 output at K = 2
      - The PPA writes 128 words a tile on one port, the eight values a cycle
@@ -312,18 +328,21 @@ probes of the testbenches, and are open.
        table load behind POST and TMATMUL commands that use the image
        before it, ordered by the scoreboard alone.
    * - POST MXINT8 rate in the reduced build
-     - A long POST with MXINT8 output and a function measures 6.68 values
-       a cycle (func_r8_long, make test-unit-func, printed only), below the
-       7.11 that the tile's exponent word on each of the read and write
-       ports allows. It measured 6.42 while the PPA's row walker left the
-       read port idle for one cycle between tiles as it took its next job,
-       so that a tile of eight beats took ten reads' time instead of nine.
-       The walker now takes the next job in the cycle of the last read.
-       The rest of the loss has not been traced. By a count of the cycles,
-       a tile's record and row job are built only when the record two tiles
-       before it leaves, and a tile of the reduced build is eight beats, so
-       the first input word of a tile can arrive after the last beat of the
-       tile before. The specification gives no rate for the reduced build.
+     - A long POST with MXINT8 output and a function measures 7.12 values
+       a cycle (func_r8_long, make test-unit-func, printed only), the rate
+       that the tile's exponent word on each of the read and write ports
+       allows (7.11 in steady state). A probe of the function testbench,
+       not kept, counted nine words in nine cycles on the read port in every
+       tile of eight beats, and the one cycle without a beat waits for the
+       input word whose slot the exponent word took. The
+       case measured 6.42 while the PPA's row walker left the read port
+       idle for a cycle between tiles, and 6.68 once the walker took its
+       next job in the cycle of the last read. In that build the beats
+       waited for room in the write queue, which was sized to its credit
+       loop then, in 95 cycles of 63 tiles, and the read port was idle
+       in 35 cycles only because the held tiles kept both record slots
+       full. The queue now holds 64 words. The specification gives no rate
+       for the reduced build.
    * - Function stage area
      - Each core's PPA carries the beat control through the 11 extra stages
        of a value with a function ahead of combine (10 behind rotary), and
