@@ -618,7 +618,7 @@ module tb_core;
   int tile_cmd    [MAX_TILES];
   int tile_idle   [MAX_TILES];
   int tile_refused[MAX_TILES];
-  int tile_why    [MAX_TILES] [PPA_WHY] [LOAD_WHY];
+  int tile_why    [MAX_TILES] [PPA_WHY][LOAD_WHY];
   int ppa_why_r;
   int load_why_r;
 
@@ -690,7 +690,7 @@ module tb_core;
   end
 
   task automatic print_port_probe();
-    string ppa_names[PPA_WHY];
+    string ppa_names [ PPA_WHY];
     string load_names[LOAD_WHY];
     ppa_names  = '{"flight", "aux_full", "in_full", "no_step", "other"};
     load_names = '{"no_job", "jobs_full", "slots_drain", "slots_lanes", "slots_other", "other"};
@@ -702,7 +702,7 @@ module tb_core;
       string line;
       int    last;
       int    refused;
-      int    why      [PPA_WHY] [LOAD_WHY];
+      int    why     [PPA_WHY][LOAD_WHY];
       line    = "";
       last    = -1;
       refused = 0;
