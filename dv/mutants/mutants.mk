@@ -10,9 +10,11 @@ MUTANT_JOBS ?= $(shell echo $$(( $$(nproc) / 2 > 0 ? $$(nproc) / 2 : 1 )))
 
 .PHONY: mutants mutants-equiv test-unit-core-cases
 
-# Rows whose status is ci
+# Rows whose status is ci. An NPROC given to make is passed to every copy,
+# otherwise each copy gets its share of the cores.
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py --build $(abspath $(BUILD))/mutants -j $(MUTANT_JOBS)
+	$(PYTHON) dv/mutants/run_mutants.py --build $(abspath $(BUILD))/mutants -j $(MUTANT_JOBS) \
+	  $(if $(filter command line environment,$(origin NPROC)),--nproc $(NPROC))
 
 # Proofs of the rows whose status is equivalent, or of those in EQUIV_IDS
 mutants-equiv:

@@ -187,6 +187,8 @@ def main():
     parser.add_argument("--ids", default="", help="comma-separated ids, overriding --status")
     parser.add_argument("--test", default="", help="run every selected row with this target")
     parser.add_argument("-j", "--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--nproc", type=int, default=0,
+                        help="NPROC of each copy's make, default the cores shared out by --jobs")
     parser.add_argument("--timeout", type=int, default=900, help="seconds per run")
     parser.add_argument("--no-baseline", action="store_true")
     parser.add_argument("--keep", action="store_true", help="keep the copies")
@@ -194,7 +196,7 @@ def main():
                         help="print the table with the outcomes of results.tsv files and stop")
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
-    args.make_jobs = max(1, (os.cpu_count() or 2) // args.jobs)
+    args.make_jobs = args.nproc or max(1, (os.cpu_count() or 2) // args.jobs)
 
     rows = read_table(args.table)
     if args.rst:
