@@ -10,6 +10,12 @@ equivalence check of the unmodified source (gold) against the mutated copy
 BUILD/<id>/gate with the row applied as run_mutants.py applies it. A proof
 passes only when the tool reports PASS; a failed, undecided or aborted proof
 fails the run.
+
+With --control, the proof description of each selected row is run instead on
+a copy with the control row applied, which must be a killed row of the same
+unit. Such a run passes only when the tool reports FAIL, which shows that the
+harness can tell a changed design apart; a pass, an undecided or an aborted
+proof fails it.
 """
 
 import argparse
@@ -39,14 +45,17 @@ def file_list(root, unit):
     return " ".join(os.path.join(root, name) for name in names)
 
 
-def prove(row, args):
-    work = os.path.join(args.build, row["id"])
+def prove(row, args, change=None):
+    """Outcome and seconds of the row's proof, with change applied to the gate."""
+    change = change or row
+    name = row["id"] if change is row else f"{row['id']}-control-{change['id']}"
+    work = os.path.join(args.build, name)
     if os.path.exists(work):
         shutil.rmtree(work)
     gate = os.path.join(work, "gate")
     os.makedirs(gate)
     shutil.copytree(os.path.join(args.source, "rtl"), os.path.join(gate, "rtl"))
-    if not apply(row, gate):
+    if not apply(change, gate):
         return "line-gone", 0.0
 
     kinds = [ext for ext in ("eqy", "sby") if os.path.isfile(os.path.join(HERE, f"{row['id']}.{ext}"))]
@@ -93,6 +102,8 @@ def main():
     parser.add_argument("--build", default=os.path.join(REPO, "build", "mutants", "equiv"))
     parser.add_argument("--ids", default="", help="comma-separated ids, default every row "
                         "whose status is equivalent")
+    parser.add_argument("--control", default="", help="run the proofs on a copy with this "
+                        "killed row applied instead, each of which must fail")
     parser.add_argument("-j", "--jobs", type=int, default=2, help="parallel partitions")
     parser.add_argument("--timeout", type=int, default=3600, help="seconds per proof")
     args = parser.parse_args()
@@ -114,23 +125,43 @@ def main():
         print("FAIL equiv: no row selected")
         return 1
 
+    # Negative control
+    control = None
+    if args.control:
+        control = next((row for row in rows if row["id"] == args.control), None)
+        if control is None or control["status"] != "ci":
+            print(f"FAIL equiv: control {args.control} is not a ci row")
+            return 1
+        strangers = [row["id"] for row in selected if row["unit"] != control["unit"]]
+        if strangers:
+            print(f"FAIL equiv: control {args.control} is not of the unit of "
+                  f"{', '.join(strangers)}")
+            return 1
+    expected = "fail" if control else "proven"
+
     failures = []
     results = []
     for row in selected:
-        outcome, seconds = prove(row, args)
+        outcome, seconds = prove(row, args, control)
         results.append((row, outcome, seconds))
-        print(f"{row['id']:5s} {outcome:9s} {seconds:6.0f} s  {row['file']}:{row['line']}",
+        label = f"{row['id']} on {control['id']}" if control else row["id"]
+        print(f"{label:11s} {outcome:9s} {seconds:6.0f} s  {row['file']}:{row['line']}",
               flush=True)
-        if outcome != "proven":
-            failures.append(f"{row['id']} {outcome}")
-    with open(os.path.join(args.build, "results.tsv"), "w", encoding="utf-8") as handle:
+        if outcome != expected:
+            failures.append(f"{label} {outcome}")
+    test = f"mutants-equiv control {control['id']}" if control else "mutants-equiv"
+    results_name = f"control-{control['id']}.tsv" if control else "results.tsv"
+    with open(os.path.join(args.build, results_name), "w", encoding="utf-8") as handle:
         handle.write("id\tstatus\ttest\toutcome\tseconds\n")
         for row, outcome, seconds in results:
-            handle.write(f"{row['id']}\t{row['status']}\tmutants-equiv\t{outcome}\t{seconds:.0f}\n")
+            handle.write(f"{row['id']}\t{row['status']}\t{test}\t{outcome}\t{seconds:.0f}\n")
     if failures:
         print(f"FAIL equiv: {', '.join(failures)}")
         return 1
-    print(f"PASS equiv: {len(selected)} rows proven equivalent")
+    if control:
+        print(f"PASS equiv: the proofs of {len(selected)} rows fail on control {control['id']}")
+    else:
+        print(f"PASS equiv: {len(selected)} rows proven equivalent")
     return 0
 
 
