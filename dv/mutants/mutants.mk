@@ -17,7 +17,7 @@ mutants:
 	  $(if $(filter command line environment,$(origin NPROC)),--nproc $(NPROC))
 
 # Proofs of the rows whose status is equivalent, or of those in EQUIV_IDS.
-# With EQUIV_CONTROL, the same proofs on that killed row, which must fail.
+# With EQUIV_CONTROL, the same proofs on those killed rows, which must fail.
 mutants-equiv:
 	$(PYTHON) dv/mutants/equiv/run_equiv.py --build $(abspath $(BUILD))/mutants/equiv \
 	  $(if $(EQUIV_IDS),--ids $(EQUIV_IDS)) $(if $(EQUIV_CONTROL),--control $(EQUIV_CONTROL))

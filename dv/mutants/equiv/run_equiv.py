@@ -12,10 +12,10 @@ passes only when the tool reports PASS; a failed, undecided or aborted proof
 fails the run.
 
 With --control, the proof description of each selected row is run instead on
-a copy with the control row applied, which must be a killed row of the same
-unit. Such a run passes only when the tool reports FAIL, which shows that the
-harness can tell a changed design apart; a pass, an undecided or an aborted
-proof fails it.
+copies with the control rows applied, one at a time, each a ci row of the
+same unit. Such a run passes only when the tool reports FAIL, which shows that
+the harness can tell a changed design apart; a pass, an undecided or an
+aborted proof fails it.
 """
 
 import argparse
@@ -102,8 +102,8 @@ def main():
     parser.add_argument("--build", default=os.path.join(REPO, "build", "mutants", "equiv"))
     parser.add_argument("--ids", default="", help="comma-separated ids, default every row "
                         "whose status is equivalent")
-    parser.add_argument("--control", default="", help="run the proofs on a copy with this "
-                        "killed row applied instead, each of which must fail")
+    parser.add_argument("--control", default="", help="comma-separated killed rows to run the "
+                        "proofs on instead, each of which must fail")
     parser.add_argument("-j", "--jobs", type=int, default=2, help="parallel partitions")
     parser.add_argument("--timeout", type=int, default=3600, help="seconds per proof")
     args = parser.parse_args()
@@ -125,41 +125,43 @@ def main():
         print("FAIL equiv: no row selected")
         return 1
 
-    # Negative control
-    control = None
-    if args.control:
-        control = next((row for row in rows if row["id"] == args.control), None)
+    # Negative controls
+    controls = []
+    for name in filter(None, args.control.split(",")):
+        control = next((row for row in rows if row["id"] == name), None)
         if control is None or control["status"] != "ci":
-            print(f"FAIL equiv: control {args.control} is not a ci row")
+            print(f"FAIL equiv: control {name} is not a ci row")
             return 1
         strangers = [row["id"] for row in selected if row["unit"] != control["unit"]]
         if strangers:
-            print(f"FAIL equiv: control {args.control} is not of the unit of "
-                  f"{', '.join(strangers)}")
+            print(f"FAIL equiv: control {name} is not of the unit of {', '.join(strangers)}")
             return 1
-    expected = "fail" if control else "proven"
+        controls.append(control)
+    runs = [(row, control) for row in selected for control in controls] or \
+           [(row, None) for row in selected]
+    expected = "fail" if controls else "proven"
 
     failures = []
     results = []
-    for row in selected:
+    for row, control in runs:
         outcome, seconds = prove(row, args, control)
-        results.append((row, outcome, seconds))
         label = f"{row['id']} on {control['id']}" if control else row["id"]
+        test = f"mutants-equiv control {control['id']}" if control else "mutants-equiv"
+        results.append((row, test, outcome, seconds))
         print(f"{label:11s} {outcome:9s} {seconds:6.0f} s  {row['file']}:{row['line']}",
               flush=True)
         if outcome != expected:
             failures.append(f"{label} {outcome}")
-    test = f"mutants-equiv control {control['id']}" if control else "mutants-equiv"
-    results_name = f"control-{control['id']}.tsv" if control else "results.tsv"
+    results_name = "control.tsv" if controls else "results.tsv"
     with open(os.path.join(args.build, results_name), "w", encoding="utf-8") as handle:
         handle.write("id\tstatus\ttest\toutcome\tseconds\n")
-        for row, outcome, seconds in results:
+        for row, test, outcome, seconds in results:
             handle.write(f"{row['id']}\t{row['status']}\t{test}\t{outcome}\t{seconds:.0f}\n")
     if failures:
         print(f"FAIL equiv: {', '.join(failures)}")
         return 1
-    if control:
-        print(f"PASS equiv: the proofs of {len(selected)} rows fail on control {control['id']}")
+    if controls:
+        print(f"PASS equiv: {len(runs)} proofs fail on their controls")
     else:
         print(f"PASS equiv: {len(selected)} rows proven equivalent")
     return 0
