@@ -358,12 +358,6 @@ probes of the testbenches, and are open.
        and ends every job with it (sync_signal_only, make model,
        doc/model.rst). The top-level case sync_ring_rule covers jobs with
        WAIT only.
-   * - Mutant M12
-     - Waived. The proof at the ports of cpr_cmd_issue (make mutants-equiv
-       EQUIV_IDS=M12, dv/mutants/equiv/M12.sby) passes through make in
-       33 s, but the check that the same harness fails on a killed row has
-       not been run, so the proof is not yet trusted and the row stays
-       waived (doc/mutants.rst, section 4.3).
    * - Command-processor coverage holes
      - 91.7 % of lines and 95.2 % of branches by test-unit-cmd alone (make
        coverage, doc/coverage.rst). The arms of the decoder's tile_words

@@ -34,9 +34,10 @@ is ``ci``. Waived rows run only when asked for (``--status ci,waived`` or
 and gives each row its own copy in ``$(BUILD)/mutants/<id>``. There it checks
 that the old text is still at the row's line, replaces the line, and runs
 ``make BUILD=build <target>`` in the copy. Rows run in parallel, half as many
-at a time as the machine has cores by default (``MUTANT_JOBS``). Every target
-in use also runs once on an unmodified copy, and the run fails if one of them
-fails there. The results are written to ``$(BUILD)/mutants/results.tsv`` and
+at a time as the machine has cores by default (``MUTANT_JOBS``). The make of
+each copy gets the ``NPROC`` given to ``make mutants``, or else the cores
+divided by ``MUTANT_JOBS``. Every target in use also runs once on an
+unmodified copy, and the run fails if one of them fails there. The results are written to ``$(BUILD)/mutants/results.tsv`` and
 the logs to ``$(BUILD)/mutants/logs``.
 
 The outcomes are listed in the table below.
@@ -76,6 +77,13 @@ line is gone fails. The run passes only when every proof reports ``PASS``. A
 failed, undecided or timed-out proof fails it. The proofs are not part of
 ``make mutants``, because the eqy check of the DMA alone took between 14 and
 19 minutes on two jobs, and that of the PPA write queue about 8 minutes.
+
+A proof harness is trusted only once it has been seen to fail. With
+``EQUIV_CONTROL`` set to one or more ``ci`` rows of the same unit, the proofs
+of the selected rows run on copies with each control row applied instead, in
+``$(BUILD)/mutants/equiv/<id>-control-<control>``. That run passes only when
+every proof reports ``FAIL``, and a pass, an undecided or a timed-out proof
+fails it.
 
 .. list-table::
    :header-rows: 1
@@ -618,9 +626,9 @@ build, so no mutant run shows that it catches that slip.
      - ``cpr_cmd_issue.sv:310``
      - datapath
      - off-by-one
-     - ``test-unit-cmd``
-     - waived
-     - survived
+     - ``mutants-equiv``
+     - equivalent
+     - proven
    * - M13
      - cmd
      - ``cpr_cmd_issue.sv:91``
@@ -1025,7 +1033,7 @@ build, so no mutant run shows that it catches that slip.
 The DMA rows M26 to M28 and M30 to M32 are killed by ``test-unit-dma`` and
 run in ``make mutants``. M25 and M29 survive that test and are proven
 equivalent at the DMA ports (section 4.3), so ``make mutants`` does not run
-them. The only waived row is M12.
+them. No row is waived.
 
 Of the 20 rows drawn with seed 6, 17 were killed by the target of their
 unit as drawn. M42 survived ``test-unit-cmd`` because no case wrote a sync
@@ -1121,22 +1129,28 @@ issues).
 ------------------------------
 
 M12 (``cpr_cmd_issue.sv:310``, reset value of ``job_ending_r`` set to one) is
-believed equivalent. ``job_ending_r`` is read only in ``job_end`` together
+proven equivalent. ``job_ending_r`` is read only in ``job_end`` together
 with ``job_active_r``, which is cleared by reset and set only at the start of
 a job, in the same cycle that writes ``job_ending_r``. eqy with partitions at
 the registers proves 179 of 180 partitions equal and fails only on
 ``job_ending_r`` itself, whose reset value differs. ``M12.sby`` proves the
-ports of ``cpr_cmd_issue`` equal by k-induction. It joins the two designs in
-a miter whose ports are those of the unit, every flop but ``job_ending_r``,
-and ``job_ending_r`` AND ``job_active_r`` (bound in by
+ports of ``cpr_cmd_issue`` equal by k-induction instead. It joins the two
+designs in a miter whose ports are those of the unit, every flop but
+``job_ending_r``, and ``job_ending_r`` AND ``job_active_r`` (bound in by
 ``dv/mutants/equiv/m12_probe.sv``), with every flop starting at zero and
-every input, reset included, free. The description that
-``make mutants-equiv EQUIV_IDS=M12`` writes passed at depth 1 with bitwuzla
-when run with sby directly, in 3 minutes at a load average near 30.
-With yices the induction step gave no answer in 15 minutes. The run through
-make has since passed in 33 s. A run of the same harness on a copy with M13
-applied, which must fail, has not been made, so the row stays waived until
-it shows that the harness can fail.
+every input, reset included, free. The proof passes at depth 2 with
+bitwuzla in 46 s (``make mutants-equiv EQUIV_IDS=M12``). With yices the
+induction step gave no answer in 15 minutes.
+
+The harness was checked against two killed rows of the same file, applied
+in place of M12 (``make mutants-equiv EQUIV_IDS=M12 EQUIV_CONTROL=M13,M17``).
+Both proofs fail with a counterexample in the base case: M13 (``tags_idle``
+held low) in the first state, in 40 s, and M17 (the end of an abort drain
+inverted) after the first clock, in 44 s. The proof was first written at
+depth 1, where it also passed for M12, but where the base case checks only
+the first state. M17 then failed the induction step alone and gave
+``UNKNOWN``, so the depth was raised to 2, at which both controls give a
+counterexample.
 
 M25 (``cpr_dma_track.sv:81``, default of ``cmp_slot`` set to all ones) changes
 the slot whose tag is registered into ``o_complete.tag`` in a cycle in which

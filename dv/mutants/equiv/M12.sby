@@ -11,10 +11,15 @@
 # makes it inductive at depth 1. Both designs start with every flop at zero,
 # and the inputs, reset included, are free in every cycle. With yices the
 # induction step ran for over 15 minutes without an answer.
+#
+# The depth is 2 so that the base case also checks the state after the first
+# clock. At depth 1 a change that shows only in a register (M17) fails the
+# induction step alone and gives UNKNOWN instead of a counterexample. The
+# harness must report FAIL on the controls M13 and M17.
 
 [options]
 mode prove
-depth 1
+depth 2
 
 [engines]
 smtbmc bitwuzla
