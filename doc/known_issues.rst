@@ -163,9 +163,11 @@ The targets of the specification below are missed or have not been measured.
        cpr_gbuf.sv had moved to a place where its text was no longer
        unique (the row now names the new line, and the mutant was killed
        by test-unit-gbuf on the current tree), and M68, whose copy does not
-       build and which left the table. The run of the mended table has
-       not been made. The three steps took 52 min 34 s in all, within the
-       120-minute limit of a landing run. Coverage is outside CI (see above).
+       build and which left the table. The mended table, run alone with
+       make mutants NPROC=2 MUTANT_JOBS=2, killed 57 of 57 in 3,545 s at
+       two jobs on the loaded machine. The three steps took 52 min 34 s in
+       all, within the 120-minute limit of a landing run. Coverage is
+       outside CI (see above).
 
 4 Weaknesses
 ============
@@ -358,6 +360,13 @@ probes of the testbenches, and are open.
        and ends every job with it (sync_signal_only, make model,
        doc/model.rst). The top-level case sync_ring_rule covers jobs with
        WAIT only.
+   * - Mutant rows M15 and M52
+     - Both rows invert the same line of cpr_acc.sv (if
+       (queue_valid_r[0]) begin), so the table holds 56 distinct ci
+       mutants, not 57. M52 was drawn when the line of M15 had moved, and
+       draw_mutants.py skips only the line numbers written in the table.
+       Neither row leaves the table, because its line is still there
+       (doc/mutants.rst, section 4).
    * - Command-processor coverage holes
      - 91.7 % of lines and 95.2 % of branches by test-unit-cmd alone (make
        coverage, doc/coverage.rst). The arms of the decoder's tile_words

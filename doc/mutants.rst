@@ -37,8 +37,9 @@ that the old text is still at the row's line, replaces the line, and runs
 at a time as the machine has cores by default (``MUTANT_JOBS``). The make of
 each copy gets the ``NPROC`` given to ``make mutants``, or else the cores
 divided by ``MUTANT_JOBS``. Every target in use also runs once on an
-unmodified copy, and the run fails if one of them fails there. The results are written to ``$(BUILD)/mutants/results.tsv`` and
-the logs to ``$(BUILD)/mutants/logs``.
+unmodified copy, and the run fails if one of them fails there. The results
+are written to ``$(BUILD)/mutants/results.tsv`` and the logs to
+``$(BUILD)/mutants/logs``.
 
 The outcomes are listed in the table below.
 
@@ -114,7 +115,9 @@ byte stream made from the seed, so that a draw can be repeated. Lines are
 taken in that order until every unit has its share and half of the new rows
 are control lines. A second seeded ``shuf`` picks one operator among those
 that change the line's text. The script prints the new rows, or appends them
-with ``--append``, and skips lines already in the table.
+with ``--append``, and skips the lines whose numbers are written in the
+table. A line whose row still names its old number can therefore be drawn
+again (section 4).
 
 The first draw was made with the command below, on the work tree of the
 time and with an earlier version of the script that had no ``--rev`` and
@@ -484,33 +487,45 @@ fastest target that was seen to kill it.
 =========
 
 The table below was printed by ``run_mutants.py --rst`` from the outcomes of
-``make mutants`` (every ``ci`` row, 45 of 45 killed, 946 s with
-``MUTANT_JOBS=4`` on a shared eight-core machine), of ``run_mutants.py --ids
-M12`` for the waived row, and of ``make mutants-equiv EQUIV_IDS=M47`` (proven,
-489 s), each on the committed tree. The outcomes of M25 and M29 are those of
-the earlier ``make mutants-equiv`` run (both proven, 816 s), which was not
-repeated, and were written into the table by hand. Each outcome was measured
-by the target in the same row.
+``make mutants NPROC=2 MUTANT_JOBS=2`` on commit 65a2484 and of ``make
+mutants-equiv`` on the same RTL. Each outcome was measured by the target in
+the same row. ``make mutants`` killed every ``ci`` row, 57 of 57, in 3,545 s
+at two jobs of two threads each, on an eight-core machine whose load average
+from other runs lay between 15 and 36. No row's line was gone and every copy
+built. M12 was then still waived and was not run. The rows of the PPA, its
+function stage and the accumulator are all killed: M11, M15, M24, M33, M46,
+M49 to M53 by ``test-unit-acc``, M48 by ``test-unit-core-abort_m1``, and M62
+and M64 by ``test-unit-func``. ``make mutants-equiv`` proved the four
+``equivalent`` rows in 1,347 s: M25 in 908 s, M47 in 400 s, M12 in 36 s and
+M29 in 3 s.
 
-M11 took 609 s of that run, because the accumulator testbench went on after
-its first error until its watchdog of 2,000,000 cycles. The testbench now ends
-10,000 cycles after its first error: M11 is killed in 39 s by
+M15 and M52 are one mutant. Both invert ``if (queue_valid_r[0]) begin`` of
+``cpr_acc.sv``, which occurs once in the file. M52 was drawn with seed 6
+when the line of M15 had moved from the number in its row, and the script
+skips only the numbers written in the table. Both rows fail the assertion
+``a_queue_order`` at cycle 151, and neither leaves the table, because the
+line is still there.
+
+In an earlier run of ``make mutants`` (45 of 45 killed, 946 s with
+``MUTANT_JOBS=4``), M11 took 609 s, because the accumulator testbench went on
+after its first error until its watchdog of 2,000,000 cycles. The testbench
+now ends 10,000 cycles after its first error: M11 is killed in 39 s by
 ``run_mutants.py --ids M11``, and the whole ``make mutants`` took 764 s in
 the last run of ``.ci/run`` on a clean clone (45 of 45 killed).
 
-The rows from M54 on were added after these runs, and their rows were
-added to the table below by hand from ``run_mutants.py --ids`` runs. A later
-``make mutants`` in ``.ci/run`` on a clean clone ran every ``ci`` row, M54 to
-M64 included, and killed 55 of 55 in 1,367 s at four jobs on a machine shared
-with other runs. M54 to M56 are killed by ``test-unit-red`` as described in
-section 2. The table engine's rows are killed by the result checks of
+The rows from M54 on were first run alone with ``run_mutants.py --ids``. A
+later ``make mutants`` in ``.ci/run`` on a clean clone ran every ``ci`` row,
+M54 to M64 included, and killed 55 of 55 in 1,367 s at four jobs on a machine
+shared with other runs. M54 to M56 are killed by ``test-unit-red`` as
+described in section 2. The table engine's rows are killed by the result checks of
 ``test-unit-lut`` (M57 to M60). The function stage's rows are killed by
 ``test-unit-func``: M61 (both PPAs hold the engine alone out of reset) by
 the assertion ``a_one_alone`` of the share, M62 (a table load read from
 address zero) by the output words of ``func_post``, and M64 (the table load
 active out of reset) by the testbench assertion ``a_quiet_before_issue``.
-Each function-stage row takes about five minutes, almost all of it in the
-two builds of the testbench.
+In the run of 3,545 s the first case is ``func_load_wait``, and M62 fails
+its output words. Each function-stage row took between five and seven
+minutes there, almost all of it in the two builds of the testbench.
 
 The function-stage testbench was changed for these rows. Its file list and
 its instances of ``cpr_core`` now include the reduction channel, without
@@ -1139,14 +1154,15 @@ designs in a miter whose ports are those of the unit, every flop but
 ``job_ending_r``, and ``job_ending_r`` AND ``job_active_r`` (bound in by
 ``dv/mutants/equiv/m12_probe.sv``), with every flop starting at zero and
 every input, reset included, free. The proof passes at depth 2 with
-bitwuzla in 46 s (``make mutants-equiv EQUIV_IDS=M12``). With yices the
-induction step gave no answer in 15 minutes.
+bitwuzla, in 36 to 46 s over three runs (``make mutants-equiv
+EQUIV_IDS=M12``). With yices the induction step gave no answer in 15
+minutes.
 
 The harness was checked against two killed rows of the same file, applied
 in place of M12 (``make mutants-equiv EQUIV_IDS=M12 EQUIV_CONTROL=M13,M17``).
-Both proofs fail with a counterexample in the base case: M13 (``tags_idle``
-held low) in the first state, in 40 s, and M17 (the end of an abort drain
-inverted) after the first clock, in 44 s. The proof was first written at
+Both proofs fail with a counterexample in the base case, each in 40 to 44 s:
+M13 (``tags_idle`` held low) in the first state, and M17 (the end of an
+abort drain inverted) after the first clock. The proof was first written at
 depth 1, where it also passed for M12, but where the base case checks only
 the first state. M17 then failed the induction step alone and gave
 ``UNKNOWN``, so the depth was raised to 2, at which both controls give a
@@ -1193,4 +1209,4 @@ partition is proven equal (``make mutants-equiv EQUIV_IDS=M47``, 489 s). The
 queue at depth 64, and that of the reduced build in four banks of flops,
 were not checked. The queue's pointers have since been split into a bank
 and a row that wraps at the bank depth, with the line of M47 kept, and the
-proof has not been rerun on that version.
+proof passes on that version too (400 s, section 4).
