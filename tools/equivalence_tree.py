@@ -118,25 +118,30 @@ def main():
     top, top_parameters, children = read_table(args.table, args.unit)
     os.makedirs(args.out, exist_ok=True)
 
-    # Parents first, since a parent's box file gives its children's parameters
-    done = {}
-    level = [(top, tuple(top_parameters))]
+    # A child is proved once its parent is done, since the parent's box file
+    # gives its parameters. Children start as soon as their parent ends, not
+    # when the parent's whole level ends.
+    done = set()
     rows = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        while level:
-            jobs = {}
-            for module, parameters in level:
-                key = (module, parameters)
-                if key in done:
-                    continue
-                done[key] = True
-                kids = children.get(module, [])
-                log = os.path.join(args.out, work_name(module, parameters) + ".log")
-                jobs[pool.submit(prove, args.out, args.file_list, module,
-                                 list(parameters), kids, log)] = (module, parameters, kids)
-            level = []
-            for future in concurrent.futures.as_completed(jobs):
-                module, parameters, kids = jobs[future]
+        running = {}
+
+        def submit(module, parameters):
+            key = (module, parameters)
+            if key in done:
+                return
+            done.add(key)
+            kids = children.get(module, [])
+            log = os.path.join(args.out, work_name(module, parameters) + ".log")
+            running[pool.submit(prove, args.out, args.file_list, module,
+                                list(parameters), kids, log)] = (module, parameters, kids)
+
+        submit(top, tuple(top_parameters))
+        while running:
+            finished, _ = concurrent.futures.wait(
+                running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in finished:
+                module, parameters, kids = running.pop(future)
                 work, verdict, seconds = future.result()
                 cells = summary_value(os.path.join(work, "in", "summary.rpt"), "cells")
                 claim = summary_value(os.path.join(work, "job.yaml"), "mode:")
@@ -145,8 +150,8 @@ def main():
                 print(f"{verdict:10s} {module} {','.join(parameters)}", flush=True)
                 box_file = os.path.join(work, "in", "ref.v.boxes")
                 if kids and os.path.exists(box_file):
-                    level += [(kid, kid_parameters)
-                              for kid, kid_parameters in child_boxes(box_file, kids)]
+                    for kid, kid_parameters in child_boxes(box_file, kids):
+                        submit(kid, kid_parameters)
                 elif kids:
                     rows.append((module, "-", len(kids), "-", "-", "no box file", 0))
 
