@@ -109,7 +109,8 @@ if grep -Eq '^\s*input\s+i_rst_n\s*;' "$work/in/ref.v"; then
 else
   reset_lines='mode: replace'
 fi
-echo "$reset_lines" | head -1
+# The first line alone, without a pipe that could end in SIGPIPE under pipefail
+echo "${reset_lines%%$'\n'*}"
 clock_line="clock: ['i_clk']"
 if ! grep -Eq '^\s*input\s+i_clk\s*;' "$work/in/ref.v"; then
   clock_line=''
