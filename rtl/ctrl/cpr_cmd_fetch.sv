@@ -123,8 +123,16 @@ module cpr_cmd_fetch
   ptr_t                              job_len_r;
   logic                              past_end_r;
 
+  // The entry of a fetch error has a slot-aligned address and one of two
+  // causes. Those constant bits are formed at the output, because flops
+  // without reset that only load constants power up to any value.
   logic                              err_valid_r;
-  err_entry_t                        err_entry_r;
+  logic                              err_axi_r;
+  logic       [          RING_W-1:0] err_ring_r;
+  ptr_t                              err_index_r;
+  logic       [        AXI_ID_W-1:0] err_id_r;
+  logic       [AXI_ADDR_W-1:SLOT_SH] err_addr_r;
+  axi_resp_e                         err_resp_r;
   ptr_t                              err_start_r;
   logic                              err_started_r;
 
@@ -303,19 +311,19 @@ module cpr_cmd_fetch
   // ==========================================================================
   // Receive
   // ==========================================================================
-  desc_t                      rx_desc;
-  logic                       rx_beat;
-  logic                       rx_cmd_done;
-  logic                       rx_bad_beat;
-  logic                       rx_err;
-  axi_resp_e                  rx_resp;
-  ptr_t                       rx_index;
-  cmd_raw_t                   rx_cmd;
-  logic                       rx_drop;
-  logic                       rx_is_head;
-  logic                       rx_framing;
-  ptr_t                       rx_length;
-  logic      [AXI_ADDR_W-1:0] rx_addr;
+  desc_t                            rx_desc;
+  logic                             rx_beat;
+  logic                             rx_cmd_done;
+  logic                             rx_bad_beat;
+  logic                             rx_err;
+  axi_resp_e                        rx_resp;
+  ptr_t                             rx_index;
+  cmd_raw_t                         rx_cmd;
+  logic                             rx_drop;
+  logic                             rx_is_head;
+  logic                             rx_framing;
+  ptr_t                             rx_length;
+  logic      [AXI_ADDR_W-1:SLOT_SH] rx_slot;
 
   assign rx_desc = desc_r[desc_rd_r];
   assign rx_beat = i_fetch_rsp.valid;
@@ -335,10 +343,9 @@ module cpr_cmd_fetch
     assign rx_cmd = i_fetch_rsp.data;
   end
 
-  assign rx_addr = {
+  assign rx_slot = {
     rx_desc.addr[AXI_ADDR_W-1:SLOT_SH+PAGE_W],
-    rx_desc.addr[SLOT_SH+:PAGE_W] + PAGE_W'(cmd_in_burst_r),
-    SLOT_SH'(0)
+    rx_desc.addr[SLOT_SH+:PAGE_W] + PAGE_W'(cmd_in_burst_r)
   };
 
   // A command is dropped when its burst was cancelled, or when it lies past
@@ -572,12 +579,12 @@ module cpr_cmd_fetch
         state_r                  <= ST_SELECT;
         hdr_valid_r              <= 1'b0;
         err_valid_r              <= 1'b1;
-        err_entry_r.cause        <= rx_err ? ERR_AXI_FETCH : ERR_FRAMING;
-        err_entry_r.ring         <= rx_desc.ring;
-        err_entry_r.cmd_index    <= rx_index;
-        err_entry_r.id           <= rx_err ? i_fetch_rsp.id : '0;
-        err_entry_r.addr         <= rx_err ? rx_addr : '0;
-        err_entry_r.resp         <= rx_err ? rx_resp : AXI_RESP_OKAY;
+        err_axi_r                <= rx_err;
+        err_ring_r               <= rx_desc.ring;
+        err_index_r              <= rx_index;
+        err_id_r                 <= rx_err ? i_fetch_rsp.id : '0;
+        err_addr_r               <= rx_err ? rx_slot : '0;
+        err_resp_r               <= rx_err ? rx_resp : AXI_RESP_OKAY;
         err_start_r              <= rx_desc.start;
         err_started_r            <= !rx_is_head;
       end else if (err_valid_r && i_err_ready) begin
@@ -604,13 +611,18 @@ module cpr_cmd_fetch
   // ==========================================================================
   // Outputs
   // ==========================================================================
-  assign o_fetch_req     = req_r;
-  assign o_stopped       = stopped_r;
-  assign o_err_valid     = err_valid_r;
-  assign o_err_entry     = err_entry_r;
-  assign o_err_job_start = err_start_r;
-  assign o_err_started   = err_started_r;
-  assign o_busy          = (state_r != ST_SELECT) || (desc_count_r != '0) || req_r.valid;
+  assign o_fetch_req           = req_r;
+  assign o_stopped             = stopped_r;
+  assign o_err_valid           = err_valid_r;
+  assign o_err_entry.cause     = err_axi_r ? ERR_AXI_FETCH : ERR_FRAMING;
+  assign o_err_entry.ring      = err_ring_r;
+  assign o_err_entry.cmd_index = err_index_r;
+  assign o_err_entry.id        = err_id_r;
+  assign o_err_entry.addr      = {err_addr_r, SLOT_SH'(0)};
+  assign o_err_entry.resp      = err_resp_r;
+  assign o_err_job_start       = err_start_r;
+  assign o_err_started         = err_started_r;
+  assign o_busy                = (state_r != ST_SELECT) || (desc_count_r != '0) || req_r.valid;
 
   // The host sees the pointer of commands already read, so that it never
   // reuses a slot whose read is still in flight

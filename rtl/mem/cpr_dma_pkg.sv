@@ -8,9 +8,9 @@ package cpr_dma_pkg;
   // ==========================================================================
   // Sizes
   // ==========================================================================
-  // A row of 65535 bytes at the worst alignment spans 65535/WORD_BYTES + 2
-  // beats at most.
-  localparam int unsigned BEATS_W = 18 - WORD_OFS_W;
+  // A row of 65535 bytes at the worst alignment spans 65534/WORD_BYTES + 2
+  // beats at most, under 2^(17 - WORD_OFS_W).
+  localparam int unsigned BEATS_W = 17 - WORD_OFS_W;
   localparam int unsigned BEAT_ADDR_W = AXI_ADDR_W - WORD_OFS_W;
   localparam int unsigned LEN_W = $clog2(AXI_MAX_BEATS);
   localparam int unsigned NUM_CSLOTS = 8;
