@@ -141,9 +141,9 @@ in a commit.
             rtl/core/cpr_ppa.sv rtl/core/cpr_ppa_requant.sv rtl/core/cpr_ppa_wrq.sv
 
 The command decoder was later split into ``cpr_cmd_decode.sv``,
-``cpr_cmd_decode_mm.sv`` (TMATMUL) and the package ``cpr_cmd_decode_pkg``.
-Rows M14 and M18 keep their text, and their lines were updated to the split
-file.
+``cpr_cmd_decode_mm.sv`` (TMATMUL), ``cpr_cmd_decode_span.sv`` (span ends
+and regions) and the package ``cpr_cmd_decode_pkg``. Rows M14 and M18 keep
+their text, and their lines were updated to the split file.
 
 The DMA engine's rows were drawn once its unit test had passed in a commit.
 
@@ -631,7 +631,7 @@ build, so no mutant run shows that it catches that slip.
      - killed
    * - M14
      - cmd
-     - ``cpr_cmd_decode.sv:102``
+     - ``cpr_cmd_decode.sv:73``
      - control
      - invert-condition
      - ``test-unit-cmddec``
@@ -655,7 +655,7 @@ build, so no mutant run shows that it catches that slip.
      - killed
    * - M18
      - cmd
-     - ``cpr_cmd_decode.sv:285``
+     - ``cpr_cmd_decode.sv:256``
      - datapath
      - swap-eq-ne
      - ``test-unit-cmddec``

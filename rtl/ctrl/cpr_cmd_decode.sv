@@ -31,35 +31,6 @@ module cpr_cmd_decode
 );
 
   // ==========================================================================
-  // Span widths
-  // ==========================================================================
-  localparam int unsigned PROD_W = 32;
-  localparam int unsigned END_W = PROD_W + 2;
-  localparam int unsigned TOP_W = 17;
-  localparam int unsigned PIECE_W = 4;
-  localparam int unsigned PIECES = 16 / PIECE_W;
-  localparam int unsigned PART_W = 16 + PIECE_W;
-
-  typedef logic [REGION_W-1:0] region_t;
-
-  typedef struct packed {
-    logic              rd;
-    logic              wr;
-    logic [15:0]       base;
-    logic [TOP_W-1:0]  top;
-    logic [PIECES-1:0][PART_W-1:0] part_a;
-    logic [PIECES-1:0][PART_W-1:0] part_b;
-  } span_a_t;
-
-  typedef struct packed {
-    logic    rd;
-    logic    wr;
-    logic    over;
-    region_t lo;
-    region_t hi;
-  } span_b_t;
-
-  // ==========================================================================
   // Pipeline control
   // ==========================================================================
   logic a_valid_r;
@@ -406,10 +377,8 @@ module cpr_cmd_decode
   end
 
   // ==========================================================================
-  // Stage P: span products
+  // Stage P and B: command and spans
   // ==========================================================================
-  // Each 16x16 product is formed as four 16x4 pieces, which stage B adds.
-  // Two 16x8 halves left the stage with under 40 ps of slack.
   cmd_raw_t              p_cmd_r;
   logic                  p_first_r;
   logic     [META_W-1:0] p_meta_r;
@@ -418,7 +387,6 @@ module cpr_cmd_decode
   logic                  p_disjoint_r;
   logic                  p_table_rd_r;
   logic                  p_table_wr_r;
-  span_a_t               p_span_r     [NUM_SPANS];
 
   always_ff @(posedge i_clk) begin
     if (p_load) begin
@@ -430,24 +398,9 @@ module cpr_cmd_decode
       p_disjoint_r <= a_disjoint_r;
       p_table_rd_r <= a_table_rd_r;
       p_table_wr_r <= a_table_wr_r;
-      for (int i = 0; i < NUM_SPANS; i++) begin
-        p_span_r[i].rd     <= a_span_r[i].rd;
-        p_span_r[i].wr     <= a_span_r[i].wr;
-        p_span_r[i].base   <= a_span_r[i].base;
-        p_span_r[i].top    <= TOP_W'(a_span_r[i].base) + TOP_W'(a_span_r[i].size) - TOP_W'(1);
-        for (int q = 0; q < PIECES; q++) begin
-          p_span_r[i].part_a[q] <= PART_W'(a_span_r[i].count_a_m1) *
-                                   PART_W'(a_span_r[i].pitch_a[q*PIECE_W+:PIECE_W]);
-          p_span_r[i].part_b[q] <= PART_W'(a_span_r[i].count_b_m1) *
-                                   PART_W'(a_span_r[i].pitch_b[q*PIECE_W+:PIECE_W]);
-        end
-      end
     end
   end
 
-  // ==========================================================================
-  // Stage B: ends and limit compare
-  // ==========================================================================
   cmd_raw_t              b_cmd_r;
   logic                  b_first_r;
   logic     [META_W-1:0] b_meta_r;
@@ -456,11 +409,6 @@ module cpr_cmd_decode
   logic                  b_disjoint_r;
   logic                  b_table_rd_r;
   logic                  b_table_wr_r;
-  span_b_t               b_span_r     [NUM_SPANS];
-  gaddr_t                b_src_lo_r;
-  gaddr_t                b_src_hi_r;
-  gaddr_t                b_dst_lo_r;
-  gaddr_t                b_dst_hi_r;
 
   always_ff @(posedge i_clk) begin
     if (b_load) begin
@@ -472,31 +420,34 @@ module cpr_cmd_decode
       b_disjoint_r <= p_disjoint_r;
       b_table_rd_r <= p_table_rd_r;
       b_table_wr_r <= p_table_wr_r;
-      for (int i = 0; i < NUM_SPANS; i++) begin
-        logic [END_W-1:0] span_end;
-        span_end = END_W'(p_span_r[i].top);
-        for (int q = 0; q < PIECES; q++) begin
-          span_end = span_end + (END_W'(p_span_r[i].part_a[q]) << (q * PIECE_W)) +
-                                (END_W'(p_span_r[i].part_b[q]) << (q * PIECE_W));
-        end
-        b_span_r[i].rd   <= p_span_r[i].rd;
-        b_span_r[i].wr   <= p_span_r[i].wr;
-        b_span_r[i].over <= span_end >= END_W'(GBUF_WORDS);
-        b_span_r[i].lo   <= p_span_r[i].base[GADDR_W-1-:REGION_W];
-        b_span_r[i].hi   <= span_end[GADDR_W-1-:REGION_W];
-        // Word ranges of a TMU source and destination. A range that is
-        // truncated here also lies beyond the gbuf, which is malformed.
-        if (i == SPAN_IN0) begin
-          b_src_lo_r <= gaddr_t'(p_span_r[i].base);
-          b_src_hi_r <= gaddr_t'(span_end);
-        end
-        if (i == SPAN_OUT0) begin
-          b_dst_lo_r <= gaddr_t'(p_span_r[i].base);
-          b_dst_hi_r <= gaddr_t'(span_end);
-        end
-      end
     end
   end
+
+  logic   [NUM_SPANS-1:0] b_rd;
+  logic   [NUM_SPANS-1:0] b_wr;
+  logic   [NUM_SPANS-1:0] b_over;
+  logic   [ REGION_W-1:0] b_lo     [NUM_SPANS];
+  logic   [ REGION_W-1:0] b_hi     [NUM_SPANS];
+  gaddr_t                 b_src_lo;
+  gaddr_t                 b_src_hi;
+  gaddr_t                 b_dst_lo;
+  gaddr_t                 b_dst_hi;
+
+  cpr_cmd_decode_span u_span (
+    .i_clk      (i_clk),
+    .i_p_load   (p_load),
+    .i_b_load   (b_load),
+    .i_span     (a_span_r),
+    .o_rd       (b_rd),
+    .o_wr       (b_wr),
+    .o_over     (b_over),
+    .o_lo       (b_lo),
+    .o_hi       (b_hi),
+    .o_src_first(b_src_lo),
+    .o_src_last (b_src_hi),
+    .o_dst_first(b_dst_lo),
+    .o_dst_last (b_dst_hi)
+  );
 
   // ==========================================================================
   // Stage C: region sets and result
@@ -511,18 +462,17 @@ module cpr_cmd_decode
     wr_set    = '0;
     for (int i = 0; i < NUM_SPANS; i++) begin
       logic [NUM_REGIONS-1:0] mask;
-      mask = ({NUM_REGIONS{1'b1}} << b_span_r[i].lo) &
-             ({NUM_REGIONS{1'b1}} >> (REGION_W'(NUM_REGIONS - 1) - b_span_r[i].hi));
-      range_bad = range_bad || ((b_span_r[i].rd || b_span_r[i].wr) && b_span_r[i].over);
-      if (b_span_r[i].rd) begin
+      mask = ({NUM_REGIONS{1'b1}} << b_lo[i]) &
+             ({NUM_REGIONS{1'b1}} >> (REGION_W'(NUM_REGIONS - 1) - b_hi[i]));
+      range_bad = range_bad || ((b_rd[i] || b_wr[i]) && b_over[i]);
+      if (b_rd[i]) begin
         rd_set[NUM_REGIONS-1:0] = rd_set[NUM_REGIONS-1:0] | mask;
       end
-      if (b_span_r[i].wr) begin
+      if (b_wr[i]) begin
         wr_set[NUM_REGIONS-1:0] = wr_set[NUM_REGIONS-1:0] | mask;
       end
     end
-    range_bad = range_bad || (b_disjoint_r && (b_src_lo_r <= b_dst_hi_r) &&
-                              (b_dst_lo_r <= b_src_hi_r));
+    range_bad = range_bad || (b_disjoint_r && (b_src_lo <= b_dst_hi) && (b_dst_lo <= b_src_hi));
     rd_set[REGION_TABLE] = b_table_rd_r;
     wr_set[REGION_TABLE] = b_table_wr_r;
   end

@@ -10,6 +10,7 @@ rtl/ctrl/cpr_cmd_sync.sv
 rtl/ctrl/cpr_cmd_buf.sv
 rtl/ctrl/cpr_cmd_decode.sv
 rtl/ctrl/cpr_cmd_decode_mm.sv
+rtl/ctrl/cpr_cmd_decode_span.sv
 rtl/ctrl/cpr_cmd_fetch.sv
 rtl/ctrl/cpr_cmd_queues.sv
 rtl/ctrl/cpr_cmd_sb.sv
