@@ -328,10 +328,10 @@ module cpr_acc
   // The beat on o_drain comes straight from the RAM read port. While it is
   // held, the same row is read again, because the RAM keeps its read data
   // for one cycle only. An idle issue pointer starts on the queue head in
-  // the cycle it appears.
+  // the cycle it appears. An active pointer stays on the buffer of the last
+  // issue, which out_buf_r holds, so the pointer keeps no buffer of its own.
   row_idx_t  last_row       [2];
   logic      issue_active_r;
-  logic      issue_buf_r;
   row_idx_t  issue_row_r;
   beat_idx_t issue_beat_r;
   beat_idx_t cur_beat;
@@ -344,7 +344,7 @@ module cpr_acc
   assign last_row[0] = row_idx_t'(drain_desc_r[0].rows - row_cnt_t'(1));
   assign last_row[1] = row_idx_t'(drain_desc_r[1].rows - row_cnt_t'(1));
   assign cur_active  = issue_active_r || queue_valid_r[0];
-  assign cur_buf     = issue_active_r ? issue_buf_r : queue_buf_r[0];
+  assign cur_buf     = issue_active_r ? out_buf_r : queue_buf_r[0];
   assign cur_row     = issue_active_r ? issue_row_r : '0;
   assign cur_beat    = issue_active_r ? issue_beat_r : '0;
 
@@ -366,7 +366,6 @@ module cpr_acc
 
   always_ff @(posedge i_clk) begin
     if (issue) begin
-      issue_buf_r <= cur_buf;
       if (cur_beat == beat_idx_t'(DRAIN_BEATS - 1)) begin
         issue_beat_r <= '0;
         issue_row_r  <= cur_row + row_idx_t'(1);
