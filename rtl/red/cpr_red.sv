@@ -56,8 +56,8 @@ module cpr_red
   typedef logic [CORE_W-1:0] core_t;
 
   logic              active_r;
-  core_t             turn_r;
-  core_t             owner_r;
+  core_t             turn;
+  core_t             owner;
   tag_t              tag_r;
   reduce_e           kind_r;
   logic              fi32_r;
@@ -100,50 +100,71 @@ module cpr_red
     end
   end
 
-  // The turn moves on every idle cycle, so that a ready never waits for a
-  // valid, and a lone core waits at most NUM_CORES - 1 cycles.
-  assign cmd   = cmd_reduce_t'(cmd_in[turn_r].cmd);
+  assign cmd   = cmd_reduce_t'(cmd_in[turn].cmd);
   assign idle  = !active_r && !event_r.valid;
-  assign start = idle && cmd_valid[turn_r];
+  assign start = idle && cmd_valid[turn];
 
   always_comb begin
     for (int c = 0; c < int'(NUM_CORES); c++) begin
-      o_cmd_ready[c] = idle && turn_r == core_t'(c);
+      o_cmd_ready[c] = idle && turn == core_t'(c);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_r <= 1'b0;
-      turn_r   <= '0;
-      owner_r  <= '0;
       event_r  <= '0;
     end else begin
       if (start) begin
         active_r <= 1'b1;
-        owner_r  <= turn_r;
       end else if (done) begin
         active_r <= 1'b0;
-      end
-      if (idle) begin
-        turn_r <= (turn_r == core_t'(NUM_CORES - 1)) ? '0 : turn_r + core_t'(1);
       end
       event_r <= '{valid: done, tag: tag_r};
     end
   end
 
+  // The turn moves on every idle cycle, so that a ready never waits for a
+  // valid, and a lone core waits at most NUM_CORES - 1 cycles. A lone core
+  // always has the turn, and its build keeps no turn or owner flops, which
+  // would only ever hold zero.
+  if (NUM_CORES > 1) begin : g_turn
+    core_t turn_r;
+    core_t owner_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        turn_r  <= '0;
+        owner_r <= '0;
+      end else begin
+        if (start) begin
+          owner_r <= turn_r;
+        end
+        if (idle) begin
+          turn_r <= (turn_r == core_t'(NUM_CORES - 1)) ? '0 : turn_r + core_t'(1);
+        end
+      end
+    end
+
+    assign turn  = turn_r;
+    assign owner = owner_r;
+  end else begin : g_lone
+    assign turn  = '0;
+    assign owner = '0;
+  end
+
   // Ports of the owner
   always_comb begin
-    rd_ready     = rd_ready_in[owner_r] && active_r;
-    rd_rsp       = rd_rsp_in[owner_r];
-    rd_rsp.valid = rd_rsp_in[owner_r].valid && active_r;
-    wr_ready     = wr_ready_in[owner_r] && active_r;
-    wr_done      = wr_done_in[owner_r] && active_r;
+    rd_ready     = rd_ready_in[owner] && active_r;
+    rd_rsp       = rd_rsp_in[owner];
+    rd_rsp.valid = rd_rsp_in[owner].valid && active_r;
+    wr_ready     = wr_ready_in[owner] && active_r;
+    wr_done      = wr_done_in[owner] && active_r;
   end
 
   always_ff @(posedge i_clk) begin
     if (start) begin
-      tag_r     <= cmd_in[turn_r].tag;
+      tag_r     <= cmd_in[turn].tag;
       kind_r    <= cmd.kind;
       fi32_r    <= cmd.in_fi32;
       masked_r  <= cmd.in_masked;
@@ -371,8 +392,8 @@ module cpr_red
 
   always_comb begin
     for (int c = 0; c < int'(NUM_CORES); c++) begin
-      o_release[c] = '{valid: event_r.valid && owner_r == core_t'(c), tag: event_r.tag};
-      o_busy[c]    = (active_r || event_r.valid) && owner_r == core_t'(c);
+      o_release[c] = '{valid: event_r.valid && owner == core_t'(c), tag: event_r.tag};
+      o_busy[c]    = (active_r || event_r.valid) && owner == core_t'(c);
     end
   end
 
