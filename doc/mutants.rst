@@ -231,6 +231,13 @@ valid out of reset) by the queue assertion ``a_cand_room``, M66 (completion
 events given to both cores) by the testbench's check of completions, and M67
 (every MXINT8 element read as zero) by the vector-word check.
 
+The turn and owner flops of ``cpr_red`` were later kept out of the one-core
+build, which changed the line of M66, so that row left the table. Its number
+went to one row drawn with ``--seed 11 --count 1`` and the same unit
+arguments, a stuck-at on the second sum stage of ``cpr_red_ctx``. It was run
+with ``run_mutants.py --ids M66`` and is killed by ``test-unit-red`` through
+the vector-word check.
+
 The table engine and the function stage of the PPA got four rows each once
 their unit tests had passed, drawn at commit 9adc31c with the commands
 below. The engine's rows name ``test-unit-lut``, and those of the function
@@ -1007,9 +1014,9 @@ build, so no mutant run shows that it catches that slip.
      - killed
    * - M66
      - red
-     - ``cpr_red.sv:374``
+     - ``cpr_red_ctx.sv:139``
      - datapath
-     - drop-term
+     - stuck-at
      - ``test-unit-red``
      - ci
      - killed
