@@ -72,30 +72,31 @@ module cpr_acc_load
   // ==========================================================================
   // A request stays on the port until taken. Words requested and not yet
   // written or passed never exceed the slots. A job that starts while the
-  // current one still requests waits in the next-job register.
-  logic    req_active_r;
-  gaddr_t  req_base_r;
-  count_t  req_words_r;
-  count_t  req_cnt_r;
-  logic    req_valid_r;
-  gaddr_t  req_addr_r;
-  flight_t flight_r;
-  logic    next_valid_r;
-  gaddr_t  next_base_r;
-  count_t  next_words_r;
-  logic    port_free;
-  logic    req_next;
-  logic    req_last;
-  logic    req_free;
-  logic    req_take;
-  logic    next_take;
-  logic    write;
-  logic    take;
-  logic    jobs_room;
+  // current one still requests waits in the next-job register. Jobs hold
+  // their row counts, whose word counts would keep two flops at zero.
+  logic     req_active_r;
+  gaddr_t   req_base_r;
+  row_cnt_t req_rows_r;
+  count_t   req_cnt_r;
+  logic     req_valid_r;
+  gaddr_t   req_addr_r;
+  flight_t  flight_r;
+  logic     next_valid_r;
+  gaddr_t   next_base_r;
+  row_cnt_t next_rows_r;
+  logic     port_free;
+  logic     req_next;
+  logic     req_last;
+  logic     req_free;
+  logic     req_take;
+  logic     next_take;
+  logic     write;
+  logic     take;
+  logic     jobs_room;
 
   assign port_free = !req_valid_r || i_rd_ready;
   assign req_next  = req_active_r && port_free && (flight_r < flight_t'(SLOTS));
-  assign req_last  = req_next && (req_cnt_r + count_t'(1) == req_words_r);
+  assign req_last  = req_next && (req_cnt_r + count_t'(1) == count_t'(req_rows_r) << ROW_SHIFT);
   assign req_free  = !req_active_r || req_last;
   assign req_take  = req_free && (next_valid_r || i_load.start);
   assign next_take = i_load.start && !(req_free && !next_valid_r);
@@ -127,11 +128,11 @@ module cpr_acc_load
   always_ff @(posedge i_clk) begin
     if (next_take) begin
       next_base_r  <= i_load.addr;
-      next_words_r <= count_t'(i_load.rows) << ROW_SHIFT;
+      next_rows_r  <= i_load.rows;
     end
     if (req_take) begin
       req_base_r  <= next_valid_r ? next_base_r : i_load.addr;
-      req_words_r <= next_valid_r ? next_words_r : count_t'(i_load.rows) << ROW_SHIFT;
+      req_rows_r  <= next_valid_r ? next_rows_r : i_load.rows;
       req_cnt_r   <= '0;
     end else if (req_next) begin
       req_cnt_r <= req_cnt_r + count_t'(1);
