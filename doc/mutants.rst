@@ -774,7 +774,7 @@ build, so no mutant run shows that it catches that slip.
      - killed
    * - M34
      - tmu
-     - ``cpr_tmu_rmw.sv:229``
+     - ``cpr_tmu_rmw.sv:232``
      - control
      - stuck-at
      - ``test-unit-tmu``
@@ -782,7 +782,7 @@ build, so no mutant run shows that it catches that slip.
      - killed
    * - M35
      - tmu
-     - ``cpr_tmu_rmw.sv:255``
+     - ``cpr_tmu_rmw.sv:258``
      - datapath
      - stuck-at
      - ``test-unit-tmu``
@@ -790,7 +790,7 @@ build, so no mutant run shows that it catches that slip.
      - killed
    * - M36
      - tmu
-     - ``cpr_tmu_rmw.sv:347``
+     - ``cpr_tmu_rmw.sv:350``
      - control
      - stuck-at
      - ``test-unit-tmu``
@@ -798,7 +798,7 @@ build, so no mutant run shows that it catches that slip.
      - killed
    * - M37
      - tmu
-     - ``cpr_tmu_rmw.sv:284``
+     - ``cpr_tmu_rmw.sv:287``
      - datapath
      - stuck-at
      - ``test-unit-tmu``

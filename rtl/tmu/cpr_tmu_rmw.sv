@@ -34,6 +34,9 @@ module cpr_tmu_rmw
   typedef logic [Q_W-1:0] q_t;
   typedef logic [Q_MAX-1:0] thermo_t;
   typedef logic signed [D_W-1:0] dexp_t;
+  // The registered top of a new element fits one bit less, whose top bit
+  // would only copy the sign
+  typedef logic signed [D_W-2:0] dtop_t;
 
   // Element after the shift to the block exponent, before rounding
   typedef struct packed {
@@ -153,7 +156,7 @@ module cpr_tmu_rmw
   word_t   m_word_r;
   thermo_t m_old_thermo_r;
   logic    m_new_live_r;
-  dexp_t   m_top_new_r;
+  dtop_t   m_top_new_r;
   bexp_t   m_esrc_r;
   bexp_t   m_eold_r;
 
@@ -163,7 +166,7 @@ module cpr_tmu_rmw
     m_word_r       <= merged;
     m_old_thermo_r <= old_thermo;
     m_new_live_r   <= new_q != '0;
-    m_top_new_r    <= dexp_t'(x_esrc_r) + dexp_t'(new_q) - dexp_t'(8);
+    m_top_new_r    <= dtop_t'(dexp_t'(x_esrc_r) + dexp_t'(new_q) - dexp_t'(8));
     m_esrc_r       <= x_esrc_r;
     m_eold_r       <= x_eold_r;
   end
@@ -187,11 +190,11 @@ module cpr_tmu_rmw
     old_q   = thermo_q(m_old_thermo_r);
     top_old = dexp_t'(m_eold_r) + dexp_t'(old_q) - dexp_t'(8);
     if (old_q == '0) begin
-      top = m_top_new_r;
+      top = dexp_t'(m_top_new_r);
     end else if (!m_new_live_r) begin
       top = top_old;
     end else begin
-      top = (top_old > m_top_new_r) ? top_old : m_top_new_r;
+      top = (top_old > dexp_t'(m_top_new_r)) ? top_old : dexp_t'(m_top_new_r);
     end
     if (old_q == '0 && !m_new_live_r) begin
       block_exp = BLOCK_EXP_EMPTY;

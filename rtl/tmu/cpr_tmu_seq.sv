@@ -36,8 +36,17 @@ module cpr_tmu_seq
   localparam int unsigned TRACK_W = $clog2(NUM_TRACK);
   localparam int unsigned TCOUNT_W = $clog2(NUM_TRACK + 1);
 
+  // Row offsets within a move, from the 5-bit row fields and the 6-bit row
+  // count. The flops hold only these bits, because higher bits would only
+  // ever load zero and have no reset. Bit 0 of the source offset is the
+  // inverse of bit 0 of the source row, so it is not held either.
+  localparam int unsigned OFS_W = 6;
+  localparam int unsigned LAST_W = 7;
+
   typedef logic [TRACK_W-1:0] track_ptr_t;
   typedef logic [TCOUNT_W-1:0] track_count_t;
+  typedef logic [OFS_W-1:0] row_ofs_t;
+  typedef logic [LAST_W-1:0] row_last_t;
 
   typedef enum logic [2:0] {
     PH_IDLE    = 3'd0,
@@ -67,10 +76,11 @@ module cpr_tmu_seq
   tmu_byte_t        rows_m1_r;
   tmu_byte_t        src_row_r;
   tmu_byte_t        dst_row_r;
-  gaddr_t           src_ofs_r;
-  gaddr_t           dst_ofs_r;
-  gaddr_t           src_last_r;
-  gaddr_t           dst_last_r;
+  logic [OFS_W-1:1] src_ofs_r;
+  row_ofs_t         src_ofs;
+  row_ofs_t         dst_ofs_r;
+  row_last_t        src_last_r;
+  row_last_t        dst_last_r;
   gaddr_t           src_stride1_r;
   gaddr_t           src_stride2_r;
   gaddr_t           dst_stride1_r;
@@ -118,8 +128,8 @@ module cpr_tmu_seq
   always_comb begin
     gaddr_t src_hi;
     gaddr_t dst_hi;
-    src_hi = mv_src_r + src_last_r;
-    dst_hi = mv_dst_r + dst_last_r;
+    src_hi = mv_src_r + gaddr_t'(src_last_r);
+    dst_hi = mv_dst_r + gaddr_t'(dst_last_r);
     hz_hit = 1'b0;
     for (int i = 0; i < NUM_TRACK; i++) begin
       if (trk_valid_r[i]) begin
@@ -148,7 +158,7 @@ module cpr_tmu_seq
   always_ff @(posedge i_clk) begin
     if (move_start) begin
       trk_lo_r[trk_alloc_r] <= mv_dst_r;
-      trk_hi_r[trk_alloc_r] <= mv_dst_r + dst_last_r;
+      trk_hi_r[trk_alloc_r] <= mv_dst_r + gaddr_t'(dst_last_r);
     end
   end
 
@@ -322,6 +332,8 @@ module cpr_tmu_seq
   end
 
   // Command fields
+  assign src_ofs = {src_ofs_r, !src_row_r[0]};
+
   always_ff @(posedge i_clk) begin
     if (take) begin
       kind_r        <= i_issue.cmd.kind;
@@ -329,13 +341,15 @@ module cpr_tmu_seq
       rows_m1_r     <= tmu_byte_t'(i_issue.cmd.rows - 6'd1);
       src_row_r     <= tmu_byte_t'(i_issue.cmd.src_row);
       dst_row_r     <= tmu_byte_t'(i_issue.cmd.dst_row);
-      src_ofs_r     <= gaddr_t'(i_issue.cmd.src_row) + gaddr_t'(1);
-      dst_ofs_r     <= (i_issue.cmd.kind == TMU_APPEND) ? gaddr_t'(1) :
-                       gaddr_t'(i_issue.cmd.dst_row) + gaddr_t'(1);
-      src_last_r    <= (i_issue.cmd.kind == TMU_APPEND) ? gaddr_t'(i_issue.cmd.src_row) + gaddr_t'(1) :
-                       gaddr_t'(i_issue.cmd.src_row) + gaddr_t'(i_issue.cmd.rows);
-      dst_last_r    <= (i_issue.cmd.kind == TMU_APPEND) ? gaddr_t'(i_issue.cmd.rows) :
-                       gaddr_t'(i_issue.cmd.dst_row) + gaddr_t'(i_issue.cmd.rows);
+      src_ofs_r     <= (OFS_W - 1)'(i_issue.cmd.src_row >> 1) +
+                       (OFS_W - 1)'(i_issue.cmd.src_row[0]);
+      dst_ofs_r     <= (i_issue.cmd.kind == TMU_APPEND) ? row_ofs_t'(1) :
+                       row_ofs_t'(i_issue.cmd.dst_row) + row_ofs_t'(1);
+      src_last_r    <= (i_issue.cmd.kind == TMU_APPEND) ?
+                       row_last_t'(i_issue.cmd.src_row) + row_last_t'(1) :
+                       row_last_t'(i_issue.cmd.src_row) + row_last_t'(i_issue.cmd.rows);
+      dst_last_r    <= (i_issue.cmd.kind == TMU_APPEND) ? row_last_t'(i_issue.cmd.rows) :
+                       row_last_t'(i_issue.cmd.dst_row) + row_last_t'(i_issue.cmd.rows);
       src_stride1_r <= gaddr_t'(i_issue.cmd.src_stride1);
       src_stride2_r <= gaddr_t'(i_issue.cmd.src_stride2);
       dst_stride1_r <= gaddr_t'(i_issue.cmd.dst_stride1);
@@ -375,8 +389,8 @@ module cpr_tmu_seq
   // Row pointers
   always_ff @(posedge i_clk) begin
     if (move_start) begin
-      rd_ptr_r <= mv_src_r + src_ofs_r;
-      wr_ptr_r <= mv_dst_r + dst_ofs_r;
+      rd_ptr_r <= mv_src_r + gaddr_t'(src_ofs);
+      wr_ptr_r <= mv_dst_r + gaddr_t'(dst_ofs_r);
       row_r    <= '0;
     end else if (emit && op.op == TOP_ROW) begin
       rd_ptr_r <= rd_ptr_r + gaddr_t'(1);
