@@ -34,15 +34,14 @@ and the layout below fail outside CI.
    * - Test
      - Reason
    * - equivalence-reduced (make equivalence-reduced)
-     - The module tree of the reduced top level fails in four modules
-       (doc/synthesis.rst, section 8.2). cpr_cmd_fetch differs at
-       o_err_entry and cpr_dma_rows at o_row after reset, because bits of
-       err_entry_r and geo_r, which have no reset, only load constants in
-       the reduced build and synthesis keeps them as constants.
-       cpr_cmd_decode (1,732 s) and cpr_acc (1,611 s) end undecided. The
-       run was stopped after 34 modules of the tree, 30 of them equal. It
-       was made on the RTL before the area work and has not been run on
-       the current RTL, whose module tree syn/equivalence.tbl now gives.
+     - Three of the 96 module proofs of the reduced tree fail on the
+       current RTL (doc/synthesis.rst, section 8.2). cpr_mpa_seq is
+       reported different at o_step after 900 s, with an incomplete trace.
+       cpr_ppa_in (577 s) and cpr_ppa_fetch (1,421 s) end undecided, with
+       no relation found between the registers. In all three, synthesis
+       joins flops without reset or keeps them as constants, of the kind
+       that the section removes from the other modules. The tree was
+       proved in parts while the RTL changed, not in one pass.
    * - equivalence-routed-synth (make equivalence-routed)
      - Not run. The routed netlist of make pnr is proved equal to its
        synthesized netlist (equivalence-routed-layout), but that netlist

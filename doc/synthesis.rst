@@ -1334,9 +1334,9 @@ row for each module with children, naming the children that its proof keeps
 as black boxes. Each module is synthesized alone from the unit's file list,
 with the settings of ``make synth`` and its listed children as black boxes,
 and proved against its RTL with the same children boxed, compared at their
-pins. Every child is then proved alone in the same way, with the parameters
-that its parent gives it, which the reference of the parent's proof
-records. A module that no row lists as a parent is proved whole. A unit
+pins. Every child is then proved alone in the same way, as soon as its
+parent's proof has ended, with the parameters that its parent gives it,
+which the reference of the parent's proof records. A module that no row lists as a parent is proved whole. A unit
 passes when every module of its tree is proved equal. ``make
 equivalence-reduced`` does the same for the reduced top level along its
 tree, from ``rtl/cpr_npu_reduced.f``.
@@ -1395,6 +1395,10 @@ below.
    cpr_lut_round       NUM_W 40                    0     761  one way             3
    ==================  ======================  =====  ======  ===========  ========
 
+After the one-core change to ``cpr_red`` of the reduced proofs below,
+``make equivalence-unit-red`` proved its seven modules equal again, with the
+cells of the table.
+
 The first run of ``cpr_red`` on the current RTL found ``cpr_red_ctx``
 different at its write request. The last lane of the staged vector word
 was a register that only ever loaded zero, because a capture into that lane
@@ -1407,32 +1411,114 @@ In a probe on a copy of the ``cpr_red_ctx`` netlist with one AND gate
 changed to an OR gate, the checker found the designs different (exit 1) in
 100 s.
 
-``make equivalence-reduced`` fails. On the RTL before the area work of
-section 3 it was stopped after 34 modules of the reduced tree (1 h 46 min at one job), of which 30 were
-proved equal. The table below gives the four that were not.
+``make equivalence-reduced`` fails. Its tree holds 96 module proofs (a
+module once for each set of parameters that its parents give it). On the
+current RTL 93 of them are proved equal, ``cpr_mpa_seq`` is different, and
+``cpr_ppa_in`` and ``cpr_ppa_fetch`` are undecided. The run went in parts,
+because the changes below were made while it ran. The first pass (two
+jobs) proved the top and the modules of its upper levels. Every module that
+was changed afterwards, and the rest of the tree, were then proved with the
+same module proof of ``tools/equivalence_tree.py`` from their parents' box
+files, with the same settings and budget, at up to four proofs at a time.
+No result of a module from before its last change is counted. The logs are in
+``build/equivalence/``. The proofs that failed or needed a change of the RTL
+are listed below, with the time of the proof alone.
 
-.. table:: Failing module proofs of the reduced top level (make equivalence-reduced)
+.. table:: Module proofs of the reduced top level (make equivalence-reduced)
 
-   ==================  =============  ======  ============  ========
-   Module              Parameters     Cells   Result        Time (s)
-   ==================  =============  ======  ============  ========
-   cpr_cmd_fetch       BUF_DEPTH 16    4,990  different           26
-   cpr_cmd_decode      META_W 19      26,500  undecided        1,732
-   cpr_acc             reduced         2,425  undecided        1,611
-   cpr_dma_rows        reduced         1,541  different            6
-   ==================  =============  ======  ============  ========
+   ===================  =============  ======  ===========  ========
+   Module               Parameters     Cells   Result       Time (s)
+   ===================  =============  ======  ===========  ========
+   cpr_cmd_fetch        BUF_DEPTH 16    4,996  equal              10
+   cpr_cmd_decode       META_W 19      13,043  equal              26
+   cpr_cmd_decode_span  reduced        24,929  equal              92
+   cpr_dma_rows         reduced         1,543  equal               5
+   cpr_red              reduced           733  equal               6
+   cpr_acc              reduced         2,425  equal               7
+   cpr_acc_load         reduced         4,174  equal               6
+   cpr_tmu_seq          NUM_TRACK 8     2,244  equal               6
+   cpr_tmu_rmw          reduced         3,424  equal              17
+   cpr_mpa_seq          reduced         2,778  different         900
+   cpr_ppa_in           reduced         3,329  undecided         577
+   cpr_ppa_fetch        reduced         6,911  undecided       1,421
+   ===================  =============  ======  ===========  ========
 
-Both differences are real and come from the RTL. In the reduced build
-seven bits of ``err_entry_r`` (``rtl/ctrl/cpr_cmd_fetch.sv``) and bit 37 of
-``geo_r`` (``rtl/mem/cpr_dma_rows.sv``) only ever load constants, and
-neither register has a reset. Synthesis keeps those bits as constants,
-while the RTL lets them power up to any value, and ``o_err_entry`` and
-``o_row`` show them before their first load, so the netlists differ at
-these outputs in the cycles after reset. In probes with the one-way claim
-both netlists were proved equal. A reset of the two registers would remove
-the differences. ``cpr_cmd_decode`` and ``cpr_acc`` spent their budgets without
-a proof or a difference, with registers of the reference left without a
-partner in the netlist (1,472 in ``cpr_cmd_decode``).
+Before their changes ``cpr_red`` was different and ``cpr_tmu_seq`` and
+``cpr_tmu_rmw`` were undecided on the current RTL, ``cpr_acc_load`` was
+stopped after 17 min without a result, and on the RTL before the area work
+of section 3 ``cpr_cmd_fetch`` and ``cpr_dma_rows`` had been different and
+``cpr_cmd_decode`` and ``cpr_acc`` undecided. Apart from the decoder, each of
+them failed on a register that synthesis may remove or join and the RTL may
+not. In
+the reduced build seven bits of the fetch error entry of ``cpr_cmd_fetch``
+(the slot offset of the address and a bit of the cause) and the top bit of
+the row beat count of ``cpr_dma_rows`` only ever loaded zero in flops
+without reset. Synthesis kept them as constants, while the RTL let them
+power up to any value, so ``o_err_entry`` and ``o_row`` differed in the
+cycles after reset. The entry now holds only its variable fields in flops,
+and the beat count is one bit narrower (``BEATS_W``), which still holds the
+longest row. The same kind of flops, upper bits of the row offsets of
+``cpr_tmu_seq`` and the two low bits of the word counts of ``cpr_acc_load``,
+left those proofs undecided. The offsets now hold only their used bits, and
+the preload holds row counts. Bit 0 of the source offset of ``cpr_tmu_seq``
+is the inverse of bit 0 of the source row, and the buffer flop of the drain
+pointer of ``cpr_acc`` always equals ``out_buf_r`` where it is read. Both
+were joined by synthesis but are equal only once loaded, so the proofs did
+not close. Both are now formed from the flop that they equal. The top of a
+new element in ``cpr_tmu_rmw`` had a top bit that only copied its sign, and
+it is now one bit narrower. With one core, ``cpr_red`` had turn and owner
+flops that the reset clears and nothing changes. Synthesis removed them,
+and the checker found a difference at a box pin in the first cycle, in
+which they still held their power-up values. The one-core build now has no
+such flops.
+
+``cpr_cmd_decode`` was split instead. Stages P and B of its thirteen spans
+(the products, the end words and the limit compare) now form the child
+``cpr_cmd_decode_span``, which is proved alone and kept as a black box in the
+decoder's proof, and both proofs close. The spans stay in one module,
+because synthesis shares the products of equal span fields only inside a
+module. A first split into one module for each span proved each span in
+about 20 s but added 780 um2 to the decoder.
+
+``cpr_mpa_seq``, ``cpr_ppa_in`` and ``cpr_ppa_fetch`` belong to the core,
+which was not changed here. The checker reports ``cpr_mpa_seq`` different at ``o_step[4]`` with an
+incomplete trace of five cycles and lists flops without reset that
+synthesis joined or kept as constants (parts of ``seg_cfg_r``, ``step_r``
+and ``diag_stat_step_r``), the same kind as above. It has not been shown in
+simulation whether the difference is seen. ``cpr_ppa_in`` ended without a
+relation between the registers, with one bit of ``post_beat_r`` kept as a
+constant by synthesis. ``cpr_ppa_fetch`` used up the search share of its
+budget at 1,420 s, with one bit of ``done_r`` kept as a constant.
+
+The changes were synthesized alone with ``make synth-unit-MODULE`` on
+``rtl/cpr_npu.f`` before and after. The standard-cell areas are given below.
+
+.. table:: Unit areas of the changes for the reduced proofs (make synth-unit-MODULE)
+
+   ===============  ============  ============  =======
+   Module           Before (um2)  After (um2)   Change
+   ===============  ============  ============  =======
+   cpr_cmd_fetch           620.2         619.7     -0.5
+   cpr_cmd_decode        3,509.3       3,509.3      0.0
+   cpr_cmd               8,918.6       8,886.0    -32.6
+   cpr_dma_rows            225.2         225.6     +0.3
+   cpr_dma_split            62.3          61.5     -0.7
+   cpr_dma               7,891.9       7,889.0     -2.9
+   cpr_acc_load          2,268.8       2,268.8      0.0
+   cpr_acc              13,138.7      13,135.3     -3.4
+   cpr_red               2,484.6       2,484.6      0.0
+   cpr_tmu_seq             373.1         372.8     -0.3
+   cpr_tmu_rmw           1,588.1       1,588.1      0.0
+   cpr_tmu               3,877.2       3,877.6     +0.4
+   ===============  ============  ============  =======
+
+The netlists of the decoder, the preload and the reduction unit are the
+same before and after. The other changes are within the spread of the
+mapping. The worst slack of ``cpr_cmd`` alone went from -207.0 ps to
+-234.3 ps. Both figures are of the unit alone, whose ports are not
+registered, and ``make synth`` was not run again. Only ``m_top_new_r`` was
+made narrower in ``cpr_tmu_rmw``, because narrowing the exponent steps that
+follow it as well added 53.9 um2 to ``cpr_tmu``.
 
 ``make equivalence-routed`` proves the routed netlist of ``make pnr`` in
 two steps. ``equivalence-routed-layout`` proves it equal to the netlist
@@ -1458,8 +1544,7 @@ without a result (section 8.3).
 - ``equivalence-routed-synth`` (section 8.2) was not run, so the routed
   netlist of the reduced top level is proved against its synthesized
   netlist but not against the RTL.
-- ``make equivalence-reduced`` was stopped before the end of its tree
-  (34 modules run), and
-  the routed netlists of the units (section 7.3) were neither simulated nor
-  proved.
+- ``make equivalence-reduced`` was not run in one pass on the current RTL
+  (section 8.2), and the routed netlists of the units (section 7.3) were
+  neither simulated nor proved.
 - No simulation with cell or wire delays (SDF) was run.
