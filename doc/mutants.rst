@@ -234,9 +234,10 @@ events given to both cores) by the testbench's check of completions, and M67
 The turn and owner flops of ``cpr_red`` were later kept out of the one-core
 build, which changed the line of M66, so that row left the table. Its number
 went to one row drawn with ``--seed 11 --count 1`` and the same unit
-arguments, a stuck-at on the second sum stage of ``cpr_red_ctx``. It was run
-with ``run_mutants.py --ids M66`` and is killed by ``test-unit-red`` through
-the vector-word check.
+arguments, a stuck-at on the second sum stage of ``cpr_red_ctx``. The same
+change moved the line of M54 to ``cpr_red.sv:382``. Both rows were run with
+``run_mutants.py --ids M54,M66`` and are killed by ``test-unit-red``, M66
+through the vector-word check.
 
 The table engine and the function stage of the PPA got four rows each once
 their unit tests had passed, drawn at commit 9adc31c with the commands
@@ -934,7 +935,7 @@ build, so no mutant run shows that it catches that slip.
      - killed
    * - M54
      - red
-     - ``cpr_red.sv:361``
+     - ``cpr_red.sv:382``
      - control
      - invert-condition
      - ``test-unit-red``
