@@ -152,9 +152,9 @@ in a commit.
             rtl/core/cpr_ppa.sv rtl/core/cpr_ppa_requant.sv rtl/core/cpr_ppa_wrq.sv
 
 The command decoder was later split into ``cpr_cmd_decode.sv``,
-``cpr_cmd_decode_mm.sv`` (TMATMUL) and the package ``cpr_cmd_decode_pkg``.
-Rows M14 and M18 keep their text, and their lines were updated to the split
-file.
+``cpr_cmd_decode_mm.sv`` (TMATMUL), ``cpr_cmd_decode_span.sv`` (span ends
+and regions) and the package ``cpr_cmd_decode_pkg``. Rows M14 and M18 keep
+their text, and their lines were updated to the split file.
 
 The DMA engine's rows were drawn once its unit test had passed in a commit.
 
@@ -241,6 +241,14 @@ arguments. The six rows M54 to M56 and M65 to M67 were run with
 valid out of reset) by the queue assertion ``a_cand_room``, M66 (completion
 events given to both cores) by the testbench's check of completions, and M67
 (every MXINT8 element read as zero) by the vector-word check.
+
+The turn and owner flops of ``cpr_red`` were later kept out of the one-core
+build, which changed the line of M66, so that row left the table. Its number
+went to one row drawn with ``--seed 11 --count 1`` and the same unit
+arguments, a stuck-at on the second sum stage of ``cpr_red_ctx``. The same
+change moved the line of M54 to ``cpr_red.sv:382``. Both rows were run with
+``run_mutants.py --ids M54,M66`` and are killed by ``test-unit-red``, M66
+through the vector-word check.
 
 The table engine and the function stage of the PPA got four rows each once
 their unit tests had passed, drawn at commit 9adc31c with the commands
@@ -654,7 +662,7 @@ build, so no mutant run shows that it catches that slip.
      - killed
    * - M14
      - cmd
-     - ``cpr_cmd_decode.sv:102``
+     - ``cpr_cmd_decode.sv:73``
      - control
      - invert-condition
      - ``test-unit-cmddec``
@@ -678,7 +686,7 @@ build, so no mutant run shows that it catches that slip.
      - killed
    * - M18
      - cmd
-     - ``cpr_cmd_decode.sv:285``
+     - ``cpr_cmd_decode.sv:256``
      - datapath
      - swap-eq-ne
      - ``test-unit-cmddec``
@@ -790,7 +798,7 @@ build, so no mutant run shows that it catches that slip.
      - killed
    * - M34
      - tmu
-     - ``cpr_tmu_rmw.sv:229``
+     - ``cpr_tmu_rmw.sv:232``
      - control
      - stuck-at
      - ``test-unit-tmu``
@@ -798,7 +806,7 @@ build, so no mutant run shows that it catches that slip.
      - killed
    * - M35
      - tmu
-     - ``cpr_tmu_rmw.sv:255``
+     - ``cpr_tmu_rmw.sv:258``
      - datapath
      - stuck-at
      - ``test-unit-tmu``
@@ -806,7 +814,7 @@ build, so no mutant run shows that it catches that slip.
      - killed
    * - M36
      - tmu
-     - ``cpr_tmu_rmw.sv:347``
+     - ``cpr_tmu_rmw.sv:350``
      - control
      - stuck-at
      - ``test-unit-tmu``
@@ -814,7 +822,7 @@ build, so no mutant run shows that it catches that slip.
      - killed
    * - M37
      - tmu
-     - ``cpr_tmu_rmw.sv:284``
+     - ``cpr_tmu_rmw.sv:287``
      - datapath
      - stuck-at
      - ``test-unit-tmu``
@@ -950,7 +958,7 @@ build, so no mutant run shows that it catches that slip.
      - killed
    * - M54
      - red
-     - ``cpr_red.sv:361``
+     - ``cpr_red.sv:382``
      - control
      - invert-condition
      - ``test-unit-red``
@@ -1030,9 +1038,9 @@ build, so no mutant run shows that it catches that slip.
      - killed
    * - M66
      - red
-     - ``cpr_red.sv:374``
+     - ``cpr_red_ctx.sv:139``
      - datapath
-     - drop-term
+     - stuck-at
      - ``test-unit-red``
      - ci
      - killed
