@@ -342,15 +342,15 @@ The standard-cell areas are given below, macros excluded.
 
 .. table:: Unit areas before and after the review (make synth-unit-MODULE)
 
-   ========  ===========  ==========  ==========  ========================================
-   Module    Before (um2) After (um2) Change      Change to the RTL
-   ========  ===========  ==========  ==========  ===============================================
-   cpr_tmu   4,440.1      3,877.2     -562.9      Data and output queues of six places
-   cpr_gbuf  7,148.1      6,804.1     -344.0      Write data read from the granted queue place
-   cpr_dma   8,199.1      7,891.9     -307.2      Store return buffer of six places
-   cpr_csr   990.7        1,000.6     +9.9        APB address registered in every cycle
-   cpr_cmd   7,922.3      7,929.6     +7.3        Decoder split into two files and a package
-   ========  ===========  ==========  ==========  ===============================================
+   ========  ============  ===========  ======  ============================================
+   Module    Before (um2)  After (um2)  Change  Change to the RTL
+   ========  ============  ===========  ======  ============================================
+   cpr_tmu        4,440.1      3,877.2  -562.9  Data and output queues of six places
+   cpr_gbuf       7,148.1      6,804.1  -344.0  Write data read from the granted queue place
+   cpr_dma        8,199.1      7,891.9  -307.2  Store return buffer of six places
+   cpr_csr          990.7      1,000.6    +9.9  APB address registered in every cycle
+   cpr_cmd        7,922.3      7,929.6    +7.3  Decoder split into two files and a package
+   ========  ============  ===========  ======  ============================================
 
 A gbuf read holds its place for six cycles from acceptance: the cycle in the
 gbuf queue, three cycles of read latency, the cycle in the receiving queue
@@ -413,21 +413,21 @@ give the two channels inside the cores.
 
 .. table:: Area of the reduction unit (unit synthesis of cpr_red)
 
-   ==================================================  ===========  ===========
-   Module                                              Channel      Shared unit
-                                                       (um2)        (um2)
-   ==================================================  ===========  ===========
-   cpr_red_word (word stages)                              1,330.4      1,377.1
-   cpr_red_ctx (contexts, candidate stage, vectors)          978.6        448.1
-   cpr_ppa_fi32_add with cpr_ppa_fi32_round                   262.8        260.8
-   cpr_fifo (candidate queue)                                 325.6        242.3
-   cpr_red (command, walk, credits, core turn)                139.5        132.9
-   cpr_ram_1r1w (standard cells)                                  -          0.1
-   Standard cells                                           3,036.7      2,461.3
-   Places in the design                                           2            1
-   Standard cells in the design                             6,073.4      2,461.3
-   Macro fakeregfile_32x46                                        -         82.4
-   ==================================================  ===========  ===========
+   ================================================  =======  ===========
+   Module                                            Channel  Shared unit
+                                                     (um2)    (um2)
+   ================================================  =======  ===========
+   cpr_red_word (word stages)                        1,330.4      1,377.1
+   cpr_red_ctx (contexts, candidate stage, vectors)    978.6        448.1
+   cpr_ppa_fi32_add with cpr_ppa_fi32_round            262.8        260.8
+   cpr_fifo (candidate queue)                          325.6        242.3
+   cpr_red (command, walk, credits, core turn)         139.5        132.9
+   cpr_ram_1r1w (standard cells)                           -          0.1
+   Standard cells                                    3,036.7      2,461.3
+   Places in the design                                    2            1
+   Standard cells in the design                      6,073.4      2,461.3
+   Macro fakeregfile_32x46                                 -         82.4
+   ================================================  =======  ===========
 
 The channel had 22,561 cells, of which 3,931 flip-flops, and the unit has
 18,023 cells, of which 3,147 flip-flops. Moving the contexts removed
@@ -484,17 +484,17 @@ The areas below are those of one core, each with the modules below it.
 
 .. table:: PPA input, fetch and write queue, one core (make synth-unit-cpr_ppa)
 
-   ===============================================  ===========  ===========
-   Module                                           Before (um2) After (um2)
-   ===============================================  ===========  ===========
-   cpr_ppa_in                                           2,770.0      1,691.9
-   cpr_ppa_fetch, with the walker and streams           4,970.0      4,916.2
-   cpr_ppa_walk (part of the row above)                       -        387.1
-   cpr_ppa_requant                                      1,721.3      1,721.6
-   cpr_ppa_wrq, standard cells                            432.9        433.1
-   cpr_ppa_wrq, macros                                    989.0        989.0
-   cpr_ppa, standard cells                             32,892.3     32,016.6
-   ===============================================  ===========  ===========
+   ==========================================  ============  ===========
+   Module                                      Before (um2)  After (um2)
+   ==========================================  ============  ===========
+   cpr_ppa_in                                       2,770.0      1,691.9
+   cpr_ppa_fetch, with the walker and streams       4,970.0      4,916.2
+   cpr_ppa_walk (part of the row above)                   -        387.1
+   cpr_ppa_requant                                  1,721.3      1,721.6
+   cpr_ppa_wrq, standard cells                        432.9        433.1
+   cpr_ppa_wrq, macros                                989.0        989.0
+   cpr_ppa, standard cells                         32,892.3     32,016.6
+   ==========================================  ============  ===========
 
 The input stage lost its largest part, a 40-way selection of a bias and a
 rescale value for each of the 16 lanes. The fetch now stores a tile's 32
@@ -1379,21 +1379,21 @@ below.
 
 .. table:: Module proofs of cpr_red and cpr_lut (make equivalence)
 
-   ==================  ======================  =====  ======  ===========  ========
-   Module              Parameters              Boxes  Cells   Claim        Time (s)
-   ==================  ======================  =====  ======  ===========  ========
-   cpr_red             full size                   3   1,128  after reset         4
-   cpr_red_word        full size                   0  10,498  after reset        22
-   cpr_red_ctx         full size                   2   2,722  after reset         4
-   cpr_fifo            DEPTH 12, WIDTH 44          0   1,964  after reset         4
-   cpr_ppa_fi32_add    OP_W 25                     1   1,113  one way             3
-   cpr_ppa_fi32_round  NUM_W 30                    0     766  one way             3
-   cpr_ram_1r1w        DEPTH 32, WIDTH 32, macro   0       3  one way             2
-   cpr_lut             full size                   2   1,227  after reset         3
-   cpr_lut_table       full size                   0   6,566  after reset         4
-   cpr_lut_lane        full size                   1   4,517  one way            29
-   cpr_lut_round       NUM_W 40                    0     761  one way             3
-   ==================  ======================  =====  ======  ===========  ========
+   ==================  =========================  =====  ======  ===========  ========
+   Module              Parameters                 Boxes  Cells   Claim        Time (s)
+   ==================  =========================  =====  ======  ===========  ========
+   cpr_red             full size                      3   1,128  after reset         4
+   cpr_red_word        full size                      0  10,498  after reset        22
+   cpr_red_ctx         full size                      2   2,722  after reset         4
+   cpr_fifo            DEPTH 12, WIDTH 44             0   1,964  after reset         4
+   cpr_ppa_fi32_add    OP_W 25                        1   1,113  one way             3
+   cpr_ppa_fi32_round  NUM_W 30                       0     766  one way             3
+   cpr_ram_1r1w        DEPTH 32, WIDTH 32, macro      0       3  one way             2
+   cpr_lut             full size                      2   1,227  after reset         3
+   cpr_lut_table       full size                      0   6,566  after reset         4
+   cpr_lut_lane        full size                      1   4,517  one way            29
+   cpr_lut_round       NUM_W 40                       0     761  one way             3
+   ==================  =========================  =====  ======  ===========  ========
 
 After the one-core change to ``cpr_red`` of the reduced proofs below,
 ``make equivalence-unit-red`` proved its seven modules equal again, with the
