@@ -215,13 +215,13 @@ below.
      - The function only sets the constant ``UPPER`` during elaboration,
        so no simulated cycle runs it.
    * - ``cpr_gbuf.sv``
-     - Saturation of the wait counter, age violation flag
-     - Checker state of ``a_wait_bound`` and ``a_oldest_first``. Each is
-       reached only when its assertion fails.
+     - Saturation of the wait counter
+     - Checker state of ``a_wait_bound``, reached only when the assertion
+       fails.
 
 The saturation of the stall counter, the checker state of
 ``a_no_lost_return``, was excluded on the same grounds until the top-level
-modes were measured. The tests that start from random flop values
+modes were first measured. The tests that start from random flop values
 (``+verilator+rand+reset+2``) reach it in their first cycles, before the
 registered reset has reached the counter and while assertions are still off,
 so it is no longer excluded. The other default arms of the register decoder
@@ -231,45 +231,45 @@ block reaches them.
 4 Results
 =========
 
-``make coverage`` has not yet run whole, with every part on one tree. The
-figures of this section come from the partial runs listed next, made before
-the tests were split into parts and on the RTL before the area work of the
-post-processing array, the table engine and the reduction unit, so they do
-not measure the current RTL. Each cell
-gives the percentage and, in parentheses, covered points over points after
-the exclusions. The figures were measured on eight cores that other jobs
-loaded to a load average of 16 to 36, by the runs listed next, which used
-the make targets of that time.
+``make coverage`` ran whole, every part to its end. It ran on the tree before
+the equivalence changes of the command fetch, the decoder, the accumulator
+and its loader, the tensor unit and the one-core reduction unit
+(doc/synthesis.rst, section 8.2), and before the interleave cases and the
+preload port probe were added. The equivalence changes remove flops that
+only hold constants or copies of other flops, or move logic into a child
+module, without changing behaviour, and their coverage was not measured.
+The run used the command below on eight cores that other jobs loaded to a
+load average of 5 to 37.
 
 .. code-block:: sh
 
    make coverage COV_JOBS=3 NPROC=2
-   make coverage-run NPROC=2 COV_UNITS="lut red" COV_CORE= COV_TOP= COV_MODES= COV_RED=
-   make coverage-run BUILD=<second folder> NPROC=2 COV_UNITS=red COV_UNITS_RED= \
-     COV_FUNC= COV_CORE= COV_TOP= COV_MODES=
-   make coverage-run NPROC=2 COV_UNITS= COV_UNITS_RED= COV_FUNC= COV_TOP= COV_MODES= \
-     COV_RED=
-   make coverage-run NPROC=2 COV_UNITS= COV_UNITS_RED= COV_FUNC= COV_CORE= COV_TOP= \
-     COV_RED= COV_MODES="<the modes that the first run had not reached>"
-   make coverage-report
 
-The first run was stopped after 84 minutes (``make coverage`` from 23:22 to
-00:46), with its units and all but twelve of its top-level tests done and
-none of its core cases started. It had read the unit lists before the
-plusargs of ``unit-lut`` and ``unit-red`` were passed and before the reduced
-unit builds and the function-stage cases were added, which the second run
-measured. Its reduced top-level testbench had been built before the last
-change to the testbench, so the third run built it again, in a second build
-folder, and its counts replaced those of the first. The fourth run measured
-the core cases in under a minute and the fifth the twelve remaining
-top-level modes in 7 minutes, and the summary took 17 seconds. A full run
-at this load therefore takes about an hour and a half, nearly all of it in
-the two top-level builds (about 18 minutes) and the top-level tests, which
-ran about 4.8 times slower than in ``make test`` of the CI log while the
-load was highest. It is not part of CI.
+The four parts ran at the same time and took 6,360 s (1 h 46 min) in all.
 
-The figures of each unit with every test merged, and with its own
-testbench alone, are given below.
+.. table:: Parts of the run (make coverage)
+
+   =========  =====  ========  ===========
+   Part       Tests  Time (s)  make status
+   =========  =====  ========  ===========
+   units         20     3,443            0
+   core          67     2,987            0
+   top-cases    126     3,250            0
+   top-modes     70     3,430            0
+   =========  =====  ========  ===========
+
+The first summary failed, because the exclusion of the age-violation flag in
+``cpr_gbuf.sv`` had been reached 140 times, twice in each of the 70
+top-level modes. Those runs start from random flop values
+(``+verilator+rand+reset+2``), and no case, which starts from zero, reached
+the flag. Two counts a run fit the first cycles from random values, while
+reset is held and ``a_oldest_first`` is off, as with the stall counter
+below, but the cycles were not traced. The assertion never failed. The exclusion was removed, so the flag's
+branch now counts as reached, and the summary (``make coverage-report``)
+was run again on the same data.
+Each cell below gives the percentage and, in parentheses, covered points over
+points after the exclusions, with every test merged and with the unit's own
+testbench alone.
 
 .. list-table:: Coverage by unit
    :header-rows: 1
@@ -283,31 +283,31 @@ testbench alone, are given below.
      - Own testbench
    * - csr
      - ``cpr_csr``
-     - 98.0 (50/51)
+     - 98.1 (51/52)
      - 97.9 (47/48)
-     - 96.1 (49/51)
+     - 96.2 (50/52)
      - 97.9 (47/48)
      - ``test-unit-csr``
    * - cmd
      - ``cpr_cmd*``
-     - 95.1 (137/144)
-     - 99.2 (248/250)
-     - 91.7 (132/144)
-     - 95.2 (238/250)
+     - 100.0 (137/137)
+     - 99.2 (258/260)
+     - 98.5 (135/137)
+     - 96.2 (250/260)
      - ``test-unit-cmd``
    * - dma
      - ``cpr_dma*``
      - 100.0 (102/102)
      - 99.5 (213/214)
      - 100.0 (102/102)
-     - 99.1 (212/214)
+     - 99.5 (213/214)
      - ``test-unit-dma``
    * - gbuf
      - ``cpr_gbuf*``
-     - 100.0 (38/38)
-     - 100.0 (20/20)
-     - 100.0 (38/38)
-     - 95.0 (19/20)
+     - 100.0 (40/40)
+     - 100.0 (25/25)
+     - 100.0 (40/40)
+     - 92.0 (23/25)
      - ``test-unit-gbuf``
    * - ram
      - ``cpr_ram_*``
@@ -318,10 +318,10 @@ testbench alone, are given below.
      - ``test-unit-ram``
    * - fifo
      - ``cpr_fifo``
-     - 100.0 (8/8)
-     - 100.0 (10/10)
-     - 100.0 (8/8)
-     - 100.0 (10/10)
+     - 100.0 (12/12)
+     - 100.0 (14/14)
+     - 100.0 (12/12)
+     - 100.0 (14/14)
      - ``test-unit-fifo``
    * - mpa
      - ``cpr_mpa*``, ``cpr_core``
@@ -339,17 +339,17 @@ testbench alone, are given below.
      - ``test-unit-acc``
    * - ppa
      - ``cpr_ppa*``
-     - 96.2 (225/234)
-     - 96.2 (308/320)
-     - 77.4 (181/234)
-     - 64.1 (205/320)
+     - 96.7 (232/240)
+     - 97.9 (327/334)
+     - 79.6 (191/240)
+     - 68.9 (230/334)
      - ``test-unit-acc``
    * - red
      - ``cpr_red*``
-     - 100.0 (78/78)
-     - 98.2 (110/112)
-     - 100.0 (78/78)
-     - 94.6 (106/112)
+     - 100.0 (94/94)
+     - 98.5 (128/130)
+     - 100.0 (94/94)
+     - 95.4 (124/130)
      - ``test-unit-red``
    * - tmu
      - ``cpr_tmu*``
@@ -360,10 +360,10 @@ testbench alone, are given below.
      - ``test-unit-tmu``
    * - lut
      - ``cpr_lut*``
-     - 96.5 (110/114)
-     - 100.0 (68/68)
-     - 92.1 (105/114)
-     - 98.5 (67/68)
+     - 96.0 (96/100)
+     - 100.0 (70/70)
+     - 96.0 (96/100)
+     - 98.6 (69/70)
      - ``test-unit-lut``
    * - top
      - ``cpr_npu``
@@ -373,23 +373,20 @@ testbench alone, are given below.
      - -
      - ``test-top, test-reduced``
    * - Total
-     - 
-     - 97.7 (976/999)
-     - 98.5 (1484/1506)
-     - 
-     - 
-     - 
+     -
+     - 98.5 (992/1007)
+     - 98.9 (1542/1559)
+     -
+     -
+     -
 
-The summary merged 259 passing tests and ends with ``PASS coverage``. The
-own-testbench columns count a point only when the unit's own testbench
-reached it. ``core_rate_k2``, a known issue, failed as expected and its
-counts are not merged.
-
-Every cover point of the test plan was reached (64 of 64). The
-tests that reached each one are given in the test plan (Cupar-NPU Test Plan,
-section 2). ``cpr_cmd_queues`` holds only instances and continuous
-assignments without conditions, so it has no points. The packages have none
-either.
+The summary merged 283 passing tests and ends with ``PASS coverage``.
+``core_rate_k2``, a known issue, failed as expected and its counts are not
+merged. Every cover point of the test plan was reached (65 of 65, with
+``c_r_interleave``). The tests that reached each one are given in the test
+plan (Cupar-NPU Test Plan, section 2). ``cpr_cmd_queues`` holds only
+instances and continuous assignments without conditions, so it has no
+points. The packages have none either.
 
 5 Uncovered Regions
 ===================
@@ -408,42 +405,39 @@ point. The regions marked not analysed were found by the summary only.
      - Test that would reach it
    * - csr
      - ``default`` arm of a register-block decoder (``cpr_csr.sv`` line
-       247), ``i_pstrb[0]`` clear on a write of ``R_BASE_HI``
+       258), ``i_pstrb[0]`` clear on a write of ``R_BASE_HI`` (line 365)
      - An APB access to an unused offset inside the block, and a write of
        ``R_BASE_HI`` with byte 0 disabled that must keep the register.
    * - cmd
-     - The arms of ``tile_words`` and of the table-size function in
-       ``cpr_cmd_decode``
-     - The functions run in every test, yet each ``return`` arm counts
-       zero. The cause in the simulator's counting has not been analysed.
-   * - cmd
-     - ``ERR_UNSUPPORTED`` arm of the cause of an abort at a job's first
-       command (``cpr_cmd_issue.sv``)
-     - Believed unreachable, because a job's first command is a JOB and a
-       JOB is never unsupported. Not excluded, since this was found by
-       reading only.
+     - ``ERR_UNSUPPORTED`` arm of the cause of an abort
+       (``cpr_cmd_issue.sv`` lines 328 and 344)
+     - Believed unreachable, because this build carries every command
+       class and no well-formed command is unsupported. Not excluded, since
+       this was found by reading only.
    * - dma
      - Read and write errors in the same cycle
      - An AXI read error and a write error response in one cycle. Expect
        both to be reported, in turn.
    * - acc
      - Push and pop of the drain queue in one cycle, push with one entry
-       queued (``cpr_acc.sv`` lines 287 to 318)
+       queued (``cpr_acc.sv`` lines 287, 308 and 318)
      - Back-to-back commands whose second result arrives while the first
        drains with the output stalled. Expect results in order.
    * - ppa
-     - Table-size function arms in ``cpr_ppa_tload``
-     - As for ``tile_words`` above, not analysed.
+     - Table-size function arms in ``cpr_ppa_tload`` (lines 40 to 43)
+     - The function runs in every table load, yet each ``return`` arm
+       counts zero. The cause in the simulator's counting has not been
+       analysed.
    * - ppa
-     - ``cpr_ppa_lane.sv`` lines 156 to 158 (``if (pass)``),
-       ``cpr_ppa_in.sv`` lines 79 to 82 and 188 (skip of input words),
-       lines 236 to 238 (``VEC_OFF``)
+     - ``cpr_ppa_lane.sv`` line 79 (sign of the bias in the lead count),
+       ``cpr_ppa_in.sv`` lines 86 to 89 and 195 (skip of input words),
+       lines 243 to 245 (``VEC_OFF``)
      - Not analysed.
    * - mpa
      - One branch in ``cpr_mpa_seq.sv`` line 286
      - Not analysed.
    * - red
-     - Two lane-limit branches in ``cpr_red_word.sv`` lines 197 and 207
+     - Two lane-limit branches in ``cpr_red_word.sv`` lines 222 and 232
      - Not analysed. They may belong to a build size that no testbench
        uses.
    * - tmu
