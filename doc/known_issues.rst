@@ -112,22 +112,14 @@ The targets of the specification below are missed or have not been measured.
        specification's arithmetic and every expected value, and was not
        done.
    * - 90 % line and branch coverage
-     - 97.7 % of lines and 98.5 % of branches of rtl/, with every one of
-       the 64 cover points of the test plan reached (doc/testplan.rst),
-       measured by make coverage with the partial runs of doc/coverage.rst,
-       section 4. On the shared machine the first run was stopped after 84
-       minutes, before its core cases and its last twelve top-level modes,
-       which later partial runs measured in 8 minutes, so no single run of
-       make coverage has passed from start to end. A full run takes about
-       an hour and a half at that load. make coverage now runs in four
-       parts (units, core, top-cases, top-modes), each of which runs whole
-       and writes its own data file, and a summary that fails on a missing
-       part (doc/coverage.rst, section 2). No part has run to its end yet.
-       A run of the units part at a load average of 40 to 57 was stopped
-       after 80 minutes with its builds not all done, and the figures above
-       are those of the earlier partial runs.
-       Coverage is not part of CI, because with the rest of .ci/run it
-       would pass the 120-minute limit of a landing run.
+     - Met: 98.5 % of lines and 98.9 % of branches of rtl/, with all 65
+       cover points of the test plan reached, by one whole run of make
+       coverage (four parts, 283 tests merged, 1 h 46 min at a load
+       average of 5 to 37, doc/coverage.rst, section 4). The run was made
+       on the tree before the equivalence changes of section 8.2 of the
+       synthesis document and the interleave cases, which were not
+       measured. Coverage is not part of CI, because with the rest of
+       .ci/run it would pass the 120-minute limit of a landing run.
    * - Formal proofs, place and route, equivalence, gate-level simulation
      - Formal proofs: make formal, which CI runs, proves the FIFO, the
        region scoreboard, the sync counters and the gbuf arbitration and
@@ -385,11 +377,15 @@ probes of the testbenches, and are open.
        draw_mutants.py skips only the line numbers written in the table.
        Neither row leaves the table, because its line is still there
        (doc/mutants.rst, section 4).
-   * - Command-processor coverage holes
-     - 91.7 % of lines and 95.2 % of branches by test-unit-cmd alone (make
-       coverage, doc/coverage.rst). The arms of the decoder's tile_words
-       function count zero although the function runs, which has not been
-       analysed.
+   * - Coverage holes
+     - The command unit reaches 98.5 % of its lines and 96.2 % of its
+       branches with its own testbench alone, and the post-processing array
+       79.6 % and 68.9 % with the accumulator testbench, the rest coming
+       from the core, function and top-level tests (make coverage,
+       doc/coverage.rst, section 4). The arms of the PPA's table-size
+       function count zero although the function runs in every table load,
+       which has not been analysed. The other uncovered points are listed
+       in section 5 of the coverage document.
    * - Protocol-model run time
      - The abort configuration of the issue model ran for up to 221 s of
        its 300 s limit on a loaded machine (make model).
