@@ -67,6 +67,7 @@ class Case:
         self.error_cause = None
         self.read_faults = []
         self.host_aborts = set()
+        self.cfg_lines = []
         self.gbuf_words = 16384 if block == 32 else 2048
 
     # Memory helpers
@@ -274,6 +275,7 @@ class Case:
             cfg.append(f"error_cause {self.error_cause}")
         for lo, hi in self.read_faults:
             cfg.append(f"inject_range {lo:#x} {hi:#x} slverr")
+        cfg += self.cfg_lines
         (case_dir / "case.cfg").write_text("\n".join(cfg) + "\n")
 
         def line_value(memory, line):
@@ -379,6 +381,9 @@ def err_axi_then_clean(out_dir):
     case.matmul_job(32, 64, 4, MXINT8, MXINT4, [(OUT_MXINT8, 0, 0)])
     case.errors, case.error_cause = 1, 1
     case.rings[0]["jobs"] -= 1
+    # Each load is one row on one ID and the two loads of a job share a gbuf
+    # region, so they never have read data out together
+    case.cfg_lines.append("interleave_none")
     return case.finish(out_dir, {0: RING0})
 
 

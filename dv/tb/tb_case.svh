@@ -29,6 +29,11 @@
   real             perf_bus_target = 0.0;
   bit              perf_case = 1'b0;
 
+  // Interleave mode: the case's reads never have two IDs ready together, or
+  // an error response must come while a burst of another ID is open
+  bit              interleave_none = 1'b0;
+  bit              interleave_error = 1'b0;
+
   // Sync cases, see the program writer of the SIGNAL and WAIT cases
   bit              sync_case = 1'b0;
   int unsigned     sync_signals = 0;
@@ -191,6 +196,10 @@
       end else if (fields[0] == "perf_bus" && fields.size() == 2) begin
         perf_bus_target = real'(to_num(fields[1], line)) / 100.0;
         perf_case       = 1'b1;
+      end else if (fields[0] == "interleave_none" && fields.size() == 1) begin
+        interleave_none = 1'b1;
+      end else if (fields[0] == "interleave_error" && fields.size() == 1) begin
+        interleave_error = 1'b1;
       end else if (abort_cfg_line(fields, line)) begin
       end else begin
         $fatal(1, "tb_top: unknown line in %s/case.cfg: %s", case_dir, line);
@@ -796,17 +805,7 @@
     run_checked(cycles);
     if (test_mode == "fixed" || perf_case) report_perf(cycles);
 
-    // A case whose reads never have two IDs ready together cannot interleave
-    // and tests the mid-burst error responses only
-    if (test_mode == "interleave") begin
-      $display("NOTE %0d R beats interleaved with an open burst of another ID, %0d sent while another ID had data ready, %0d error bursts with OKAY beats first",
-               u_mem.interleaved_beats(), u_mem.shared_beats(), u_mem.mid_error_bursts());
-      if (u_mem.shared_beats() == 0) begin
-        $display("NOTE no two IDs had read data ready together, so no beat could be interleaved");
-      end else if (u_mem.interleaved_beats() == 0) begin
-        fail("read data of two IDs was ready together, but no R beat was interleaved");
-      end
-    end
+    if (test_mode == "interleave") check_interleave();
 
     if (test_mode == "reset_mid") begin
       doorbell_cycle = 0;
@@ -883,6 +882,29 @@
       end
     end
     finish_test(case_name, cycles);
+  endtask
+
+  // The memory model and the port monitor count the same interleaved beats.
+  // Only a case that declares interleave_none may end without one, and it
+  // then tests the mid-burst error responses alone.
+  task automatic check_interleave();
+    $display("NOTE interleave case=%s interleaved=%0d shared=%0d port_interleaved=%0d port_error_interleaved=%0d mid_error_bursts=%0d",
+             case_name, u_mem.interleaved_beats(), u_mem.shared_beats(), r_mixed_beats,
+             r_mixed_errors, u_mem.mid_error_bursts());
+    if (r_mixed_beats != longint'(u_mem.interleaved_beats())) begin
+      fail($sformatf("%0d interleaved R beats at the ports, %0d counted by the memory", r_mixed_beats,
+                     u_mem.interleaved_beats()));
+    end
+    if (interleave_none) begin
+      $display("NOTE the case declares no two IDs with read data ready together");
+    end else if (u_mem.interleaved_beats() == 0) begin
+      fail($sformatf("no R beat was interleaved (%0d sent while another ID had data ready)",
+                     u_mem.shared_beats()));
+    end
+    if (interleave_error && (r_mixed_errors == 0 || u_mem.mid_error_bursts() == 0)) begin
+      fail($sformatf("%0d error beats while another ID's burst was open, %0d error bursts with OKAY beats first",
+                     r_mixed_errors, u_mem.mid_error_bursts()));
+    end
   endtask
 
   task automatic report_perf(input longint unsigned cycles);

@@ -67,6 +67,28 @@
     if (i_axi_bvalid && o_axi_bready) b_count <= b_count + 1;
   end
 
+  // Interleaved read data at the ports: an R beat taken while a burst of
+  // another ID has taken beats and has more to come
+  int unsigned     r_taken [AXI_NUM_IDS];
+  longint unsigned r_mixed_beats = 0;
+  longint unsigned r_mixed_errors = 0;
+
+  always @(posedge i_clk) begin
+    bit other;
+    if (!mem_rst_n) begin
+      for (int i = 0; i < AXI_NUM_IDS; i++) r_taken[i] = 0;
+    end else if (i_axi_rvalid && o_axi_rready) begin
+      other = 1'b0;
+      for (int i = 0; i < AXI_NUM_IDS; i++) begin
+        if (i != int'(i_axi_rid) && r_taken[i] != 0) other = 1'b1;
+      end
+      if (other) r_mixed_beats++;
+      if (other && i_axi_rresp[1]) r_mixed_errors++;
+      if (i_axi_rlast) r_taken[i_axi_rid] = 0;
+      else r_taken[i_axi_rid]++;
+    end
+  end
+
   // ==========================================================================
   // Quiesce checks
   // ==========================================================================
