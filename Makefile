@@ -208,6 +208,12 @@ TOP_CASES   := mm_i8i8_in1stat mm_i8i8_in0stat mm_i8i4_in1stat mm_i8i4_in0stat \
 TOP_CASES   += sync_peer_reset_mid
 INTERLEAVE_MODES := mm_unaligned--interleave rand_s2--interleave store_order--interleave \
                     err_axi_then_clean--interleave abort_dma_slverr--interleave
+
+# Reads of several IDs open at once, two of them with an error response
+# inside a burst
+ILEAVE_CASES := ileave_rows ileave_err_slverr ileave_err_decerr
+TOP_CASES   += $(ILEAVE_CASES)
+INTERLEAVE_MODES += $(addsuffix --interleave,$(ILEAVE_CASES))
 TOP_MODES   := mm_i8i8_in1stat--reset_mid mm_i8i4_in0stat--quiesce_reset \
                mm_partial--random_init rand_s1--backpressure rand_s2--backpressure \
                rand_s3--backpressure store_order--backpressure \
