@@ -406,12 +406,18 @@ probes of the testbenches, and are open.
        without a failure. Section 7 does not give the command index of a
        fetch error, so the cases accept any index of the job.
    * - Interleaved AXI read data
-     - The memory model interleaves the R beats of different IDs in the
-       interleave mode. In err_axi_then_clean, as in mm_i8i8_in1stat, every
-       load is one row on one ID, so read data of two IDs is never ready
-       together and the mode tests the mid-burst error response only. The
-       cover point c_r_interleave has not been measured by make coverage
-       (Cupar-NPU Test Plan, section 4).
+     - The interleave mode fails when no R beat was interleaved, except in
+       err_axi_then_clean, which declares interleave_none. Each of its
+       loads is one row on one ID and its two loads share a gbuf region, so
+       their reads never overlap and the mode tests the mid-burst error
+       response alone. The failing load of abort_dma_slverr is one long row,
+       and its error beats came with no other burst open in both
+       simulators. The error under interleaving is tested by
+       ileave_err_slverr and ileave_err_decerr, which fail unless an error
+       beat comes while a burst of another ID is open. That depends on the
+       design's timing, so a timing change can make them fail without a
+       fault. The cover point c_r_interleave has not been measured by make
+       coverage (Cupar-NPU Test Plan, section 4.1).
    * - Fetch skip of a descriptor being written
      - A skip could mark a descriptor slot that was being written with a
        new job's head while it still held an old descriptor of the skipped

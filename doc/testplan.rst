@@ -79,8 +79,11 @@ modes are listed below.
      - One run from reset
    * - ``interleave``
      - interleave
-     - One run from reset. It fails if read data of two IDs was ready
-       together and no R beat was interleaved.
+     - One run from reset. It fails if the memory model and the port
+       monitor count different numbers of interleaved R beats, or if they
+       count none and the case does not declare ``interleave_none``. A case
+       with ``interleave_error`` also needs an error beat while a burst of
+       another ID is open.
    * - ``random_init``
      - simple
      - One run from a reset with random flop values
@@ -456,10 +459,10 @@ out, and no test reaches it.
    * - ``c_r_interleave``
      - R beat of one ID while a burst of another ID is open with beats
        still to come (2)
-     - Not yet measured by ``make coverage``. The memory model counts the
-       same event, which ``rand_s2--interleave``,
-       ``store_order--interleave``, ``mm_unaligned--interleave`` and
-       ``abort_dma_slverr--interleave`` reached in both simulators.
+     - ``ileave_rows--interleave``, ``ileave_err_slverr--interleave``,
+       ``ileave_err_decerr--interleave``, ``rand_s2--interleave`` and 3
+       more, counted by the memory model and the port monitor (section
+       4.1). Not yet measured by ``make coverage``.
 
 2.6 Sync Ports
 --------------
@@ -513,6 +516,16 @@ own.
        the job count, that no command from the failed slot on moved data,
        and for a dropped job that none of its commands did. The host then
        posts a copy of the job, and both outcomes end with the same memory.
+   * - Error response inside an interleaved read burst (2, 7)
+     - ``ileave_err_slverr`` and ``ileave_err_decerr`` in interleave mode
+       fail one beat of a row in the middle of a multi-row load. The memory
+       model answers OKAY up to a random beat of that burst and the error
+       from there on, and the run fails unless an error beat comes while a
+       burst of another ID is open. The test checks the log entry (cause,
+       ring, command index, response, and an address and ID of a burst
+       answered with an error), the ring's fetch pointer and enable, the ID
+       rotation after the abort, and the memory after a clean job of the
+       same loads.
    * - Peer reset in mid-traffic (5.4)
      - ``sync_peer_reset_mid`` resets the peer model while the NPU's
        request waits for its acknowledge and the peer holds unsent signals.
@@ -541,3 +554,66 @@ The 64 cover points other than ``c_r_interleave`` were reached by the runs of
 Code Coverage, section 4, which merged 259 passing tests. The Tests columns of
 section 2 are taken from those runs. ``c_r_interleave`` was added after them
 and has not been measured.
+
+4.1 Interleaved Read Data
+-------------------------
+
+In interleave mode the memory model and the port monitor both count the R
+beats taken while a burst of another ID is open with beats still to come,
+and the run checks that the two counts agree. The counts of the interleave
+runs are given below for the first simulator (``make test-top``, seed 7)
+and the second (``make test-top-sim2``, seed 7), with the error beats among
+them.
+
+.. list-table:: Interleaved R beats per run
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Run
+     - Beats
+     - Error beats
+     - Beats, second simulator
+     - Error beats, second simulator
+   * - ``ileave_rows--interleave``
+     - 812
+     - 0
+     - 873
+     - 0
+   * - ``ileave_err_slverr--interleave``
+     - 666
+     - 4
+     - 691
+     - 3
+   * - ``ileave_err_decerr--interleave``
+     - 793
+     - 12
+     - 872
+     - 9
+   * - ``mm_unaligned--interleave``
+     - 145
+     - 0
+     - 117
+     - 0
+   * - ``rand_s2--interleave``
+     - 199
+     - 0
+     - 323
+     - 0
+   * - ``store_order--interleave``
+     - 56
+     - 0
+     - 76
+     - 0
+   * - ``abort_dma_slverr--interleave``
+     - 7499
+     - 0
+     - 8472
+     - 0
+   * - ``err_axi_then_clean--interleave``
+     - 0
+     - 0
+     - 0
+     - 0
+
+``err_axi_then_clean`` declares ``interleave_none``, because its two loads
+of a job write one gbuf region and the scoreboard keeps their reads apart.
