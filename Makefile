@@ -52,6 +52,7 @@ help:
 	@echo "make test   model tests, unit testbenches and top-level tests"
 	@echo "make model  protocol models (outside CI)"
 	@echo "make lut-mape  function-table error against float64"
+	@echo "make interleave-sweep  interleaved read cases over more seeds (outside CI)"
 	@echo "make formal  proofs of the FIFO, scoreboard, sync and gbuf blocks"
 	@echo "make synth  full-size synthesis and timing (outside CI)"
 	@echo "make synth-unit-MODULE  one module alone, area and timing (outside CI)"
@@ -324,6 +325,26 @@ sim2-random-%:
 
 test-top-sim2: $(addprefix sim2-case-,$(SIM2_CASES)) $(addprefix sim2-red-,$(SIM2_RED)) \
                $(addprefix sim2-mode-,$(SIM2_MODES)) $(addprefix sim2-random-,$(SIM2_RANDOM))
+
+# ----------------------------------------------------------------------------
+# Interleave sweep (outside CI)
+# ----------------------------------------------------------------------------
+# The interleaved read cases in the second simulator over more seeds and a
+# higher chance of a switch between IDs, one summary line a run
+SWEEP_SEEDS := 11 12 13 14
+SWEEP_PCTS  := 50 90
+
+.PHONY: interleave-sweep
+interleave-sweep:
+	@mkdir -p $(BUILD)/logs/sweep $(SIM2_CACHE)
+	@for c in $(ILEAVE_CASES); do for s in $(SWEEP_SEEDS); do for p in $(SWEEP_PCTS); do \
+	  log=$(BUILD)/logs/sweep/$$c-$$s-$$p.log; \
+	  $(call sim2_run,$(TB_F),tb_top,$$s,+case=$(CASES_DIR)/$$c +mode=interleave \
+	    +axi_interleave_pct=$$p) > $$log 2>&1; \
+	  verdict=FAIL; grep -q '^PASS' $$log && verdict=PASS; \
+	  printf '%s %-18s seed=%s pct=%s %s\n' $$verdict $$c $$s $$p \
+	    "$$(sed -n 's/^NOTE interleave case=[a-z_]* //p' $$log)"; \
+	done; done; done
 
 # ----------------------------------------------------------------------------
 # Simulator rate at full size

@@ -415,7 +415,11 @@ probes of the testbenches, and are open.
        simulators. The error under interleaving is tested by
        ileave_err_slverr and ileave_err_decerr, which fail unless an error
        beat comes while a burst of another ID is open. That depends on the
-       design's timing, so a timing change can make them fail without a
+       design's timing and the memory's random choices. With the seeds of
+       make test-top and make test-top-sim2 both cases reach it. In make
+       interleave-sweep (second simulator, seeds 11 to 14, 50 % and 90 %
+       chance of a switch) two of the 16 error runs did not, while every
+       data and log check passed in all 24 runs of the three cases. A timing change can therefore make them fail without a
        fault. The cover point c_r_interleave has not been measured by make
        coverage (Cupar-NPU Test Plan, section 4.1).
    * - Fetch skip of a descriptor being written
