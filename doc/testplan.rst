@@ -462,7 +462,10 @@ out, and no test reaches it.
      - ``ileave_rows--interleave``, ``ileave_err_slverr--interleave``,
        ``ileave_err_decerr--interleave``, ``rand_s2--interleave`` and 3
        more, counted by the memory model and the port monitor (section
-       4.1). Not yet measured by ``make coverage``.
+       4.1). In ``make coverage``, which ran before the ``ileave_*`` cases
+       were added, ``abort_dma_slverr--interleave``,
+       ``mm_unaligned--interleave``, ``rand_s2--interleave`` and
+       ``store_order--interleave`` reached it.
 
 2.6 Sync Ports
 --------------
@@ -550,10 +553,12 @@ own.
 4 Results
 =========
 
-The 64 cover points other than ``c_r_interleave`` were reached by the runs of
-Code Coverage, section 4, which merged 259 passing tests. The Tests columns of
-section 2 are taken from those runs. ``c_r_interleave`` was added after them
-and has not been measured.
+All 65 cover points were reached by the whole run of ``make coverage`` given
+in Code Coverage, section 4, which merged 283 passing tests. That run was made
+before the ``ileave_*`` cases were added, so they appear in the Tests columns
+of section 2 from their own runs and counters only. The other entries of the
+Tests columns were taken from the earlier partial runs and were not redrawn
+from the whole run.
 
 4.1 Interleaved Read Data
 -------------------------
