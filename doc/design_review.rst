@@ -415,13 +415,82 @@ changed (sections 5.6 and 5.8 of the interface specification).
      - make model (sync_signal_only, sync_signal_cross).
    * - A15
      - The PPA's row walker left the read port idle for a cycle between
-       tiles.
+       tiles, and a long POST with MXINT8 output in the reduced build ran
+       below the rate of its ports.
      - low
-     - The walker takes its next job in the cycle of the last read.
-     - func_r8_long (printed rate, 6.42 to 6.68 values a cycle).
+     - The walker takes its next job in the cycle of the last read. The
+       rest of the loss came from a write queue sized to its credit loop,
+       and the queue of 64 words removed it.
+     - func_r8_long (printed rate, 6.42, then 6.68, now 7.12 values a cycle,
+       at the bound of the read and write ports).
    * - A16
      - Coverage had never run from start to end.
      - low
      - make coverage runs in parts that each run whole, and its report
-       fails on a missing or partial part.
-     - make coverage (not yet run whole, doc/known_issues.rst).
+       fails on a missing or partial part. The whole run reached an
+       exclusion of the gbuf's age-violation flag from random start
+       values, and the exclusion was removed.
+     - make coverage (98.5 % of lines, 98.9 % of branches, 65 of 65 cover
+       points, doc/coverage.rst, section 4).
+   * - A17
+     - With the partial-sum preload at K = 3, 4 and 5 the PPA read port
+       idled 6, 2.5 and 5 cycles a tile. The loader's slot rows are taken
+       in order, so the late rows of a tile wait until they are passed and
+       the rows of the next tile queue behind them.
+     - low
+     - None in the RTL, since the specification gives no rate below K = 6.
+       The cause is measured and listed. A fifth slot row recovers the
+       rate at 487 um2 a core.
+     - core_preload_pp_k4, core_preload_pp_k5, core_preload_k3,
+       core_preload_k4_ppa98 (breakdown printed with +port_probe).
+   * - A18
+     - Flops without reset that only load constants, or that equal another
+       flop once loaded (the fetch error entry, the DMA beat count, tensor
+       unit offsets and exponents, accumulator loader word counts, the
+       accumulator drain buffer), made the reduced module proofs differ or
+       end undecided.
+     - medium
+     - The bits are formed without flops or read from the flop that they
+       equal, with the unit areas unchanged within 0.5 um2.
+     - make equivalence-reduced (these modules equal), the unit tests of
+       the command, DMA, tensor unit and accumulator, make test-reduced.
+   * - A19
+     - The proof of cpr_cmd_decode ended undecided, and in the one-core
+       build cpr_red kept turn and owner flops that reset holds at zero.
+     - medium
+     - The span stages form a child module, cpr_cmd_decode_span, with the
+       same netlist. The one-core build keeps no turn or owner flops.
+     - make equivalence-reduced, make equivalence-unit-red,
+       test-unit-cmddec, test-unit-red.
+   * - A20
+     - The proof script could stop with a broken pipe under load.
+     - low
+     - The claim line is printed without a pipe.
+     - make equivalence-reduced.
+   * - A21
+     - The interleave mode passed with no interleaved beat, and an error
+       response inside a read burst while another ID interleaves was not
+       tested.
+     - medium
+     - A run fails when no beat was interleaved unless its case declares
+       none, and the port monitor must agree with the memory model. New
+       cases keep reads of several IDs open and place the error beside an
+       open burst of another ID.
+     - ileave_rows, ileave_err_slverr, ileave_err_decerr and the other
+       interleave modes in both simulators; make interleave-sweep outside
+       CI.
+   * - A22
+     - M12 was waived on a port proof whose harness had never been seen to
+       fail, and at depth 1 a change that shows a clock later gave no
+       counterexample.
+     - low
+     - Proof at depth 2 and negative controls through EQUIV_CONTROL, on
+       which M13 and M17 fail. M12 is proven equivalent.
+     - make mutants-equiv EQUIV_IDS=M12 EQUIV_CONTROL=M13,M17.
+   * - A23
+     - M15 and M52 mutate the same line, so the table holds 56 distinct
+       mutants in its 57 rows.
+     - low
+     - None, listed. The draw skips the line numbers written in the table,
+       and M15's number was out of date when M52 was drawn.
+     - make mutants (both killed).

@@ -320,22 +320,6 @@ probes of the testbenches, and are open.
        scoreboard. At the top level fn_table_order (make test) issues a
        table load behind POST and TMATMUL commands that use the image
        before it, ordered by the scoreboard alone.
-   * - POST MXINT8 rate in the reduced build
-     - A long POST with MXINT8 output and a function measures 7.12 values
-       a cycle (func_r8_long, make test-unit-func, printed only), the rate
-       that the tile's exponent word on each of the read and write ports
-       allows (7.11 in steady state). A probe of the function testbench,
-       not kept, counted nine words in nine cycles on the read port in every
-       tile of eight beats, and the one cycle without a beat waits for the
-       input word whose slot the exponent word took. The
-       case measured 6.42 while the PPA's row walker left the read port
-       idle for a cycle between tiles, and 6.68 once the walker took its
-       next job in the cycle of the last read. In that build the beats
-       waited for room in the write queue, which was sized to its credit
-       loop then, in 95 cycles of 63 tiles, and the read port was idle
-       in 35 cycles only because the held tiles kept both record slots
-       full. The queue now holds 64 words. The specification gives no rate
-       for the reduced build.
    * - Function stage area
      - Each core's PPA carries the beat control through the 11 extra stages
        of a value with a function ahead of combine (10 behind rotary), and
