@@ -35,6 +35,11 @@ module cpr_mpa_seq
   localparam diag_run_t DIAG_HIGH = diag_run_t'(BLOCK - 1);
   localparam diag_run_t DIAG_LOW = -diag_run_t'(BLOCK);
 
+  // Group counts without the top bits that a row count never reaches, and
+  // the diagonal of a command, whose 16-bit operands need 17 bits
+  typedef logic [GROUP_W-BLOCK_W-1:0] group_num_t;
+  typedef logic signed [16:0] diag_base_t;
+
   // ==========================================================================
   // Command decode
   // ==========================================================================
@@ -51,49 +56,51 @@ module cpr_mpa_seq
     return (low == '0) ? row_cnt_t'(BLOCK) : row_cnt_t'(low);
   endfunction
 
-  function automatic group_t last_group(logic [12:0] rows);
-    return group_t'((rows - 13'd1) >> BLOCK_W);
+  function automatic group_num_t last_group(logic [12:0] rows);
+    return group_num_t'((rows - 13'd1) >> BLOCK_W);
   endfunction
 
   // ==========================================================================
   // Command registers
   // ==========================================================================
+  // A segment keeps only the full groups of its row count, as the low bits
+  // equal those of its tail.
   typedef struct packed {
-    group_t   last;
-    row_cnt_t tail;
-    n_pos_t   rows;
-    gaddr_t   in1_base;
-    gaddr_t   out_base;
-    logic     in0_stat;
-    logic     rotary;
+    group_num_t last;
+    row_cnt_t   tail;
+    group_num_t groups;
+    gaddr_t     in1_base;
+    gaddr_t     out_base;
+    logic       in0_stat;
+    logic       rotary;
   } seg_cfg_t;
 
-  logic      active_r;
-  logic      setup_r;
-  logic      abort_seen_r;
-  tag_t      tag_r;
-  op_fmt_e   in0_fmt_r;
-  op_fmt_e   in1_fmt_r;
-  out_fmt_e  out_fmt_r;
-  logic      masked_r;
-  gaddr_t    in0_base_r;
-  gaddr_t    in0_pitch_k_r;
-  gaddr_t    in0_pitch_g_r;
-  gaddr_t    in1_pitch_k_r;
-  gaddr_t    in1_pitch_g_r;
-  gaddr_t    out_pitch_k_r;
-  gaddr_t    out_pitch_g_r;
-  group_t    m_last_r;
-  row_cnt_t  m_tail_r;
-  kblk_t     k_last_r;
-  logic      causal_r;
-  logic      preload_r;
-  gaddr_t    psum_base_r;
-  gaddr_t    psum_pitch_k_r;
-  gaddr_t    psum_pitch_g_r;
-  diag_run_t diag_base_r;
-  seg_idx_t  seg_last_r;
-  seg_cfg_t  seg_cfg_r    [3];
+  logic       active_r;
+  logic       setup_r;
+  logic       abort_seen_r;
+  tag_t       tag_r;
+  op_fmt_e    in0_fmt_r;
+  op_fmt_e    in1_fmt_r;
+  out_fmt_e   out_fmt_r;
+  logic       masked_r;
+  gaddr_t     in0_base_r;
+  gaddr_t     in0_pitch_k_r;
+  gaddr_t     in0_pitch_g_r;
+  gaddr_t     in1_pitch_k_r;
+  gaddr_t     in1_pitch_g_r;
+  gaddr_t     out_pitch_k_r;
+  gaddr_t     out_pitch_g_r;
+  group_num_t m_last_r;
+  row_cnt_t   m_tail_r;
+  kblk_t      k_last_r;
+  logic       causal_r;
+  logic       preload_r;
+  gaddr_t     psum_base_r;
+  gaddr_t     psum_pitch_k_r;
+  gaddr_t     psum_pitch_g_r;
+  diag_base_t diag_base_r;
+  seg_idx_t   seg_last_r;
+  seg_cfg_t   seg_cfg_r    [3];
 
   always_ff @(posedge i_clk) begin
     if (take) begin
@@ -117,13 +124,13 @@ module cpr_mpa_seq
       psum_base_r    <= gaddr_t'(mm.init_base);
       psum_pitch_k_r <= gaddr_t'(mm.init_a);
       psum_pitch_g_r <= gaddr_t'(mm.init_b);
-      diag_base_r    <= diag_run_t'({1'b0, mm.init_a}) - diag_run_t'({1'b0, mm.init_b});
+      diag_base_r    <= diag_base_t'({1'b0, mm.init_a}) - diag_base_t'({1'b0, mm.init_b});
       seg_last_r     <= seg_idx_t'(mm.nseg_m1);
       for (int g = 0; g < 3; g++) begin
         seg_cfg_r[g] <= '{
           last: last_group(mm.seg[g].n),
           tail: group_tail(mm.seg[g].n[BLOCK_W-1:0]),
-          rows: n_pos_t'(mm.seg[g].n),
+          groups: group_num_t'(mm.seg[g].n >> BLOCK_W),
           in1_base: gaddr_t'(mm.seg[g].in1_base),
           out_base: gaddr_t'(mm.seg[g].out_base),
           in0_stat: mm.seg[g].in0_stationary,
@@ -138,25 +145,31 @@ module cpr_mpa_seq
   // ==========================================================================
   // Each segment takes one setup cycle, in which its operand roles are
   // chosen from its own stationary bit.
-  seg_idx_t  seg_r;
-  n_pos_t    n_base_r;
-  seg_cfg_t  seg_cur;
-  logic      in0_stat_r;
-  logic      rotary_r;
-  op_fmt_e   stat_fmt_r;
-  op_fmt_e   strm_fmt_r;
-  gaddr_t    stat_base_r;
-  gaddr_t    stat_pitch_k_r;
-  gaddr_t    stat_pitch_g_r;
-  gaddr_t    strm_pitch_k_r;
-  gaddr_t    strm_pitch_g_r;
-  group_t    stat_last_r;
-  group_t    strm_last_r;
-  row_cnt_t  stat_tail_r;
-  row_cnt_t  strm_tail_r;
-  diag_run_t diag_stat_step_r;
+  seg_idx_t   seg_r;
+  n_pos_t     n_base_r;
+  seg_cfg_t   seg_cur;
+  logic       in0_stat_r;
+  logic       rotary_r;
+  op_fmt_e    stat_fmt_r;
+  op_fmt_e    strm_fmt_r;
+  gaddr_t     stat_base_r;
+  gaddr_t     stat_pitch_k_r;
+  gaddr_t     stat_pitch_g_r;
+  gaddr_t     strm_pitch_k_r;
+  gaddr_t     strm_pitch_g_r;
+  group_num_t stat_last_r;
+  group_num_t strm_last_r;
+  row_cnt_t   stat_tail_r;
+  row_cnt_t   strm_tail_r;
+  diag_run_t  diag_stat_step;
+  n_pos_t     seg_rows;
 
   assign seg_cur = (seg_r == 2'd2) ? seg_cfg_r[2] : ((seg_r == 2'd1) ? seg_cfg_r[1] : seg_cfg_r[0]);
+  assign seg_rows = n_pos_t'({seg_cur.groups, seg_cur.tail[BLOCK_W-1:0]});
+
+  // The diagonal step follows the operand roles, so it is formed from them
+  // and not held in flops that would only load constants.
+  assign diag_stat_step = in0_stat_r ? DIAG_STEP : -DIAG_STEP;
 
   always_ff @(posedge i_clk) begin
     if (setup_r) begin
@@ -174,7 +187,6 @@ module cpr_mpa_seq
         strm_last_r      <= seg_cur.last;
         stat_tail_r      <= m_tail_r;
         strm_tail_r      <= seg_cur.tail;
-        diag_stat_step_r <= DIAG_STEP;
       end else begin
         stat_fmt_r       <= in1_fmt_r;
         strm_fmt_r       <= in0_fmt_r;
@@ -187,7 +199,6 @@ module cpr_mpa_seq
         strm_last_r      <= m_last_r;
         stat_tail_r      <= seg_cur.tail;
         strm_tail_r      <= m_tail_r;
-        diag_stat_step_r <= -DIAG_STEP;
       end
     end
   end
@@ -195,17 +206,49 @@ module cpr_mpa_seq
   // ==========================================================================
   // Step generation
   // ==========================================================================
-  logic      build;
-  logic      k_end;
-  logic      stat_end;
-  logic      strm_end;
-  logic      seg_end;
-  logic      tile_last;
-  logic      cmd_end;
-  logic      step_valid_r;
-  logic      tile_valid_r;
-  mpa_step_t step_r;
-  mpa_tile_t tile_r;
+  // The step register leaves out the descriptor's row and lane counts, which
+  // repeat its own, and the top bit of the clamped diagonal, which repeats
+  // its sign. Flops without reset that repeat others power up apart from
+  // them, while synthesis joins them.
+  typedef logic signed [BLOCK_W:0] diag_near_t;
+
+  typedef struct packed {
+    gaddr_t     stat_addr;
+    op_fmt_e    stat_fmt;
+    row_cnt_t   stat_rows;
+    gaddr_t     strm_addr;
+    op_fmt_e    strm_fmt;
+    row_cnt_t   strm_rows;
+    logic       first;
+    logic       last;
+    logic       cmd_end;
+    tag_t       tag;
+    logic       last_tile;
+    out_fmt_e   fmt;
+    logic       masked;
+    gaddr_t     out_addr;
+    seg_idx_t   seg;
+    logic       in0_stat;
+    logic       rotary;
+    tile_pos_t  m_tile;
+    tile_pos_t  n_tile;
+    n_pos_t     n_base;
+    logic       causal;
+    diag_near_t diag;
+    logic       preload;
+  } step_hold_t;
+
+  logic       build;
+  logic       k_end;
+  logic       stat_end;
+  logic       strm_end;
+  logic       seg_end;
+  logic       tile_last;
+  logic       cmd_end;
+  logic       step_valid_r;
+  logic       tile_valid_r;
+  step_hold_t step_r;
+  mpa_tile_t  tile_r;
 
   // Loop position
   group_t    strm_group_r;
@@ -240,8 +283,8 @@ module cpr_mpa_seq
   assign first_rows  = seg_cur.in0_stat ? ((seg_cur.last == '0) ? seg_cur.tail : row_cnt_t'(BLOCK))
                                         : ((m_last_r == '0) ? m_tail_r : row_cnt_t'(BLOCK));
   assign k_end = (k_r == k_last_r);
-  assign stat_end = (stat_group_r == stat_last_r);
-  assign strm_end = (strm_group_r == strm_last_r);
+  assign stat_end = (stat_group_r == group_t'(stat_last_r));
+  assign strm_end = (strm_group_r == group_t'(strm_last_r));
   assign seg_end = stat_end && strm_end;
 
   // An abort seen at the start of a tile makes that tile the last one. A tile
@@ -302,7 +345,7 @@ module cpr_mpa_seq
       n_base_r <= '0;
     end else if (build && k_end && seg_end && !tile_last) begin
       seg_r    <= seg_r + seg_idx_t'(1);
-      n_base_r <= n_base_r + seg_cur.rows;
+      n_base_r <= n_base_r + seg_rows;
     end
   end
 
@@ -319,8 +362,8 @@ module cpr_mpa_seq
       out_addr_r        <= seg_cur.out_base;
       psum_row_addr_r   <= psum_base_r;
       psum_addr_r       <= psum_base_r;
-      diag_row_r        <= diag_base_r;
-      diag_r            <= diag_base_r;
+      diag_row_r        <= diag_run_t'(diag_base_r);
+      diag_r            <= diag_run_t'(diag_base_r);
     end else if (build) begin
       tile_last_r <= tile_last;
       if (!k_end) begin
@@ -336,7 +379,7 @@ module cpr_mpa_seq
           strm_addr_r       <= strm_group_addr_r;
           out_addr_r        <= out_addr_r + out_pitch_k_r;
           psum_addr_r       <= psum_addr_r + psum_pitch_k_r;
-          diag_r            <= diag_r + diag_stat_step_r;
+          diag_r            <= diag_r + diag_stat_step;
         end else begin
           stat_group_r      <= '0;
           strm_group_r      <= strm_group_r + group_t'(1);
@@ -348,58 +391,56 @@ module cpr_mpa_seq
           out_addr_r        <= out_row_addr_r + out_pitch_g_r;
           psum_row_addr_r   <= psum_row_addr_r + psum_pitch_g_r;
           psum_addr_r       <= psum_row_addr_r + psum_pitch_g_r;
-          diag_row_r        <= diag_row_r - diag_stat_step_r;
-          diag_r            <= diag_row_r - diag_stat_step_r;
+          diag_row_r        <= diag_row_r - diag_stat_step;
+          diag_r            <= diag_row_r - diag_stat_step;
         end
       end
     end
   end
 
   // Step and tile registers
-  row_cnt_t strm_rows;
-  row_cnt_t stat_rows;
-  diag_t    diag_clamped;
+  row_cnt_t   strm_rows;
+  row_cnt_t   stat_rows;
+  diag_near_t diag_clamped;
 
   assign strm_rows = strm_end ? strm_tail_r : row_cnt_t'(BLOCK);
   assign stat_rows = stat_end ? stat_tail_r : row_cnt_t'(BLOCK);
 
   always_comb begin
     if (diag_r > DIAG_HIGH) begin
-      diag_clamped = diag_t'(DIAG_HIGH);
+      diag_clamped = diag_near_t'(DIAG_HIGH);
     end else if (diag_r < DIAG_LOW) begin
-      diag_clamped = diag_t'(DIAG_LOW);
+      diag_clamped = diag_near_t'(DIAG_LOW);
     end else begin
-      diag_clamped = diag_t'(diag_r);
+      diag_clamped = diag_near_t'(diag_r);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (build) begin
-      step_r.stat_addr      <= stat_addr_r;
-      step_r.stat_fmt       <= stat_fmt_r;
-      step_r.stat_rows      <= stat_rows;
-      step_r.strm_addr      <= strm_addr_r;
-      step_r.strm_fmt       <= strm_fmt_r;
-      step_r.strm_rows      <= strm_rows;
-      step_r.first          <= (k_r == '0);
-      step_r.last           <= k_end;
-      step_r.cmd_end        <= cmd_end;
-      step_r.desc.tag       <= tag_r;
-      step_r.desc.last_tile <= tile_last;
-      step_r.desc.fmt       <= out_fmt_r;
-      step_r.desc.masked    <= masked_r;
-      step_r.desc.out_addr  <= out_addr_r;
-      step_r.desc.rows      <= strm_rows;
-      step_r.desc.lanes     <= stat_rows;
-      step_r.desc.seg       <= seg_r;
-      step_r.desc.in0_stat  <= in0_stat_r;
-      step_r.desc.rotary    <= rotary_r;
-      step_r.desc.m_tile    <= tile_pos_t'(in0_stat_r ? stat_group_r : strm_group_r);
-      step_r.desc.n_tile    <= tile_pos_t'(in0_stat_r ? strm_group_r : stat_group_r);
-      step_r.desc.n_base    <= n_base_r;
-      step_r.desc.causal    <= causal_r;
-      step_r.desc.diag      <= diag_clamped;
-      step_r.desc.preload   <= preload_r;
+      step_r.stat_addr <= stat_addr_r;
+      step_r.stat_fmt  <= stat_fmt_r;
+      step_r.stat_rows <= stat_rows;
+      step_r.strm_addr <= strm_addr_r;
+      step_r.strm_fmt  <= strm_fmt_r;
+      step_r.strm_rows <= strm_rows;
+      step_r.first     <= (k_r == '0);
+      step_r.last      <= k_end;
+      step_r.cmd_end   <= cmd_end;
+      step_r.tag       <= tag_r;
+      step_r.last_tile <= tile_last;
+      step_r.fmt       <= out_fmt_r;
+      step_r.masked    <= masked_r;
+      step_r.out_addr  <= out_addr_r;
+      step_r.seg       <= seg_r;
+      step_r.in0_stat  <= in0_stat_r;
+      step_r.rotary    <= rotary_r;
+      step_r.m_tile    <= tile_pos_t'(in0_stat_r ? stat_group_r : strm_group_r);
+      step_r.n_tile    <= tile_pos_t'(in0_stat_r ? strm_group_r : stat_group_r);
+      step_r.n_base    <= n_base_r;
+      step_r.causal    <= causal_r;
+      step_r.diag      <= diag_clamped;
+      step_r.preload   <= preload_r;
     end
     // The tile after the current one, or the first of the next segment,
     // whose entry carries no preload because segments exclude the inits
@@ -416,13 +457,37 @@ module cpr_mpa_seq
         tile_r.rows <= strm_rows;
       end else begin
         tile_r.addr <= psum_row_addr_r + psum_pitch_g_r;
-        tile_r.rows <= (strm_group_r + group_t'(1) == strm_last_r) ? strm_tail_r : row_cnt_t'(BLOCK);
+        tile_r.rows <= (strm_group_r + group_t'(1) == group_t'(strm_last_r)) ? strm_tail_r : row_cnt_t'(BLOCK);
       end
     end
   end
 
   assign o_step_valid  = step_valid_r;
-  assign o_step        = step_r;
+  assign o_step.stat_addr      = step_r.stat_addr;
+  assign o_step.stat_fmt       = step_r.stat_fmt;
+  assign o_step.stat_rows      = step_r.stat_rows;
+  assign o_step.strm_addr      = step_r.strm_addr;
+  assign o_step.strm_fmt       = step_r.strm_fmt;
+  assign o_step.strm_rows      = step_r.strm_rows;
+  assign o_step.first          = step_r.first;
+  assign o_step.last           = step_r.last;
+  assign o_step.cmd_end        = step_r.cmd_end;
+  assign o_step.desc.tag       = step_r.tag;
+  assign o_step.desc.last_tile = step_r.last_tile;
+  assign o_step.desc.fmt       = step_r.fmt;
+  assign o_step.desc.masked    = step_r.masked;
+  assign o_step.desc.out_addr  = step_r.out_addr;
+  assign o_step.desc.rows      = step_r.strm_rows;
+  assign o_step.desc.lanes     = step_r.stat_rows;
+  assign o_step.desc.seg       = step_r.seg;
+  assign o_step.desc.in0_stat  = step_r.in0_stat;
+  assign o_step.desc.rotary    = step_r.rotary;
+  assign o_step.desc.m_tile    = step_r.m_tile;
+  assign o_step.desc.n_tile    = step_r.n_tile;
+  assign o_step.desc.n_base    = step_r.n_base;
+  assign o_step.desc.causal    = step_r.causal;
+  assign o_step.desc.diag      = diag_t'(step_r.diag);
+  assign o_step.desc.preload   = step_r.preload;
   assign o_tile_valid  = tile_valid_r;
   assign o_tile        = tile_r;
   assign o_issue_ready = !active_r && !i_abort;
