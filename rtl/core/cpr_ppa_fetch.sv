@@ -265,7 +265,8 @@ module cpr_ppa_fetch
   // The reads of one row go out in step order: the input exponent word, the
   // input words, the auxiliary exponent words and the auxiliary row words.
   // Exponent words land in latches, and each row word enters its stream
-  // with its exponent byte.
+  // with its exponent byte. The last step always ends its row, so it has no
+  // done flop.
   logic                 row_active_r;
   // The cos and sin fields of a job load their own registers
   /* verilator lint_off UNUSEDSIGNAL */
@@ -275,7 +276,7 @@ module cpr_ppa_fetch
   row_idx_t             rot_pos_r;
   gaddr_t               cos_r;
   gaddr_t               sin_r;
-  logic [ROW_STEPS-1:0] done_r;
+  logic [ROW_STEPS-2:0] done_r;
   logic [ROW_STEPS-1:0] steps;
   logic [ROW_STEPS-1:0] left;
   step_t                step;
@@ -303,7 +304,7 @@ module cpr_ppa_fetch
     steps[STEP_AUX_EXP + 1] = job_r.rotary && new_group;
     steps[STEP_AUX_ROW]     = job_r.cmb || job_r.rotary;
     steps[STEP_AUX_ROW + 1] = job_r.rotary;
-    left = steps & ~done_r;
+    left = steps & ~{1'b0, done_r};
 
     step     = '0;
     step_any = 1'b0;
@@ -372,7 +373,11 @@ module cpr_ppa_fetch
           row_active_r <= 1'b0;
         end
       end else if (row_load) begin
-        done_r[step] <= 1'b1;
+        for (int s = 0; s < ROW_STEPS - 1; s++) begin
+          if (step == step_t'(s)) begin
+            done_r[s] <= 1'b1;
+          end
+        end
       end
     end
   end
