@@ -97,7 +97,7 @@ module cpr_ppa_in
   // Next beat
   // ==========================================================================
   row_idx_t  post_row_r;
-  beat_idx_t post_beat_r;
+  beat_idx_t post_beat;
   logic      rot_gap_r;
   logic      row_end;
   logic      in_ok;
@@ -110,9 +110,9 @@ module cpr_ppa_in
     next = '0;
     if (i_rec.post) begin
       next.row  = post_row_r;
-      next.beat = post_beat_r;
+      next.beat = post_beat;
       next.last = (row_cnt_t'(post_row_r) + row_cnt_t'(1) == i_rec.desc.rows) &&
-                  (post_beat_r == beat_idx_t'(LAST_BEAT));
+                  (post_beat == beat_idx_t'(LAST_BEAT));
       next.desc = i_rec.desc;
     end else begin
       next.row  = i_drain.row;
@@ -162,7 +162,6 @@ module cpr_ppa_in
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       post_row_r   <= '0;
-      post_beat_r  <= '0;
       rot_gap_r    <= 1'b0;
       skip_valid_r <= 1'b0;
       skip_busy_r  <= 1'b0;
@@ -170,13 +169,9 @@ module cpr_ppa_in
       rot_gap_r <= accept && i_rec.rotary;
       if (accept && i_rec.post) begin
         if (next.last) begin
-          post_row_r  <= '0;
-          post_beat_r <= '0;
+          post_row_r <= '0;
         end else if (row_end) begin
-          post_row_r  <= post_row_r + row_idx_t'(1);
-          post_beat_r <= '0;
-        end else begin
-          post_beat_r <= post_beat_r + beat_idx_t'(1);
+          post_row_r <= post_row_r + row_idx_t'(1);
         end
       end
       if (o_close) begin
@@ -196,6 +191,32 @@ module cpr_ppa_in
         skip_left_r <= skip_left_r - (BLOCK_W + 2)'(skip_pop);
       end
     end
+  end
+
+  // Beat of a POST row
+  // A row of one beat has no beat counter. A reset flop that never leaves
+  // zero is kept as a constant by synthesis and has no partner in the
+  // equivalence proof.
+  if (DRAIN_BEATS > 1) begin : g_post_beat
+    beat_idx_t post_beat_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        post_beat_r <= '0;
+      end else if (accept && i_rec.post) begin
+        if (next.last) begin
+          post_beat_r <= '0;
+        end else if (row_end) begin
+          post_beat_r <= '0;
+        end else begin
+          post_beat_r <= post_beat_r + beat_idx_t'(1);
+        end
+      end
+    end
+
+    assign post_beat = post_beat_r;
+  end else begin : g_one_beat
+    assign post_beat = '0;
   end
 
   // ==========================================================================
