@@ -894,7 +894,7 @@ build, so no mutant run shows that it catches that slip.
      - killed
    * - M46
      - ppa
-     - ``cpr_ppa_in.sv:178``
+     - ``cpr_ppa_in.sv:181``
      - control
      - off-by-one
      - ``test-unit-acc``
@@ -910,7 +910,7 @@ build, so no mutant run shows that it catches that slip.
      - proven
    * - M48
      - ppa
-     - ``cpr_ppa_in.sv:181``
+     - ``cpr_ppa_in.sv:184``
      - control
      - stuck-at
      - ``test-unit-core-abort_m1``
@@ -1066,10 +1066,14 @@ cycles in a row while signals for it arrive, one write of 255 among them,
 and the testbench's reference
 counters, checked every cycle, add the signal to the written value and log
 an overflow for 255 (Cupar-NPU Interface Specification, section 5.4). With
-M42 the counter reads one less than the reference. M48 (``cpr_ppa_in.sv:181``,
+M42 the counter reads one less than the reference. M48 (``cpr_ppa_in.sv:184``,
 the record skip after an aborted TMATMUL never ends) survived
 ``test-unit-acc``, whose testbench sends no abort. It is killed by the core
 case ``core_abort_m1``, in which the PPA fetch assertion ``a_rec_pop`` fails.
+Later changes above them moved the lines of M46 and M48, last when the beat
+counter of ``cpr_ppa_in`` went into a block of its own, to
+``cpr_ppa_in.sv:181`` and ``184``. Both rows were run there with
+``run_mutants.py --ids M46,M48`` and are killed by their targets as before.
 M47 survived ``test-unit-acc`` and the core cases with aborts and PPA
 stages, and is proven equivalent (section 4.3).
 
