@@ -34,14 +34,11 @@ and the layout below fail outside CI.
    * - Test
      - Reason
    * - equivalence-reduced (make equivalence-reduced)
-     - Three of the 96 module proofs of the reduced tree fail on the
-       current RTL (doc/synthesis.rst, section 8.2). cpr_mpa_seq is
-       reported different at o_step after 900 s, with an incomplete trace.
-       cpr_ppa_in (577 s) and cpr_ppa_fetch (1,421 s) end undecided, with
-       no relation found between the registers. In all three, synthesis
-       joins flops without reset or keeps them as constants, of the kind
-       that the section removes from the other modules. The tree was
-       proved in parts while the RTL changed, not in one pass.
+     - Passes on the current RTL and is listed only until it leaves the
+       Makefile's list of known failures. One run proved all 96 module
+       proofs of the reduced tree equal in 424 s with EQ_JOBS=1
+       (doc/synthesis.rst, section 8.2), which the list reports as an
+       unexpected pass.
    * - equivalence-routed-synth (make equivalence-routed)
      - Not run. The routed netlist of make pnr is proved equal to its
        synthesized netlist (equivalence-routed-layout), but that netlist
@@ -147,9 +144,10 @@ The targets of the specification below are missed or have not been measured.
        reduced cases from unknown registers, with every control output
        known out of reset (make gls, make gls-routed). make equivalence
        proves cpr_fifo, cpr_csr, cpr_red and cpr_lut of the current RTL
-       equal to their RTL, module by module. make equivalence-reduced and the second step of
-       make equivalence-routed fail (section 2). The full-size netlist and
-       the routed unit netlists have not been proved, and the full-size
+       equal to their RTL, module by module, and make equivalence-reduced
+       passes. The second step of make equivalence-routed fails (section
+       2). The full-size netlist and the routed unit netlists have not
+       been proved, and the full-size
        netlist has not been simulated (doc/synthesis.rst, section 8).
    * - CI time aim of half an hour
      - Missed. The steps of .ci/run were last run on a clean clone of the

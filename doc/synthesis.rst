@@ -1411,16 +1411,22 @@ In a probe on a copy of the ``cpr_red_ctx`` netlist with one AND gate
 changed to an OR gate, the checker found the designs different (exit 1) in
 100 s.
 
-``make equivalence-reduced`` fails. Its tree holds 96 module proofs (a
-module once for each set of parameters that its parents give it). On the
-current RTL 93 of them are proved equal, ``cpr_mpa_seq`` is different, and
-``cpr_ppa_in`` and ``cpr_ppa_fetch`` are undecided. The run went in parts,
-because the changes below were made while it ran. The first pass (two
-jobs) proved the top and the modules of its upper levels. Every module that
-was changed afterwards, and the rest of the tree, were then proved with the
-same module proof of ``tools/equivalence_tree.py`` from their parents' box
-files, with the same settings and budget, at up to four proofs at a time.
-No result of a module from before its last change is counted. The logs are in
+The tree of ``make equivalence-reduced`` holds 96 module proofs (a module
+once for each set of parameters that its parents give it). On the current
+RTL one run of ``make equivalence-reduced`` with ``EQ_JOBS=1`` proved all
+96 equal in 424 s, synthesis included. The longest module was
+``cpr_ppa_tload`` with 202 s. The target is still in the list of known
+failures, where it is reported as an unexpected pass.
+
+Before that run the tree went in parts, because the changes below were made
+while it ran. The first pass (two jobs) proved the top and the modules of
+its upper levels. Every module that was changed afterwards, and the rest of
+the tree, were then proved with the same module proof of
+``tools/equivalence_tree.py`` from their parents' box files, with the same
+settings and budget, at up to four proofs at a time. No result of a module
+from before its last change is counted. The three core modules changed last
+(``cpr_mpa_seq``, ``cpr_ppa_in`` and ``cpr_ppa_fetch``) were first proved
+alone in the same way, with their children boxed. The logs are in
 ``build/equivalence/``. The proofs that failed or needed a change of the RTL
 are listed below, with the time of the proof alone.
 
@@ -1438,13 +1444,15 @@ are listed below, with the time of the proof alone.
    cpr_acc_load         reduced         4,174  equal               6
    cpr_tmu_seq          NUM_TRACK 8     2,244  equal               6
    cpr_tmu_rmw          reduced         3,424  equal              17
-   cpr_mpa_seq          reduced         2,778  different         900
-   cpr_ppa_in           reduced         3,329  undecided         577
-   cpr_ppa_fetch        reduced         6,911  undecided       1,421
+   cpr_mpa_seq          reduced         2,763  equal               2
+   cpr_ppa_in           reduced         3,326  equal               3
+   cpr_ppa_fetch        reduced         6,932  equal              10
    ===================  =============  ======  ===========  ========
 
 Before their changes ``cpr_red`` was different and ``cpr_tmu_seq`` and
-``cpr_tmu_rmw`` were undecided on the current RTL, ``cpr_acc_load`` was
+``cpr_tmu_rmw`` were undecided on the current RTL, ``cpr_mpa_seq`` was
+different at ``o_step[4]`` after 900 s, ``cpr_ppa_in`` (577 s) and
+``cpr_ppa_fetch`` (1,421 s) were undecided, ``cpr_acc_load`` was
 stopped after 17 min without a result, and on the RTL before the area work
 of section 3 ``cpr_cmd_fetch`` and ``cpr_dma_rows`` had been different and
 ``cpr_cmd_decode`` and ``cpr_acc`` undecided. Apart from the decoder, each of
@@ -1480,15 +1488,29 @@ because synthesis shares the products of equal span fields only inside a
 module. A first split into one module for each span proved each span in
 about 20 s but added 780 um2 to the decoder.
 
-``cpr_mpa_seq``, ``cpr_ppa_in`` and ``cpr_ppa_fetch`` belong to the core,
-which was not changed here. The checker reports ``cpr_mpa_seq`` different at ``o_step[4]`` with an
-incomplete trace of five cycles and lists flops without reset that
-synthesis joined or kept as constants (parts of ``seg_cfg_r``, ``step_r``
-and ``diag_stat_step_r``), the same kind as above. It has not been shown in
-simulation whether the difference is seen. ``cpr_ppa_in`` ended without a
-relation between the registers, with one bit of ``post_beat_r`` kept as a
-constant by synthesis. ``cpr_ppa_fetch`` used up the search share of its
-budget at 1,420 s, with one bit of ``done_r`` kept as a constant.
+The difference of ``cpr_mpa_seq`` lay in flops of the same kind and was
+seen only before the first K step. The clamped diagonal of a step lies
+between -8 and 7 in the reduced build, so bit 4 of ``step_r.desc.diag``
+always repeats bit 3 once loaded. Synthesis kept one flop for both, and the
+netlist drives ``o_step[5]`` from ``o_step[4]``, while the RTL let the two
+flops power up apart. This was read from the netlist and not shown in
+simulation. The descriptor's row and lane counts repeat the step's own in
+the same way. The step register now holds neither, and its diagonal is one
+bit narrower and sign-extended at the port. The diagonal step of a segment
+(``diag_stat_step_r``) only loaded plus or minus ``BLOCK`` and is now formed
+from ``in0_stat_r``. The group limits held top bits that never left
+zero, the low bits of a segment's row count repeated those of its tail, and
+the top bits of the command's diagonal repeated its sign. Those bits now
+have no flops.
+
+In ``cpr_ppa_in`` the beat counter of a POST row (``post_beat_r``) never
+leaves zero when a row is one beat long, as in the reduced build, and
+synthesis kept it as a constant. The counter now exists only where a row
+has more than one beat. In ``cpr_ppa_fetch`` the last read step of a row
+always ends the row, so its flop of ``done_r`` was cleared as soon as it
+would have been set and stayed zero. That flop was removed. Both proofs had
+ended without a relation between the registers, and without the constant
+flops they close in seconds.
 
 The changes were synthesized alone with ``make synth-unit-MODULE`` on
 ``rtl/cpr_npu.f`` before and after. The standard-cell areas are given below.
@@ -1510,10 +1532,16 @@ The changes were synthesized alone with ``make synth-unit-MODULE`` on
    cpr_tmu_seq             373.1         372.8     -0.3
    cpr_tmu_rmw           1,588.1       1,588.1      0.0
    cpr_tmu               3,877.2       3,877.6     +0.4
+   cpr_mpa_seq             450.8         451.1     +0.3
+   cpr_ppa_in            1,070.5       1,070.5      0.0
+   cpr_ppa_fetch         5,790.5       5,790.9     +0.4
    ===============  ============  ============  =======
 
 The netlists of the decoder, the preload and the reduction unit are the
-same before and after. The other changes are within the spread of the
+same before and after. ``cpr_ppa_in`` keeps its beat counter at full size,
+where a row has two beats, and has the same cells and area. The area of
+``cpr_ppa_fetch`` includes its children. The other changes are within the
+spread of the
 mapping. The worst slack of ``cpr_cmd`` alone went from -207.0 ps to
 -234.3 ps. Both figures are of the unit alone, whose ports are not
 registered, and ``make synth`` was not run again. Only ``m_top_new_r`` was
@@ -1544,7 +1572,6 @@ without a result (section 8.3).
 - ``equivalence-routed-synth`` (section 8.2) was not run, so the routed
   netlist of the reduced top level is proved against its synthesized
   netlist but not against the RTL.
-- ``make equivalence-reduced`` was not run in one pass on the current RTL
-  (section 8.2), and the routed netlists of the units (section 7.3) were
-  neither simulated nor proved.
+- The routed netlists of the units (section 7.3) were neither simulated nor
+  proved.
 - No simulation with cell or wire delays (SDF) was run.
