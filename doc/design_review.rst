@@ -494,3 +494,23 @@ changed (sections 5.6 and 5.8 of the interface specification).
      - None, listed. The draw skips the line numbers written in the table,
        and M15's number was out of date when M52 was drawn.
      - make mutants (both killed).
+   * - A24
+     - The reduced proof of cpr_mpa_seq found the designs different at
+       o_step[4]. Bit 4 of the clamped diagonal, the step descriptor's row
+       and lane counts, the segment's diagonal step and bits of the group
+       limits, the row counts and the diagonal base were flops that copy
+       other flops or hold constants, which synthesis joins or drops while
+       the RTL lets them power up to any value. The difference shows only
+       before the first step.
+     - low
+     - Those bits are formed from the flops that they equal.
+     - make equivalence-reduced (cpr_mpa_seq equal), test-unit-core.
+   * - A25
+     - The reduced proofs of cpr_ppa_in and cpr_ppa_fetch ended undecided.
+       The beat counter of cpr_ppa_in stays at zero when a row has one
+       beat, and the done flag of the fetch's last row step is never set.
+     - low
+     - The counter is kept only when a row has more than one beat, and the
+       flag is removed.
+     - make equivalence-reduced (both equal), test-unit-acc,
+       test-unit-core, test-unit-func.

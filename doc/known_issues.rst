@@ -33,12 +33,6 @@ and the layout below fail outside CI.
 
    * - Test
      - Reason
-   * - equivalence-reduced (make equivalence-reduced)
-     - Passes on the current RTL and is listed only until it leaves the
-       Makefile's list of known failures. One run proved all 96 module
-       proofs of the reduced tree equal in 424 s with EQ_JOBS=1
-       (doc/synthesis.rst, section 8.2), which the list reports as an
-       unexpected pass.
    * - equivalence-routed-synth (make equivalence-routed)
      - Not run. The routed netlist of make pnr is proved equal to its
        synthesized netlist (equivalence-routed-layout), but that netlist
@@ -137,7 +131,7 @@ The targets of the specification below are missed or have not been measured.
        known out of reset (make gls, make gls-routed). make equivalence
        proves cpr_fifo, cpr_csr, cpr_red and cpr_lut of the current RTL
        equal to their RTL, module by module, and make equivalence-reduced
-       passes. The second step of make equivalence-routed fails (section
+       proves the 96 modules of the reduced tree equal. The second step of make equivalence-routed fails (section
        2). The full-size netlist and the routed unit netlists have not
        been proved, and the full-size
        netlist has not been simulated (doc/synthesis.rst, section 8).
