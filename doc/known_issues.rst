@@ -58,23 +58,23 @@ The targets of the specification below are missed or have not been measured.
      - State
    * - 450 MHz at the ASAP7 slow corner
      - Not shown. make synth meets 2,220 ps in its layout estimate with
-       11 ps to spare, and misses it by 127.8 ps at 183 endpoints in its
-       path report (doc/synthesis.rst, section 4.6). The groups named in
+       13 ps to spare, and misses it by 114.1 ps at 136 endpoints in its
+       path report (doc/synthesis.rst, section 4.7). The groups named in
        the run before the area work (the reduction word pipeline and
        candidate queue, the PPA route to the lane multiplier inputs, the
        table-engine stage from left3_r to curve4_r and the APB address
        decode) no longer fail. The failing groups are a table-engine lane
        stage from the function select to the residual register
-       (-127.8 ps), the PPA tile walker's segment register to its row and
-       header registers (-124.8 ps), the PPA fetch row to its request
-       address (-101.9 ps), the accumulator loader's write slot to the
-       lanes' normalization (-77.5 ps) and the command fetch pointer to its
-       burst register (-20.9 ps). The last two come from RTL that did not
-       change, and moved between runs. Two repairs of the table-engine and
-       walker groups on this tree closed their own groups but moved the
-       worst path elsewhere (-259.6 ps and -178.2 ps), and were not taken
-       (doc/synthesis.rst, section 4.6). With the earlier round of section
-       4.5 that makes two rounds on this clock, so the miss is recorded
+       (-114.1 ps), the accumulator loader's write slot to the lanes
+       (-108.7 ps), the PPA fetch row to its request address (-102.0 ps),
+       the PPA tile walker's segment register to its row register
+       (-72.1 ps) and two PPA lane stages (-11.6 ps). Two repairs of the
+       table-engine and walker groups closed their own groups but moved
+       the worst path elsewhere (-259.6 ps and -178.2 ps), and were not
+       taken (section 4.6 of the synthesis document), and the path report
+       moved by about 80 ps between two runs that differ by one flop
+       (section 4.7). With the earlier round of section 4.5 that makes
+       two rounds on this clock, so the miss is recorded
        with the figures above. Place and route of the
        reduced top level (make pnr) meets setup and hold at both corners,
        with 145.3 ps of setup slack at WC (doc/synthesis.rst, section 7.2),
@@ -85,9 +85,9 @@ The targets of the specification below are missed or have not been measured.
        paths between full-size units have not been laid out, so no
        sign-off figure exists for the full-size design.
    * - MAC arrays and accumulators at least 55 % of cell area
-     - Missed (make synth, doc/synthesis.rst, section 3.2): 44.48 % for
-       cpr_mpa_array, cpr_mpa_stat and cpr_acc, the cells that the
-       specification counts, and 36.06 % for cpr_mpa_array and cpr_acc
+     - Missed (make synth, doc/synthesis.rst, sections 3.2 and 4.7):
+       44.54 % for cpr_mpa_array, cpr_mpa_stat and cpr_acc, the cells that
+       the specification counts, and 36.13 % for cpr_mpa_array and cpr_acc
        alone (40.46 % and 32.79 % before the area work). At the present
        area of the counted units the rest of the design must come to about
        70,900 um2, against 108,154.4 um2. The post-processing array holds
@@ -280,7 +280,7 @@ probes of the testbenches, and are open.
        the residual as two 8 x 12 products in one sum, the 24 x 16 output
        product and an FI32 rounding unit, with nine stages of flops. In make
        synth it is 7,170.8 um2 (13,143.2 um2 with 16 lanes), and with the
-       reduction unit 4.94 % of the standard cells, within the 6 % limit.
+       reduction unit 4.93 % of the standard cells, within the 6 % limit.
        The output product on radix-4 digits of the table value saved
        67 um2 in the unit synthesis (doc/synthesis.rst, section 3.4) but
        missed the clock by 161.2 ps and was not kept. The lane stage from

@@ -991,6 +991,54 @@ failing endpoints. Groups whose RTL had not changed moved by up to 140 ps
 between these runs, more than either repair gained, so the tree above is
 the one kept and its figures are the ones recorded.
 
+4.7 Run After the Equivalence Changes
+-------------------------------------
+
+The equivalence changes of section 8.2 remove flops that only hold
+constants or copies of other flops, in the command fetch, the decoder, the
+DMA, the tensor unit, the accumulator and its loader, the MPA sequencer and
+the PPA input stage and fetch. ``make synth`` on that tree gives the figures
+below (196 s of wall time).
+
+.. table:: Setup timing and area at the slow corner (make synth)
+
+   ==================================  ==============  ==============
+   Figure                              Section 4.6     After the
+                                                       equivalence
+                                                       changes
+   ==================================  ==============  ==============
+   Worst slack, layout estimate        +11 ps          +13 ps
+   Worst slack, path report            -127.8 ps       -114.1 ps
+   Total negative slack, path report   -11,432.7 ps    -5,570.1 ps
+   Failing endpoints, path report      183             136
+   Standard-cell area                  194,813.3 um2   194,781.5 um2
+   Flip-flops                          -               264,443
+   MAC arrays and accumulators         44.48 %         44.54 %
+   Table engine and reduction unit     4.94 %          4.93 %
+   ==================================  ==============  ==============
+
+The failing groups are the same as in section 4.6, less the command fetch,
+with two lane groups of the PPA a few picoseconds short.
+
+.. table:: Failing path groups (make synth, after the equivalence changes)
+
+   =============================  ==========  ==================================================
+   Unit                           Slack       Worst group
+   =============================  ==========  ==================================================
+   u_lut                          -114.1 ps   ``func3_r`` to ``residual4_r`` of a lane
+   g_core[*].u_core/u_acc         -108.7 ps   ``u_load/wr_slot_r`` to the lanes' ``gap_r``
+   g_core[*].u_core/u_ppa         -102.0 ps   ``u_fetch/row_r`` to ``req_addr_r``; ``u_walk/seg_r``
+                                              to ``in_row_r`` (-72.1 ps); lane ``op_b_r`` to
+                                              ``high1_r`` and ``low1_r`` (-11.6 ps)
+   =============================  ==========  ==================================================
+
+One run on the same tree with one change of ``cpr_acc`` undone (the drain
+pointer holding its own buffer flop again) reported -192.7 ps at 420
+endpoints, from the PPA fetch's read slot to the read address of an
+accumulator buffer, and +9 ps in the layout estimate. The path report thus
+moves by about 80 ps between runs that differ by one flop, and the run above
+is the one recorded.
+
 5 Checks
 ========
 
