@@ -58,7 +58,6 @@ RATE_LOW, RATE_HIGH = 0.875, 1.0625
 class RedCase(PpCase):
     def __init__(self, name, seed, block=32):
         super().__init__(name, seed, block)
-        self.cfg_lines = []
         self.report = []
         self.checks = []
 
@@ -132,8 +131,6 @@ class RedCase(PpCase):
             path = out_dir / self.name / name
             lines = path.read_text().split("\n")
             lines[0] = HEADER
-            if name == "case.cfg" and self.cfg_lines:
-                lines = lines[:-1] + self.cfg_lines + [""]
             path.write_text("\n".join(lines))
         return result
 
