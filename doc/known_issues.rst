@@ -77,7 +77,7 @@ The targets of the specification below are missed or have not been measured.
        two rounds on this clock, so the miss is recorded
        with the figures above. Place and route of the
        reduced top level (make pnr) meets setup and hold at both corners,
-       with 145.3 ps of setup slack at WC (doc/synthesis.rst, section 7.2),
+       with 164.4 ps of setup slack at WC (doc/synthesis.rst, section 7.2),
        but that is the reduced build. Unit by unit (make
        pnr-UNIT), seven of ten full-size units met the clock at both
        corners before the area work and cpr_ppa, cpr_gbuf and cpr_mpa

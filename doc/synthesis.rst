@@ -1162,32 +1162,39 @@ threads.
 
 .. table:: Reduced top level in layout (make pnr)
 
-   ============================  =================  =================
-   Figure                        First run          Current RTL
-   ============================  =================  =================
-   Die                           384.9 x 384.9 um   382.5 x 382.5 um
-   Logic cells                   363,945            355,022
-   Macros                        20                 21
-   Cell area                     51,264 um2         50,227 um2
-   Macro area                    23,570 um2         23,672 um2
-   Utilization of the core       51.6 %             51.6 %
-   Hold buffers                  10,012 in netlist  7,875 inserted
-   Signal nets                   385,775            377,154
-   Unrouted nets                 0                  0
-   Router DRC violations         0                  0
-   WC setup, worst / total       -34.2 / -180.4 ps  145.3 / 0.0 ps
-   WC hold, worst / total        39.0 / 0.0 ps      41.2 / 0.0 ps
-   BC setup, worst / total       485.8 / 0.0 ps     573.7 / 0.0 ps
-   BC hold, worst / total        13.3 / 0.0 ps      13.7 / 0.0 ps
-   Wall time                     46 min 12 s        20 min 46 s
-   Result                        fail               pass
-   ============================  =================  =================
+   ============================  =================  =================  =================
+   Figure                        First run          After the area     After the
+                                                    work               equivalence
+                                                                       changes
+   ============================  =================  =================  =================
+   Die                           384.9 x 384.9 um   382.5 x 382.5 um   382.5 x 382.5 um
+   Logic cells                   363,945            355,022            357,047
+   Macros                        20                 21                 21
+   Cell area                     51,264 um2         50,227 um2         50,431 um2
+   Macro area                    23,570 um2         23,672 um2         23,672 um2
+   Utilization of the core       51.6 %             51.6 %             51.8 %
+   Hold buffers                  10,012 in netlist  7,875 inserted     9,150 inserted
+   Signal nets                   385,775            377,154            379,163
+   Unrouted nets                 0                  0                  0
+   Router DRC violations         0                  0                  0
+   WC setup, worst / total       -34.2 / -180.4 ps  145.3 / 0.0 ps     164.4 / 0.0 ps
+   WC hold, worst / total        39.0 / 0.0 ps      41.2 / 0.0 ps      28.0 / 0.0 ps
+   BC setup, worst / total       485.8 / 0.0 ps     573.7 / 0.0 ps     585.0 / 0.0 ps
+   BC hold, worst / total        13.3 / 0.0 ps      13.7 / 0.0 ps      14.3 / 0.0 ps
+   Wall time                     46 min 12 s        20 min 46 s        21 min 37 s
+   Result                        fail               pass               pass
+   ============================  =================  =================  =================
+
+The third run was made on the final RTL, with the equivalence changes of
+section 8.2, with the same settings as the second, while the CI steps ran
+on the same machine. Its hold buffers are the sum of the two repair steps
+that insert them (6,835 and 2,315).
 
 The cell and macro areas are those of the LEF outlines of the placed
 instances, without fill, tap and end cells. The macro area is larger than
 the Liberty area of the macros that synthesis counts.
 
-The run on the current RTL has every net routed, no router DRC violation
+The second and third runs have every net routed, no router DRC violation
 and no negative setup or hold slack at either corner, so the reduced top
 level passes the sign-off checks of ``make pnr``. In the first run every
 failing path started at an input port with 666 ps of input delay and
