@@ -1378,7 +1378,9 @@ and tap cells), and fails if that netlist is missing. Its logs are
 of section 7.2 (363,945 cells with the clock tree and the hold buffers),
 every case passed with the cycle counts of the table above, and the checker
 found every control output known out of reset. The run took 2 min 30 s at
-two jobs.
+two jobs. On the netlist of the third layout run, made on the final RTL
+(357,047 cells), all 13 cases passed again, with every control output known
+out of reset.
 
 8.2 Equivalence
 ---------------
@@ -1608,7 +1610,8 @@ two steps. ``equivalence-routed-layout`` proves it equal to the netlist
 that the layout started from, register by register from the first cycle,
 and ``equivalence-routed-synth`` proves that netlist, flat, against the
 reduced RTL. On the first layout run of section 7.2 the first step passed
-in 152 s, and on the run on the current RTL in 21 s. In a probe on ``cpr_csr`` with one AND gate of its routed netlist
+in 152 s, on the second in 21 s and on the third, on the final RTL, in
+14 s. In a probe on ``cpr_csr`` with one AND gate of its routed netlist
 changed to an OR gate, that step found the designs different (exit 1) in
 5 s. The second step has not been run on this netlist, and an earlier flat
 proof of the reduced netlist of ``make synth-reduced`` spent 1,186 s
