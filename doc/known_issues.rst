@@ -136,21 +136,14 @@ The targets of the specification below are missed or have not been measured.
        been proved, and the full-size
        netlist has not been simulated (doc/synthesis.rst, section 8).
    * - CI time aim of half an hour
-     - Missed. The steps of .ci/run were last run on a clean clone of the
-       current tree with an empty HOME and 8 cores, with make's -k so that
-       every failure shows, while two decoder-layer runs shared the
-       machine: lint, elab and test passed in 28 min 26 s (448 tests, the
-       one known failure core_rate_k2), make formal in 105 s. make mutants
-       ran its 58 rows in 1,342 s at four jobs and killed 56. The other two
-       rows were then mended: M08, whose line of
-       cpr_gbuf.sv had moved to a place where its text was no longer
-       unique (the row now names the new line, and the mutant was killed
-       by test-unit-gbuf on the current tree), and M68, whose copy does not
-       build and which left the table. The mended table, run alone with
-       make mutants NPROC=2 MUTANT_JOBS=2, killed 57 of 57 in 3,545 s at
-       two jobs on the loaded machine. The three steps took 52 min 34 s in
-       all, within the 120-minute limit of a landing run. Coverage is
-       outside CI (see above).
+     - Missed. .ci/run passed on a clean clone of the final tree with an
+       empty HOME and 8 cores in 50 min 56 s, while a layout of the reduced
+       top level (make pnr, two threads) shared the machine for its first
+       22 minutes: lint, elab and test in about 29 minutes (459 tests
+       pass, the one known failure core_rate_k2), make formal in 96 s and
+       make mutants in 1,236 s (57 of 57 rows killed at four jobs). That is
+       within the 120-minute limit of a landing run. Coverage is outside
+       CI (see above).
 
 4 Weaknesses
 ============
