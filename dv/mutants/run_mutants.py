@@ -152,7 +152,7 @@ def run_baseline(target, args, source_tree):
 # Main
 # ============================================================================
 def print_rst(rows, results_paths):
-    """The table as an RST list-table, with outcomes from results files."""
+    """The table as an RST simple table, with outcomes from results files."""
     outcomes = {}
     for results_path in results_paths:
         with open(results_path, encoding="utf-8") as handle:
@@ -160,16 +160,19 @@ def print_rst(rows, results_paths):
                 if line:
                     fields = line.split("\t")
                     outcomes[fields[0]] = (fields[3], fields[2])
-    print(".. list-table::\n   :header-rows: 1\n")
     header = ["Id", "Unit", "Line", "Class", "Operator", "Target", "Status", "Outcome"]
-    print("\n".join(("   * - " if index == 0 else "     - ") + name
-                    for index, name in enumerate(header)))
+    table = [header]
     for row in rows:
         outcome, target = outcomes.get(row["id"], ("not run", row["test"]))
-        cells = [row["id"], row["unit"], f"``{os.path.basename(row['file'])}:{row['line']}``",
-                 row["class"], row["operator"], f"``{target}``", row["status"], outcome]
-        print("\n".join(("   * - " if index == 0 else "     - ") + cell
-                        for index, cell in enumerate(cells)))
+        table.append([row["id"], row["unit"], f"``{os.path.basename(row['file'])}:{row['line']}``",
+                      row["class"], row["operator"], f"``{target}``", row["status"], outcome])
+    widths = [max(len(line[column]) for line in table) for column in range(len(header))]
+    rule = "  ".join("=" * width for width in widths)
+
+    def text(line):
+        return "  ".join(cell.ljust(width) for cell, width in zip(line, widths)).rstrip()
+
+    print("\n".join([rule, text(header), rule] + [text(line) for line in table[1:]] + [rule]))
 
 
 def main():
