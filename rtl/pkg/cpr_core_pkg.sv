@@ -16,6 +16,9 @@ package cpr_core_pkg;
   // inserts bubbles when a K step has fewer streamed rows than this.
   localparam int unsigned ACC_RMW_LATENCY = 7;
 
+  // Accumulator buffers, one filling while the other drains
+  localparam int unsigned ACC_BUFS = 2;
+
   // Values a cycle on the drain from ACC to PPA
   localparam int unsigned DRAIN_LANES = (BLOCK >= 16) ? 16 : BLOCK;
   localparam int unsigned DRAIN_BEATS = BLOCK / DRAIN_LANES;

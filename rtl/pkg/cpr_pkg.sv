@@ -48,10 +48,23 @@ package cpr_pkg;
   localparam int unsigned AXI_MAX_RD  = 16;
   localparam int unsigned AXI_MAX_WR  = 8;
   localparam int unsigned PAGE_BYTES  = 4096;
+  localparam int unsigned AXI_SIZE_W  = 3;
+  localparam int unsigned AXI_BURST_W = 2;
+  localparam int unsigned AXI_CACHE_W = 4;
+  localparam int unsigned AXI_PROT_W  = 3;
+  localparam int unsigned AXI_RESP_W  = 2;
+
+  // Burst attributes: incrementing, normal non-cacheable bufferable, and
+  // unprivileged secure data access
+  localparam logic [AXI_BURST_W-1:0] AXI_BURST_INCR   = 2'b01;
+  localparam logic [AXI_CACHE_W-1:0] AXI_CACHE_NC_BUF = 4'b0011;
+  localparam logic [AXI_PROT_W-1:0]  AXI_PROT_DATA    = 3'b000;
 
   // Register bus
   localparam int unsigned APB_ADDR_W  = 12;
   localparam int unsigned APB_DATA_W  = 32;
+  localparam int unsigned APB_STRB_W  = APB_DATA_W / 8;
+  localparam int unsigned APB_PROT_W  = 3;
 
   // Command path
   localparam int unsigned CMD_BYTES   = 64;
@@ -139,6 +152,10 @@ package cpr_pkg;
   localparam int unsigned GB_RD_CORE0 = 2;
   localparam int unsigned GB_RD_PER_CORE = 3;
   localparam int unsigned GB_RD_PORTS = GB_RD_CORE0 + GB_RD_PER_CORE * NUM_CORES;
+
+  // A core's read ports hold its operand ports first, then its PPA port
+  localparam int unsigned GB_RD_OPA_PORTS = 2;
+  localparam int unsigned GB_RD_PPA_OFS   = GB_RD_OPA_PORTS;
 
   // Write port numbering
   localparam int unsigned GB_WR_DMA   = 0;
