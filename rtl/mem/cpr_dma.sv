@@ -11,12 +11,12 @@ module cpr_dma
   // AXI4 master
   output logic [AXI_ID_W-1:0]     o_axi_awid,
   output logic [AXI_ADDR_W-1:0]   o_axi_awaddr,
-  output logic [7:0]              o_axi_awlen,
-  output logic [2:0]              o_axi_awsize,
-  output logic [1:0]              o_axi_awburst,
+  output logic [AXI_LEN_W-1:0]    o_axi_awlen,
+  output logic [AXI_SIZE_W-1:0]   o_axi_awsize,
+  output logic [AXI_BURST_W-1:0]  o_axi_awburst,
   output logic                    o_axi_awlock,
-  output logic [3:0]              o_axi_awcache,
-  output logic [2:0]              o_axi_awprot,
+  output logic [AXI_CACHE_W-1:0]  o_axi_awcache,
+  output logic [AXI_PROT_W-1:0]   o_axi_awprot,
   output logic                    o_axi_awvalid,
   input  logic                    i_axi_awready,
   output logic [AXI_DATA_W-1:0]   o_axi_wdata,
@@ -25,22 +25,22 @@ module cpr_dma
   output logic                    o_axi_wvalid,
   input  logic                    i_axi_wready,
   input  logic [AXI_ID_W-1:0]     i_axi_bid,
-  input  logic [1:0]              i_axi_bresp,
+  input  logic [AXI_RESP_W-1:0]   i_axi_bresp,
   input  logic                    i_axi_bvalid,
   output logic                    o_axi_bready,
   output logic [AXI_ID_W-1:0]     o_axi_arid,
   output logic [AXI_ADDR_W-1:0]   o_axi_araddr,
-  output logic [7:0]              o_axi_arlen,
-  output logic [2:0]              o_axi_arsize,
-  output logic [1:0]              o_axi_arburst,
+  output logic [AXI_LEN_W-1:0]    o_axi_arlen,
+  output logic [AXI_SIZE_W-1:0]   o_axi_arsize,
+  output logic [AXI_BURST_W-1:0]  o_axi_arburst,
   output logic                    o_axi_arlock,
-  output logic [3:0]              o_axi_arcache,
-  output logic [2:0]              o_axi_arprot,
+  output logic [AXI_CACHE_W-1:0]  o_axi_arcache,
+  output logic [AXI_PROT_W-1:0]   o_axi_arprot,
   output logic                    o_axi_arvalid,
   input  logic                    i_axi_arready,
   input  logic [AXI_ID_W-1:0]     i_axi_rid,
   input  logic [AXI_DATA_W-1:0]   i_axi_rdata,
-  input  logic [1:0]              i_axi_rresp,
+  input  logic [AXI_RESP_W-1:0]   i_axi_rresp,
   input  logic                    i_axi_rlast,
   input  logic                    i_axi_rvalid,
   output logic                    o_axi_rready,
@@ -94,7 +94,7 @@ module cpr_dma
   logic             split_row_valid;
   dma_row_t         split_row;
   logic             split_row_ready;
-  logic [1:0]       row_count;
+  logic [ROW_COUNT_W-1:0] row_count;
 
   logic             burst_valid;
   dma_burst_t       burst;
@@ -186,7 +186,7 @@ module cpr_dma
   // o_issue_ready.
   cpr_fifo #(
     .WIDTH ($bits(dma_row_t)),
-    .DEPTH (2)
+    .DEPTH (ROW_QUEUE_DEPTH)
   ) u_row_queue (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
@@ -234,11 +234,11 @@ module cpr_dma
   // ==========================================================================
   // Read path
   // ==========================================================================
-  assign o_axi_arsize  = 3'(WORD_OFS_W);
-  assign o_axi_arburst = 2'b01;
+  assign o_axi_arsize  = AXI_SIZE_W'(WORD_OFS_W);
+  assign o_axi_arburst = AXI_BURST_INCR;
   assign o_axi_arlock  = 1'b0;
-  assign o_axi_arcache = 4'b0011;
-  assign o_axi_arprot  = 3'b000;
+  assign o_axi_arcache = AXI_CACHE_NC_BUF;
+  assign o_axi_arprot  = AXI_PROT_DATA;
 
   cpr_dma_rd u_rd (
     .i_clk          (i_clk),
@@ -300,11 +300,11 @@ module cpr_dma
   // ==========================================================================
   // Write path
   // ==========================================================================
-  assign o_axi_awsize  = 3'(WORD_OFS_W);
-  assign o_axi_awburst = 2'b01;
+  assign o_axi_awsize  = AXI_SIZE_W'(WORD_OFS_W);
+  assign o_axi_awburst = AXI_BURST_INCR;
   assign o_axi_awlock  = 1'b0;
-  assign o_axi_awcache = 4'b0011;
-  assign o_axi_awprot  = 3'b000;
+  assign o_axi_awcache = AXI_CACHE_NC_BUF;
+  assign o_axi_awprot  = AXI_PROT_DATA;
 
   cpr_dma_wr u_wr (
     .i_clk          (i_clk),
@@ -372,7 +372,7 @@ module cpr_dma
     .i_rd_issue_slot   (rd_issue_slot),
     .i_rd_retire       (rd_retire),
     .i_rd_retire_slot  (rd_retire_slot),
-    .i_words           (2'(word0_valid) + 2'(word1_valid)),
+    .i_words           (RD_WORDS_W'(word0_valid) + RD_WORDS_W'(word1_valid)),
     .i_words_slot      (word0.cslot),
     .i_word_done       (word_done),
     .i_word_done_slot  (word_done_slot),
@@ -461,7 +461,7 @@ module cpr_dma
     o_err.valid |-> o_err.resp inside {AXI_RESP_SLVERR, AXI_RESP_DECERR});
 
   a_arsize : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_axi_arvalid |-> o_axi_arburst == 2'b01 && o_axi_arsize == 3'(WORD_OFS_W));
+    o_axi_arvalid |-> o_axi_arburst == AXI_BURST_INCR && o_axi_arsize == AXI_SIZE_W'(WORD_OFS_W));
 
   a_idle_quiet : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_idle |-> !o_axi_arvalid && !o_axi_awvalid && !o_axi_wvalid);

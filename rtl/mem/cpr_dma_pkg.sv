@@ -19,6 +19,13 @@ package cpr_dma_pkg;
   localparam int unsigned WR_SLOT_W = $clog2(AXI_MAX_WR);
   localparam int unsigned FETCH_BEATS_W = $clog2(FETCH_MAX_CMDS * CMD_BYTES / WORD_BYTES + 1);
 
+  // Row queue ahead of the split, and gbuf words the read path hands on in
+  // a cycle
+  localparam int unsigned ROW_QUEUE_DEPTH = 2;
+  localparam int unsigned ROW_COUNT_W = $clog2(ROW_QUEUE_DEPTH + 1);
+  localparam int unsigned RD_WORDS = 2;
+  localparam int unsigned RD_WORDS_W = $clog2(RD_WORDS + 1);
+
   // gbuf write queue, and writes granted but not yet done
   localparam int unsigned WQ_DEPTH = 16;
   localparam int unsigned WQ_CNT_W = $clog2(WQ_DEPTH + 1);
