@@ -17,18 +17,18 @@ module cpr_mpa
   input  logic        i_abort,
 
   // Operand read ports
-  output gb_rd_req_t [1:0] o_rd_req,
-  input  logic       [1:0] i_rd_ready,
-  input  gb_rd_rsp_t [1:0] i_rd_rsp,
+  output gb_rd_req_t [OPA_PORTS-1:0] o_rd_req,
+  input  logic       [OPA_PORTS-1:0] i_rd_ready,
+  input  gb_rd_rsp_t [OPA_PORTS-1:0] i_rd_rsp,
 
   // Accumulator
-  output mac_row_t       o_row,
-  input  logic     [1:0] i_row_free,
-  input  logic     [1:0] i_buf_done,
-  output acc_load_t      o_load,
-  input  logic           i_load_ready,
-  input  logic           i_load_here,
-  input  logic           i_load_row,
+  output mac_row_t                o_row,
+  input  logic     [ACC_BUFS-1:0] i_row_free,
+  input  logic     [ACC_BUFS-1:0] i_buf_done,
+  output acc_load_t               o_load,
+  input  logic                    i_load_ready,
+  input  logic                    i_load_here,
+  input  logic                    i_load_row,
 
   output logic o_busy,
   output logic o_stall
@@ -74,14 +74,14 @@ module cpr_mpa
   logic                                      comp_valid;
   mpa_step_t                                 comp_step;
   logic                                      comp_pop;
-  logic      [              $clog2(2+1)-1:0] walk_count;
+  logic      [$clog2(WALK_FIFO_DEPTH+1)-1:0] walk_count;
   logic      [$clog2(STEP_FIFO_DEPTH+1)-1:0] comp_count;
 
   assign seq_step_ready = walk_push_ready && comp_push_ready;
 
   cpr_fifo #(
     .WIDTH(STEP_W),
-    .DEPTH(2)
+    .DEPTH(WALK_FIFO_DEPTH)
   ) u_walk_fifo (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
@@ -138,11 +138,11 @@ module cpr_mpa
   // ==========================================================================
   // Operand fetch
   // ==========================================================================
-  logic       [1:0] word_valid;
-  word_t      [1:0] word;
-  fetch_tag_t [1:0] word_tag;
-  logic       [1:0] word_pop;
-  logic             fetch_busy;
+  logic       [FETCH_WORDS-1:0] word_valid;
+  word_t      [FETCH_WORDS-1:0] word;
+  fetch_tag_t [FETCH_WORDS-1:0] word_tag;
+  logic       [FETCH_WORDS-1:0] word_pop;
+  logic                         fetch_busy;
 
   cpr_mpa_fetch u_fetch (
     .i_clk       (i_clk),
@@ -165,16 +165,16 @@ module cpr_mpa
   // ==========================================================================
   // Words leave the return buffer in stream order. The second word goes only
   // behind the first and only where room is left after the first.
-  logic       stat_can_write;
-  logic [1:0] row_space;
-  logic       exp_space;
-  logic [1:0] is_stat;
-  logic [1:0] is_exp;
-  logic [1:0] is_row;
-  logic [1:0] stat_wr;
-  logic [1:0] strm_wr;
+  logic                   stat_can_write;
+  logic [FETCH_WORDS-1:0] row_space;
+  logic                   exp_space;
+  logic [FETCH_WORDS-1:0] is_stat;
+  logic [FETCH_WORDS-1:0] is_exp;
+  logic [FETCH_WORDS-1:0] is_row;
+  logic [FETCH_WORDS-1:0] stat_wr;
+  logic [FETCH_WORDS-1:0] strm_wr;
 
-  for (genvar w = 0; w < 2; w++) begin : g_kind
+  for (genvar w = 0; w < FETCH_WORDS; w++) begin : g_kind
     assign is_stat[w] = !word_tag[w].streamed;
     assign is_exp[w]  = word_tag[w].streamed && (word_tag[w].index == '0);
     assign is_row[w]  = word_tag[w].streamed && (word_tag[w].index != '0);
@@ -305,14 +305,15 @@ module cpr_mpa
 `ifndef SYNTHESIS
   // Shadow state of the checks below, not part of the design
   localparam int unsigned CMDS_OPEN_MAX = 32;
-  logic [31:0] cycle_r;
-  logic [31:0] update_cycle_r[2] [BLOCK];
-  logic        updated_r     [2] [BLOCK];
-  logic [31:0] cmds_open_r;
-  logic        tile_open_r   [2];
-  logic        tile_last_r   [2];
-  logic        final_row;
-  logic        row_last_tile;
+  localparam int unsigned CHECK_W = 32;
+  logic [CHECK_W-1:0] cycle_r;
+  logic [CHECK_W-1:0] update_cycle_r[ACC_BUFS] [BLOCK];
+  logic               updated_r     [ACC_BUFS] [BLOCK];
+  logic [CHECK_W-1:0] cmds_open_r;
+  logic               tile_open_r   [ACC_BUFS];
+  logic               tile_last_r   [ACC_BUFS];
+  logic               final_row;
+  logic               row_last_tile;
 
   assign final_row = o_row.valid && o_row.last &&
                      o_row.row == row_idx_t'(o_row.desc.rows - row_cnt_t'(1));
@@ -322,14 +323,14 @@ module cpr_mpa
     if (!i_rst_n) begin
       cycle_r     <= '0;
       cmds_open_r <= '0;
-      for (int b = 0; b < 2; b++) begin
+      for (int b = 0; b < ACC_BUFS; b++) begin
         tile_open_r[b] <= 1'b0;
         for (int r = 0; r < BLOCK; r++) begin
           updated_r[b][r] <= 1'b0;
         end
       end
     end else begin
-      cycle_r <= cycle_r + 32'd1;
+      cycle_r <= cycle_r + CHECK_W'(1);
       if (o_row.valid) begin
         updated_r[o_row.buf_sel][o_row.row]      <= 1'b1;
         update_cycle_r[o_row.buf_sel][o_row.row] <= cycle_r;
@@ -341,15 +342,15 @@ module cpr_mpa
           tile_open_r[o_row.buf_sel] <= 1'b0;
         end
       end
-      cmds_open_r <= cmds_open_r + 32'(i_issue_valid && o_issue_ready)
-                   - 32'(final_row && (row_last_tile || o_row.close));
+      cmds_open_r <= cmds_open_r + CHECK_W'(i_issue_valid && o_issue_ready)
+                   - CHECK_W'(final_row && (row_last_tile || o_row.close));
     end
   end
 
   a_rmw_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_row.valid && updated_r[o_row.buf_sel][o_row.row] |->
-      cycle_r - update_cycle_r[o_row.buf_sel][o_row.row] >= 32'(ACC_RMW_LATENCY));
+      cycle_r - update_cycle_r[o_row.buf_sel][o_row.row] >= CHECK_W'(ACC_RMW_LATENCY));
 
   a_desc_once_per_tile :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -370,7 +371,7 @@ module cpr_mpa
     o_row.valid && o_row.close |-> o_row.last && !row_last_tile);
 
   a_cmds_open_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmds_open_r <= 32'(CMDS_OPEN_MAX));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmds_open_r <= CHECK_W'(CMDS_OPEN_MAX));
 
   // The exponent queue holds the word of the tile in the array and that of
   // the next tile, whose stationary tile fills the shadow. The exponent word
@@ -383,8 +384,9 @@ module cpr_mpa
 
   a_step_queue_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(walk_count) <= 32'd2 && 32'(comp_count) <= 32'(STEP_FIFO_DEPTH) &&
-      32'(tile_count) <= 32'(TILE_FIFO_DEPTH));
+    CHECK_W'(walk_count) <= CHECK_W'(WALK_FIFO_DEPTH) &&
+      CHECK_W'(comp_count) <= CHECK_W'(STEP_FIFO_DEPTH) &&
+      CHECK_W'(tile_count) <= CHECK_W'(TILE_FIFO_DEPTH));
 `endif
 
 endmodule

@@ -13,8 +13,13 @@ package cpr_mpa_pkg;
   // ==========================================================================
   localparam int unsigned FETCH_SLOTS = 16;
   localparam int unsigned SLOT_W = $clog2(FETCH_SLOTS);
+  // The return buffer hands on as many words a cycle as the read ports
+  // bring in
+  localparam int unsigned OPA_PORTS = GB_RD_OPA_PORTS;
+  localparam int unsigned FETCH_WORDS = OPA_PORTS;
   localparam int unsigned ROW_FIFO_DEPTH = 16;
   localparam int unsigned EXP_FIFO_DEPTH = 2;
+  localparam int unsigned WALK_FIFO_DEPTH = 2;
   localparam int unsigned STEP_FIFO_DEPTH = 4;
   localparam int unsigned TILE_FIFO_DEPTH = 4;
   localparam int unsigned FANOUT_LANES = (BLOCK >= 8) ? 8 : BLOCK;
