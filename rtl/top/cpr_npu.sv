@@ -20,8 +20,8 @@ module cpr_npu
   input  logic                    i_apb_pwrite,
   input  logic [APB_ADDR_W-1:0]   i_apb_paddr,
   input  logic [APB_DATA_W-1:0]   i_apb_pwdata,
-  input  logic [3:0]              i_apb_pstrb,
-  input  logic [2:0]              i_apb_pprot,
+  input  logic [APB_STRB_W-1:0]   i_apb_pstrb,
+  input  logic [APB_PROT_W-1:0]   i_apb_pprot,
   output logic                    o_apb_pready,
   output logic [APB_DATA_W-1:0]   o_apb_prdata,
   output logic                    o_apb_pslverr,
@@ -29,12 +29,12 @@ module cpr_npu
   // AXI4 master, write address
   output logic [AXI_ID_W-1:0]     o_axi_awid,
   output logic [AXI_ADDR_W-1:0]   o_axi_awaddr,
-  output logic [7:0]              o_axi_awlen,
-  output logic [2:0]              o_axi_awsize,
-  output logic [1:0]              o_axi_awburst,
+  output logic [AXI_LEN_W-1:0]    o_axi_awlen,
+  output logic [AXI_SIZE_W-1:0]   o_axi_awsize,
+  output logic [AXI_BURST_W-1:0]  o_axi_awburst,
   output logic                    o_axi_awlock,
-  output logic [3:0]              o_axi_awcache,
-  output logic [2:0]              o_axi_awprot,
+  output logic [AXI_CACHE_W-1:0]  o_axi_awcache,
+  output logic [AXI_PROT_W-1:0]   o_axi_awprot,
   output logic                    o_axi_awvalid,
   input  logic                    i_axi_awready,
 
@@ -47,26 +47,26 @@ module cpr_npu
 
   // AXI4 master, write response
   input  logic [AXI_ID_W-1:0]     i_axi_bid,
-  input  logic [1:0]              i_axi_bresp,
+  input  logic [AXI_RESP_W-1:0]   i_axi_bresp,
   input  logic                    i_axi_bvalid,
   output logic                    o_axi_bready,
 
   // AXI4 master, read address
   output logic [AXI_ID_W-1:0]     o_axi_arid,
   output logic [AXI_ADDR_W-1:0]   o_axi_araddr,
-  output logic [7:0]              o_axi_arlen,
-  output logic [2:0]              o_axi_arsize,
-  output logic [1:0]              o_axi_arburst,
+  output logic [AXI_LEN_W-1:0]    o_axi_arlen,
+  output logic [AXI_SIZE_W-1:0]   o_axi_arsize,
+  output logic [AXI_BURST_W-1:0]  o_axi_arburst,
   output logic                    o_axi_arlock,
-  output logic [3:0]              o_axi_arcache,
-  output logic [2:0]              o_axi_arprot,
+  output logic [AXI_CACHE_W-1:0]  o_axi_arcache,
+  output logic [AXI_PROT_W-1:0]   o_axi_arprot,
   output logic                    o_axi_arvalid,
   input  logic                    i_axi_arready,
 
   // AXI4 master, read data
   input  logic [AXI_ID_W-1:0]     i_axi_rid,
   input  logic [AXI_DATA_W-1:0]   i_axi_rdata,
-  input  logic [1:0]              i_axi_rresp,
+  input  logic [AXI_RESP_W-1:0]   i_axi_rresp,
   input  logic                    i_axi_rlast,
   input  logic                    i_axi_rvalid,
   output logic                    o_axi_rready,
@@ -471,12 +471,13 @@ module cpr_npu
   // Matrix cores
   // ==========================================================================
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
-    localparam int unsigned RD = GB_RD_CORE0 + GB_RD_PER_CORE * c;
-    localparam int unsigned WR = GB_WR_CORE0 + c;
+    localparam int unsigned RD     = GB_RD_CORE0 + GB_RD_PER_CORE * c;
+    localparam int unsigned PPA_RD = RD + GB_RD_PPA_OFS;
+    localparam int unsigned WR     = GB_WR_CORE0 + c;
 
     assign red_cmd[c]      = core_issue[c];
-    assign red_rd_ready[c] = gb_rd_ready[RD+2];
-    assign red_rd_rsp[c]   = gb_rd_rsp[RD+2];
+    assign red_rd_ready[c] = gb_rd_ready[PPA_RD];
+    assign red_rd_rsp[c]   = gb_rd_rsp[PPA_RD];
     assign red_wr_ready[c] = gb_wr_ready[WR];
     assign red_wr_done[c]  = gb_wr_done[WR];
 
@@ -486,12 +487,12 @@ module cpr_npu
       .i_issue_valid  (core_issue_valid[c]),
       .i_issue        (core_issue[c]),
       .o_issue_ready  (core_issue_ready[c]),
-      .o_opa_rd_req   (gb_rd_req[RD+1:RD]),
-      .i_opa_rd_ready (gb_rd_ready[RD+1:RD]),
-      .i_opa_rd_rsp   (gb_rd_rsp[RD+1:RD]),
-      .o_ppa_rd_req   (gb_rd_req[RD+2]),
-      .i_ppa_rd_ready (gb_rd_ready[RD+2]),
-      .i_ppa_rd_rsp   (gb_rd_rsp[RD+2]),
+      .o_opa_rd_req   (gb_rd_req[RD+:GB_RD_OPA_PORTS]),
+      .i_opa_rd_ready (gb_rd_ready[RD+:GB_RD_OPA_PORTS]),
+      .i_opa_rd_rsp   (gb_rd_rsp[RD+:GB_RD_OPA_PORTS]),
+      .o_ppa_rd_req   (gb_rd_req[PPA_RD]),
+      .i_ppa_rd_ready (gb_rd_ready[PPA_RD]),
+      .i_ppa_rd_rsp   (gb_rd_rsp[PPA_RD]),
       .o_ppa_wr_req   (gb_wr_req[WR]),
       .i_ppa_wr_ready (gb_wr_ready[WR]),
       .i_ppa_wr_done  (gb_wr_done[WR]),
