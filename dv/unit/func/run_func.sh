@@ -5,7 +5,9 @@
 # Usage: run_func.sh [BUILD_DIR] [CASE...]
 # Builds the full and the reduced (CPR_REDUCED) testbench and runs each
 # dv/tests/cases/func_* case on the build its tb.args names. Cases named in
-# the KNOWN_FAIL environment variable run as known issues.
+# the KNOWN_FAIL environment variable run as known issues. The builds take
+# the Verilator options in COV_FLAGS, coverage counters by default, and each
+# passing case leaves its counts in COV_DAT_DIR.
 set -uo pipefail
 
 repo=$(cd "$(dirname "$0")/../../.." && pwd)
@@ -13,11 +15,18 @@ build=${1:-$repo/build/func}
 shift || true
 cd "$repo"
 
+# The counters keep Verilator from splitting step_ok of cpr_ppa_fetch, which
+# it then reports as circular logic. That warning alone is waived here,
+# because -Wall stops the build on any warning.
+cov_flags=${COV_FLAGS---coverage-line --coverage-user}
+[[ -n $cov_flags ]] && cov_flags+=" -Wno-UNOPTFLAT"
+dat_dir=${COV_DAT_DIR:-$build/coverage}
+
 build_tb() {
   local name=$1
   shift
   verilator --binary --timing --assert -Wall -j "${VL_JOBS:-2}" --Mdir "$build/obj_$name" -o tb \
-    -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
+    -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 $cov_flags \
     --top-module tb_func -f dv/unit/func/func.f "$@" >"$build/build_$name.log" 2>&1 || {
     echo "FAIL   build $name, $build/build_$name.log"
     tail -n 20 "$build/build_$name.log"
@@ -52,8 +61,12 @@ for name in "${cases[@]}"; do
   if [[ " ${KNOWN_FAIL:-} " == *" $name "* ]]; then
     expect=xfail
   fi
+  coverage=()
+  if [[ -n $cov_flags ]]; then
+    coverage=(--coverage "$dat_dir" "$build/obj_$variant")
+  fi
   # shellcheck disable=SC2086
-  dv/bin/run_test "$name" "$build/log/$name.log" "$expect" \
+  dv/bin/run_test "${coverage[@]}" "$name" "$build/log/$name.log" "$expect" \
     "$build/obj_$variant/tb" "+case=$dir" +verilator+seed+1 $args || status=1
 done
 exit $status
