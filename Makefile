@@ -30,8 +30,16 @@ TB_RED_F    := dv/tb/tb_reduced.f
 # short, so the testbenches are compiled without optimization and with no
 # host-specific tuning.
 VL_OPT      := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+
+# Line, branch and cover-point counters in every Verilator testbench, so that
+# make test also gives the coverage data (dv/coverage/coverage.mk). Each test
+# writes its counts to a file of its own in COV_DAT_DIR. COVERAGE=0 builds
+# without counters and writes none.
+COVERAGE    ?= 1
+COV_DAT_DIR := $(abspath $(BUILD))/coverage/dat
+COV_FLAGS   := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
 VL_TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-               --x-assign unique --x-initial unique -j $(NPROC) $(VL_OPT)
+               --x-assign unique --x-initial unique -j $(NPROC) $(VL_OPT) $(COV_FLAGS)
 VL_LINT     := --lint-only -Wall
 
 # ============================================================================
@@ -40,6 +48,10 @@ VL_LINT     := --lint-only -Wall
 KNOWN_FAIL  ?= core_rate_k2
 
 expect = $(if $(filter $(1),$(KNOWN_FAIL)),xfail,pass)
+
+# $(call run_cov,OBJ_DIR): the test runner, keeping the counts of a passing
+# test of the build in OBJ_DIR
+run_cov = $(RUN) $(if $(COV_FLAGS),--coverage $(COV_DAT_DIR) $(abspath $(1)))
 
 .PHONY: all lint elab test test-model lut-mape test-units test-unit-core test-unit-func \
         test-top test-top-sim2 test-reduced clean help
@@ -50,6 +62,7 @@ help:
 	@echo "make lint   Verilator -Wall and slang on each shipped build"
 	@echo "make elab   design-rule elaboration of the whole design"
 	@echo "make test   model tests, unit testbenches and top-level tests"
+	@echo "make coverage-check  line, branch and cover-point summary of make test"
 	@echo "make model  protocol models (outside CI)"
 	@echo "make lut-mape  function-table error against float64"
 	@echo "make interleave-sweep  interleaved read cases over more seeds (outside CI)"
@@ -154,7 +167,7 @@ $(BUILD)/unit/$(1)/V$(UNIT_TOP_$(1)): $$(wildcard rtl/*/*.sv $$(dir $(UNIT_F_$(1
 	  || (tail -40 $$(@D)/build.log; exit 1)
 
 test-unit-$(1): $(BUILD)/unit/$(1)/V$(UNIT_TOP_$(1)) $(UNIT_DEPS_$(1))
-	@$(RUN) unit-$(1) $(BUILD)/logs/unit-$(1).log $$(call expect,unit-$(1)) \
+	@$(call run_cov,$(BUILD)/unit/$(1)/obj) unit-$(1) $(BUILD)/logs/unit-$(1).log $$(call expect,unit-$(1)) \
 	  $(BUILD)/unit/$(1)/V$(UNIT_TOP_$(1)) +verilator+seed+1 $(UNIT_ARGS_$(1))
 endef
 $(foreach u,$(UNITS),$(eval $(call unit_rules,$(u))))
@@ -170,18 +183,20 @@ $(BUILD)/unit-reduced/$(1)/V$(UNIT_TOP_$(1)): $$(wildcard rtl/*/*.sv $$(dir $(UN
 	  || (tail -40 $$(@D)/build.log; exit 1)
 
 test-unit-reduced-$(1): $(BUILD)/unit-reduced/$(1)/V$(UNIT_TOP_$(1)) $(UNIT_DEPS_$(1))
-	@$(RUN) unit-reduced-$(1) $(BUILD)/logs/unit-reduced-$(1).log $$(call expect,unit-reduced-$(1)) \
+	@$(call run_cov,$(BUILD)/unit-reduced/$(1)/obj) unit-reduced-$(1) $(BUILD)/logs/unit-reduced-$(1).log $$(call expect,unit-reduced-$(1)) \
 	  $(BUILD)/unit-reduced/$(1)/V$(UNIT_TOP_$(1)) +verilator+seed+2 $(UNIT_ARGS_$(1))
 endef
 $(foreach u,$(UNITS_RED),$(eval $(call unit_red_rules,$(u))))
 
 # The core cases each name their build and plusargs in their tb.args
 test-unit-core:
-	@KNOWN_FAIL="$(KNOWN_FAIL)" dv/unit/core/run_core.sh $(abspath $(BUILD))/unit/core
+	@KNOWN_FAIL="$(KNOWN_FAIL)" VL_JOBS=$(NPROC) COV_FLAGS="$(COV_FLAGS)" COV_DAT_DIR=$(COV_DAT_DIR) \
+	  dv/unit/core/run_core.sh $(abspath $(BUILD))/unit/core
 
 # The function-stage cases run two cores on one table engine
 test-unit-func:
-	@KNOWN_FAIL="$(KNOWN_FAIL)" dv/unit/func/run_func.sh $(abspath $(BUILD))/unit/func
+	@KNOWN_FAIL="$(KNOWN_FAIL)" VL_JOBS=$(NPROC) COV_FLAGS="$(COV_FLAGS)" COV_DAT_DIR=$(COV_DAT_DIR) \
+	  dv/unit/func/run_func.sh $(abspath $(BUILD))/unit/func
 
 test-units: $(foreach u,$(UNITS),test-unit-$(u)) $(foreach u,$(UNITS_RED),test-unit-reduced-$(u)) \
             test-unit-core test-unit-func
@@ -288,16 +303,16 @@ $(TOP_RED_BIN): $(wildcard rtl/*/*.sv dv/tb/*) $(RTL_RED_F) $(TB_RED_F)
 	  > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
 top-case-%: $(TOP_BIN)
-	@$(RUN) top-$* $(BUILD)/logs/top-$*.log $(call expect,top-$*) \
+	@$(call run_cov,$(BUILD)/top/obj) top-$* $(BUILD)/logs/top-$*.log $(call expect,top-$*) \
 	  $(TOP_BIN) +case=$(CASES_DIR)/$* +mode=normal +verilator+seed+1
 
 top-mode-%: $(TOP_BIN)
-	@$(RUN) top-$* $(BUILD)/logs/top-mode-$*.log $(call expect,top-$*) \
+	@$(call run_cov,$(BUILD)/top/obj) top-$* $(BUILD)/logs/top-mode-$*.log $(call expect,top-$*) \
 	  $(TOP_BIN) +case=$(CASES_DIR)/$(word 1,$(subst --, ,$*)) +mode=$(word 2,$(subst --, ,$*)) \
 	  +verilator+seed+7 +verilator+rand+reset+2
 
 red-case-%: $(TOP_RED_BIN)
-	@$(RUN) reduced-$* $(BUILD)/logs/reduced-$*.log $(call expect,reduced-$*) \
+	@$(call run_cov,$(BUILD)/top-reduced/obj) reduced-$* $(BUILD)/logs/reduced-$*.log $(call expect,reduced-$*) \
 	  $(TOP_RED_BIN) +case=$(CASES_DIR)/$* +mode=normal +verilator+seed+1
 
 sim2-case-%:
@@ -365,7 +380,8 @@ endef
 rate: $(TOP_BIN)
 	@mkdir -p $(BUILD)/logs $(SIM2_CACHE)
 	@start=$$(date +%s%N); \
-	$(TOP_BIN) +case=$(CASES_DIR)/$(RATE_CASE) +mode=normal > $(BUILD)/logs/rate-verilator.log 2>&1 || exit 1; \
+	$(TOP_BIN) +case=$(CASES_DIR)/$(RATE_CASE) +mode=normal \
+	  +verilator+coverage+file+$(BUILD)/logs/rate-verilator.dat > $(BUILD)/logs/rate-verilator.log 2>&1 || exit 1; \
 	$(call rate_line,verilator,$(BUILD)/logs/rate-verilator.log)
 	@start=$$(date +%s%N); \
 	$(call sim2_run,$(TB_F),tb_top,1,+case=$(CASES_DIR)/$(RATE_CASE) +mode=normal) \
@@ -377,8 +393,11 @@ rate: $(TOP_BIN)
 # ============================================================================
 include dv/mutants/mutants.mk
 
+# The copies count no coverage, to keep their builds as fast as before
+mutants mutants-equiv: export COVERAGE := 0
+
 # ============================================================================
-# Line and branch coverage (outside CI)
+# Line and branch coverage
 # ============================================================================
 include dv/coverage/coverage.mk
 

@@ -2,13 +2,12 @@
 # ============================================================================
 # summarize.py  Per-file and per-unit RTL coverage tables
 # ============================================================================
-"""Reads the merged and per-test coverage counts, applies the exclusions and
-writes the RTL tables, the uncovered regions and the annotated sources.
+"""Merges the per-test coverage counts, applies the exclusions and writes
+the RTL tables, the uncovered regions and the annotated sources.
 
-The counts come in parts, each run by a make target of its own that writes
-PART.dat and PART.done in the parts folder, and keeps the counts of each of
-its tests in a folder PART under the runs root. Every part named must have
-run whole.
+Every test named must have left in the runs folder either its counts
+(NAME.dat, with the source list of its build in NAME.deps) or the reason it
+has none (NAME.missing). Only a known issue may be without counts.
 
 A point is one counter of the simulator. Line points are straight-line
 blocks of statements (a process body, a case item, an else-if body). Branch
@@ -51,7 +50,9 @@ KNOWN_TYPES = {"line", "branch", "user", "covergroup"}
 HEADER = "# SystemC::Coverage-3"
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
 REPORT_LINE = re.compile(r"^\s+(\w+)\s*:\s+([\d.]+)% \(\s*(\d+)/\s*(\d+)\)$")
-PART_DONE = re.compile(r"^part (\S+) status (\d+) tests (\d+) seconds (\d+)$")
+PLAN_SECTION = re.compile(r"^2 Cover Points$")
+PLAN_NEXT = re.compile(r"^\d+ \S")
+PLAN_POINT = re.compile(r"^\s+\* - ``(c_\w+)``\s*$")
 MODULE_DECL = re.compile(r"^\s*module\s+\w+", re.MULTILINE)
 REGIONS_SHOWN = 5
 
@@ -268,53 +269,75 @@ def read_filelist(path, seen=None):
     return seen
 
 
-def built_files(runs_dirs):
-    """RTL files read by the builds of the passing tests."""
+def built_files(dats):
+    """RTL files read by the builds of the passing tests. A design or
+    testbench source newer than a test's counts is an error."""
     files = set()
     stale = []
-    deps = sorted(dep for runs_dir in runs_dirs for dep in Path(runs_dir).glob("*.deps"))
-    for dep in deps:
-        counted = dep.parent / (dep.stem + ".dat")
+    for counted in dats:
+        dep = counted.with_suffix(".deps")
         measured = counted.stat().st_mtime
         for word in dep.read_text(encoding="utf-8").split():
+            if not word.startswith(("rtl/", "dv/")):
+                continue
             if word.startswith("rtl/"):
                 files.add(word)
-                if Path(word).stat().st_mtime > measured:
-                    stale.append(f"{word} changed after {dep.stem} ran")
+            if Path(word).stat().st_mtime > measured:
+                stale.append(f"{word} changed after {counted.stem} ran")
     if stale:
         raise CoverageError("sources newer than their counts:\n  " + "\n  ".join(sorted(set(stale))))
-    return files, len(deps)
+    return files
 
 
-def check_parts(names, parts_dir):
-    """Problems of the parts: not run whole, failed, or data missing or
-    unreadable. Returns the problems and a line per part for the report."""
-    problems, lines = [], []
+def check_tests(names, runs_dir):
+    """Counts files of the tests named, the reasons of those without, and
+    the problems: a test that did not run, failed or passed without counts."""
+    dats, without, problems, not_run = [], [], [], []
     for name in names:
-        done = Path(parts_dir) / f"{name}.done"
-        data = Path(parts_dir) / f"{name}.dat"
-        if not done.is_file():
-            problems.append(f"part {name} has not run whole: {done} missing")
-            lines.append(f"  {name:10} not run")
+        counted = runs_dir / f"{name}.dat"
+        missing = runs_dir / f"{name}.missing"
+        if missing.is_file():
+            reason = missing.read_text(encoding="utf-8").strip()
+            without.append(reason)
+            if not reason.startswith(f"{name}: known issue"):
+                problems.append(reason)
+        elif not counted.is_file():
+            not_run.append(name)
+        elif not counted.with_suffix(".deps").is_file():
+            problems.append(f"{name}: counts without the source list of its build")
+        else:
+            dats.append(counted)
+    if not_run:
+        shown = ", ".join(not_run[:3]) + (f" and {len(not_run) - 3} more" if len(not_run) > 3 else "")
+        problems.append(f"{len(not_run)} tests left neither counts nor a reason: {shown}")
+    return dats, without, problems, not_run
+
+
+def merge(tool, dats, merged):
+    """Merge the counts of the passing tests with the tool."""
+    merged.unlink(missing_ok=True)
+    result = subprocess.run([tool, "--write", str(merged)] + [str(d) for d in dats],
+                            capture_output=True, text=True, check=False)
+    if result.returncode != 0 or not merged.is_file():
+        raise CoverageError(f"{tool} --write failed:\n{result.stdout}{result.stderr}")
+
+
+def plan_points(path):
+    """Cover point names of the test plan's section 2 tables."""
+    names = []
+    inside = False
+    for text in Path(path).read_text(encoding="utf-8").splitlines():
+        if PLAN_SECTION.match(text):
+            inside = True
             continue
-        text = done.read_text(encoding="utf-8").strip()
-        match = PART_DONE.match(text)
-        if not match or match.group(1) != name:
-            problems.append(f"part {name}: unparsed status line {text[:120]!r} in {done}")
-            lines.append(f"  {name:10} status unreadable")
-            continue
-        status, tests, seconds = (int(match.group(i)) for i in (2, 3, 4))
-        lines.append(f"  {name:10} {tests} tests, {seconds} s, make status {status}")
-        if status:
-            problems.append(f"part {name}: a test failed or did not run (make status {status})")
-        if not data.is_file():
-            problems.append(f"part {name}: data file {data} missing")
-            continue
-        try:
-            parse_dat(data)
-        except (CoverageError, UnicodeDecodeError, ValueError) as error:
-            problems.append(f"part {name}: data file unreadable: {error}")
-    return problems, lines
+        if inside and PLAN_NEXT.match(text):
+            break
+        match = PLAN_POINT.match(text) if inside else None
+        if match:
+            names.append(match.group(1))
+    if not names:
+        raise CoverageError(f"{path}: no cover point found in section 2")
+    return names
 
 
 # ============================================================================
@@ -441,27 +464,34 @@ def tool_summary(tool, filtered, annotated):
 # ============================================================================
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--merged", required=True, help="merged .dat file")
-    parser.add_argument("--part", action="append", required=True, help="part that must have run")
-    parser.add_argument("--parts-dir", required=True, help="folder of PART.dat and PART.done")
-    parser.add_argument("--runs-root", required=True,
-                        help="folder holding a folder of per-test .dat and .missing files a part")
+    parser.add_argument("--tests", required=True, help="names of the tests that must have run")
+    parser.add_argument("--runs", required=True, help="folder of per-test .dat, .deps and .missing")
+    parser.add_argument("--merged", required=True, help="merged .dat file to write")
     parser.add_argument("--filelist", action="append", required=True, help="RTL file list")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--target", type=float, required=True, help="percent for lines and branches")
     parser.add_argument("--tool", default="verilator_coverage")
     parser.add_argument("--out", required=True)
-    parser.add_argument("--cover-points", choices=("required", "report"), default="required")
+    parser.add_argument("--testplan", required=True, help="test plan listing the cover points")
     args = parser.parse_args()
 
     out = Path(args.out)
     failures = []
 
-    # Parts
-    part_problems, part_lines = check_parts(args.part, args.parts_dir)
-    failures += part_problems
-    runs_dirs = [Path(args.runs_root) / name for name in args.part
-                 if (Path(args.runs_root) / name).is_dir()]
+    # Tests
+    names = args.tests.split()
+    if not names:
+        raise CoverageError("no test named")
+    runs_dir = Path(args.runs)
+    dats, missing, test_problems, not_run = check_tests(names, runs_dir)
+    failures += test_problems
+    if not dats:
+        raise CoverageError(f"no passing test left counts in {runs_dir}")
+    extra = sorted({d.stem for d in runs_dir.glob("*.dat")} - set(names))
+
+    # Inputs that must be present before any figure is drawn
+    entries = parse_exclusions(args.exclusions)
+    planned = plan_points(args.testplan)
 
     # Design files and what was built
     design = []
@@ -469,15 +499,16 @@ def main():
         for path in read_filelist(filelist):
             if path.startswith("rtl/") and path not in design:
                 design.append(path)
-    built, dep_count = built_files(runs_dirs)
-    if not dep_count:
-        raise CoverageError(f"no source lists of passing tests under {args.runs_root}")
+    built = built_files(dats)
     sources = {path: Path(path).read_text(encoding="utf-8").splitlines() for path in design}
 
     # Merged counts
+    merge(args.tool, dats, Path(args.merged))
     merged = parse_dat(args.merged)
     points = collect_rtl(merged, {})
     cover = collect_cover(merged)
+    if not points:
+        raise CoverageError(f"{args.merged}: the merge holds no point of rtl/")
     for point in points.values():
         if point.file not in sources:
             if not Path(point.file).is_file():
@@ -486,17 +517,9 @@ def main():
         unit_of(point.file)
 
     # Per-test counts
-    runs = {}
-    missing = []
-    for runs_dir in runs_dirs:
-        for dat in sorted(runs_dir.glob("*.dat")):
-            runs[dat.stem] = collect_rtl(parse_dat(dat), {})
-        missing += [m.read_text(encoding="utf-8").strip() for m in sorted(runs_dir.glob("*.missing"))]
-    if not runs:
-        raise CoverageError(f"no passing test left counts under {args.runs_root}")
+    runs = {dat.stem: collect_rtl(parse_dat(dat), {}) for dat in dats}
 
     # Exclusions
-    entries = parse_exclusions(args.exclusions)
     apply_exclusions(entries, points, sources)
 
     # Files not measured
@@ -589,23 +612,32 @@ def main():
     for key in unhit:
         lines.append(f"  not reached: {key[0]}:{key[1]} {key[2]} {key[3]}".rstrip())
     if not cover:
-        message = "cover points: none in the design or the testbenches"
-        if args.cover_points == "required":
-            failures.append(message)
-        else:
-            lines.append(f"  {message}")
+        failures.append("cover points: none in the design or the testbenches")
     elif unhit:
         failures.append(f"cover points: {len(unhit)} not reached")
+
+    # Test plan's points by name, reached in any build
+    reached = defaultdict(int)
+    for key, count in cover.items():
+        reached[key[2]] += count
+    absent = [name for name in planned if name not in reached]
+    missed = [name for name in planned if name in reached and not reached[name]]
+    lines.append(f"  test plan: {len(planned) - len(absent) - len(missed)} of {len(planned)} reached")
+    for name in absent:
+        lines.append(f"  not counted: {name}, in the test plan but in no counts")
+    if absent or missed:
+        failures.append(f"test plan: {len(absent) + len(missed)} of its {len(planned)} cover points "
+                        f"not reached")
     lines.append("")
 
-    # Parts, runs without counts and files not measured
-    lines.append("Parts")
-    lines.append("")
-    lines += part_lines
-    lines.append("")
-    lines.append(f"Tests merged: {len(runs)}")
+    # Tests, runs without counts and files not measured
+    lines.append(f"Tests: {len(names)} named, {len(runs)} merged")
     for text in missing:
         lines.append(f"  not merged: {text}")
+    for name in not_run:
+        lines.append(f"  not run: {name}")
+    if extra:
+        lines.append(f"  ignored: {len(extra)} counts of tests not in the lists, such as {extra[0]}")
     for path in structural:
         lines.append(f"  no points: {path}, modules without processes or conditions")
     for path, reason in unmeasured:
