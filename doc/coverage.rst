@@ -10,12 +10,13 @@ Code Coverage
 ========
 
 Line and branch coverage of the RTL is measured with Verilator, because the
-second simulator counts no coverage. Every
-testbench of ``make test`` that Verilator runs is built a second time with
-``--coverage-line --coverage-user`` and runs the same cases with the same
-plusargs and seeds. The counts of the tests that pass are merged with
-``verilator_coverage`` and reduced to the files under ``rtl/``. The
-testbenches, the bus models and the macro models are not counted.
+second simulator counts no coverage. Every testbench of ``make test`` that
+Verilator runs is built with ``--coverage-line --coverage-user``, so a single
+run of ``make test`` gives both the verdict of each test and its counts. The
+counts of the tests that pass are merged with ``verilator_coverage`` and
+reduced to the files under ``rtl/``. The testbenches, the bus models and the
+macro models are not counted. The tests of the second simulator
+(``test-top-sim2``) count nothing.
 
 The requirement is 90 % of the RTL's lines and of its branches, every
 exclusion with a reason, and the test plan's cover points. The figures are
@@ -59,68 +60,79 @@ counted through ``--coverage-user``. Each must be reached. The summary fails
 while there are none. The cover points of the test plan (Cupar-NPU Test Plan,
 section 2) are in ``dv/tb/tb_cover.svh``, which the top-level testbench
 includes. A point is counted once for its source line, so it is reached when
-any test of the full or the reduced top-level build reached it.
+any test of the full or the reduced top-level build reached it. The summary
+also reads the names of the cover points from the tables of the test plan's
+section 2, and fails on a name that is missing from the counts or was not
+reached.
 
 2 Running
 =========
 
-The tests are run in four parts, each a make target that builds its
-testbenches into ``$(BUILD)/coverage``, runs its tests and merges their
-counts into one data file of its own. A part runs whole or leaves no data
-file, so a long run that is stopped keeps the parts that had finished. The
-parts are independent and can run at the same time. The two top-level parts
-share the full-size top-level build, which the calling make builds once
-before either starts. The parts are given below.
+2.1 Counts of make test
+-----------------------
+
+The unit testbenches, the core and function-stage testbenches and the full
+and reduced top-level testbenches are built with the coverage counters in
+``make test``, with the same sources, top modules and C++ optimization as
+without them (``-O0``). Each test passes
+``+verilator+coverage+file+`` to the simulator, so that it writes its counts
+to a file of its own. The test runner (``dv/bin/run_test``) judges the test
+as before and then keeps or sets aside its counts, as given below. Tests run
+in parallel write to different files.
 
 .. list-table::
    :header-rows: 1
 
-   * - Part (``make coverage-<part>``)
-     - Builds
-     - Tests
-     - ``make test`` target
-   * - ``units``
-     - One per unit testbench (``UNITS``), and one per unit testbench with
-       ``CPR_REDUCED`` (``UNITS_RED``)
-     - ``unit-<unit>`` with seed 1, ``unit-reduced-<unit>`` with seed 2
-     - ``test-unit-<unit>``, ``test-unit-reduced-<unit>``
-   * - ``core``
-     - ``tb_core`` and ``tb_func``, each full and ``CPR_REDUCED``
-     - Every ``dv/tests/cases/core_*`` and ``func_*`` on the build its
-       ``tb.args`` names
-     - ``test-unit-core``, ``test-unit-func``
-   * - ``top-cases``
-     - ``tb_top``, full and reduced
-     - ``TOP_CASES`` and ``RED_CASES``
-     - ``test-top``, ``test-reduced``
-   * - ``top-modes``
-     - ``tb_top``, full
-     - ``TOP_MODES``
-     - ``test-top``
+   * - Result of the test
+     - Files left in ``$(BUILD)/coverage/dat``
+   * - Pass, or pass of a known issue
+     - ``<test>.dat`` with the counts, ``<test>.deps`` with the sources of
+       its build
+   * - Pass without counts
+     - ``<test>.missing`` with the reason
+   * - Fail, or fail of a known issue
+     - ``<test>.missing`` with the reason, and its counts, if any, as
+       ``<test>.failed``
 
-Each test uses the file list, top module and plusargs of the ``make test``
-target named. The commands below run the whole measurement, the first at
-once and the second part by part, for example with parts on different days
-or machines of the same tree. Run with ``-j``, the parts share the jobs.
+A test is named as in its log line (``unit-<unit>``, ``unit-reduced-<unit>``,
+``core_*``, ``func_*``, ``top-<case>``, ``top-<case>--<mode>`` and
+``reduced-<case>``). A failed test fails ``make test`` exactly as without
+the counters, and a known issue (``KNOWN_FAIL``) does not. The files of a
+test are removed when it starts again.
+
+2.2 Summary
+-----------
+
+``make coverage-check`` runs after ``make test`` and simulates nothing. It
+takes the names of every Verilator test of the case lists (``UNITS``,
+``UNITS_RED``, the ``core_*`` and ``func_*`` cases, ``TOP_CASES``,
+``TOP_MODES`` and ``RED_CASES``, those of the includes in ``dv/tests/mk``
+among them), merges the counts of those that passed into ``merged.dat``, and
+writes the reports. It fails on any of the following.
+
+* A test of the lists that left neither counts nor a reason, or one whose
+  reason is not a known issue
+* A counts file, exclusion or line of the tool's report that cannot be read,
+  or a missing exclusion file or test plan
+* A merge that holds no point of ``rtl/``
+* An RTL file of ``rtl/cpr_npu.f`` or ``rtl/cpr_npu_reduced.f`` that no
+  passing test measured
+* A design or testbench source newer than the counts of a test built from it
+* An exclusion whose text is gone, that matches a different number of lines
+  than it states, or whose point a test reached
+* A cover point of the testbenches or of the test plan that was not reached
+* Line or branch points of ``rtl/`` below the target (``COV_TARGET``, 90 %)
+
+``make coverage`` empties the counts folder, runs ``test-units``,
+``test-top`` and ``test-reduced`` with ``-k``, then the summary. The commands
+below give the whole measurement, in CI and outside it.
 
 .. code-block:: sh
 
+   make -j"$(nproc)" test && make coverage-check
    make coverage COV_JOBS=2 NPROC=2
-   make -j2 NPROC=2 coverage-units coverage-core coverage-top-cases coverage-top-modes
-   make coverage-report
 
-``make coverage`` empties the coverage folder, runs the four parts, then the
-summary. ``make coverage-report`` is the summary alone. It merges the parts'
-data files and writes the reports, and it fails when a part has not run
-whole or a test of it failed, a part's data file is missing or cannot be
-read, an RTL file of ``rtl/cpr_npu.f`` or ``rtl/cpr_npu_reduced.f`` is not
-measured, an exclusion is stale or was reached, a cover point is missed, or
-the line or branch total is below the target. A test in the known-issues
-list may fail without failing its part, but its counts are left out.
-
-The following variables select tests within a part. The default is all of
-them. A part run with fewer tests writes a data file as usual, and the
-summary then fails on the files that it did not measure.
+The variables that control the run are given below.
 
 .. list-table::
    :header-rows: 1
@@ -128,21 +140,11 @@ summary then fails on the files that it did not measure.
    * - Variable
      - Default
      - Meaning
-   * - ``COV_UNITS``
-     - ``$(UNITS)``
-     - Unit testbenches
-   * - ``COV_UNITS_RED``
-     - ``$(UNITS_RED)``
-     - Unit testbenches built with ``CPR_REDUCED``
-   * - ``COV_FUNC``
-     - every ``func_*`` case
-     - Function-stage cases
-   * - ``COV_CORE``
-     - every ``core_*`` case
-     - Core cases
-   * - ``COV_TOP``, ``COV_MODES``, ``COV_RED``
-     - ``TOP_CASES``, ``TOP_MODES``, ``RED_CASES``
-     - Top-level cases
+   * - ``COVERAGE``
+     - 1
+     - Coverage counters in the Verilator testbenches. With 0 the tests
+       write no counts, and ``make coverage-check`` fails. The mutant
+       copies of ``make mutants`` are built with 0.
    * - ``COV_TARGET``
      - 90
      - Target in percent, the specification's
@@ -157,22 +159,15 @@ The outputs are written to ``$(BUILD)/coverage`` as listed below.
 
    * - File
      - Contents
-   * - ``dat/<part>/<test>.dat``
-     - Counts of one passing test
-   * - ``dat/<part>/<test>.missing``
-     - Reason a test left no counts
-   * - ``parts/<part>.dat``
-     - Counts of the part's passing tests, merged
-   * - ``parts/<part>.done``
-     - The part's make status, test count and run time, written when it
-       ends
+   * - ``dat/<test>.dat``, ``.deps``, ``.missing``, ``.failed``
+     - Counts of one test and the files of section 2.1
    * - ``merged.dat``
-     - All parts, testbench included
+     - All passing tests, testbench included
    * - ``rtl.dat``
      - RTL points folded over instances, exclusions removed
    * - ``summary.txt``
      - Per-unit and per-file tables, uncovered regions, exclusions, cover
-       points, parts and the verdict
+       points, tests not merged and the verdict
    * - ``uncovered.txt``
      - Every uncovered point, grouped into regions
    * - ``annotated/``
@@ -182,8 +177,33 @@ The outputs are written to ``$(BUILD)/coverage`` as listed below.
 ``dv/coverage/summarize.py`` writes the tables. It stops on any line of a
 counts file, of the exclusions or of the tool's report that it cannot parse.
 It checks its totals against ``verilator_coverage --report summary`` of
-``rtl.dat`` and stops if they differ. It also stops when an RTL file is newer
-than the build that measured it.
+``rtl.dat`` and stops if they differ.
+
+2.3 Cost of the Counters
+------------------------
+
+The counters make the Verilator builds and runs slower. The figures below
+were measured on one full-size top-level build at ``NPROC=2`` (``-O0``), with
+and without ``--coverage-line --coverage-user``, on eight cores that other
+jobs loaded to a load average of 20 to 44, so the build times are wall times
+of that loaded machine. The run times are the user CPU time of the simulator
+alone, taken one after the other under the same load.
+
+.. table:: Cost of the counters (make top-case-<case>, make top-mode-<mode>)
+
+   ===============================  ==========  =============  =====
+   Item                             Without     With counters  Ratio
+   ===============================  ==========  =============  =====
+   Top-level build, wall time       1,600 s     1,860 s        1.16
+   Generated C++ files              201         233            1.16
+   Run of ``mm_k1``                 3.55 s      4.60 s         1.30
+   Run of ``mm_k32``                19.74 s     24.47 s        1.24
+   Run of ``rand_s1--backpressure`` 6.06 s      8.45 s         1.39
+   ===============================  ==========  =============  =====
+
+The summary of four tests took 2.2 s, and reading the counts of one
+top-level test about 0.1 s, so the summary of every test is expected to take
+about a minute. The core and function-stage builds were not timed.
 
 3 Exclusions
 ============
@@ -231,7 +251,15 @@ block reaches them.
 4 Results
 =========
 
-``make coverage`` ran whole, every part to its end. It ran on the tree before
+The figures of this section are from the earlier whole run, made before the
+counters were built into ``make test``. In that run every testbench was built
+a second time with counters and the tests ran in four parts (units, core,
+top-level cases and top-level modes). The figures of ``make coverage-check``
+on the present tree have not been taken yet. They are written to
+``$(BUILD)/coverage/summary.txt`` by each CI run and replace this section
+when it is next revised.
+
+The earlier ``make coverage`` ran whole, every part to its end. It ran on the tree before
 the equivalence changes of the command fetch, the decoder, the accumulator
 and its loader, the tensor unit and the one-core reduction unit
 (doc/synthesis.rst, section 8.2), and before the interleave cases and the
@@ -265,7 +293,7 @@ top-level modes. Those runs start from random flop values
 the flag. Two counts a run fit the first cycles from random values, while
 reset is held and ``a_oldest_first`` is off, as with the stall counter
 below, but the cycles were not traced. The assertion never failed. The exclusion was removed, so the flag's
-branch now counts as reached, and the summary (``make coverage-report``)
+branch now counts as reached, and the summary (then ``make coverage-report``)
 was run again on the same data.
 Each cell below gives the percentage and, in parentheses, covered points over
 points after the exclusions, with every test merged and with the unit's own
