@@ -191,15 +191,15 @@ alone, taken one after the other under the same load.
 
 .. table:: Cost of the counters (make top-case-<case>, make top-mode-<mode>)
 
-   ===============================  ==========  =============  =====
-   Item                             Without     With counters  Ratio
-   ===============================  ==========  =============  =====
-   Top-level build, wall time       1,600 s     1,860 s        1.16
-   Generated C++ files              201         233            1.16
-   Run of ``mm_k1``                 3.55 s      4.60 s         1.30
-   Run of ``mm_k32``                19.74 s     24.47 s        1.24
-   Run of ``rand_s1--backpressure`` 6.06 s      8.45 s         1.39
-   ===============================  ==========  =============  =====
+   ================================  =======  =============  =====
+   Item                              Without  With counters  Ratio
+   ================================  =======  =============  =====
+   Top-level build, wall time        1,600 s  1,860 s        1.16
+   Generated C++ files               201      233            1.16
+   Run of ``mm_k1``                  3.55 s   4.60 s         1.30
+   Run of ``mm_k32``                 19.74 s  24.47 s        1.24
+   Run of ``rand_s1--backpressure``  6.06 s   8.45 s         1.39
+   ================================  =======  =============  =====
 
 The summary of four tests took 2.2 s, and reading the counts of one
 top-level test about 0.1 s, so the summary of every test is expected to take
