@@ -203,7 +203,10 @@ alone, taken one after the other under the same load.
 
 The summary of four tests took 2.2 s, and reading the counts of one
 top-level test about 0.1 s, so the summary of every test is expected to take
-about a minute. The core and function-stage builds were not timed.
+about a minute. The two core testbench builds with counters and three of
+their cases took 398 s of wall time (361 s of CPU time) in
+``dv/unit/core/run_core.sh`` with two compile jobs. They were not timed
+without counters.
 
 3 Exclusions
 ============
