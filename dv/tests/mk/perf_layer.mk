@@ -6,6 +6,9 @@
 # minutes in the simulator, so neither is in the CI lists.
 PERF_DIR    := $(BUILD)/perf-cases
 
+# The top-level build carries coverage counters, so each run below names its
+# own counts file in the log folder. These counts are not merged.
+
 .PHONY: perf-mac perf-bus perf layer-cosine
 
 $(PERF_DIR)/%/case.cfg: dv/model/gen_perf_cases.py dv/model/gen_cases.py \
@@ -15,13 +18,15 @@ $(PERF_DIR)/%/case.cfg: dv/model/gen_perf_cases.py dv/model/gen_cases.py \
 # MAC utilization (section 10.1), both cores, target 85 %
 perf-mac: $(TOP_BIN) $(PERF_DIR)/perf_mac/case.cfg
 	@$(RUN) perf-mac $(BUILD)/logs/perf-mac.log pass \
-	  $(TOP_BIN) +case=$(PERF_DIR)/perf_mac +mode=normal +verilator+seed+1; \
+	  $(TOP_BIN) +case=$(PERF_DIR)/perf_mac +mode=normal +verilator+seed+1 \
+	  +verilator+coverage+file+$(BUILD)/logs/perf-mac.dat; \
 	  status=$$?; grep '^PERF.*target' $(BUILD)/logs/perf-mac.log; exit $$status
 
 # Read-bus occupancy of a decode step (section 10.2), target 90 %
 perf-bus: $(TOP_BIN) $(PERF_DIR)/perf_bus/case.cfg
 	@$(RUN) perf-bus $(BUILD)/logs/perf-bus.log pass \
-	  $(TOP_BIN) +case=$(PERF_DIR)/perf_bus +mode=normal +verilator+seed+1; \
+	  $(TOP_BIN) +case=$(PERF_DIR)/perf_bus +mode=normal +verilator+seed+1 \
+	  +verilator+coverage+file+$(BUILD)/logs/perf-bus.dat; \
 	  status=$$?; grep '^PERF.*target' $(BUILD)/logs/perf-bus.log; exit $$status
 
 perf: perf-mac perf-bus
@@ -63,6 +68,7 @@ layer-cosine:
 
 layer-top-%: $(TOP_BIN) $(LAYER_DIR)/%/case.cfg
 	@$(RUN) $* $(BUILD)/logs/$*.log pass \
-	  $(TOP_BIN) +case=$(LAYER_DIR)/$* +mode=normal +verilator+seed+1
+	  $(TOP_BIN) +case=$(LAYER_DIR)/$* +mode=normal +verilator+seed+1 \
+	  +verilator+coverage+file+$(BUILD)/logs/$*.dat
 
 layer-top: $(addprefix layer-top-,$(LAYER_CASES))

@@ -41,5 +41,5 @@ lut-mape-rtl: $(TOP_BIN)
 lut-rtl-run-%: $(TOP_BIN)
 	@$(RUN) lut-rtl-$* $(BUILD)/logs/lut-rtl-$*.log pass \
 	  $(TOP_BIN) +case=$(LUT_RTL_DIR)/lut_rtl_$* +mode=normal +verilator+seed+1 \
-	  +dump=$(LUT_RTL_DIR)/lut_rtl_$*/seen.hex
+	  +dump=$(LUT_RTL_DIR)/lut_rtl_$*/seen.hex +verilator+coverage+file+$(BUILD)/logs/lut-rtl-$*.dat
 
