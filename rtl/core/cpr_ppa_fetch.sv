@@ -279,12 +279,16 @@ module cpr_ppa_fetch
   logic [ROW_STEPS-2:0] done_r;
   logic [ROW_STEPS-1:0] steps;
   logic [ROW_STEPS-1:0] left;
+  gaddr_t               in_next_r;
+  gaddr_t               cmb_next_r;
+  gaddr_t               rot_addr;
   step_t                step;
   logic                 step_any;
   gaddr_t               step_addr;
   rd_tag_t              step_tag;
   logic                 step_in;
   logic                 step_aux;
+  logic                 step_cmb;
   logic                 step_ok;
   logic                 row_load;
   logic                 row_done;
@@ -315,37 +319,37 @@ module cpr_ppa_fetch
       end
     end
 
+    // The sin row is read after the cos row, so the cos row's done flag
+    // selects the table without waiting for the step
+    rot_addr = (done_r[STEP_AUX_ROW] ? sin_r : cos_r) + gaddr_t'(1) + gaddr_t'(rot_pos_r);
+
     step_tag       = '0;
     step_in        = 1'b0;
     step_aux       = 1'b0;
+    step_cmb       = 1'b0;
     step_addr      = '0;
     if (32'(step) == STEP_IN_EXP) begin
       step_tag.dest   = DEST_IN;
       step_tag.is_exp = 1'b1;
-      step_addr       = job_r.in_addr;
+      step_addr       = in_next_r;
     end else if (32'(step) < STEP_AUX_EXP) begin
       step_tag.dest  = DEST_IN;
       step_tag.index = TAG_IDX_W'(row_r);
       step_in        = 1'b1;
-      step_addr      = job_r.in_fi32 ?
-          job_r.in_addr + (gaddr_t'(row_r) * gaddr_t'(FI32_ROW_WORDS)) +
-          gaddr_t'(32'(step) - STEP_IN_WORD) :
-          job_r.in_addr + gaddr_t'(1) + gaddr_t'(row_r);
+      step_addr      = in_next_r;
     end else if (32'(step) < STEP_AUX_ROW) begin
       step_tag.dest   = DEST_AUX;
       step_tag.is_exp = 1'b1;
       step_tag.sel    = (32'(step) == STEP_AUX_EXP + 1);
-      step_addr       = step_tag.sel ? sin_r : (job_r.cmb ? job_r.cmb_addr : cos_r);
+      step_cmb        = job_r.cmb && !step_tag.sel;
+      step_addr       = step_tag.sel ? sin_r : (job_r.cmb ? cmb_next_r : cos_r);
     end else begin
       step_tag.dest  = DEST_AUX;
       step_tag.sel   = (32'(step) == STEP_AUX_ROW + 1);
       step_tag.index = TAG_IDX_W'(job_r.cmb ? row_idx_t'(row_r) : rot_pos_r);
       step_aux       = 1'b1;
-      if (job_r.cmb) begin
-        step_addr = job_r.cmb_addr + gaddr_t'(1) + gaddr_t'(row_r);
-      end else begin
-        step_addr = (step_tag.sel ? sin_r : cos_r) + gaddr_t'(1) + gaddr_t'(rot_pos_r);
-      end
+      step_cmb       = job_r.cmb;
+      step_addr      = job_r.cmb ? cmb_next_r : rot_addr;
     end
 
     step_ok = row_active_r && step_any &&
@@ -378,6 +382,22 @@ module cpr_ppa_fetch
             done_r[s] <= 1'b1;
           end
         end
+      end
+    end
+  end
+
+  // The input and combine words of a job are read in address order, so each
+  // has a pointer to its next word in place of a sum over the row count
+  always_ff @(posedge i_clk) begin
+    if (job_pop) begin
+      in_next_r  <= job_head.in_addr;
+      cmb_next_r <= job_head.cmb_addr;
+    end else if (row_load) begin
+      if (step_tag.dest == DEST_IN) begin
+        in_next_r <= in_next_r + gaddr_t'(1);
+      end
+      if (step_cmb) begin
+        cmb_next_r <= cmb_next_r + gaddr_t'(1);
       end
     end
   end
