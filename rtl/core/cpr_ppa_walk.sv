@@ -40,15 +40,26 @@ module cpr_ppa_walk
 
   typedef logic [GROUP_W-1:0] group_t;
 
-  // The tail of a count reads only its low bits
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic row_cnt_t group_tail(logic [12:0] rows);
-    return (rows[BLOCK_W-1:0] == '0) ? row_cnt_t'(BLOCK) : row_cnt_t'(rows[BLOCK_W-1:0]);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Groups of BLOCK rows along one side of a segment
+  typedef struct packed {
+    tile_pos_t last;
+    row_idx_t  tail;
+  } extent_t;
 
-  function automatic group_t last_group(logic [12:0] count);
-    return group_t'((count - 13'd1) >> BLOCK_W);
+  // Segment geometry, loaded with the segment
+  typedef struct packed {
+    extent_t rows;
+    extent_t lanes;
+    logic    lane_is_n;
+  } geom_t;
+
+  function automatic extent_t count_extent(logic [12:0] count);
+    return '{last: tile_pos_t'((count - 13'd1) >> BLOCK_W), tail: row_idx_t'(count)};
+  endfunction
+
+  // Rows of the last group, from the count's low bits
+  function automatic row_cnt_t tail_rows(row_idx_t tail);
+    return (tail == '0) ? row_cnt_t'(BLOCK) : row_cnt_t'(tail);
   endfunction
 
   // Placement of a tile's slice of an FI32 vector
@@ -93,15 +104,38 @@ module cpr_ppa_walk
   logic      close_here;
 
   logic [1:0] seg_r;
+  // Segment views leave the fields of the MPA unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  mm_seg_t    seg_next;
+  mm_seg_t    seg_load;
+  /* verilator lint_on UNUSEDSIGNAL */
   gaddr_t     seg_next_base;
+  geom_t      geom_nxt;
+  geom_t      geom_r;
 
   // The segment after seg_r, read with constant indices so that no read
   // passes the three segments (the decoder rejects nseg_m1 = 3)
   always_comb begin
     case (seg_r)
-      2'd0:    seg_next_base = gaddr_t'(mm.seg[1].out_base);
-      default: seg_next_base = gaddr_t'(mm.seg[2].out_base);
+      2'd0:    seg_next = mm.seg[1];
+      default: seg_next = mm.seg[2];
     endcase
+  end
+  assign seg_next_base = gaddr_t'(seg_next.out_base);
+
+  // Geometry of the segment that the walker enters next. The tile limits
+  // are decoded here, a cycle ahead of the tiles that read them.
+  always_comb begin
+    seg_load = setup_r ? mm.seg[0] : seg_next;
+    if (is_post) begin
+      geom_nxt.rows      = count_extent(post.rows);
+      geom_nxt.lanes     = count_extent(13'(post.blocks) << BLOCK_W);
+      geom_nxt.lane_is_n = 1'b1;
+    end else begin
+      geom_nxt.rows      = count_extent(seg_load.in0_stationary ? seg_load.n : mm.m);
+      geom_nxt.lanes     = count_extent(seg_load.in0_stationary ? mm.m : seg_load.n);
+      geom_nxt.lane_is_n = !seg_load.in0_stationary;
+    end
   end
   group_t     gi_r;
   group_t     gj_r;
@@ -135,10 +169,6 @@ module cpr_ppa_walk
   // ==========================================================================
   // Tile geometry
   // ==========================================================================
-  logic [12:0] strm_count;
-  logic [12:0] stat_count;
-  group_t      gi_last;
-  group_t      gj_last;
   logic        gi_end;
   logic        gj_end;
   logic        seg_end;
@@ -158,25 +188,15 @@ module cpr_ppa_walk
   row_job_t    job;
 
   always_comb begin
-    if (is_post) begin
-      strm_count = post.rows;
-      stat_count = 13'(post.blocks) << BLOCK_W;
-      gj_last    = group_t'(post.blocks) - group_t'(1);
-    end else begin
-      strm_count = seg.in0_stationary ? seg.n : mm.m;
-      stat_count = seg.in0_stationary ? mm.m : seg.n;
-      gj_last    = last_group(stat_count);
-    end
-    gi_last    = last_group(strm_count);
-    gi_end     = (gi_r == gi_last);
-    gj_end     = (gj_r == gj_last);
+    gi_end     = (gi_r == group_t'(geom_r.rows.last));
+    gj_end     = (gj_r == group_t'(geom_r.lanes.last));
     seg_end    = is_post || (seg_r == mm.nseg_m1);
-    tile_rows  = gi_end ? group_tail(strm_count) : row_cnt_t'(BLOCK);
-    tile_lanes = gj_end ? group_tail(stat_count) : row_cnt_t'(BLOCK);
+    tile_rows  = gi_end ? tail_rows(geom_r.rows.tail) : row_cnt_t'(BLOCK);
+    tile_lanes = gj_end ? tail_rows(geom_r.lanes.tail) : row_cnt_t'(BLOCK);
     tile_last  = gi_end && gj_end && seg_end;
 
     // Index of the first row and lane of the tile along N and M
-    lane_is_n  = is_post || !seg.in0_stationary;
+    lane_is_n  = geom_r.lane_is_n;
     row_index  = vidx_t'(gi_r) << BLOCK_W;
     lane_index = vidx_t'(gj_r) << BLOCK_W;
     n_index    = nofs_r + (lane_is_n ? lane_index : row_index);
@@ -256,6 +276,7 @@ module cpr_ppa_walk
       cmd_r <= i_cmd;
     end
     if (setup_r) begin
+      geom_r      <= geom_nxt;
       seg_r       <= '0;
       gi_r        <= '0;
       gj_r        <= '0;
@@ -289,6 +310,7 @@ module cpr_ppa_walk
         rot_tile_r <= rot_row_r + vidx_t'(mm.init_b);
       end else begin
         // Next segment: its own output base, N counted on
+        geom_r     <= geom_nxt;
         seg_r      <= seg_r + 2'd1;
         gi_r       <= '0;
         gj_r       <= '0;
