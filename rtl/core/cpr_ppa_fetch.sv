@@ -7,9 +7,11 @@ module cpr_ppa_fetch
   import cpr_core_pkg::*;
   import cpr_ppa_pkg::*;
 #(
-  localparam int unsigned IN_POP_W  = $clog2(IN_BEAT_WORDS + 1),
-  localparam int unsigned IN_CNT_W  = $clog2(IN_FIFO_DEPTH + 1),
-  localparam int unsigned AUX_CNT_W = $clog2(AUX_FIFO_DEPTH + 1)
+  localparam int unsigned AUX_TABLES = 2,
+  localparam int unsigned IN_POP_W   = $clog2(IN_BEAT_WORDS + 1),
+  localparam int unsigned IN_CNT_W   = $clog2(IN_FIFO_DEPTH + 1),
+  localparam int unsigned AUX_POP_W  = $clog2(AUX_TABLES + 1),
+  localparam int unsigned AUX_CNT_W  = $clog2(AUX_FIFO_DEPTH + 1)
 ) (
   input logic i_clk,
   input logic i_rst_n,
@@ -34,9 +36,9 @@ module cpr_ppa_fetch
   output stream_t                 o_in_head  [IN_BEAT_WORDS],
   output logic    [ IN_CNT_W-1:0] o_in_count,
   input  logic    [ IN_POP_W-1:0] i_in_pop,
-  output stream_t                 o_aux_head [2],
+  output stream_t                 o_aux_head [AUX_TABLES],
   output logic    [AUX_CNT_W-1:0] o_aux_count,
-  input  logic    [          1:0] i_aux_pop,
+  input  logic    [AUX_POP_W-1:0] i_aux_pop,
 
   // gbuf read port
   output gb_rd_req_t o_rd_req,
@@ -57,10 +59,16 @@ module cpr_ppa_fetch
   localparam int unsigned STEP_AUX_ROW = 3 + FI32_ROW_WORDS;
   localparam int unsigned STEP_W = $clog2(ROW_STEPS);
   localparam int unsigned VWORD_W = $clog2(VEC_WORDS);
+  localparam int unsigned REC_SLOTS = 2;
+  localparam int unsigned REC_CNT_W = $clog2(REC_SLOTS + 1);
+  localparam int unsigned JOB_DEPTH = 2;
+  localparam int unsigned JOB_CNT_W = $clog2(JOB_DEPTH + 1);
 
   typedef logic [PEND_W-1:0] pend_t;
   typedef logic [FLIGHT_W-1:0] flight_t;
   typedef logic [STEP_W-1:0] step_t;
+  // Record slot, named by the one-bit select of a read tag
+  typedef logic slot_t;
 
   // ==========================================================================
   // Tile walker
@@ -100,19 +108,19 @@ module cpr_ppa_fetch
   // Record slots
   // ==========================================================================
   logic [HDR_READS-1:0] hdr_mask_r;
-  logic                 hdr_slot_r;
+  slot_t                hdr_slot_r;
   gaddr_t               hdr_bias_r;
   gaddr_t               hdr_scale_r;
   logic [HDR_READS-1:0] new_mask;
-  logic [1:0]           rec_count_r;
-  logic                 wr_slot_r;
-  logic                 rd_slot_r;
-  tile_rec_t            slot_rec_r   [2];
+  logic [REC_CNT_W-1:0] rec_count_r;
+  slot_t                wr_slot_r;
+  slot_t                rd_slot_r;
+  tile_rec_t            slot_rec_r   [REC_SLOTS];
   // Bias and rescale values are held apart, each under 4,096 bits of flops
-  fi32_t [BLOCK-1:0]    bias_vals_r  [2];
-  fi32_t [BLOCK-1:0]    scale_vals_r [2];
-  pend_t                slot_pend_r  [2];
-  logic       [1:0]     slot_issued_r;
+  fi32_t [BLOCK-1:0]    bias_vals_r  [REC_SLOTS];
+  fi32_t [BLOCK-1:0]    scale_vals_r [REC_SLOTS];
+  pend_t                slot_pend_r  [REC_SLOTS];
+  logic [REC_SLOTS-1:0] slot_issued_r;
   logic                 job_ready;
   logic                 hdr_load;
   logic                 rsp_hdr;
@@ -136,8 +144,8 @@ module cpr_ppa_fetch
   logic  [        BLOCK-1:0]      rsp_hit;
 
   always_comb begin
-    rsp_scale  = (32'(rsp_tag.index) >= VEC_WORDS);
-    rsp_word   = rsp_scale ? VWORD_W'(32'(rsp_tag.index) - VEC_WORDS) : VWORD_W'(rsp_tag.index);
+    rsp_scale  = (int'(rsp_tag.index) >= VEC_WORDS);
+    rsp_word   = rsp_scale ? VWORD_W'(int'(rsp_tag.index) - VEC_WORDS) : VWORD_W'(rsp_tag.index);
     rsp_offset = rsp_scale ? slot_rec_r[rsp_tag.sel].scale.offset :
                              slot_rec_r[rsp_tag.sel].bias.offset;
     rsp_values = i_rd_rsp.data;
@@ -145,15 +153,16 @@ module cpr_ppa_fetch
       rsp_turned[r] = rsp_values[vofs_t'(r)+rsp_offset];
     end
     for (int j = 0; j < BLOCK; j++) begin
-      if (32'(rsp_offset) + j % FI32_PER_WORD < FI32_PER_WORD) begin
-        rsp_hit[j] = (32'(rsp_word) == j / FI32_PER_WORD);
+      if (int'(rsp_offset) + j % FI32_PER_WORD < FI32_PER_WORD) begin
+        rsp_hit[j] = (int'(rsp_word) == j / FI32_PER_WORD);
       end else begin
-        rsp_hit[j] = (32'(rsp_word) == j / FI32_PER_WORD + 1);
+        rsp_hit[j] = (int'(rsp_word) == j / FI32_PER_WORD + 1);
       end
     end
   end
 
-  assign build = tile_valid && (hdr_mask_r == '0) && (rec_count_r != 2'd2) && job_ready;
+  assign build = tile_valid && (hdr_mask_r == '0) && (rec_count_r != REC_CNT_W'(REC_SLOTS)) &&
+                 job_ready;
 
   always_ff @(posedge i_clk) begin
     if (build) begin
@@ -185,9 +194,9 @@ module cpr_ppa_fetch
         hdr_index = HDR_IDX_W'(w);
       end
     end
-    hdr_addr = (32'(hdr_index) < VEC_WORDS) ? hdr_bias_r + gaddr_t'(hdr_index)
-                                             : hdr_scale_r + gaddr_t'(hdr_index) -
-                                               gaddr_t'(VEC_WORDS);
+    hdr_addr = (int'(hdr_index) < VEC_WORDS) ? hdr_bias_r + gaddr_t'(hdr_index)
+                                              : hdr_scale_r + gaddr_t'(hdr_index) -
+                                                gaddr_t'(VEC_WORDS);
     hdr_left = hdr_mask_r & ~(HDR_READS'(1) << hdr_index);
   end
 
@@ -214,10 +223,10 @@ module cpr_ppa_fetch
         rd_slot_r                <= !rd_slot_r;
         slot_issued_r[rd_slot_r] <= 1'b0;
       end
-      rec_count_r <= rec_count_r + 2'(build) - 2'(i_rec_pop);
-      for (int s = 0; s < 2; s++) begin
-        slot_pend_r[s] <= slot_pend_r[s] + pend_t'(hdr_load && hdr_slot_r == 1'(s)) -
-                          pend_t'(rsp_hdr && rsp_tag.sel == 1'(s));
+      rec_count_r <= rec_count_r + REC_CNT_W'(build) - REC_CNT_W'(i_rec_pop);
+      for (int s = 0; s < REC_SLOTS; s++) begin
+        slot_pend_r[s] <= slot_pend_r[s] + pend_t'(hdr_load && hdr_slot_r == slot_t'(s)) -
+                          pend_t'(rsp_hdr && rsp_tag.sel == slot_t'(s));
       end
     end
   end
@@ -239,13 +248,13 @@ module cpr_ppa_fetch
   logic     job_valid;
   row_job_t job_head;
   logic     job_pop;
-  logic [1:0] job_count;
+  logic [JOB_CNT_W-1:0] job_count;
 
   assign job_push = build && job_need;
 
   cpr_fifo #(
     .WIDTH($bits(row_job_t)),
-    .DEPTH(2)
+    .DEPTH(JOB_DEPTH)
   ) u_jobs (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
@@ -328,24 +337,24 @@ module cpr_ppa_fetch
     step_aux       = 1'b0;
     step_cmb       = 1'b0;
     step_addr      = '0;
-    if (32'(step) == STEP_IN_EXP) begin
+    if (int'(step) == STEP_IN_EXP) begin
       step_tag.dest   = DEST_IN;
       step_tag.is_exp = 1'b1;
       step_addr       = in_next_r;
-    end else if (32'(step) < STEP_AUX_EXP) begin
+    end else if (int'(step) < STEP_AUX_EXP) begin
       step_tag.dest  = DEST_IN;
       step_tag.index = TAG_IDX_W'(row_r);
       step_in        = 1'b1;
       step_addr      = in_next_r;
-    end else if (32'(step) < STEP_AUX_ROW) begin
+    end else if (int'(step) < STEP_AUX_ROW) begin
       step_tag.dest   = DEST_AUX;
       step_tag.is_exp = 1'b1;
-      step_tag.sel    = (32'(step) == STEP_AUX_EXP + 1);
+      step_tag.sel    = (int'(step) == STEP_AUX_EXP + 1);
       step_cmb        = job_r.cmb && !step_tag.sel;
       step_addr       = step_tag.sel ? sin_r : (job_r.cmb ? cmb_next_r : cos_r);
     end else begin
       step_tag.dest  = DEST_AUX;
-      step_tag.sel   = (32'(step) == STEP_AUX_ROW + 1);
+      step_tag.sel   = (int'(step) == STEP_AUX_ROW + 1);
       step_tag.index = TAG_IDX_W'(job_r.cmb ? row_idx_t'(row_r) : rot_pos_r);
       step_aux       = 1'b1;
       step_cmb       = job_r.cmb;
@@ -498,7 +507,7 @@ module cpr_ppa_fetch
   // Responses
   // ==========================================================================
   word_t   in_exp_r;
-  word_t   aux_exp_r[2];
+  word_t   aux_exp_r[AUX_TABLES];
   logic    in_push;
   logic    aux_push;
   stream_t in_entry;
@@ -541,7 +550,7 @@ module cpr_ppa_fetch
   cpr_ppa_stream #(
     .WIDTH($bits(stream_t)),
     .DEPTH(AUX_FIFO_DEPTH),
-    .POP  (2)
+    .POP  (AUX_TABLES)
   ) u_aux (
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
@@ -589,7 +598,7 @@ module cpr_ppa_fetch
     !$isunknown({i_rd_ready, i_rd_rsp.valid}));
 
   a_job_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_count <= 2'd2 &&
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_count <= JOB_CNT_W'(JOB_DEPTH) &&
                    tag_count <= FLIGHT_W'(RD_FLIGHT));
 
 endmodule

@@ -38,6 +38,8 @@ module cpr_ppa_walk
   localparam int unsigned GROUP_W = ROWS_W;
   localparam int unsigned FI32_SHIFT = $clog2(FI32_PER_WORD);
 
+  // Row counts of a command (m, n and the POST rows) reach MAX_ROWS
+  typedef logic [ROWS_W-1:0] count_t;
   typedef logic [GROUP_W-1:0] group_t;
 
   // Groups of BLOCK rows along one side of a segment
@@ -53,8 +55,8 @@ module cpr_ppa_walk
     logic    lane_is_n;
   } geom_t;
 
-  function automatic extent_t count_extent(logic [12:0] count);
-    return '{last: tile_pos_t'((count - 13'd1) >> BLOCK_W), tail: row_idx_t'(count)};
+  function automatic extent_t count_extent(count_t count);
+    return '{last: tile_pos_t'((count - count_t'(1)) >> BLOCK_W), tail: row_idx_t'(count)};
   endfunction
 
   // Rows of the last group, from the count's low bits
@@ -63,7 +65,7 @@ module cpr_ppa_walk
   endfunction
 
   // Placement of a tile's slice of an FI32 vector
-  function automatic vec_place_t vec_place(vec_mode_e mode, logic [15:0] base, vidx_t n_index,
+  function automatic vec_place_t vec_place(vec_mode_e mode, gaddr_t base, vidx_t n_index,
                                            vidx_t m_index, logic lane_is_n, row_cnt_t rows,
                                            row_cnt_t lanes);
     vec_place_t place;
@@ -74,7 +76,7 @@ module cpr_ppa_walk
     first         = (mode == VEC_N) ? n_index : m_index;
     count         = place.by_lane ? lanes : rows;
     place.offset  = vofs_t'(first & vidx_t'(FI32_PER_WORD - 1));
-    place.word0   = gaddr_t'(base + (first >> FI32_SHIFT));
+    place.word0   = base + gaddr_t'(first >> FI32_SHIFT);
     span          = vidx_t'(place.offset) + vidx_t'(count) - vidx_t'(1);
     place.words   = row_cnt_t'(span >> FI32_SHIFT) + row_cnt_t'(1);
     if (mode == VEC_OFF || mode == VEC_IMM) begin
@@ -103,7 +105,7 @@ module cpr_ppa_walk
   logic      take;
   logic      close_here;
 
-  logic [1:0] seg_r;
+  seg_idx_t   seg_r;
   // Segment views leave the fields of the MPA unread
   /* verilator lint_off UNUSEDSIGNAL */
   mm_seg_t    seg_next;
@@ -117,8 +119,8 @@ module cpr_ppa_walk
   // passes the three segments (the decoder rejects nseg_m1 = 3)
   always_comb begin
     case (seg_r)
-      2'd0:    seg_next = mm.seg[1];
-      default: seg_next = mm.seg[2];
+      seg_idx_t'(0): seg_next = mm.seg[1];
+      default:       seg_next = mm.seg[2];
     endcase
   end
   assign seg_next_base = gaddr_t'(seg_next.out_base);
@@ -129,7 +131,7 @@ module cpr_ppa_walk
     seg_load = setup_r ? mm.seg[0] : seg_next;
     if (is_post) begin
       geom_nxt.rows      = count_extent(post.rows);
-      geom_nxt.lanes     = count_extent(13'(post.blocks) << BLOCK_W);
+      geom_nxt.lanes     = count_extent(count_t'(post.blocks) << BLOCK_W);
       geom_nxt.lane_is_n = 1'b1;
     end else begin
       geom_nxt.rows      = count_extent(seg_load.in0_stationary ? seg_load.n : mm.m);
@@ -152,12 +154,12 @@ module cpr_ppa_walk
 
   assign mm      = cmd_mm_t'(cmd_r.cmd);
   assign post    = cmd_post_t'(cmd_r.cmd);
-  assign is_post = (cmd_r.cmd[7:0] == OP_POST);
+  assign is_post = (mm.opcode == OP_POST);
   always_comb begin
     case (seg_r)
-      2'd0:    seg = mm.seg[0];
-      2'd1:    seg = mm.seg[1];
-      default: seg = mm.seg[2];
+      seg_idx_t'(0): seg = mm.seg[0];
+      seg_idx_t'(1): seg = mm.seg[1];
+      default:       seg = mm.seg[2];
     endcase
   end
   assign pp      = is_post ? post.pp : mm.pp;
@@ -202,9 +204,9 @@ module cpr_ppa_walk
     n_index    = nofs_r + (lane_is_n ? lane_index : row_index);
     m_index    = lane_is_n ? row_index : lane_index;
 
-    bias_place  = vec_place(pp.bias_mode, mm.bias_arg[15:0], n_index, m_index, lane_is_n,
+    bias_place  = vec_place(pp.bias_mode, gaddr_t'(mm.bias_arg), n_index, m_index, lane_is_n,
                             tile_rows, tile_lanes);
-    scale_place = vec_place(pp.scale_mode, mm.scale_arg[15:0], n_index, m_index, lane_is_n,
+    scale_place = vec_place(pp.scale_mode, gaddr_t'(mm.scale_arg), n_index, m_index, lane_is_n,
                             tile_rows, tile_lanes);
     rotary      = !is_post && seg.rotary;
     use_cmb     = (pp.combine != COMB_NONE);
@@ -311,7 +313,7 @@ module cpr_ppa_walk
       end else begin
         // Next segment: its own output base, N counted on
         geom_r     <= geom_nxt;
-        seg_r      <= seg_r + 2'd1;
+        seg_r      <= seg_r + seg_idx_t'(1);
         gi_r       <= '0;
         gj_r       <= '0;
         nofs_r     <= nofs_r + vidx_t'(seg.n);
