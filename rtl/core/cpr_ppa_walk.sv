@@ -38,21 +38,34 @@ module cpr_ppa_walk
   localparam int unsigned GROUP_W = ROWS_W;
   localparam int unsigned FI32_SHIFT = $clog2(FI32_PER_WORD);
 
+  // Row counts of a command (m, n and the POST rows) reach MAX_ROWS
+  typedef logic [ROWS_W-1:0] count_t;
   typedef logic [GROUP_W-1:0] group_t;
 
-  // The tail of a count reads only its low bits
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic row_cnt_t group_tail(logic [12:0] rows);
-    return (rows[BLOCK_W-1:0] == '0) ? row_cnt_t'(BLOCK) : row_cnt_t'(rows[BLOCK_W-1:0]);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Groups of BLOCK rows along one side of a segment
+  typedef struct packed {
+    tile_pos_t last;
+    row_idx_t  tail;
+  } extent_t;
 
-  function automatic group_t last_group(logic [12:0] count);
-    return group_t'((count - 13'd1) >> BLOCK_W);
+  // Segment geometry, loaded with the segment
+  typedef struct packed {
+    extent_t rows;
+    extent_t lanes;
+    logic    lane_is_n;
+  } geom_t;
+
+  function automatic extent_t count_extent(count_t count);
+    return '{last: tile_pos_t'((count - count_t'(1)) >> BLOCK_W), tail: row_idx_t'(count)};
+  endfunction
+
+  // Rows of the last group, from the count's low bits
+  function automatic row_cnt_t tail_rows(row_idx_t tail);
+    return (tail == '0) ? row_cnt_t'(BLOCK) : row_cnt_t'(tail);
   endfunction
 
   // Placement of a tile's slice of an FI32 vector
-  function automatic vec_place_t vec_place(vec_mode_e mode, logic [15:0] base, vidx_t n_index,
+  function automatic vec_place_t vec_place(vec_mode_e mode, gaddr_t base, vidx_t n_index,
                                            vidx_t m_index, logic lane_is_n, row_cnt_t rows,
                                            row_cnt_t lanes);
     vec_place_t place;
@@ -63,7 +76,7 @@ module cpr_ppa_walk
     first         = (mode == VEC_N) ? n_index : m_index;
     count         = place.by_lane ? lanes : rows;
     place.offset  = vofs_t'(first & vidx_t'(FI32_PER_WORD - 1));
-    place.word0   = gaddr_t'(base + (first >> FI32_SHIFT));
+    place.word0   = base + gaddr_t'(first >> FI32_SHIFT);
     span          = vidx_t'(place.offset) + vidx_t'(count) - vidx_t'(1);
     place.words   = row_cnt_t'(span >> FI32_SHIFT) + row_cnt_t'(1);
     if (mode == VEC_OFF || mode == VEC_IMM) begin
@@ -92,16 +105,39 @@ module cpr_ppa_walk
   logic      take;
   logic      close_here;
 
-  logic [1:0] seg_r;
+  seg_idx_t   seg_r;
+  // Segment views leave the fields of the MPA unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  mm_seg_t    seg_next;
+  mm_seg_t    seg_load;
+  /* verilator lint_on UNUSEDSIGNAL */
   gaddr_t     seg_next_base;
+  geom_t      geom_nxt;
+  geom_t      geom_r;
 
   // The segment after seg_r, read with constant indices so that no read
   // passes the three segments (the decoder rejects nseg_m1 = 3)
   always_comb begin
     case (seg_r)
-      2'd0:    seg_next_base = gaddr_t'(mm.seg[1].out_base);
-      default: seg_next_base = gaddr_t'(mm.seg[2].out_base);
+      seg_idx_t'(0): seg_next = mm.seg[1];
+      default:       seg_next = mm.seg[2];
     endcase
+  end
+  assign seg_next_base = gaddr_t'(seg_next.out_base);
+
+  // Geometry of the segment that the walker enters next. The tile limits
+  // are decoded here, a cycle ahead of the tiles that read them.
+  always_comb begin
+    seg_load = setup_r ? mm.seg[0] : seg_next;
+    if (is_post) begin
+      geom_nxt.rows      = count_extent(post.rows);
+      geom_nxt.lanes     = count_extent(count_t'(post.blocks) << BLOCK_W);
+      geom_nxt.lane_is_n = 1'b1;
+    end else begin
+      geom_nxt.rows      = count_extent(seg_load.in0_stationary ? seg_load.n : mm.m);
+      geom_nxt.lanes     = count_extent(seg_load.in0_stationary ? mm.m : seg_load.n);
+      geom_nxt.lane_is_n = !seg_load.in0_stationary;
+    end
   end
   group_t     gi_r;
   group_t     gj_r;
@@ -118,12 +154,12 @@ module cpr_ppa_walk
 
   assign mm      = cmd_mm_t'(cmd_r.cmd);
   assign post    = cmd_post_t'(cmd_r.cmd);
-  assign is_post = (cmd_r.cmd[7:0] == OP_POST);
+  assign is_post = (mm.opcode == OP_POST);
   always_comb begin
     case (seg_r)
-      2'd0:    seg = mm.seg[0];
-      2'd1:    seg = mm.seg[1];
-      default: seg = mm.seg[2];
+      seg_idx_t'(0): seg = mm.seg[0];
+      seg_idx_t'(1): seg = mm.seg[1];
+      default:       seg = mm.seg[2];
     endcase
   end
   assign pp      = is_post ? post.pp : mm.pp;
@@ -135,10 +171,6 @@ module cpr_ppa_walk
   // ==========================================================================
   // Tile geometry
   // ==========================================================================
-  logic [12:0] strm_count;
-  logic [12:0] stat_count;
-  group_t      gi_last;
-  group_t      gj_last;
   logic        gi_end;
   logic        gj_end;
   logic        seg_end;
@@ -158,33 +190,23 @@ module cpr_ppa_walk
   row_job_t    job;
 
   always_comb begin
-    if (is_post) begin
-      strm_count = post.rows;
-      stat_count = 13'(post.blocks) << BLOCK_W;
-      gj_last    = group_t'(post.blocks) - group_t'(1);
-    end else begin
-      strm_count = seg.in0_stationary ? seg.n : mm.m;
-      stat_count = seg.in0_stationary ? mm.m : seg.n;
-      gj_last    = last_group(stat_count);
-    end
-    gi_last    = last_group(strm_count);
-    gi_end     = (gi_r == gi_last);
-    gj_end     = (gj_r == gj_last);
+    gi_end     = (gi_r == group_t'(geom_r.rows.last));
+    gj_end     = (gj_r == group_t'(geom_r.lanes.last));
     seg_end    = is_post || (seg_r == mm.nseg_m1);
-    tile_rows  = gi_end ? group_tail(strm_count) : row_cnt_t'(BLOCK);
-    tile_lanes = gj_end ? group_tail(stat_count) : row_cnt_t'(BLOCK);
+    tile_rows  = gi_end ? tail_rows(geom_r.rows.tail) : row_cnt_t'(BLOCK);
+    tile_lanes = gj_end ? tail_rows(geom_r.lanes.tail) : row_cnt_t'(BLOCK);
     tile_last  = gi_end && gj_end && seg_end;
 
     // Index of the first row and lane of the tile along N and M
-    lane_is_n  = is_post || !seg.in0_stationary;
+    lane_is_n  = geom_r.lane_is_n;
     row_index  = vidx_t'(gi_r) << BLOCK_W;
     lane_index = vidx_t'(gj_r) << BLOCK_W;
     n_index    = nofs_r + (lane_is_n ? lane_index : row_index);
     m_index    = lane_is_n ? row_index : lane_index;
 
-    bias_place  = vec_place(pp.bias_mode, mm.bias_arg[15:0], n_index, m_index, lane_is_n,
+    bias_place  = vec_place(pp.bias_mode, gaddr_t'(mm.bias_arg), n_index, m_index, lane_is_n,
                             tile_rows, tile_lanes);
-    scale_place = vec_place(pp.scale_mode, mm.scale_arg[15:0], n_index, m_index, lane_is_n,
+    scale_place = vec_place(pp.scale_mode, gaddr_t'(mm.scale_arg), n_index, m_index, lane_is_n,
                             tile_rows, tile_lanes);
     rotary      = !is_post && seg.rotary;
     use_cmb     = (pp.combine != COMB_NONE);
@@ -256,6 +278,7 @@ module cpr_ppa_walk
       cmd_r <= i_cmd;
     end
     if (setup_r) begin
+      geom_r      <= geom_nxt;
       seg_r       <= '0;
       gi_r        <= '0;
       gj_r        <= '0;
@@ -289,7 +312,8 @@ module cpr_ppa_walk
         rot_tile_r <= rot_row_r + vidx_t'(mm.init_b);
       end else begin
         // Next segment: its own output base, N counted on
-        seg_r      <= seg_r + 2'd1;
+        geom_r     <= geom_nxt;
+        seg_r      <= seg_r + seg_idx_t'(1);
         gi_r       <= '0;
         gj_r       <= '0;
         nofs_r     <= nofs_r + vidx_t'(seg.n);
