@@ -226,7 +226,8 @@ module cpr_ppa_lane
   // and the multiplier do not fit one stage. The product is formed as two
   // halves of a, 12 x 9 bits each, and summed in the next stage with a
   // split carry. Its leading sign count is taken there too, so that the
-  // adder's first stage only shifts.
+  // adder's first stage only shifts. Each half takes b from a register of
+  // its own, because one register driving both halves misses the clock.
   localparam int unsigned A_LOW_W = FRAC_W / 2;
   localparam int unsigned HALF_W = FRAC_W - A_LOW_W + CB_W;
   localparam int unsigned SPLIT_W = HALF_W / 2;
@@ -235,7 +236,8 @@ module cpr_ppa_lane
   typedef logic signed [HALF_W-1:0] upper_t;
 
   logic signed [FRAC_W-1:0] op_a_r;
-  cb_t        op_b_r;
+  (* keep *) cb_t op_b_low_r;
+  (* keep *) cb_t op_b_high_r;
   xexp_t      op_exp_r;
   half_t      low1_r;
   upper_t     high1_r;
@@ -264,10 +266,11 @@ module cpr_ppa_lane
 
   always_ff @(posedge i_clk) begin
     op_a_r       <= mul_a.frac;
-    op_b_r       <= mul_b;
+    op_b_low_r   <= mul_b;
+    op_b_high_r  <= mul_b;
     op_exp_r     <= xexp_t'(mul_a.exp) + xexp_t'(mul_b_exp);
-    low1_r       <= half_t'($signed({1'b0, op_a_r[A_LOW_W-1:0]}) * op_b_r);
-    high1_r      <= upper_t'($signed(op_a_r[FRAC_W-1:A_LOW_W]) * op_b_r);
+    low1_r       <= half_t'($signed({1'b0, op_a_r[A_LOW_W-1:0]}) * op_b_low_r);
+    high1_r      <= upper_t'($signed(op_a_r[FRAC_W-1:A_LOW_W]) * op_b_high_r);
     prod1_exp_r  <= op_exp_r;
     prod2_r      <= prod1;
     prod2_exp_r  <= prod1_exp_r;
