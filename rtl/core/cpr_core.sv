@@ -17,9 +17,9 @@ module cpr_core
   output logic        o_issue_ready,
 
   // Operand read ports
-  output gb_rd_req_t [1:0] o_opa_rd_req,
-  input  logic       [1:0] i_opa_rd_ready,
-  input  gb_rd_rsp_t [1:0] i_opa_rd_rsp,
+  output gb_rd_req_t [GB_RD_OPA_PORTS-1:0] o_opa_rd_req,
+  input  logic       [GB_RD_OPA_PORTS-1:0] i_opa_rd_ready,
+  input  gb_rd_rsp_t [GB_RD_OPA_PORTS-1:0] i_opa_rd_rsp,
 
   // PPA ports
   output gb_rd_req_t o_ppa_rd_req,
@@ -76,6 +76,8 @@ module cpr_core
   // The PPA takes every TMATMUL and POST in issue order. A TMATMUL also
   // needs the MPA, and POST runs in the PPA alone. A REDUCE waits until
   // the core is idle and then holds it until the REDUCE completes.
+  localparam int unsigned OPCODE_W = $bits(opcode_e);
+
   logic is_tmatmul;
   logic is_reduce;
   logic mpa_ready;
@@ -93,8 +95,8 @@ module cpr_core
   // REDUCE also waits for them.
   assign core_idle     = !ppa_busy && !mpa_busy && !acc_busy;
 
-  assign is_tmatmul    = (i_issue.cmd[7:0] == OP_TMATMUL);
-  assign is_reduce     = i_issue_valid && (i_issue.cmd[7:0] == OP_REDUCE);
+  assign is_tmatmul    = (i_issue.cmd[OPCODE_W-1:0] == OP_TMATMUL);
+  assign is_reduce     = i_issue_valid && (i_issue.cmd[OPCODE_W-1:0] == OP_REDUCE);
   // The opcode is read only with a valid command, so that the ready stays
   // known while the queue is empty
   assign o_issue_ready = !i_abort && !red_busy &&
@@ -105,14 +107,14 @@ module cpr_core
   // ==========================================================================
   // Matrix processing array
   // ==========================================================================
-  mac_row_t       mac_row;
-  logic     [1:0] row_free;
-  logic     [1:0] buf_done;
-  logic           mpa_stall;
-  acc_load_t      load;
-  logic           load_ready;
-  logic           load_here;
-  logic           load_row;
+  mac_row_t                mac_row;
+  logic     [ACC_BUFS-1:0] row_free;
+  logic     [ACC_BUFS-1:0] buf_done;
+  logic                    mpa_stall;
+  acc_load_t               load;
+  logic                    load_ready;
+  logic                    load_here;
+  logic                    load_row;
 
   cpr_mpa u_mpa (
     .i_clk        (i_clk),

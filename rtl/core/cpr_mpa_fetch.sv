@@ -15,42 +15,45 @@ module cpr_mpa_fetch
   output logic      o_step_ready,
 
   // Read ports
-  output gb_rd_req_t [1:0] o_rd_req,
-  input  logic       [1:0] i_rd_ready,
-  input  gb_rd_rsp_t [1:0] i_rd_rsp,
+  output gb_rd_req_t [OPA_PORTS-1:0] o_rd_req,
+  input  logic       [OPA_PORTS-1:0] i_rd_ready,
+  input  gb_rd_rsp_t [OPA_PORTS-1:0] i_rd_rsp,
 
   // Words in stream order, o_word[1] only behind o_word[0]
-  output logic       [1:0] o_word_valid,
-  output word_t      [1:0] o_word,
-  output fetch_tag_t [1:0] o_word_tag,
-  input  logic       [1:0] i_word_pop,
+  output logic       [FETCH_WORDS-1:0] o_word_valid,
+  output word_t      [FETCH_WORDS-1:0] o_word,
+  output fetch_tag_t [FETCH_WORDS-1:0] o_word_tag,
+  input  logic       [FETCH_WORDS-1:0] i_word_pop,
 
   output logic o_busy
 );
 
   localparam int unsigned COUNT_W = $clog2(FETCH_SLOTS + 1);
+  localparam int unsigned ASSIGN_W = $clog2(OPA_PORTS + 1);
+  localparam int unsigned POP_W = $clog2(FETCH_WORDS + 1);
   typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [ASSIGN_W-1:0] assign_cnt_t;
 
   // ==========================================================================
   // Address walker
   // ==========================================================================
   // A step is two runs of words, the stationary tile and then the streamed
   // tile. Two consecutive words of one run go out per cycle at most.
-  logic             walk_valid_r;
-  logic             walk_streamed_r;
-  tile_word_t       walk_index_r;
-  gaddr_t           walk_addr_r;
-  tile_word_t       walk_words_r;
-  gaddr_t           next_addr_r;
-  tile_word_t       next_words_r;
+  logic                        walk_valid_r;
+  logic                        walk_streamed_r;
+  tile_word_t                  walk_index_r;
+  gaddr_t                      walk_addr_r;
+  tile_word_t                  walk_words_r;
+  gaddr_t                      next_addr_r;
+  tile_word_t                  next_words_r;
 
-  tile_word_t       remaining;
-  logic       [1:0] cand_valid;
-  gaddr_t     [1:0] cand_addr;
-  fetch_tag_t [1:0] cand_tag;
-  logic       [1:0] assign_cnt;
-  logic             run_done;
-  logic             step_done;
+  tile_word_t                  remaining;
+  logic        [OPA_PORTS-1:0] cand_valid;
+  gaddr_t      [OPA_PORTS-1:0] cand_addr;
+  fetch_tag_t  [OPA_PORTS-1:0] cand_tag;
+  assign_cnt_t                 assign_cnt;
+  logic                        run_done;
+  logic                        step_done;
 
   assign remaining            = walk_words_r - walk_index_r;
   assign cand_valid[0]        = walk_valid_r;
@@ -103,16 +106,16 @@ module cpr_mpa_fetch
   // ==========================================================================
   // A request stays on its port until taken. The next words of the stream go
   // to whichever ports are free, so one operand can use both ports.
-  logic       [1:0] req_valid_r;
-  gaddr_t     [1:0] req_addr_r;
-  logic       [1:0] port_free;
-  logic       [1:0] port_load;
-  gaddr_t     [1:0] port_addr;
-  fetch_tag_t [1:0] port_tag;
-  count_t           used_r;
-  count_t           slots_free;
-  slot_t            alloc_ptr_r;
-  slot_t      [1:0] port_slot;
+  logic       [OPA_PORTS-1:0] req_valid_r;
+  gaddr_t     [OPA_PORTS-1:0] req_addr_r;
+  logic       [OPA_PORTS-1:0] port_free;
+  logic       [OPA_PORTS-1:0] port_load;
+  gaddr_t     [OPA_PORTS-1:0] port_addr;
+  fetch_tag_t [OPA_PORTS-1:0] port_tag;
+  count_t                     used_r;
+  count_t                     slots_free;
+  slot_t                      alloc_ptr_r;
+  slot_t      [OPA_PORTS-1:0] port_slot;
 
   assign port_free[0] = !req_valid_r[0] || i_rd_ready[0];
   assign port_free[1] = !req_valid_r[1] || i_rd_ready[1];
@@ -125,12 +128,12 @@ module cpr_mpa_fetch
     port_slot  = {alloc_ptr_r + slot_t'(1), alloc_ptr_r};
     assign_cnt = '0;
     if (cand_valid[0] && slots_free != '0 && (port_free[0] || port_free[1])) begin
-      assign_cnt = 2'd1;
+      assign_cnt = assign_cnt_t'(1);
       if (port_free[0]) begin
         port_load[0] = 1'b1;
         if (cand_valid[1] && port_free[1] && slots_free >= count_t'(2)) begin
           port_load[1] = 1'b1;
-          assign_cnt   = 2'd2;
+          assign_cnt   = assign_cnt_t'(2);
         end
       end else begin
         port_load[1] = 1'b1;
@@ -141,7 +144,7 @@ module cpr_mpa_fetch
     end
   end
 
-  for (genvar p = 0; p < 2; p++) begin : g_port
+  for (genvar p = 0; p < OPA_PORTS; p++) begin : g_port
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         req_valid_r[p] <= 1'b0;
@@ -167,12 +170,12 @@ module cpr_mpa_fetch
   // ==========================================================================
   // Each port returns in request order, so a list of slot numbers per port
   // tells where its next data word belongs.
-  slot_t  pend_slot_r[2] [FETCH_SLOTS];
-  slot_t  pend_wr_r  [2];
-  slot_t  pend_rd_r  [2];
-  count_t pend_cnt_r [2];
+  slot_t  pend_slot_r[OPA_PORTS] [FETCH_SLOTS];
+  slot_t  pend_wr_r  [OPA_PORTS];
+  slot_t  pend_rd_r  [OPA_PORTS];
+  count_t pend_cnt_r [OPA_PORTS];
 
-  for (genvar p = 0; p < 2; p++) begin : g_pend
+  for (genvar p = 0; p < OPA_PORTS; p++) begin : g_pend
     always_ff @(posedge i_clk) begin
       if (port_load[p]) begin
         pend_slot_r[p][pend_wr_r[p]] <= port_slot[p];
@@ -204,7 +207,7 @@ module cpr_mpa_fetch
   logic       [FETCH_SLOTS-1:0] ready_r;
   slot_t                        read_ptr_r;
   slot_t                        read_next;
-  logic       [            1:0] pop_cnt;
+  logic       [      POP_W-1:0] pop_cnt;
   logic       [FETCH_SLOTS-1:0] set_ready;
   logic       [FETCH_SLOTS-1:0] clr_ready;
 
@@ -212,7 +215,7 @@ module cpr_mpa_fetch
   assign pop_cnt   = {1'b0, i_word_pop[0]} + {1'b0, i_word_pop[1]};
 
   always_ff @(posedge i_clk) begin
-    for (int p = 0; p < 2; p++) begin
+    for (int p = 0; p < OPA_PORTS; p++) begin
       if (port_load[p]) begin
         tag_r[port_slot[p]] <= port_tag[p];
       end
@@ -225,7 +228,7 @@ module cpr_mpa_fetch
   always_comb begin
     set_ready = '0;
     clr_ready = '0;
-    for (int p = 0; p < 2; p++) begin
+    for (int p = 0; p < OPA_PORTS; p++) begin
       if (i_rd_rsp[p].valid) begin
         set_ready[pend_slot_r[p][pend_rd_r[p]]] = 1'b1;
       end
@@ -264,7 +267,7 @@ module cpr_mpa_fetch
   // ==========================================================================
   // Assertions
   // ==========================================================================
-  for (genvar p = 0; p < 2; p++) begin : g_assert
+  for (genvar p = 0; p < OPA_PORTS; p++) begin : g_assert
     a_req_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rd_req[p].valid && !i_rd_ready[p] |=> o_rd_req[p].valid && $stable(

@@ -33,9 +33,9 @@ module cpr_mpa_issue
   output logic  o_exp_pop,
 
   // Accumulator buffers
-  input logic [1:0] i_row_free,
-  input logic [1:0] i_buf_done,
-  input logic       i_abort,
+  input logic [ACC_BUFS-1:0] i_row_free,
+  input logic [ACC_BUFS-1:0] i_buf_done,
+  input logic                i_abort,
 
   // Partial-sum preload
   output acc_load_t o_load,
@@ -62,7 +62,7 @@ module cpr_mpa_issue
   // Issue decision
   // ==========================================================================
   row_idx_t row_r;
-  row_cnt_t free_rows_r   [2];
+  row_cnt_t free_rows_r   [ACC_BUFS];
   logic     next_buf_r;
   logic     tile_buf_r;
   wait_t    rmw_wait_r;
@@ -221,7 +221,7 @@ module cpr_mpa_issue
   // Free rows of each buffer for the next tile, empty from the issue of a
   // tile's final row until the ACC drains it
   always_ff @(posedge i_clk) begin
-    for (int b = 0; b < 2; b++) begin
+    for (int b = 0; b < ACC_BUFS; b++) begin
       if (!i_rst_n) begin
         free_rows_r[b] <= row_cnt_t'(BLOCK);
       end else if (issue && tile_end && !discard_r && row_buf == 1'(b)) begin
@@ -312,7 +312,7 @@ module cpr_mpa_issue
   always_comb begin
     for (int e = 0; e < BLOCK; e++) begin
       if (i_step.strm_fmt == FMT_MXINT4) begin
-        row_elem[e] = elem_t'(elem4_t'(i_row_word[32'(row_r[0])*BLOCK*ELEM4_W+e*ELEM4_W+:ELEM4_W]));
+        row_elem[e] = elem_t'(elem4_t'(i_row_word[int'(row_r[0])*BLOCK*ELEM4_W+e*ELEM4_W+:ELEM4_W]));
       end else begin
         row_elem[e] = elem_t'(i_row_word[e*ELEM_W+:ELEM_W]);
       end
@@ -348,7 +348,7 @@ module cpr_mpa_issue
       if (close_now) begin
         operand_r.desc.last_tile <= 1'b1;
       end
-      operand_r.exp  <= bexp_t'(i_exp_word[32'(row_r)*EXP_W+:EXP_W]);
+      operand_r.exp  <= bexp_t'(i_exp_word[int'(row_r)*EXP_W+:EXP_W]);
       operand_r.elem <= row_elem;
     end
   end
@@ -373,7 +373,7 @@ module cpr_mpa_issue
 
   // Pulses come only for a tile whose final row has gone out, and never
   // together with the final row of the next tile of the buffer
-  for (genvar b = 0; b < 2; b++) begin : g_free
+  for (genvar b = 0; b < ACC_BUFS; b++) begin : g_free
     a_free_pulse :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_row_free[b] |-> free_rows_r[b] < row_cnt_t'(BLOCK));

@@ -35,10 +35,8 @@ module cpr_mpa_seq
   localparam diag_run_t DIAG_HIGH = diag_run_t'(BLOCK - 1);
   localparam diag_run_t DIAG_LOW = -diag_run_t'(BLOCK);
 
-  // Group counts without the top bits that a row count never reaches, and
-  // the diagonal of a command, whose 16-bit operands need 17 bits
+  // Group counts without the top bits that a row count never reaches
   typedef logic [GROUP_W-BLOCK_W-1:0] group_num_t;
-  typedef logic signed [16:0] diag_base_t;
 
   // ==========================================================================
   // Command decode
@@ -49,6 +47,11 @@ module cpr_mpa_seq
   /* verilator lint_on UNUSEDSIGNAL */
   logic    take;
 
+  // The diagonal of a command is the difference of two unsigned fields, so
+  // it takes one bit more than they do
+  localparam int unsigned DIAG_BASE_W = $bits(mm.init_a) + 1;
+  typedef logic signed [DIAG_BASE_W-1:0] diag_base_t;
+
   assign mm   = cmd_mm_t'(i_issue.cmd);
   assign take = i_issue_valid && o_issue_ready;
 
@@ -56,8 +59,8 @@ module cpr_mpa_seq
     return (low == '0) ? row_cnt_t'(BLOCK) : row_cnt_t'(low);
   endfunction
 
-  function automatic group_num_t last_group(logic [12:0] rows);
-    return group_num_t'((rows - 13'd1) >> BLOCK_W);
+  function automatic group_num_t last_group(logic [ROWS_W-1:0] rows);
+    return group_num_t'((rows - ROWS_W'(1)) >> BLOCK_W);
   endfunction
 
   // ==========================================================================
@@ -100,7 +103,7 @@ module cpr_mpa_seq
   gaddr_t     psum_pitch_g_r;
   diag_base_t diag_base_r;
   seg_idx_t   seg_last_r;
-  seg_cfg_t   seg_cfg_r    [3];
+  seg_cfg_t   seg_cfg_r    [MM_SEGS];
 
   always_ff @(posedge i_clk) begin
     if (take) begin
@@ -126,7 +129,7 @@ module cpr_mpa_seq
       psum_pitch_g_r <= gaddr_t'(mm.init_b);
       diag_base_r    <= diag_base_t'({1'b0, mm.init_a}) - diag_base_t'({1'b0, mm.init_b});
       seg_last_r     <= seg_idx_t'(mm.nseg_m1);
-      for (int g = 0; g < 3; g++) begin
+      for (int g = 0; g < MM_SEGS; g++) begin
         seg_cfg_r[g] <= '{
           last: last_group(mm.seg[g].n),
           tail: group_tail(mm.seg[g].n[BLOCK_W-1:0]),
@@ -164,7 +167,8 @@ module cpr_mpa_seq
   diag_run_t  diag_stat_step;
   n_pos_t     seg_rows;
 
-  assign seg_cur = (seg_r == 2'd2) ? seg_cfg_r[2] : ((seg_r == 2'd1) ? seg_cfg_r[1] : seg_cfg_r[0]);
+  assign seg_cur = (seg_r == seg_idx_t'(2)) ? seg_cfg_r[2] :
+                   ((seg_r == seg_idx_t'(1)) ? seg_cfg_r[1] : seg_cfg_r[0]);
   assign seg_rows = n_pos_t'({seg_cur.groups, seg_cur.tail[BLOCK_W-1:0]});
 
   // The diagonal step follows the operand roles, so it is formed from them
@@ -504,13 +508,14 @@ module cpr_mpa_seq
 
   a_issue_opcode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take |-> mm.opcode == OP_TMATMUL && mm.nseg_m1 != 2'd3 && mm.init != init_mode_e'(2'd3) &&
-             (mm.nseg_m1 == 2'd0 || mm.init == INIT_ZERO));
+    take |-> mm.opcode == OP_TMATMUL && mm.nseg_m1 != seg_idx_t'(MM_SEGS) &&
+             mm.init != init_mode_e'(3) && (mm.nseg_m1 == '0 || mm.init == INIT_ZERO));
 
   a_issue_k_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take |-> mm.k != '0 && mm.m != '0 && mm.seg[0].n != '0 &&
-             (mm.nseg_m1 < 2'd1 || mm.seg[1].n != '0) && (mm.nseg_m1 < 2'd2 || mm.seg[2].n != '0));
+             (mm.nseg_m1 < seg_idx_t'(1) || mm.seg[1].n != '0) &&
+             (mm.nseg_m1 < seg_idx_t'(2) || mm.seg[2].n != '0));
 
   a_no_take_in_abort :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort |-> !take);

@@ -10,10 +10,10 @@ module cpr_mpa_stat
   input logic i_rst_n,
 
   // Fetched words
-  input  logic       [1:0] i_wr_valid,
-  input  fetch_tag_t [1:0] i_wr_tag,
-  input  word_t      [1:0] i_wr_data,
-  output logic             o_can_write,
+  input  logic       [FETCH_WORDS-1:0] i_wr_valid,
+  input  fetch_tag_t [FETCH_WORDS-1:0] i_wr_tag,
+  input  word_t      [FETCH_WORDS-1:0] i_wr_data,
+  output logic                         o_can_write,
 
   // Issue claims a loaded tile, the swap moves it into the array
   output logic     o_loaded,
@@ -43,7 +43,7 @@ module cpr_mpa_stat
                     (i_wr_valid[1] && i_wr_tag[1].tile_end);
 
   always_ff @(posedge i_clk) begin
-    for (int w = 0; w < 2; w++) begin
+    for (int w = 0; w < FETCH_WORDS; w++) begin
       if (i_wr_valid[w]) begin
         if (i_wr_tag[w].index == '0) begin
           shadow_exp_r <= i_wr_data[w];

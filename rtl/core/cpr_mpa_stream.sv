@@ -9,11 +9,11 @@ module cpr_mpa_stream
   input logic i_rst_n,
 
   // Fetched streamed words, in stream order
-  input  logic       [1:0] i_wr_valid,
-  input  fetch_tag_t [1:0] i_wr_tag,
-  input  word_t      [1:0] i_wr_data,
-  output logic       [1:0] o_row_space,
-  output logic             o_exp_space,
+  input  logic       [FETCH_WORDS-1:0] i_wr_valid,
+  input  fetch_tag_t [FETCH_WORDS-1:0] i_wr_tag,
+  input  word_t      [FETCH_WORDS-1:0] i_wr_data,
+  output logic       [FETCH_WORDS-1:0] o_row_space,
+  output logic                         o_exp_space,
 
   // Row words
   output logic  o_row_valid,
@@ -30,19 +30,21 @@ module cpr_mpa_stream
   localparam int unsigned ROW_CNT_W = $clog2(ROW_FIFO_DEPTH + 1);
   localparam int unsigned EXP_PTR_W = $clog2(EXP_FIFO_DEPTH);
   localparam int unsigned EXP_CNT_W = $clog2(EXP_FIFO_DEPTH + 1);
+  localparam int unsigned PUSH_W = $clog2(FETCH_WORDS + 1);
 
   typedef logic [ROW_PTR_W-1:0] row_ptr_t;
   typedef logic [ROW_CNT_W-1:0] row_count_t;
   typedef logic [EXP_PTR_W-1:0] exp_ptr_t;
   typedef logic [EXP_CNT_W-1:0] exp_count_t;
+  typedef logic [PUSH_W-1:0] push_cnt_t;
 
   // ==========================================================================
   // Push decode
   // ==========================================================================
-  logic [1:0] is_row;
-  logic [1:0] is_exp;
+  logic [FETCH_WORDS-1:0] is_row;
+  logic [FETCH_WORDS-1:0] is_exp;
 
-  for (genvar w = 0; w < 2; w++) begin : g_kind
+  for (genvar w = 0; w < FETCH_WORDS; w++) begin : g_kind
     assign is_row[w] = i_wr_valid[w] && (i_wr_tag[w].index != '0);
     assign is_exp[w] = i_wr_valid[w] && (i_wr_tag[w].index == '0);
   end
@@ -54,7 +56,7 @@ module cpr_mpa_stream
   row_ptr_t         row_wr_r;
   row_ptr_t         row_rd_r;
   row_count_t       row_cnt_r;
-  logic       [1:0] row_push_cnt;
+  push_cnt_t        row_push_cnt;
 
   assign row_push_cnt = {1'b0, is_row[0]} + {1'b0, is_row[1]};
 
@@ -122,7 +124,8 @@ module cpr_mpa_stream
   // ==========================================================================
   a_row_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (row_push_cnt == 2'd2 |-> o_row_space[1]) and (row_push_cnt == 2'd1 |-> o_row_space[0]));
+    (row_push_cnt == push_cnt_t'(2) |-> o_row_space[1]) and
+    (row_push_cnt == push_cnt_t'(1) |-> o_row_space[0]));
 
   a_row_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_row_pop |-> o_row_valid);

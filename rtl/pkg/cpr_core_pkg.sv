@@ -28,6 +28,7 @@ package cpr_core_pkg;
   localparam int unsigned TILE_POS_W = $clog2(MAX_ROWS / BLOCK);
   localparam int unsigned N_POS_W    = $clog2(3 * MAX_ROWS);
   localparam int unsigned SEG_W      = 2;
+  localparam int unsigned MM_SEGS    = 3;
   localparam int unsigned DIAG_W     = BLOCK_W + 2;
 
   typedef logic [BLOCK_W-1:0]           row_idx_t;
