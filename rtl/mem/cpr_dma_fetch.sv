@@ -26,6 +26,7 @@ module cpr_dma_fetch
 
   localparam int unsigned BEATS_PER_CMD = CMD_BYTES / WORD_BYTES;
   localparam int unsigned OUT_W = $clog2(AXI_MAX_RD + 1);
+  localparam int unsigned CMDS_W = $bits(i_fetch_req.cmds);
 
   typedef logic [FETCH_BEATS_W-1:0] fbeats_t;
 
@@ -104,11 +105,11 @@ module cpr_dma_fetch
   // verilog_format: off
   a_req_aligned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take |-> i_fetch_req.addr[$clog2(CMD_BYTES)-1:0] == '0 &&
-             i_fetch_req.cmds != '0 && i_fetch_req.cmds <= 4'(FETCH_MAX_CMDS));
+             i_fetch_req.cmds != '0 && i_fetch_req.cmds <= CMDS_W'(FETCH_MAX_CMDS));
 
   a_req_page : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take |-> in_page(i_fetch_req.addr[WORD_OFS_W+:PAGE_OFS_W],
-                     8'(i_fetch_req.cmds * (CMD_BYTES / WORD_BYTES) - 1)));
+                     AXI_LEN_W'(i_fetch_req.cmds * (CMD_BYTES / WORD_BYTES) - 1)));
 
   a_out_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     out_r <= OUT_W'(AXI_MAX_RD));

@@ -41,13 +41,13 @@ module cpr_dma_gbwr
   ptr_t                  rd_ptr_r;
   logic [WQ_CNT_W-1:0]   count_r;
   logic [FLIGHT_W-1:0]   flight_r;
-  logic [1:0]            push_count;
+  logic [RD_WORDS_W-1:0] push_count;
   logic                  grant;
   logic                  flight_ready;
   logic                  done_valid;
   logic [$clog2(WR_FLIGHT+1)-1:0] done_count;
 
-  assign push_count = 2'(i_word0_valid) + 2'(i_word1_valid);
+  assign push_count = RD_WORDS_W'(i_word0_valid) + RD_WORDS_W'(i_word1_valid);
   assign grant      = o_gb_wr_req.valid && i_gb_wr_ready;
   assign o_pop      = grant;
 

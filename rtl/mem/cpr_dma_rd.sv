@@ -24,14 +24,14 @@ module cpr_dma_rd
   // AXI read address
   output logic [AXI_ID_W-1:0]     o_axi_arid,
   output logic [AXI_ADDR_W-1:0]   o_axi_araddr,
-  output logic [7:0]              o_axi_arlen,
+  output logic [AXI_LEN_W-1:0]    o_axi_arlen,
   output logic                    o_axi_arvalid,
   input  logic                    i_axi_arready,
 
   // AXI read data
   input  logic [AXI_ID_W-1:0]     i_axi_rid,
   input  logic [AXI_DATA_W-1:0]   i_axi_rdata,
-  input  logic [1:0]              i_axi_rresp,
+  input  logic [AXI_RESP_W-1:0]   i_axi_rresp,
   input  logic                    i_axi_rlast,
   input  logic                    i_axi_rvalid,
   output logic                    o_axi_rready,
@@ -64,6 +64,7 @@ module cpr_dma_rd
 );
 
   localparam int unsigned ERR_DEPTH = 4;
+  localparam int unsigned BYTE_W = 8;
   localparam int unsigned PTR_W = RD_SLOT_W + 1;
 
   typedef logic [RD_SLOT_W-1:0] rslot_t;
@@ -192,7 +193,7 @@ module cpr_dma_rd
 
   assign o_axi_arid    = ar_r.id;
   assign o_axi_araddr  = {ar_r.beat, WORD_OFS_W'(0)};
-  assign o_axi_arlen   = 8'(ar_r.len);
+  assign o_axi_arlen   = AXI_LEN_W'(ar_r.len);
   assign o_issue       = load_data;
   assign o_issue_slot  = i_load.cslot;
 
@@ -495,9 +496,11 @@ module cpr_dma_rd
     o_word0.addr  = c_main_addr_r;
     o_word1.addr  = c_extra_addr_r;
     for (int i = 0; i < WORD_BYTES; i++) begin
-      o_word0.data[8*i+:8] = c_main_keep_r[i] ?
-                             (c_hi_r ? c_fine[WORD_W+8*i+:8] : c_fine[8*i+:8]) : 8'h00;
-      o_word1.data[8*i+:8] = c_extra_keep_r[i] ? c_fine[WORD_W+8*i+:8] : 8'h00;
+      o_word0.data[BYTE_W*i+:BYTE_W] =
+          c_main_keep_r[i] ?
+          (c_hi_r ? c_fine[WORD_W+BYTE_W*i+:BYTE_W] : c_fine[BYTE_W*i+:BYTE_W]) : '0;
+      o_word1.data[BYTE_W*i+:BYTE_W] =
+          c_extra_keep_r[i] ? c_fine[WORD_W+BYTE_W*i+:BYTE_W] : '0;
     end
   end
 
@@ -588,7 +591,7 @@ module cpr_dma_rd
       $stable(o_axi_arid) && $stable(o_axi_araddr) && $stable(o_axi_arlen));
 
   a_ar_len : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_axi_arvalid |-> o_axi_arlen < 8'(AXI_MAX_BEATS));
+    o_axi_arvalid |-> o_axi_arlen < AXI_LEN_W'(AXI_MAX_BEATS));
 
   a_ar_page : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_axi_arvalid |-> in_page(o_axi_araddr[WORD_OFS_W+:PAGE_OFS_W], o_axi_arlen));

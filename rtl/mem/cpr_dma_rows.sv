@@ -35,6 +35,15 @@ module cpr_dma_rows
   typedef logic [SYS_LO_W-1:0] sys_lo_t;
   typedef logic [SYS_HI_W-1:0] sys_hi_t;
 
+  // Row length, row counts and system strides as the command holds them
+  localparam int unsigned ROW_BYTES_W = $bits(i_issue.cmd.row_bytes);
+  localparam int unsigned COUNT_W = $bits(i_issue.cmd.count1);
+  localparam int unsigned SYS_STRIDE_W = $bits(i_issue.cmd.sys_stride1);
+
+  typedef logic [ROW_BYTES_W-1:0] row_bytes_t;
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [SYS_STRIDE_W-1:0] sys_stride_t;
+
   // ==========================================================================
   // Command state
   // ==========================================================================
@@ -42,12 +51,12 @@ module cpr_dma_rows
   logic                  store_r;
   cslot_t                cslot_r;
   tag_t                  tag_r;
-  logic [15:0]           bytes_r;
-  logic [15:0]           count1_r;
-  logic [15:0]           inner_r;
-  logic [15:0]           outer_r;
-  logic [31:0]           sys_stride1_r;
-  logic [31:0]           sys_stride2_r;
+  row_bytes_t            bytes_r;
+  count_t                count1_r;
+  count_t                inner_r;
+  count_t                outer_r;
+  sys_stride_t           sys_stride1_r;
+  sys_stride_t           sys_stride2_r;
   gaddr_t                gbuf_stride1_r;
   gaddr_t                gbuf_stride2_r;
   sys_lo_t               row_lo_r;
@@ -93,13 +102,13 @@ module cpr_dma_rows
   // last low add, which reaches the high half one row later. The address of
   // the current row is the high half plus that carry, beside the low half.
   assign next_base_lo    = {1'b0, base_lo_r} + {1'b0, sys_stride2_r[SYS_LO_W-1:0]};
-  assign next_base_hi    = base_hi_r + sys_hi_t'(sys_stride2_r[31:SYS_LO_W]) +
+  assign next_base_hi    = base_hi_r + sys_hi_t'(sys_stride2_r[SYS_STRIDE_W-1:SYS_LO_W]) +
                            sys_hi_t'(base_carry_r);
   assign next_base_gaddr = base_gaddr_r + gbuf_stride2_r;
   assign next_lo    = (inner_r == '0) ? next_base_lo :
                       {1'b0, row_lo_r} + {1'b0, sys_stride1_r[SYS_LO_W-1:0]};
   assign next_hi    = (inner_r == '0) ? next_base_hi :
-                      row_hi_r + sys_hi_t'(sys_stride1_r[31:SYS_LO_W]) + sys_hi_t'(row_carry_r);
+                      row_hi_r + sys_hi_t'(sys_stride1_r[SYS_STRIDE_W-1:SYS_LO_W]) + sys_hi_t'(row_carry_r);
   assign next_gaddr = (inner_r == '0) ? next_base_gaddr : row_gaddr_r + gbuf_stride1_r;
   assign row_sys    = {row_hi_r + sys_hi_t'(row_carry_r), row_lo_r};
 
@@ -119,9 +128,9 @@ module cpr_dma_rows
       cslot_r        <= i_slot;
       tag_r          <= i_issue.tag;
       bytes_r        <= i_issue.cmd.row_bytes;
-      count1_r       <= i_issue.cmd.count1 - 16'd1;
-      inner_r        <= i_issue.cmd.count1 - 16'd1;
-      outer_r        <= i_issue.cmd.count2 - 16'd1;
+      count1_r       <= i_issue.cmd.count1 - count_t'(1);
+      inner_r        <= i_issue.cmd.count1 - count_t'(1);
+      outer_r        <= i_issue.cmd.count2 - count_t'(1);
       sys_stride1_r  <= i_issue.cmd.sys_stride1;
       sys_stride2_r  <= i_issue.cmd.sys_stride2;
       gbuf_stride1_r <= gaddr_t'(i_issue.cmd.gbuf_stride1);
@@ -139,13 +148,13 @@ module cpr_dma_rows
       row_gaddr_r <= next_gaddr;
       if (inner_r == '0) begin
         inner_r      <= count1_r;
-        outer_r      <= outer_r - 16'd1;
+        outer_r      <= outer_r - count_t'(1);
         base_lo_r    <= next_base_lo[SYS_LO_W-1:0];
         base_carry_r <= next_base_lo[SYS_LO_W];
         base_hi_r    <= next_base_hi;
         base_gaddr_r <= next_base_gaddr;
       end else begin
-        inner_r <= inner_r - 16'd1;
+        inner_r <= inner_r - count_t'(1);
       end
     end
   end
@@ -160,10 +169,10 @@ module cpr_dma_rows
   /* verilator lint_off UNUSEDSIGNAL */
   logic [WORD_OFS_W:0] end_lane;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [15:0]         bytes_m1;
+  row_bytes_t          bytes_m1;
 
   always_comb begin
-    bytes_m1  = bytes_r - 16'd1;
+    bytes_m1  = bytes_r - row_bytes_t'(1);
     last_lane = {1'b0, row_sys[WORD_OFS_W-1:0]} + {1'b0, bytes_m1[WORD_OFS_W-1:0]};
     end_lane  = {1'b0, row_sys[WORD_OFS_W-1:0]} + {1'b0, bytes_r[WORD_OFS_W-1:0]};
 
@@ -174,7 +183,7 @@ module cpr_dma_rows
     geo_nxt.end_ofs    = end_lane[WORD_OFS_W-1:0];
     geo_nxt.extra_beat = last_lane[WORD_OFS_W];
     geo_nxt.extra_word = (row_sys[WORD_OFS_W-1:0] != '0) && !last_lane[WORD_OFS_W];
-    geo_nxt.beats      = beats_t'(bytes_m1[15:WORD_OFS_W]) +
+    geo_nxt.beats      = beats_t'(bytes_m1[ROW_BYTES_W-1:WORD_OFS_W]) +
                          (last_lane[WORD_OFS_W] ? beats_t'(2) : beats_t'(1));
     geo_nxt.gaddr      = row_gaddr_r;
     geo_nxt.store      = store_r;

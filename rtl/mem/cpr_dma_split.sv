@@ -141,10 +141,10 @@ module cpr_dma_split
   // line, so the properties keep their hand layout.
   // verilog_format: off
   a_no_page_cross : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_burst_valid |-> in_page(o_burst.beat[PAGE_OFS_W-1:0], 8'(o_burst.len)));
+    o_burst_valid |-> in_page(o_burst.beat[PAGE_OFS_W-1:0], AXI_LEN_W'(o_burst.len)));
 
   a_burst_boundary : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_burst_valid |-> in_block(o_burst.beat[LEN_W-1:0], 8'(o_burst.len)));
+    o_burst_valid |-> in_block(o_burst.beat[LEN_W-1:0], AXI_LEN_W'(o_burst.len)));
 
   a_remain_nonzero : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     row_valid_r |-> remain_r != '0);

@@ -5,44 +5,44 @@ module cpr_dma_track
   import cpr_pkg::*;
   import cpr_dma_pkg::*;
 (
-  input  logic        i_clk,
-  input  logic        i_rst_n,
+  input  logic                        i_clk,
+  input  logic                        i_rst_n,
 
   // Slot allocation
-  output logic        o_free,
-  output cslot_t      o_free_slot,
-  input  logic        i_start,
-  input  tag_t        i_start_tag,
-  input  logic        i_start_store,
+  output logic                        o_free,
+  output cslot_t                      o_free_slot,
+  input  logic                        i_start,
+  input  tag_t                        i_start_tag,
+  input  logic                        i_start_store,
 
   // Burst generator
-  input  logic        i_all_issued,
-  input  cslot_t      i_all_issued_slot,
+  input  logic                        i_all_issued,
+  input  cslot_t                      i_all_issued_slot,
 
   // Loads
-  input  logic        i_rd_issue,
-  input  cslot_t      i_rd_issue_slot,
-  input  logic        i_rd_retire,
-  input  cslot_t      i_rd_retire_slot,
-  input  logic [1:0]  i_words,
-  input  cslot_t      i_words_slot,
-  input  logic        i_word_done,
-  input  cslot_t      i_word_done_slot,
+  input  logic                        i_rd_issue,
+  input  cslot_t                      i_rd_issue_slot,
+  input  logic                        i_rd_retire,
+  input  cslot_t                      i_rd_retire_slot,
+  input  logic       [RD_WORDS_W-1:0] i_words,
+  input  cslot_t                      i_words_slot,
+  input  logic                        i_word_done,
+  input  cslot_t                      i_word_done_slot,
 
   // Stores
-  input  logic        i_wr_issue,
-  input  cslot_t      i_wr_issue_slot,
-  input  logic        i_wr_retire,
-  input  cslot_t      i_wr_retire_slot,
-  input  logic        i_read_done,
-  input  cslot_t      i_read_done_slot,
-  input  logic        i_empty_done,
-  input  cslot_t      i_empty_done_slot,
+  input  logic                        i_wr_issue,
+  input  cslot_t                      i_wr_issue_slot,
+  input  logic                        i_wr_retire,
+  input  cslot_t                      i_wr_retire_slot,
+  input  logic                        i_read_done,
+  input  cslot_t                      i_read_done_slot,
+  input  logic                        i_empty_done,
+  input  cslot_t                      i_empty_done_slot,
 
   // Events
-  output tag_event_t  o_release,
-  output tag_event_t  o_complete,
-  output logic        o_live
+  output tag_event_t                  o_release,
+  output tag_event_t                  o_complete,
+  output logic                        o_live
 );
 
   // A read stays counted for the three realignment stages after its AXI slot

@@ -20,13 +20,13 @@ module cpr_dma_wr
   // AXI write address
   output logic [AXI_ID_W-1:0]     o_axi_awid,
   output logic [AXI_ADDR_W-1:0]   o_axi_awaddr,
-  output logic [7:0]              o_axi_awlen,
+  output logic [AXI_LEN_W-1:0]    o_axi_awlen,
   output logic                    o_axi_awvalid,
   input  logic                    i_axi_awready,
 
   // AXI write response
   input  logic [AXI_ID_W-1:0]     i_axi_bid,
-  input  logic [1:0]              i_axi_bresp,
+  input  logic [AXI_RESP_W-1:0]   i_axi_bresp,
   input  logic                    i_axi_bvalid,
   output logic                    o_axi_bready,
 
@@ -108,7 +108,7 @@ module cpr_dma_wr
   assign o_axi_awvalid = aw_valid_r;
   assign o_axi_awid    = aw_id_r;
   assign o_axi_awaddr  = {aw_beat_r, WORD_OFS_W'(0)};
-  assign o_axi_awlen   = 8'(aw_len_r);
+  assign o_axi_awlen   = AXI_LEN_W'(aw_len_r);
   assign o_aw_sent     = aw_valid_r && i_axi_awready;
 
   // ==========================================================================
@@ -222,7 +222,7 @@ module cpr_dma_wr
       $stable(o_axi_awid) && $stable(o_axi_awaddr) && $stable(o_axi_awlen));
 
   a_aw_len : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_axi_awvalid |-> o_axi_awlen < 8'(AXI_MAX_BEATS));
+    o_axi_awvalid |-> o_axi_awlen < AXI_LEN_W'(AXI_MAX_BEATS));
 
   a_aw_page : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_axi_awvalid |-> in_page(o_axi_awaddr[WORD_OFS_W+:PAGE_OFS_W], o_axi_awlen));
