@@ -35,6 +35,8 @@ module cpr_acc
   localparam int unsigned LANE_STAGES = 6;
   localparam int unsigned ROW_W = BLOCK * FI32_W;
   localparam int unsigned BEAT_W = DRAIN_LANES * FI32_W;
+  localparam int unsigned READ_LANES = FI32_PER_WORD;
+  localparam int unsigned READ_COPIES = BLOCK / READ_LANES;
 
   if (ACC_RMW_LATENCY != LANE_STAGES + 1) begin : g_latency_check
     $error("ACC_RMW_LATENCY must equal the lane stages plus one");
@@ -65,6 +67,10 @@ module cpr_acc
   /* verilator lint_on UNUSEDSIGNAL */
   logic                     entry_reads;
   logic     [    BLOCK-1:0] causal_mask;
+  // The buffer select of the lanes' read data drives every bit of the row,
+  // so it is held in one copy for each group of lanes. The copies are
+  // equal, so they carry keep to stop synthesis from joining them.
+  (* keep *) logic [READ_COPIES-1:0] read_buf_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -81,6 +87,7 @@ module cpr_acc
       tile_end: tile_end,
       close: i_row.close
     };
+    read_buf_r    <= {READ_COPIES{i_row.buf_sel}};
     use_running_r <= entry_reads;
     force_mask_r  <= causal_mask;
     for (int s = 2; s <= LANE_STAGES; s++) begin
@@ -212,13 +219,14 @@ module cpr_acc
   // Lanes
   // ==========================================================================
   // A preload row that the loader passes replaces the RAM read data
-  logic [ROW_W-1:0] running_row;
-  logic             load_pass;
-
-  assign running_row = load_pass ? load_wr_data : buf_rdata[stage_r[1].buf_sel];
+  logic [BLOCK-1:0] load_pass;
 
   for (genvar j = 0; j < BLOCK; j++) begin : g_lane
     fi32_t result;
+    fi32_t running;
+
+    assign running = load_pass[j] ? load_wr_data[j*FI32_W+:FI32_W] :
+                                    buf_rdata[read_buf_r[j/READ_LANES]][j*FI32_W+:FI32_W];
 
     cpr_acc_lane u_lane (
       .i_clk        (i_clk),
@@ -226,7 +234,7 @@ module cpr_acc
       .i_exp        (i_row.exp[j]),
       .i_use_running(use_running_r),
       .i_force_mask (force_mask_r[j]),
-      .i_running    (running_row[j*FI32_W+:FI32_W]),
+      .i_running    (running),
       .o_result     (result)
     );
 
@@ -557,7 +565,11 @@ module cpr_acc
   // A passed row is the first K step of a preload tile
   a_pass_stage :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    load_pass |-> stage_valid_r[1] && use_running_r && force_mask_r == '0);
+    load_pass[0] |-> stage_valid_r[1] && use_running_r && force_mask_r == '0);
+
+  a_read_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stage_valid_r[1] |-> read_buf_r == {READ_COPIES{stage_r[1].buf_sel}});
 
   // Buffers and drain
   a_read_conflict :

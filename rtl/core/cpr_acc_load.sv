@@ -26,11 +26,11 @@ module cpr_acc_load
   output row_idx_t                      o_wr_row,
   output logic       [BLOCK*FI32_W-1:0] o_wr_data,
 
-  // Rows passed to the lanes instead
-  input  logic     i_pass_valid,
-  input  logic     i_pass_buf,
-  input  row_idx_t i_pass_row,
-  output logic     o_pass,
+  // Rows passed to the lanes instead, with a pass flag for each lane
+  input  logic                 i_pass_valid,
+  input  logic                 i_pass_buf,
+  input  row_idx_t             i_pass_row,
+  output logic     [BLOCK-1:0] o_pass,
 
   output logic o_busy
 );
@@ -52,9 +52,13 @@ module cpr_acc_load
   localparam int unsigned FLIGHT_W = $clog2(SLOTS + 1);
   localparam int unsigned SLOT_W = $clog2(SLOT_ROWS);
   localparam int unsigned HERE_W = $clog2(SLOT_ROWS + 1);
+  localparam int unsigned PICK_LANES = FI32_PER_WORD;
+  localparam int unsigned PICK_COPIES = BLOCK / PICK_LANES;
+  localparam int unsigned ROW_W = BLOCK * FI32_W;
 
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [SLOT_W-1:0] slot_row_t;
+  typedef logic [SLOT_ROWS-1:0] slot_pick_t;
   typedef logic [HERE_W-1:0] here_t;
   typedef logic [FLIGHT_W-1:0] flight_t;
 
@@ -150,13 +154,15 @@ module cpr_acc_load
   // Word slots
   // ==========================================================================
   // Words arrive in request order, so rows fill the slot rows in turn
-  // across jobs.
+  // across jobs. The slot row to write or pass is held one-hot, in one copy
+  // for each group of lanes. The copies are equal, so they carry keep to
+  // stop synthesis from joining them back into one register.
   word_t           slot_r     [SLOT_ROWS] [ROW_WORDS];
   slot_row_t       rcv_row_r;
   logic      [1:0] rcv_word_r;
-  slot_row_t       wr_slot_r;
   here_t           rows_here_r;
   logic            row_done;
+  (* keep *) slot_pick_t [PICK_COPIES-1:0] slot_pick_r;
 
   function automatic slot_row_t next_slot(slot_row_t slot);
     return (slot == slot_row_t'(SLOT_ROWS - 1)) ? '0 : slot + slot_row_t'(1);
@@ -174,7 +180,7 @@ module cpr_acc_load
     if (!i_rst_n) begin
       rcv_row_r   <= '0;
       rcv_word_r  <= '0;
-      wr_slot_r   <= '0;
+      slot_pick_r <= {PICK_COPIES{slot_pick_t'(1)}};
       rows_here_r <= '0;
     end else begin
       if (i_rd_rsp.valid) begin
@@ -184,7 +190,9 @@ module cpr_acc_load
         rcv_row_r <= next_slot(rcv_row_r);
       end
       if (take) begin
-        wr_slot_r <= next_slot(wr_slot_r);
+        for (int c = 0; c < PICK_COPIES; c++) begin
+          slot_pick_r[c] <= {slot_pick_r[c][SLOT_ROWS-2:0], slot_pick_r[c][SLOT_ROWS-1]};
+        end
       end
       rows_here_r <= rows_here_r + here_t'(row_done) - here_t'(take);
     end
@@ -209,6 +217,8 @@ module cpr_acc_load
   row_cnt_t   head_row;
   logic       pass;
   logic       pass_r;
+  // Copies of pass_r for the lane groups, kept as the slot select is
+  (* keep *) logic [PICK_COPIES-1:0] pass_copy_r;
 
   assign jobs_push = i_load.start;
   assign jobs_pop  = take && (wr_row_r + row_cnt_t'(1) == job.rows);
@@ -244,10 +254,12 @@ module cpr_acc_load
     if (!i_rst_n) begin
       wr_row_r    <= '0;
       pass_r      <= 1'b0;
+      pass_copy_r <= '0;
       o_load_row  <= 1'b0;
       o_load_here <= 1'b0;
     end else begin
       pass_r      <= pass;
+      pass_copy_r <= {PICK_COPIES{pass}};
       o_load_row  <= take;
       o_load_here <= row_done;
       if (jobs_pop) begin
@@ -258,14 +270,31 @@ module cpr_acc_load
     end
   end
 
+  // Row select, an AND-OR of the slot rows for each lane
+  logic [ROW_W-1:0] slot_row [SLOT_ROWS];
+
   always_comb begin
-    for (int w = 0; w < ROW_WORDS; w++) begin
-      o_wr_data[w*WORD_W+:WORD_W] = slot_r[wr_slot_r][w];
+    for (int s = 0; s < SLOT_ROWS; s++) begin
+      for (int w = 0; w < ROW_WORDS; w++) begin
+        slot_row[s][w*WORD_W+:WORD_W] = slot_r[s][w];
+      end
+    end
+    o_wr_data = '0;
+    for (int j = 0; j < BLOCK; j++) begin
+      for (int s = 0; s < SLOT_ROWS; s++) begin
+        o_wr_data[j*FI32_W+:FI32_W] = o_wr_data[j*FI32_W+:FI32_W] |
+            (slot_row[s][j*FI32_W+:FI32_W] & {FI32_W{slot_pick_r[j/PICK_LANES][s]}});
+      end
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < BLOCK; j++) begin
+      o_pass[j] = pass_copy_r[j/PICK_LANES];
     end
   end
 
   assign o_wr_valid = write;
-  assign o_pass     = pass_r;
   assign o_wr_buf   = job.buf_sel;
   assign o_wr_row   = row_idx_t'(wr_row_r);
   assign o_busy     = req_active_r || next_valid_r || job_valid;
@@ -304,6 +333,13 @@ module cpr_acc_load
     o_rd_req.valid && !i_rd_ready |=> o_rd_req.valid && $stable(
     o_rd_req.addr
   ));
+
+  a_slot_pick_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(slot_pick_r[0]));
+
+  a_copies_equal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    slot_pick_r == {PICK_COPIES{slot_pick_r[0]}} && pass_copy_r == {PICK_COPIES{pass_r}});
 
   a_no_lane_conflict :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
