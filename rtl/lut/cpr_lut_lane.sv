@@ -227,10 +227,11 @@ module cpr_lut_lane
   // ==========================================================================
   // The output product takes x for SiLU, whose fraction is still in the
   // shift operand, and the sign for the others. t is aligned to 14 bits so
-  // that one product serves every shape, and w is taken from it in L4. The
-  // view of the tables holds the entries and the residual groups of the
-  // function from place 0, the knots of a group in a row of eight. The cell
-  // selects two of them, and knot c + 1 past the last cell is zero.
+  // that one product serves every shape, and w to 12 bits for the residual
+  // product, each from the bits of u that the shape leaves. The view of the
+  // tables holds the entries and the residual groups of the function from
+  // place 0, the knots of a group in a row of eight. The cell selects two of
+  // them, and knot c + 1 past the last cell is zero.
   shift_t             shifted;
   logic signed [32:0] whole;
   logic signed [9:0]  mant_exp;
@@ -246,6 +247,7 @@ module cpr_lut_lane
   logic [2:0]         cell_idx;
   knot_t [8:0]        row;
   logic [13:0]        t_align;
+  logic [11:0]        w_align;
   lut_entry_t         entry;
 
   always_comb begin
@@ -312,24 +314,28 @@ module cpr_lut_lane
         group_idx = 4'(u[15]);
         cell_idx  = 3'(u[13:12]);
         t_align   = u[13:0];
+        w_align   = u[11:0];
       end
       FUNC_RECIP: begin
         entry_idx = 4'(u[15:14]);
         group_idx = 4'(u[15:14]);
         cell_idx  = 3'(u[13:12]);
         t_align   = u[13:0];
+        w_align   = u[11:0];
       end
       FUNC_RSQRT: begin
         entry_idx = 4'(u[15:13]);
         group_idx = 4'(u[15:13]);
         cell_idx  = 3'(u[12]);
         t_align   = {u[12:0], 1'b0};
+        w_align   = u[11:0];
       end
       default: begin
         entry_idx = u[15:12];
         group_idx = u[15:12];
         cell_idx  = u[11:9];
         t_align   = {u[11:0], 2'b0};
+        w_align   = {u[8:0], 3'b0};
       end
     endcase
     entry = i_view.entry[entry_idx];
@@ -340,19 +346,24 @@ module cpr_lut_lane
   knot_t                    left3_r;
   knot_t                    right3_r;
   logic [13:0]              t3_r;
+  logic [11:0]              w3_r;
   lexp_t                    exp3_r;
   lut_special_e             special3_r;
   logic                     pass3_r;
   logic signed [FRAC_W-1:0] factor3_r;
   func_e                    func3_r;
 
-  // The lane keeps its own copy of the function from here on, so that the
-  // selects of L4 and L5 do not wait for a buffer tree across the lanes.
+  // The lane keeps its own copy of the function from here on, for the
+  // shift selects of L5. w is registered aligned, so that no select of the
+  // function stands ahead of the residual products: the copies are the
+  // same in every lane, and the full-size synthesis joins them into one
+  // flop that drives all eight lanes.
   always_ff @(posedge i_clk) begin
     entry3_r   <= entry;
     left3_r    <= row[cell_idx];
     right3_r   <= row[cell_idx+4'd1];
     t3_r       <= t_align;
+    w3_r       <= w_align;
     exp3_r     <= exp_pre;
     special3_r <= special;
     pass3_r    <= pass;
@@ -367,7 +378,6 @@ module cpr_lut_lane
   // formed as r1 x w + r0 x ~w + r0, so that no subtraction stands ahead
   // of the product rows. The factor of Largest is 1, which the rounding
   // unit saturates from the exponent 255, far above the FI32 range.
-  logic [11:0]              w_align;
   logic signed [25:0]       line;
   logic signed [21:0]       residual;
   logic signed [25:0]       line4_r;
@@ -382,13 +392,8 @@ module cpr_lut_lane
   logic [1:0]               curve_sel4_r;
 
   always_comb begin
-    case (func3_r)
-      FUNC_RSQRT: w_align = t3_r[12:1];
-      FUNC_SILU:  w_align = {t3_r[10:2], 3'b0};
-      default:    w_align = t3_r[11:0];
-    endcase
     line     = $signed(entry3_r.slope) * $signed({1'b0, t3_r});
-    residual = right3_r * $signed({1'b0, w_align}) + left3_r * $signed({1'b0, ~w_align}) +
+    residual = right3_r * $signed({1'b0, w3_r}) + left3_r * $signed({1'b0, ~w3_r}) +
                22'(left3_r);
   end
 
