@@ -125,39 +125,47 @@ module cpr_lut
   lut_view_t view;
 
   always_comb begin
-    for (int j = 0; j < 16; j++) begin
+    for (int j = 0; j < VIEW_ENTRIES; j++) begin
       view.entry[j] = tables.entry[ENTRY_BASE[3]+j];
-      for (int k = 1; k < 8; k++) begin
-        view.knot[j][k-1] = tables.slot[SLOT_BASE[3]+8*j+k];
+    end
+    for (int j = 0; j < VIEW_GROUPS; j++) begin
+      for (int k = 1; k < SHAPE_STRIDE[3]; k++) begin
+        view.knot[j][k-1] = tables.slot[SLOT_BASE[3]+SHAPE_STRIDE[3]*j+k];
       end
     end
 
     case (func_r[LUT_READ_AT])
       FUNC_EXP: begin
-        for (int j = 0; j < 4; j++) begin
+        for (int j = 0; j < SHAPE_ENTRIES[0]; j++) begin
           view.entry[j] = tables.entry[ENTRY_BASE[0]+j];
         end
-        for (int j = 0; j < 2; j++) begin
+        for (int j = 0; j < SHAPE_GROUPS[0]; j++) begin
           view.knot[j] = '0;
-          for (int k = 1; k < 4; k++) begin
-            view.knot[j][k-1] = tables.slot[SLOT_BASE[0]+4*j+k];
+          for (int k = 1; k < SHAPE_STRIDE[0]; k++) begin
+            view.knot[j][k-1] = tables.slot[SLOT_BASE[0]+SHAPE_STRIDE[0]*j+k];
           end
         end
       end
       FUNC_RECIP: begin
-        for (int j = 0; j < 4; j++) begin
+        for (int j = 0; j < SHAPE_ENTRIES[1]; j++) begin
           view.entry[j] = tables.entry[ENTRY_BASE[1]+j];
-          view.knot[j]  = '0;
-          for (int k = 1; k < 4; k++) begin
-            view.knot[j][k-1] = tables.slot[SLOT_BASE[1]+4*j+k];
+        end
+        for (int j = 0; j < SHAPE_GROUPS[1]; j++) begin
+          view.knot[j] = '0;
+          for (int k = 1; k < SHAPE_STRIDE[1]; k++) begin
+            view.knot[j][k-1] = tables.slot[SLOT_BASE[1]+SHAPE_STRIDE[1]*j+k];
           end
         end
       end
       FUNC_RSQRT: begin
-        for (int j = 0; j < 8; j++) begin
+        for (int j = 0; j < SHAPE_ENTRIES[2]; j++) begin
           view.entry[j] = tables.entry[ENTRY_BASE[2]+j];
-          view.knot[j]  = '0;
-          view.knot[j][0] = tables.slot[SLOT_BASE[2]+2*j+1];
+        end
+        for (int j = 0; j < SHAPE_GROUPS[2]; j++) begin
+          view.knot[j] = '0;
+          for (int k = 1; k < SHAPE_STRIDE[2]; k++) begin
+            view.knot[j][k-1] = tables.slot[SLOT_BASE[2]+SHAPE_STRIDE[2]*j+k];
+          end
         end
       end
       default: ;

@@ -11,27 +11,52 @@ module cpr_lut_lane
 
   input fi32_t i_value,
   // Function of the value held in stage registers 0 to 2
-  input func_e [2:0]   i_func,
+  input func_e [LUT_READ_AT:0] i_func,
   // Table entries and knots of the function in stage register 2
   input lut_view_t     i_view,
 
   output fi32_t o_result
 );
 
-  localparam int unsigned SHIFT_W = 49;
-  localparam int unsigned NUM_W   = FRAC_W + 16;
+  // Carry-save rows, wide enough for both products, and as many as the
+  // output product has: one a bit of the table value, and a constant row
+  localparam int unsigned ROW_W    = 2 * FRAC_W;
+  localparam int unsigned SUM_ROWS = LUT_BASE_W + 1;
+
+  // The shift operand holds a row with its sign above, and the output
+  // product a table value times an FI32 fraction
+  localparam int unsigned SHIFT_W = ROW_W + 1;
+  localparam int unsigned NUM_W   = FRAC_W + LUT_BASE_W;
 
   // Split of the two long additions between stages
   localparam int unsigned EXP_LOW_W = 26;
   localparam int unsigned NUM_LOW_W = 24;
 
-  // Carry-save rows, wide enough for both products
-  localparam int unsigned ROW_W    = 48;
-  localparam int unsigned SUM_ROWS = 17;
-
   // Output exponents from the reduction on are below 2^8 in magnitude,
   // except Largest, which is carried as 2^255
-  localparam int unsigned LEXP_W = 9;
+  localparam int unsigned LEXP_W = EXP_W + 1;
+
+  // Sums of an FI32 exponent with a shift or a leading one position, the
+  // leading one position of an FI32 fraction, and a right shift amount
+  localparam int unsigned EXP_SUM_W   = EXP_W + 2;
+  localparam int unsigned LEAD_W      = $clog2(FRAC_W);
+  localparam int unsigned SHIFT_AMT_W = $clog2(SHIFT_W);
+
+  // The shifted operand has LUT_U_W fraction bits, the reduced input u, and
+  // the whole part above them
+  localparam int unsigned WHOLE_W = SHIFT_W - LUT_U_W;
+
+  // Slope times t, and the residual: two products of a knot and w (w with a
+  // zero sign bit) and their sum
+  localparam int unsigned LINE_W = LUT_SLOPE_W + LUT_T_W;
+  localparam int unsigned RES_W  = KNOT_W + (LUT_W_W + 1) + 1;
+
+  // The sum of base, line and residual, wide enough for the wider product
+  // at the largest of the shifts, 8
+  localparam int unsigned SUM_W = LINE_W + 8;
+
+  // One-hot selects of one of three choices, the last when no bit is set
+  localparam int unsigned SEL_W = 2;
 
   typedef logic signed [SHIFT_W-1:0] shift_t;
   typedef logic signed [LEXP_W-1:0]  lexp_t;
@@ -42,9 +67,12 @@ module cpr_lut_lane
 
   // L = 12,102,203 (2^23 log2 e) in signed digits, 2^24 - 2^22 - 2^19 +
   // 2^15 + 2^13 + 2^11 + 2^9 + 2^6 - 2^2 - 1, which takes ten rows instead
-  // of thirteen
-  localparam logic [24:0] LOG2E_PLUS  = 25'h100aa40;
-  localparam logic [24:0] LOG2E_MINUS = 25'h0480005;
+  // of thirteen. 2^23 is the weight of an FI32 fraction's top bit, and L
+  // has one digit more than the fraction.
+  localparam int unsigned LOG2E_W = FRAC_W + 1;
+
+  localparam logic [LOG2E_W-1:0] LOG2E_PLUS  = LOG2E_W'('h100aa40);
+  localparam logic [LOG2E_W-1:0] LOG2E_MINUS = LOG2E_W'('h0480005);
 
   // A signed 24-bit row F x 2^k is added as {~F[23], F[22:0]} x 2^k and a
   // row -F x 2^k as {F[23], ~F[22:0]} x 2^k. The -2^(23+k), and the 2^k of
@@ -52,7 +80,7 @@ module cpr_lut_lane
   // A row of the output product whose multiplier bit is zero is 2^(23+k).
   localparam row_t EXP_CONST  = row_t'(-(ROW_W'(LOG2E_PLUS | LOG2E_MINUS) << 23) +
                                        ROW_W'(LOG2E_MINUS));
-  localparam row_t SILU_CONST = row_t'(-(ROW_W'(17'h0ffff) << 23));
+  localparam row_t SILU_CONST = row_t'(-(ROW_W'((1 << LUT_BASE_W) - 1) << 23));
   localparam int unsigned EXP_ROWS = $countones(LOG2E_PLUS | LOG2E_MINUS) + 1;
 
   // ==========================================================================
@@ -102,17 +130,17 @@ module cpr_lut_lane
   // bits up for the reciprocal and the inverse square root, which the shift
   // by its leading one position plus one normalizes to bit 23. The other
   // operands pass in the upper sum row with zero below.
-  logic signed [FRAC_W-1:0] frac0;
-  logic signed [EXP_W-1:0]  exp0;
-  rows_t                    exp_rows;
-  pair_t                    exp_sum;
-  logic [EXP_LOW_W:0]       exp_low;
-  logic [FRAC_W-1:0]        size;
-  logic [4:0]               lead;
-  logic signed [9:0]        exp_shift;
-  logic signed [9:0]        silu_point;
-  shift_t                   operand;
-  logic [5:0]               shift_amt;
+  logic signed [FRAC_W-1:0]    frac0;
+  logic signed [EXP_W-1:0]     exp0;
+  rows_t                       exp_rows;
+  pair_t                       exp_sum;
+  logic [EXP_LOW_W:0]          exp_low;
+  logic [FRAC_W-1:0]           size;
+  logic [LEAD_W-1:0]           lead;
+  logic signed [EXP_SUM_W-1:0] exp_shift;
+  logic signed [EXP_SUM_W-1:0] silu_point;
+  shift_t                      operand;
+  logic [SHIFT_AMT_W-1:0]      shift_amt;
 
   always_comb begin
     frac0 = value0_r.frac;
@@ -121,7 +149,7 @@ module cpr_lut_lane
 
     exp_rows = '0;
     exp_rows[EXP_ROWS-1] = EXP_CONST;
-    for (int b = 0, r = 0; b < 25; b++) begin
+    for (int b = 0, r = 0; b < LOG2E_W; b++) begin
       if (LOG2E_PLUS[b]) begin
         exp_rows[r] = row_t'({~frac0[FRAC_W-1], frac0[FRAC_W-2:0]}) << b;
         r++;
@@ -135,26 +163,27 @@ module cpr_lut_lane
 
     lead = '0;
     for (int b = 0; b < FRAC_W; b++) begin
-      if (size[b]) lead = 5'(b);
+      if (size[b]) lead = LEAD_W'(b);
     end
 
-    exp_shift  = 10'sd7 - 10'(exp0);
-    silu_point = 10'(exp0) + 10'sd12;
-    if (silu_point < -10'sd24) silu_point = -10'sd24;
-    if (silu_point > 10'sd16) silu_point = 10'sd16;
+    exp_shift  = EXP_SUM_W'(7) - EXP_SUM_W'(exp0);
+    silu_point = EXP_SUM_W'(exp0) + EXP_SUM_W'(12);
+    if (silu_point < -EXP_SUM_W'(24)) silu_point = -EXP_SUM_W'(24);
+    if (silu_point > EXP_SUM_W'(16)) silu_point = EXP_SUM_W'(16);
 
     case (i_func[0])
       FUNC_EXP: begin
         operand   = '0;
-        shift_amt = (exp_shift < 10'sd0) ? 6'd0 : (exp_shift > 10'sd48) ? 6'd48 : 6'(exp_shift);
+        shift_amt = (exp_shift < EXP_SUM_W'(0)) ? SHIFT_AMT_W'(0) :
+                    (exp_shift > EXP_SUM_W'(48)) ? SHIFT_AMT_W'(48) : SHIFT_AMT_W'(exp_shift);
       end
       FUNC_SILU: begin
-        operand   = {frac0[FRAC_W-1], frac0, 24'd0};
-        shift_amt = 6'(10'sd24 - silu_point);
+        operand   = {frac0[FRAC_W-1], frac0, FRAC_W'(0)};
+        shift_amt = SHIFT_AMT_W'(EXP_SUM_W'(24) - silu_point);
       end
       default: begin
-        operand   = {1'b0, size, 24'd0};
-        shift_amt = 6'(lead) + 6'd1;
+        operand   = {1'b0, size, FRAC_W'(0)};
+        shift_amt = SHIFT_AMT_W'(lead) + SHIFT_AMT_W'(1);
       end
     endcase
   end
@@ -166,11 +195,11 @@ module cpr_lut_lane
   logic [EXP_HIGH_W-1:0]    high_sum1_r;
   logic [EXP_HIGH_W-1:0]    high_carry1_r;
   logic                     top1_r;
-  logic [5:0]               shift_amt1_r;
+  logic [SHIFT_AMT_W-1:0]   shift_amt1_r;
   logic                     frac_zero1_r;
   logic                     frac_neg1_r;
   logic signed [EXP_W-1:0]  exp1_r;
-  logic [4:0]               lead1_r;
+  logic [LEAD_W-1:0]        lead1_r;
   logic                     mask1_r;
 
   always_ff @(posedge i_clk) begin
@@ -205,11 +234,11 @@ module cpr_lut_lane
   end
 
   shift_t                   shift_in2_r;
-  logic [5:0]               shift_amt2_r;
+  logic [SHIFT_AMT_W-1:0]   shift_amt2_r;
   logic                     frac_zero2_r;
   logic                     frac_neg2_r;
   logic signed [EXP_W-1:0]  exp2_r;
-  logic [4:0]               lead2_r;
+  logic [LEAD_W-1:0]        lead2_r;
   logic                     mask2_r;
 
   always_ff @(posedge i_clk) begin
@@ -232,28 +261,28 @@ module cpr_lut_lane
   // tables holds the entries and the residual groups of the function from
   // place 0, the knots of a group in a row of eight. The cell selects two of
   // them, and knot c + 1 past the last cell is zero.
-  shift_t             shifted;
-  logic signed [32:0] whole;
-  logic signed [9:0]  mant_exp;
-  logic [15:0]        u;
-  lexp_t              exp_pre;
-  lut_special_e       special;
-  logic               pass;
-  logic               frac_zero;
-  logic               frac_neg;
-  logic [FRAC_W-1:0]  factor;
-  logic [3:0]         entry_idx;
-  logic [3:0]         group_idx;
-  logic [2:0]         cell_idx;
-  knot_t [8:0]        row;
-  logic [13:0]        t_align;
-  logic [11:0]        w_align;
-  lut_entry_t         entry;
+  shift_t                      shifted;
+  logic signed [WHOLE_W-1:0]   whole;
+  logic signed [EXP_SUM_W-1:0] mant_exp;
+  logic [LUT_U_W-1:0]          u;
+  lexp_t                       exp_pre;
+  lut_special_e                special;
+  logic                        pass;
+  logic                        frac_zero;
+  logic                        frac_neg;
+  logic [FRAC_W-1:0]           factor;
+  logic [ENTRY_IDX_W-1:0]      entry_idx;
+  logic [GROUP_IDX_W-1:0]      group_idx;
+  logic [CELL_IDX_W-1:0]       cell_idx;
+  knot_t [VIEW_STRIDE:0]       row;
+  logic [LUT_T_W-1:0]          t_align;
+  logic [LUT_W_W-1:0]          w_align;
+  lut_entry_t                  entry;
 
   always_comb begin
     shifted   = shift_in2_r >>> shift_amt2_r;
-    whole     = shifted[48:16];
-    mant_exp  = 10'(lead2_r) + 10'(exp2_r);
+    whole     = shifted[SHIFT_W-1:LUT_U_W];
+    mant_exp  = EXP_SUM_W'(lead2_r) + EXP_SUM_W'(exp2_r);
     frac_zero = frac_zero2_r;
     frac_neg  = frac_neg2_r;
     pass      = 1'b0;
@@ -266,11 +295,11 @@ module cpr_lut_lane
         exp_pre = lexp_t'(whole) - lexp_t'(15);
         if (mask2_r) begin
           special = SPECIAL_ZERO;
-        end else if (!frac_zero && exp2_r >= 8'sd8) begin
+        end else if (!frac_zero && exp2_r >= EXP_W'(8)) begin
           special = frac_neg ? SPECIAL_ZERO : SPECIAL_LARGEST;
-        end else if (whole > 33'sd150) begin
+        end else if (whole > WHOLE_W'(150)) begin
           special = SPECIAL_LARGEST;
-        end else if (whole < -33'sd154) begin
+        end else if (whole < -WHOLE_W'(154)) begin
           special = SPECIAL_ZERO;
         end
       end
@@ -298,7 +327,7 @@ module cpr_lut_lane
       default: begin
         u       = {~shifted[15], shifted[14:0]};
         exp_pre = lexp_t'(exp2_r) - lexp_t'(16);
-        factor  = shift_in2_r[SHIFT_W-2:24];
+        factor  = shift_in2_r[SHIFT_W-2:FRAC_W];
         pass    = (shifted >= shift_t'(1 << 15));
         if (mask2_r) begin
           special = SPECIAL_MASK;
@@ -310,23 +339,23 @@ module cpr_lut_lane
 
     case (i_func[2])
       FUNC_EXP: begin
-        entry_idx = 4'(u[15:14]);
-        group_idx = 4'(u[15]);
-        cell_idx  = 3'(u[13:12]);
+        entry_idx = ENTRY_IDX_W'(u[15:14]);
+        group_idx = GROUP_IDX_W'(u[15]);
+        cell_idx  = CELL_IDX_W'(u[13:12]);
         t_align   = u[13:0];
         w_align   = u[11:0];
       end
       FUNC_RECIP: begin
-        entry_idx = 4'(u[15:14]);
-        group_idx = 4'(u[15:14]);
-        cell_idx  = 3'(u[13:12]);
+        entry_idx = ENTRY_IDX_W'(u[15:14]);
+        group_idx = GROUP_IDX_W'(u[15:14]);
+        cell_idx  = CELL_IDX_W'(u[13:12]);
         t_align   = u[13:0];
         w_align   = u[11:0];
       end
       FUNC_RSQRT: begin
-        entry_idx = 4'(u[15:13]);
-        group_idx = 4'(u[15:13]);
-        cell_idx  = 3'(u[12]);
+        entry_idx = ENTRY_IDX_W'(u[15:13]);
+        group_idx = GROUP_IDX_W'(u[15:13]);
+        cell_idx  = CELL_IDX_W'(u[12]);
         t_align   = {u[12:0], 1'b0};
         w_align   = u[11:0];
       end
@@ -345,8 +374,8 @@ module cpr_lut_lane
   lut_entry_t               entry3_r;
   knot_t                    left3_r;
   knot_t                    right3_r;
-  logic [13:0]              t3_r;
-  logic [11:0]              w3_r;
+  logic [LUT_T_W-1:0]       t3_r;
+  logic [LUT_W_W-1:0]       w3_r;
   lexp_t                    exp3_r;
   lut_special_e             special3_r;
   logic                     pass3_r;
@@ -361,7 +390,7 @@ module cpr_lut_lane
   always_ff @(posedge i_clk) begin
     entry3_r   <= entry;
     left3_r    <= row[cell_idx];
-    right3_r   <= row[cell_idx+4'd1];
+    right3_r   <= row[cell_idx+(CELL_IDX_W+1)'(1)];
     t3_r       <= t_align;
     w3_r       <= w_align;
     exp3_r     <= exp_pre;
@@ -378,23 +407,23 @@ module cpr_lut_lane
   // formed as r1 x w + r0 x ~w + r0, so that no subtraction stands ahead
   // of the product rows. The factor of Largest is 1, which the rounding
   // unit saturates from the exponent 255, far above the FI32 range.
-  logic signed [25:0]       line;
-  logic signed [21:0]       residual;
-  logic signed [25:0]       line4_r;
-  logic signed [21:0]       residual4_r;
-  logic [15:0]              base4_r;
-  logic [3:0]               scale4_r;
+  logic signed [LINE_W-1:0] line;
+  logic signed [RES_W-1:0]  residual;
+  logic signed [LINE_W-1:0] line4_r;
+  logic signed [RES_W-1:0]  residual4_r;
+  logic [LUT_BASE_W-1:0]    base4_r;
+  logic [LUT_SCALE_W-1:0]   scale4_r;
   lexp_t                    exp4_r;
   lut_special_e             special4_r;
   logic                     pass4_r;
   logic signed [FRAC_W-1:0] factor4_r;
-  logic [1:0]               line_sel4_r;
-  logic [1:0]               curve_sel4_r;
+  logic [SEL_W-1:0]         line_sel4_r;
+  logic [SEL_W-1:0]         curve_sel4_r;
 
   always_comb begin
     line     = $signed(entry3_r.slope) * $signed({1'b0, t3_r});
     residual = right3_r * $signed({1'b0, w3_r}) + left3_r * $signed({1'b0, ~w3_r}) +
-               22'(left3_r);
+               RES_W'(left3_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -418,48 +447,48 @@ module cpr_lut_lane
   // The sum is taken at 14 fraction bits for every shape, so the base sits
   // at bit 14 and the rounding constant at bit 13. SiLU of x at or above 8
   // passes x itself as x times 1.
-  logic signed [33:0] line_term;
-  logic signed [33:0] curve_term;
+  logic signed [SUM_W-1:0] line_term;
+  logic signed [SUM_W-1:0] curve_term;
   // The table value is bits 29:14, below 2^16 by construction of the tables
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [33:0] sum;
+  logic signed [SUM_W-1:0] sum;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [15:0]        value;
-  lexp_t              value_exp;
+  logic [LUT_BASE_W-1:0]   value;
+  lexp_t                   value_exp;
 
   always_comb begin
     // The selects are one-hot or zero while a value is valid. They are
     // datapath flops without reset, so no unique check is placed on them.
     if (line_sel4_r[0]) begin
-      line_term = 34'(line4_r) <<< 2;
+      line_term = SUM_W'(line4_r) <<< 2;
     end else if (line_sel4_r[1]) begin
-      line_term = 34'(line4_r) <<< 3;
+      line_term = SUM_W'(line4_r) <<< 3;
     end else begin
-      line_term = 34'(line4_r) <<< 5;
+      line_term = SUM_W'(line4_r) <<< 5;
     end
     if (curve_sel4_r[0]) begin
-      curve_term = 34'(residual4_r) <<< 3;
+      curve_term = SUM_W'(residual4_r) <<< 3;
     end else if (curve_sel4_r[1]) begin
-      curve_term = 34'(residual4_r) <<< 4;
+      curve_term = SUM_W'(residual4_r) <<< 4;
     end else begin
-      curve_term = 34'(residual4_r) <<< 8;
+      curve_term = SUM_W'(residual4_r) <<< 8;
     end
-    sum = (34'($signed({1'b0, base4_r})) <<< 14) + line_term + curve_term + 34'sd8192;
+    sum = (SUM_W'($signed({1'b0, base4_r})) <<< 14) + line_term + curve_term + SUM_W'(8192);
 
     value     = sum[29:14];
     value_exp = exp4_r - lexp_t'(scale4_r);
     if (special4_r == SPECIAL_ZERO) begin
       value = '0;
     end else if (special4_r == SPECIAL_LARGEST) begin
-      value     = 16'd1;
+      value     = LUT_BASE_W'(1);
       value_exp = lexp_t'(255);
     end else if (pass4_r) begin
-      value     = 16'd1;
+      value     = LUT_BASE_W'(1);
       value_exp = exp4_r + lexp_t'(16);
     end
   end
 
-  logic [15:0]              value5_r;
+  logic [LUT_BASE_W-1:0]    value5_r;
   lexp_t                    exp5_r;
   logic                     mask5_r;
   logic signed [FRAC_W-1:0] factor5_r;
@@ -482,12 +511,12 @@ module cpr_lut_lane
 
   always_comb begin
     num_rows = '0;
-    for (int b = 0; b < 16; b++) begin
+    for (int b = 0; b < LUT_BASE_W; b++) begin
       num_rows[b] = row_t'({~(value5_r[b] & factor5_r[FRAC_W-1]),
                             value5_r[b] ? factor5_r[FRAC_W-2:0] : (FRAC_W-1)'(0)}) << b;
     end
-    num_rows[16] = SILU_CONST;
-    num_sum = compress(num_rows, 17);
+    num_rows[LUT_BASE_W] = SILU_CONST;
+    num_sum = compress(num_rows, SUM_ROWS);
     num_low = (NUM_LOW_W+1)'(num_sum[0][NUM_LOW_W-1:0]) + (NUM_LOW_W+1)'(num_sum[1][NUM_LOW_W-1:0]);
   end
 

@@ -45,6 +45,31 @@ package cpr_lut_pkg;
   localparam int unsigned NUM_ENTRIES = 32;
   localparam int unsigned NUM_SLOTS   = 168;
 
+  // Entries (2^K) and residual groups (2^A) of each function, and the knot
+  // stride of its groups in the flat slots (2^B: knot 0, always zero, and
+  // knots 1 to stride - 1)
+  localparam int unsigned SHAPE_ENTRIES [NUM_FUNCS] = '{4, 4, 8, 16};
+  localparam int unsigned SHAPE_GROUPS  [NUM_FUNCS] = '{2, 4, 8, 16};
+  localparam int unsigned SHAPE_STRIDE  [NUM_FUNCS] = '{4, 4, 2, 8};
+
+  // The view of one function's tables has the room of the largest shape,
+  // SiLU's, with knots 1 to VIEW_STRIDE - 1 of each group
+  localparam int unsigned VIEW_ENTRIES = 16;
+  localparam int unsigned VIEW_GROUPS  = 16;
+  localparam int unsigned VIEW_STRIDE  = 8;
+  localparam int unsigned VIEW_KNOTS   = VIEW_STRIDE - 1;
+  localparam int unsigned ENTRY_IDX_W  = $clog2(VIEW_ENTRIES);
+  localparam int unsigned GROUP_IDX_W  = $clog2(VIEW_GROUPS);
+  localparam int unsigned CELL_IDX_W   = $clog2(VIEW_STRIDE);
+
+  // The reduced input u in [0, 1) has LUT_U_W bits. Its top K bits pick the
+  // entry and the rest is t; its top A bits pick the residual group, the B
+  // bits below the entry's the cell, and the rest is w. t and w are aligned
+  // to the widest of any shape, that of exp and recip.
+  localparam int unsigned LUT_U_W = 16;
+  localparam int unsigned LUT_T_W = LUT_U_W - SHAPE_K[0];
+  localparam int unsigned LUT_W_W = LUT_U_W - SHAPE_K[0] - SHAPE_B[0];
+
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic int unsigned table_items(int unsigned f);
     return (1 << SHAPE_K[f]) + (1 << (SHAPE_A[f] + SHAPE_B[f])) / 4;
@@ -60,13 +85,19 @@ package cpr_lut_pkg;
   // ==========================================================================
   // Table contents
   // ==========================================================================
+  // Fields of a table entry, one item, and a residual knot
+  localparam int unsigned LUT_SCALE_W = 4;
+  localparam int unsigned LUT_SLOPE_W = 12;
+  localparam int unsigned LUT_BASE_W  = 16;
+  localparam int unsigned KNOT_W      = 8;
+
   typedef struct packed {
-    logic [3:0]         scale;
-    logic signed [11:0] slope;
-    logic [15:0]        base;
+    logic [LUT_SCALE_W-1:0]        scale;
+    logic signed [LUT_SLOPE_W-1:0] slope;
+    logic [LUT_BASE_W-1:0]         base;
   } lut_entry_t;
 
-  typedef logic signed [7:0] knot_t;
+  typedef logic signed [KNOT_W-1:0] knot_t;
 
   typedef struct packed {
     lut_entry_t [NUM_ENTRIES-1:0] entry;
@@ -76,8 +107,8 @@ package cpr_lut_pkg;
   // Tables of one function: up to 16 entries, and up to 16 residual groups
   // with their knots 1 to 7. Knots past the last cell of a shape are zero.
   typedef struct packed {
-    lut_entry_t [15:0]      entry;
-    knot_t      [15:0][6:0] knot;
+    lut_entry_t [VIEW_ENTRIES-1:0]                entry;
+    knot_t      [VIEW_GROUPS-1:0][VIEW_KNOTS-1:0] knot;
   } lut_view_t;
 
   // Exact results the reduction decides alone
