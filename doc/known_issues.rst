@@ -93,9 +93,8 @@ The targets of the specification below are missed or have not been measured.
        70,900 um2, against 108,154.4 um2. The post-processing array holds
        most of the gap (57,972.8 um2 for the two cores, against a budget of
        about 30,000 um2): its lanes keep a 24 x 24 rescale multiplier, a
-       24 x 9 multiplier, two FI32 adders and three rounding units each,
-       and the rescale operand still waits six stages in every lane
-       because the input stage presents it with the value. The control and
+       24 x 9 multiplier, two FI32 adders and three rounding units each.
+       The control and
        memory units outside the arrays stay above their budgets
        (doc/synthesis.rst, section 3.5). Two rounds were made on this
        target in this state of the design, and the best figure is the one
@@ -254,9 +253,15 @@ probes of the testbenches, and are open.
    * - PPA area and timing
      - Each of the 16 lanes of a core has a 24 x 24 rescale multiplier and
        a 24 x 9 multiplier that rotary and combine share, two FI32 adders,
-       three rounding units and 21 pipeline stages. The rescale operand
-       waits six stages in every lane (192 flops a lane), because the input
-       stage presents it with the value. The write queue holds 64 words in
+       three rounding units and 21 pipeline stages. The input stage picks
+       the rescale operand in the cycle before the lane multipliers take it,
+       from its own copy of the tile's rescale slice. The copy is held for
+       five cycles after the last beat of a tile is taken, and the last beat
+       of the next tile waits for it unless both tiles pick the same values,
+       so tiles of one or two rows with a rescale slice take at least six
+       cycles each. This replaced six stages of the operand in every lane
+       and took a PPA from 30,509.3 to 29,857.6 um2 (make
+       synth-unit-cpr_ppa). The write queue holds 64 words in
        twelve 32 x 46 register-file macros. Its credit loop (CTL_LAT + 5
        cycles) needs fewer, but at 40 words FI32 output at K = 4 with the
        preload made the array wait for the drain (core_preload_fi32_k4,

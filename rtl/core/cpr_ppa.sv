@@ -289,6 +289,8 @@ module cpr_ppa
   fi32_t      [DRAIN_LANES-1:0] in_bias;
   logic                         in_negate;
   func_e                        in_func;
+  row_idx_t                     scale_row;
+  beat_idx_t                    scale_beat;
   fi32_t      [DRAIN_LANES-1:0] in_scale;
   comb_mode_e                   in_comb_mode;
   elem_t      [DRAIN_LANES-1:0] in_comb_elem;
@@ -319,10 +321,12 @@ module cpr_ppa
     .o_bias       (in_bias),
     .o_negate     (in_negate),
     .o_func       (in_func),
-    .o_scale      (in_scale),
     .o_comb_mode  (in_comb_mode),
     .o_comb_elem  (in_comb_elem),
     .o_comb_exp   (in_comb_exp),
+    .i_scale_row  (scale_row),
+    .i_scale_beat (scale_beat),
+    .o_scale      (in_scale),
     .o_busy       (in_busy)
   );
 
@@ -384,10 +388,12 @@ module cpr_ppa
     .i_bias         (in_bias),
     .i_negate       (in_negate),
     .i_func         (in_func),
-    .i_scale        (in_scale),
     .i_comb_mode    (in_comb_mode),
     .i_comb_elem    (in_comb_elem),
     .i_comb_exp     (in_comb_exp),
+    .o_scale_row    (scale_row),
+    .o_scale_beat   (scale_beat),
+    .i_scale        (in_scale),
     .o_beat         (out_beat),
     .o_lut_req_valid(o_lut_req_valid),
     .i_lut_req_ready(i_lut_req_ready),

@@ -44,10 +44,15 @@ module cpr_ppa_in
   output fi32_t     [DRAIN_LANES-1:0] o_bias,
   output logic                        o_negate,
   output func_e                       o_func,
-  output fi32_t     [DRAIN_LANES-1:0] o_scale,
   output comb_mode_e                  o_comb_mode,
   output elem_t     [DRAIN_LANES-1:0] o_comb_elem,
   output bexp_t     [            1:0] o_comb_exp,
+
+  // Rescale operand of the beat that reaches the lane multipliers next,
+  // ADD_LAT cycles after it was taken
+  input  row_idx_t                    i_scale_row,
+  input  logic      [DRAIN_BEAT_W-1:0] i_scale_beat,
+  output fi32_t     [ DRAIN_LANES-1:0] o_scale,
 
   output logic o_busy
 );
@@ -99,6 +104,7 @@ module cpr_ppa_in
   row_idx_t  post_row_r;
   beat_idx_t post_beat;
   logic      rot_gap_r;
+  logic      scale_free;
   logic      row_end;
   logic      in_ok;
   logic      aux_ok;
@@ -128,7 +134,7 @@ module cpr_ppa_in
              (i_rec.combine != COMB_NONE) ? (i_aux_count != '0) : 1'b1;
     // A rotary beat holds the lane multipliers for two cycles, so the cycle
     // after it takes no beat of any kind
-    ready_tm  = rec_ok && in_ok && aux_ok && !rot_gap_r;
+    ready_tm  = rec_ok && in_ok && aux_ok && !rot_gap_r && (!next.last || scale_free);
     next.valid = ready_tm && (i_rec.post || i_drain.valid);
   end
 
@@ -245,7 +251,7 @@ module cpr_ppa_in
   end
 
   // ==========================================================================
-  // Bias and rescale operands
+  // Bias operand
   // ==========================================================================
   // The record holds the tile's values from its first row or lane on. A
   // vector along the lanes gives each lane the value of its column, and a
@@ -253,9 +259,7 @@ module cpr_ppa_in
   fi32_t [      BLOCK-1:0] bias_vals;
   fi32_t [      BLOCK-1:0] scale_vals;
   fi32_t                   bias_row;
-  fi32_t                   scale_row;
   fi32_t [DRAIN_LANES-1:0] bias;
-  fi32_t [DRAIN_LANES-1:0] scale;
 
   // The slice offset was spent by the fetch when it stored the values
   function automatic fi32_t vec_pick(vec_mode_e mode, logic by_lane, fi32_t imm,
@@ -272,13 +276,63 @@ module cpr_ppa_in
       bias_vals[w*FI32_PER_WORD+:FI32_PER_WORD]  = i_rec_words[w];
       scale_vals[w*FI32_PER_WORD+:FI32_PER_WORD] = i_rec_words[FI32_ROW_WORDS+w];
     end
-    bias_row  = bias_vals[next.row];
-    scale_row = scale_vals[next.row];
+    bias_row = bias_vals[next.row];
     for (int l = 0; l < DRAIN_LANES; l++) begin
-      bias[l]  = vec_pick(i_rec.bias.mode, i_rec.bias.by_lane, i_rec.bias.imm,
-                          bias_vals[column(next.beat, l)], bias_row, FI32_ZERO);
-      scale[l] = vec_pick(i_rec.scale.mode, i_rec.scale.by_lane, i_rec.scale.imm,
-                          scale_vals[column(next.beat, l)], scale_row, FI32_ONE);
+      bias[l] = vec_pick(i_rec.bias.mode, i_rec.bias.by_lane, i_rec.bias.imm,
+                         bias_vals[column(next.beat, l)], bias_row, FI32_ZERO);
+    end
+  end
+
+  // ==========================================================================
+  // Rescale operand
+  // ==========================================================================
+  // The rescale operand is picked when its beat reaches the lane
+  // multipliers, from a copy of the record's rescale slice. The copy follows
+  // the record and is held for ADD_LAT - 1 cycles after the last beat of a
+  // tile is taken, while that tile's beats still need it. The last beat of
+  // the next tile waits until then, unless both tiles pick the same value.
+  localparam int unsigned SCALE_HOLD = ADD_LAT - 1;
+
+  typedef logic [$clog2(SCALE_HOLD + 1)-1:0] hold_t;
+
+  hold_t                   scale_hold_r;
+  vec_mode_e               scale_mode_r;
+  logic                    scale_by_lane_r;
+  fi32_t                   scale_imm_r;
+  fi32_t [      BLOCK-1:0] scale_vals_r;
+  logic                    scale_same;
+  fi32_t                   scale_row;
+  fi32_t [DRAIN_LANES-1:0] scale;
+
+  assign scale_same = (i_rec.scale.mode == scale_mode_r) &&
+                      ((i_rec.scale.mode == VEC_OFF) ||
+                       ((i_rec.scale.mode == VEC_IMM) && (i_rec.scale.imm == scale_imm_r)));
+  assign scale_free = (scale_hold_r == '0) || scale_same;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scale_hold_r <= '0;
+    end else if (accept && next.last) begin
+      scale_hold_r <= hold_t'(SCALE_HOLD);
+    end else if (scale_hold_r != '0) begin
+      scale_hold_r <= scale_hold_r - hold_t'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (scale_hold_r == '0) begin
+      scale_mode_r    <= i_rec.scale.mode;
+      scale_by_lane_r <= i_rec.scale.by_lane;
+      scale_imm_r     <= i_rec.scale.imm;
+      scale_vals_r    <= scale_vals;
+    end
+  end
+
+  always_comb begin
+    scale_row = scale_vals_r[i_scale_row];
+    for (int l = 0; l < DRAIN_LANES; l++) begin
+      scale[l] = vec_pick(scale_mode_r, scale_by_lane_r, scale_imm_r,
+                          scale_vals_r[column(i_scale_beat, l)], scale_row, FI32_ONE);
     end
   end
 
@@ -358,5 +412,37 @@ module cpr_ppa_in
 
   a_skip_no_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) skip_busy_r |-> !accept);
+
+`ifndef SYNTHESIS
+  // Rescale operand as picked from the record when the beat is taken, and
+  // the beats taken since reset, the reference of the checks below and not
+  // part of the design. Values of lanes outside a slice are unknown in both.
+  fi32_t [DRAIN_LANES-1:0] scale_taken;
+  logic  [    ADD_LAT:0]   taken_r;
+
+  always_comb begin
+    for (int l = 0; l < DRAIN_LANES; l++) begin
+      scale_taken[l] = vec_pick(i_rec.scale.mode, i_rec.scale.by_lane, i_rec.scale.imm,
+                                scale_vals[column(next.beat, l)], scale_vals[next.row], FI32_ONE);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      taken_r <= '0;
+    end else begin
+      taken_r <= {taken_r[ADD_LAT-1:0], accept};
+    end
+  end
+
+  a_scale_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    taken_r[ADD_LAT-1] |->
+      i_scale_row == $past(next.row, ADD_LAT) && i_scale_beat == $past(next.beat, ADD_LAT));
+
+  a_scale_value :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    taken_r[ADD_LAT] |-> o_scale === $past(scale_taken, ADD_LAT + 1));
+`endif
 
 endmodule

@@ -11,10 +11,13 @@ module cpr_ppa_lane
 ) (
   input logic i_clk,
 
-  // Input stage: value, bias and the rescale operand of the same beat
+  // Input stage: value and bias of the same beat
   input fi32_t i_value,
   input fi32_t i_bias,
   input logic  i_negate,
+
+  // Rescale operand, ADD_LAT cycles after the value, when the multiplier
+  // takes it
   input fi32_t i_scale,
 
   // Rotary and combine, COMB_AT cycles after the input: mode and the MX
@@ -96,24 +99,16 @@ module cpr_ppa_lane
   // ==========================================================================
   // Rescale: v x s
   // ==========================================================================
-  fi32_t scale_r[ADD_LAT];
   fi32_t scaled;
   logic  scaled_mask;
-
-  always_ff @(posedge i_clk) begin
-    scale_r[0] <= i_scale;
-    for (int s = 1; s < ADD_LAT; s++) begin
-      scale_r[s] <= scale_r[s-1];
-    end
-  end
 
   cpr_ppa_fi32_mul u_scale (
     .i_clk   (i_clk),
     .i_a     (biased.frac),
     .i_a_exp (xexp_t'(biased.exp)),
-    .i_b     (scale_r[ADD_LAT-1].frac),
-    .i_b_exp (xexp_t'(scale_r[ADD_LAT-1].exp)),
-    .i_mask  ((biased == FI32_MASK) || (scale_r[ADD_LAT-1] == FI32_MASK)),
+    .i_b     (i_scale.frac),
+    .i_b_exp (xexp_t'(i_scale.exp)),
+    .i_mask  ((biased == FI32_MASK) || (i_scale == FI32_MASK)),
     .o_result(scaled),
     .o_mask  (scaled_mask)
   );

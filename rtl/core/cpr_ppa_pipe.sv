@@ -22,10 +22,15 @@ module cpr_ppa_pipe
   input fi32_t      [DRAIN_LANES-1:0] i_bias,
   input logic                         i_negate,
   input func_e                        i_func,
-  input fi32_t      [DRAIN_LANES-1:0] i_scale,
   input comb_mode_e                   i_comb_mode,
   input elem_t      [DRAIN_LANES-1:0] i_comb_elem,
   input bexp_t      [            1:0] i_comb_exp,
+
+  // Rescale operand, picked by the input stage for the beat one cycle
+  // ahead of the lane multipliers
+  output row_idx_t                          o_scale_row,
+  output logic       [DRAIN_BEAT_W-1:0]     o_scale_beat,
+  input  fi32_t      [ DRAIN_LANES-1:0]     i_scale,
 
   output acc_drain_t o_beat,
 
@@ -92,6 +97,11 @@ module cpr_ppa_pipe
       func_r[s] <= func_r[s-1];
     end
   end
+
+  // The input stage picks the rescale operand in the cycle before the
+  // multipliers take it
+  assign o_scale_row  = ctl_r[ADD_LAT-2].row;
+  assign o_scale_beat = ctl_r[ADD_LAT-2].beat;
 
   // ==========================================================================
   // Combine operand delay
