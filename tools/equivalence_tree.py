@@ -15,6 +15,9 @@ REPO = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 BOX_NOTE = re.compile(r"^//\s*(\S+):\s*(\w+)\s*#\((.*)\)\s*$")
 BOX_PARAM = re.compile(r"\.(\w+)\(([^()]*)\)")
 SIZED_HEX = re.compile(r"^\d+'[sS]?[hH]([0-9a-fA-F_]+)$")
+MACROS = {"fakeram7_256x256", "fakeregfile_32x46"}
+MODULE = re.compile(r"^module (\S+?)\((.*?)^endmodule", re.M | re.S)
+PORT = re.compile(r"^\s*(input|output|inout)\s+(\[[^]]*\])?\s*([^\s;]+)\s*;", re.M)
 
 
 def read_table(path, unit):
@@ -52,7 +55,7 @@ def plain_value(value):
 
 
 def child_boxes(box_file, kids):
-    """Each child box of a proof with the parameters it was built with."""
+    """Each child box of a proof: its name, module and parameters."""
     found = {}
     with open(box_file) as boxes:
         text = boxes.read()
@@ -65,7 +68,7 @@ def child_boxes(box_file, kids):
     for kid in kids:
         if re.search(rf"^module {re.escape(kid)}\(", text, re.M):
             found.setdefault(kid, (kid, ()))
-    return list(found.values())
+    return [(box, module, parameters) for box, (module, parameters) in found.items()]
 
 
 def work_name(module, parameters):
@@ -84,6 +87,112 @@ def summary_value(path, key):
     except OSError:
         pass
     return "-"
+
+
+def sha256(path):
+    with open(path, "rb") as source:
+        return hashlib.sha256(source.read()).hexdigest()
+
+
+def module_netlist(out_dir, work, module):
+    return os.path.join(out_dir, work, "in", module + ".v")
+
+
+def named_netlist(path, module, box):
+    """The netlist text of one module, renamed to the box that its parent holds."""
+    with open(path) as netlist:
+        text = netlist.read()
+    header = re.compile(rf"^module {re.escape(module)}\(", re.M)
+    if len(re.findall(r"^module ", text, re.M)) != 1 or len(header.findall(text)) != 1:
+        sys.exit(f"{path}: expected one module, {module}")
+    return header.sub(f"module {box}(", text, count=1)
+
+
+def module_ports(path):
+    with open(path) as netlist:
+        return next(iter(box_definitions(netlist.read()).values()))
+
+
+def box_definitions(text):
+    """Ports of each module of a Verilog text, in order, with their widths."""
+    found = {}
+    for match in MODULE.finditer(text):
+        found[match.group(1)] = PORT.findall(match.group(2))
+    return found
+
+
+def write_tree(out_dir, tree, netlist_dir):
+    """The module netlists as one hierarchy, and the list of its parts."""
+    os.makedirs(netlist_dir, exist_ok=True)
+    netlist = os.path.join(netlist_dir, tree[0][0] + ".v")
+    with open(netlist, "w") as hierarchy:
+        for box, module, work in tree:
+            hierarchy.write(named_netlist(module_netlist(out_dir, work, module), module, box))
+    with open(os.path.join(netlist_dir, "parts"), "w") as listing:
+        for box, module, work in tree:
+            listing.write(f"{box} {module} {work} "
+                          f"{sha256(module_netlist(out_dir, work, module))}\n")
+        listing.write(f"hierarchy {os.path.basename(netlist)} - {sha256(netlist)}\n")
+    return netlist
+
+
+def check_tree(out_dir, netlist_dir, copies):
+    """Whether each copy is the hierarchy of the module netlists proved equal."""
+    faults = []
+    with open(os.path.join(out_dir, "summary.rpt")) as summary:
+        last = summary.read().strip().splitlines()[-1]
+    if not last.startswith("PASS"):
+        faults.append(f"proof summary: {last}")
+
+    tree = []
+    listed = None
+    netlist = None
+    with open(os.path.join(netlist_dir, "parts")) as listing:
+        for line in listing:
+            box, module, work, digest = line.split()
+            if box == "hierarchy":
+                netlist = os.path.join(netlist_dir, module)
+                listed = digest
+                continue
+            tree.append((box, module, work))
+            path = module_netlist(out_dir, work, module)
+            if sha256(path) != digest:
+                faults.append(f"{path}: changed since the hierarchy was written")
+            with open(os.path.join(out_dir, work + ".log")) as log:
+                if f"PASS equivalence {module}\n" not in log.read():
+                    faults.append(f"{work}: no passed proof in its log")
+
+    # Every child box of a proof has a netlist in the hierarchy with its ports
+    ports = {box: module_ports(module_netlist(out_dir, work, module))
+             for box, module, work in tree}
+    for _, module, work in tree:
+        with open(os.path.join(out_dir, work, "in", "ref.v.boxes")) as box_file:
+            for box, box_ports in box_definitions(box_file.read()).items():
+                if box in MACROS:
+                    continue
+                if box not in ports:
+                    faults.append(f"{module}: box {box} has no netlist")
+                elif ports[box] != box_ports:
+                    faults.append(f"{module}: box {box} has other ports than its netlist")
+
+    rebuilt = "".join(named_netlist(module_netlist(out_dir, work, module), module, box)
+                      for box, module, work in tree)
+    digest = hashlib.sha256(rebuilt.encode()).hexdigest()
+    print(f"{digest}  hierarchy of {len(tree)} module netlists proved equal")
+    if netlist is None or digest != listed or sha256(netlist) != digest:
+        faults.append(f"{netlist}: not the hierarchy of the proved netlists")
+    for copy in copies:
+        copy_digest = sha256(copy) if os.path.exists(copy) else "missing"
+        print(f"{copy_digest}  {copy}")
+        if copy_digest != digest:
+            faults.append(f"{copy}: differs from the hierarchy")
+    for fault in faults:
+        print(f"FAIL {fault}")
+    if faults:
+        return 1
+    print(f"PASS equivalence chain: {len(copies)} copies are the hierarchy of "
+          f"{len(tree)} proved modules")
+    return 0
 
 
 def prove(out_dir, file_list, module, parameters, kids, log):
@@ -108,12 +217,23 @@ def prove(out_dir, file_list, module, parameters, kids, log):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--table", required=True)
-    parser.add_argument("--unit", required=True)
-    parser.add_argument("--file-list", required=True)
+    parser.add_argument("--table")
+    parser.add_argument("--unit")
+    parser.add_argument("--file-list")
     parser.add_argument("--out", required=True)
     parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--netlist", metavar="DIR",
+                        help="folder of the hierarchy of the module netlists")
+    parser.add_argument("--check", nargs="+", metavar="COPY",
+                        help="compare copies of the hierarchy with the proved module netlists")
     args = parser.parse_args()
+
+    if args.check:
+        if not args.netlist:
+            parser.error("--check needs --netlist")
+        return check_tree(args.out, args.netlist, args.check)
+    if not (args.table and args.unit and args.file_list):
+        parser.error("--table, --unit and --file-list are required")
 
     top, top_parameters, children = read_table(args.table, args.unit)
     os.makedirs(args.out, exist_ok=True)
@@ -122,12 +242,14 @@ def main():
     # gives its parameters. Children start as soon as their parent ends, not
     # when the parent's whole level ends.
     done = set()
+    names = {}
     rows = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         running = {}
 
-        def submit(module, parameters):
+        def submit(module, parameters, box):
             key = (module, parameters)
+            names.setdefault(key, set()).add(box)
             if key in done:
                 return
             done.add(key)
@@ -136,7 +258,7 @@ def main():
             running[pool.submit(prove, args.out, args.file_list, module,
                                 list(parameters), kids, log)] = (module, parameters, kids)
 
-        submit(top, tuple(top_parameters))
+        submit(top, tuple(top_parameters), top)
         while running:
             finished, _ = concurrent.futures.wait(
                 running, return_when=concurrent.futures.FIRST_COMPLETED)
@@ -150,8 +272,8 @@ def main():
                 print(f"{verdict:10s} {module} {','.join(parameters)}", flush=True)
                 box_file = os.path.join(work, "in", "ref.v.boxes")
                 if kids and os.path.exists(box_file):
-                    for kid, kid_parameters in child_boxes(box_file, kids):
-                        submit(kid, kid_parameters)
+                    for box, kid, kid_parameters in child_boxes(box_file, kids):
+                        submit(kid, kid_parameters, box)
                 elif kids:
                     rows.append((module, "-", len(kids), "-", "-", "no box file", 0))
 
@@ -172,7 +294,18 @@ def main():
                       f"{len(rows) - len(failed)} of {len(rows)} modules equal\n")
     with open(report) as summary:
         print(summary.read(), end="")
-    return 1 if failed else 0
+    if failed:
+        return 1
+
+    # The top first, then each box once under the name that its parents use
+    if args.netlist:
+        tree = [(top, top, work_name(top, tuple(top_parameters)))]
+        for (module, parameters), boxes in sorted(names.items()):
+            for box in sorted(boxes - {top}):
+                tree.append((box, module, work_name(module, parameters)))
+        netlist = write_tree(args.out, tree, args.netlist)
+        print(f"hierarchy of {len(tree)} module netlists: {netlist}")
+    return 0
 
 
 if __name__ == "__main__":
