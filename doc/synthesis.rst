@@ -1605,6 +1605,31 @@ registered, and ``make synth`` was not run again. Only ``m_top_new_r`` was
 made narrower in ``cpr_tmu_rmw``, because narrowing the exponent steps that
 follow it as well added 53.9 um2 to ``cpr_tmu``.
 
+Once every module of a unit is equal, the module netlists are written as
+one hierarchy, ``build/equivalence/UNIT/netlist/TOP.v``. It holds the
+netlist of the top and one module for each name under which a parent keeps
+a child as a black box (the child's module and parameters). Each module
+netlist is copied with its module renamed to that box name and nothing
+else changed. The file ``parts`` beside it lists every part with the
+SHA-256 of the proved netlist file. The check of a copy of the hierarchy
+(``tools/equivalence_tree.py --check``) joins it again from the proved
+files and compares hashes. It fails unless the summary of the proofs ends
+in PASS, the log of every part holds its passed proof, every proved netlist
+still has the hash that ``parts`` gives, every child box of a proof has a
+part with the same ports, and the copy has the hash of the joined
+hierarchy. A netlist that passes the check
+is a hierarchy whose every module was proved equal to its RTL with its
+children boxed, each box filled by the netlist proved for its module and
+parameters.
+
+The hierarchy of ``make equivalence-unit-red`` (seven parts) was flattened
+by OpenROAD as the layout flow reads a netlist, and the flat netlist was
+proved equal to the hierarchy, register by register, with the proof of
+``equivalence-routed-layout``, in 5 s. The check passed on a copy of the
+hierarchy, failed on a copy with one AND gate changed to an OR gate, and
+failed on a copy of the proof folder with one gate of a proved module
+netlist changed.
+
 ``make equivalence-routed`` proves the routed netlist of ``make pnr`` in
 two steps. ``equivalence-routed-layout`` proves it equal to the netlist
 that the layout started from, register by register from the first cycle,
@@ -1629,7 +1654,9 @@ without a result (section 8.3).
   8.2, which do not prove the flat netlist of ``make synth-reduced``.
 - ``equivalence-routed-synth`` (section 8.2) was not run, so the routed
   netlist of the reduced top level is proved against its synthesized
-  netlist but not against the RTL.
+  netlist but not against the RTL. ``make pnr`` synthesizes that netlist
+  flat, and does not lay out the proved hierarchy of ``make
+  equivalence-reduced``.
 - The routed netlists of the units (section 7.3) were neither simulated nor
   proved.
 - No simulation with cell or wire delays (SDF) was run.

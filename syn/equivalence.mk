@@ -23,10 +23,14 @@ export EQ_BUDGET_S
 equivalence: $(addprefix equivalence-unit-,$(EQ_UNITS))
 	@echo "PASS equivalence"
 
+# Once every module of a unit is equal, their netlists are joined into one
+# hierarchy, EQ_DIR/UNIT/netlist/TOP.v, each renamed to the box that its
+# parents hold. The folder also lists the parts with their hashes.
 equivalence-unit-%:
 	@rm -rf $(EQ_DIR)/$*
 	@$(RUN) equivalence-$* $(BUILD)/logs/equivalence-$*.log $(call expect,equivalence-$*) \
-	  $(call eq_tree,$(EQ_TABLE),$*,$(or $(EQ_F_$*),$(RTL_F)),$(EQ_DIR)/$*,$(EQ_JOBS))
+	  $(call eq_tree,$(EQ_TABLE),$*,$(or $(EQ_F_$*),$(RTL_F)),$(EQ_DIR)/$*,$(EQ_JOBS)) \
+	  --netlist $(EQ_DIR)/$*/netlist
 
 equivalence-reduced: equivalence-unit-reduced
 
