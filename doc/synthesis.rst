@@ -1475,6 +1475,14 @@ RTL one run of ``make equivalence-reduced`` with ``EQ_JOBS=1`` proved all
 ``cpr_ppa_tload`` with 202 s. The target is still in the list of known
 failures, where it is reported as an unexpected pass.
 
+The proof times depend on the load of the machine. In a later run of the
+same tree with two proofs at a time (``EQ_JOBS=2``), made while the
+machine ran at a load average of about 30 on its 8 cores, the proof of
+``cpr_lut_lane`` (one way, 4,517 cells) spent its budget of 1,800 s
+without a result (exit 2), and ``cpr_ppa_tload`` took 1,577 s, so
+that run failed. The same lane proof had taken 29 s in ``make
+equivalence``.
+
 Before that run the tree went in parts, because the changes below were made
 while it ran. The first pass (two jobs) proved the top and the modules of
 its upper levels. Every module that was changed afterwards, and the rest of
