@@ -1472,8 +1472,7 @@ The tree of ``make equivalence-reduced`` holds 96 module proofs (a module
 once for each set of parameters that its parents give it). On the current
 RTL one run of ``make equivalence-reduced`` with ``EQ_JOBS=1`` proved all
 96 equal in 424 s, synthesis included. The longest module was
-``cpr_ppa_tload`` with 202 s. The target is still in the list of known
-failures, where it is reported as an unexpected pass.
+``cpr_ppa_tload`` with 202 s.
 
 The proof times depend on the load of the machine. In a later run of the
 same tree with two proofs at a time (``EQ_JOBS=2``), made while the
