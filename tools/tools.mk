@@ -111,10 +111,6 @@ eq_layout = tools/equivalence_layout.sh $(1) $(2) $(3) $(4)
 eq_tree = $(PYTHON) tools/equivalence_tree.py --table $(1) --unit $(2) --file-list $(3) \
           --out $(4) --jobs $(5)
 
-# $(call eq_chain,WORKDIR,NETLIST_DIR,COPIES): each copy is, by hash, the
-# hierarchy of the module netlists that the tree in WORKDIR proved
-eq_chain = $(PYTHON) tools/equivalence_tree.py --out $(1) --netlist $(2) --check $(3)
-
 # ============================================================================
 # Presence check
 # ============================================================================
