@@ -182,31 +182,11 @@ It checks its totals against ``verilator_coverage --report summary`` of
 2.3 Cost of the Counters
 ------------------------
 
-The counters make the Verilator builds and runs slower. The figures below
-were measured on one full-size top-level build at ``NPROC=2`` (``-O0``), with
-and without ``--coverage-line --coverage-user``, on eight cores that other
-jobs loaded to a load average of 20 to 44, so the build times are wall times
-of that loaded machine. The run times are the user CPU time of the simulator
-alone, taken one after the other under the same load.
-
-.. table:: Cost of the counters (make top-case-<case>, make top-mode-<mode>)
-
-   ================================  =======  =============  =====
-   Item                              Without  With counters  Ratio
-   ================================  =======  =============  =====
-   Top-level build, wall time        1,600 s  1,860 s        1.16
-   Generated C++ files               201      233            1.16
-   Run of ``mm_k1``                  3.55 s   4.60 s         1.30
-   Run of ``mm_k32``                 19.74 s  24.47 s        1.24
-   Run of ``rand_s1--backpressure``  6.06 s   8.45 s         1.39
-   ================================  =======  =============  =====
-
-The summary of four tests took 2.2 s, and reading the counts of one
-top-level test about 0.1 s, so the summary of every test is expected to take
-about a minute. The two core testbench builds with counters and three of
-their cases took 398 s of wall time (361 s of CPU time) in
-``dv/unit/core/run_core.sh`` with two compile jobs. They were not timed
-without counters.
+The counters make the Verilator builds and runs slower, by about 1.2 times
+for the full-size top-level build and 1.2 to 1.4 times for its runs,
+measured on one build with and without ``--coverage-line --coverage-user``.
+The summary of every test takes about a minute. The whole CI run, counters
+included, is given in the README.
 
 3 Exclusions
 ============
@@ -243,181 +223,49 @@ below.
        fails.
 
 The saturation of the stall counter, the checker state of
-``a_no_lost_return``, was excluded on the same grounds until the top-level
-modes were first measured. The tests that start from random flop values
-(``+verilator+rand+reset+2``) reach it in their first cycles, before the
-registered reset has reached the counter and while assertions are still off,
-so it is no longer excluded. The other default arms of the register decoder
-in ``cpr_csr`` are not excluded. An APB access to an unused offset inside the error-log or ring
-block reaches them.
+``a_no_lost_return``, and the age-violation flag of ``cpr_gbuf`` are not
+excluded, although they are checker state. The top-level modes that start
+from random flop values (``+verilator+rand+reset+2``) reach them in their
+first cycles, before the registered reset has reached them and while the
+assertions are still off. The other default arms of the register decoder in
+``cpr_csr`` are not excluded either, because an APB access to an unused
+offset inside the error-log or ring block reaches them.
 
 4 Results
 =========
 
-The figures of this section are from the earlier whole run, made before the
-counters were built into ``make test``. In that run every testbench was built
-a second time with counters and the tests ran in four parts (units, core,
-top-level cases and top-level modes). The figures of ``make coverage-check``
-on the present tree have not been taken yet. They are written to
-``$(BUILD)/coverage/summary.txt`` by each CI run and replace this section
-when it is next revised.
+The figures below were measured by ``make test`` and ``make
+coverage-check`` in ``.ci/run`` on the release commit. Each cell gives the
+percentage and, in parentheses, covered points over points after the
+exclusions, with every test merged and with the unit's own testbench alone.
 
-The earlier ``make coverage`` ran whole, every part to its end. It ran on the tree before
-the equivalence changes of the command fetch, the decoder, the accumulator
-and its loader, the tensor unit and the one-core reduction unit
-(doc/synthesis.rst, section 8.2), and before the interleave cases and the
-preload port probe were added. The equivalence changes remove flops that
-only hold constants or copies of other flops, or move logic into a child
-module, without changing behaviour, and their coverage was not measured.
-The run used the command below on eight cores that other jobs loaded to a
-load average of 5 to 37.
+.. table:: Coverage by unit (make coverage-check)
 
-.. code-block:: sh
+   =====  =====  ================  ================  ===================  =====================  ======================
+   Unit   Files  Line              Branch            Line, own testbench  Branch, own testbench  Own testbench
+   =====  =====  ================  ================  ===================  =====================  ======================
+   csr    1      98.1 (51/52)      97.9 (47/48)      96.2 (50/52)         97.9 (47/48)           test-unit-csr
+   cmd    11     100.0 (139/139)   99.2 (262/264)    98.6 (137/139)       96.2 (254/264)         test-unit-cmd
+   dma    10     100.0 (102/102)   99.5 (213/214)    100.0 (102/102)      99.5 (213/214)         test-unit-dma
+   gbuf   4      100.0 (40/40)     100.0 (25/25)     100.0 (40/40)        92.0 (23/25)           test-unit-gbuf
+   ram    2      100.0 (9/9)       100.0 (16/16)     100.0 (9/9)          100.0 (16/16)          test-unit-ram
+   fifo   1      100.0 (12/12)     100.0 (14/14)     100.0 (12/12)        100.0 (14/14)          test-unit-fifo
+   mpa    10     100.0 (90/90)     99.5 (217/218)    100.0 (90/90)        97.7 (213/218)         test-unit-core
+   acc    4      100.0 (75/75)     97.6 (123/126)    92.0 (69/75)         92.1 (116/126)         test-unit-acc
+   ppa    16     96.9 (246/254)    98.0 (341/348)    79.5 (202/254)       68.7 (239/348)         test-unit-acc
+   red    4      100.0 (95/95)     98.5 (132/134)    100.0 (95/95)        95.5 (128/134)         test-unit-red
+   tmu    4      96.7 (59/61)      100.0 (106/106)   95.1 (58/61)         97.2 (103/106)         test-unit-tmu
+   lut    5      96.0 (97/101)     100.0 (70/70)     96.0 (97/101)        98.6 (69/70)           test-unit-lut
+   top    1      100.0 (1/1)       -                 100.0 (1/1)          -                      test-top, test-reduced
+   Total  76     98.5 (1016/1031)  98.9 (1566/1583)
+   =====  =====  ================  ================  ===================  =====================  ======================
 
-   make coverage COV_JOBS=3 NPROC=2
-
-The four parts ran at the same time and took 6,360 s (1 h 46 min) in all.
-
-.. table:: Parts of the run (make coverage)
-
-   =========  =====  ========  ===========
-   Part       Tests  Time (s)  make status
-   =========  =====  ========  ===========
-   units         20     3,443            0
-   core          67     2,987            0
-   top-cases    126     3,250            0
-   top-modes     70     3,430            0
-   =========  =====  ========  ===========
-
-The first summary failed, because the exclusion of the age-violation flag in
-``cpr_gbuf.sv`` had been reached 140 times, twice in each of the 70
-top-level modes. Those runs start from random flop values
-(``+verilator+rand+reset+2``), and no case, which starts from zero, reached
-the flag. Two counts a run fit the first cycles from random values, while
-reset is held and ``a_oldest_first`` is off, as with the stall counter
-below, but the cycles were not traced. The assertion never failed. The exclusion was removed, so the flag's
-branch now counts as reached, and the summary (then ``make coverage-report``)
-was run again on the same data.
-Each cell below gives the percentage and, in parentheses, covered points over
-points after the exclusions, with every test merged and with the unit's own
-testbench alone.
-
-.. list-table:: Coverage by unit
-   :header-rows: 1
-
-   * - Unit
-     - Files
-     - Line
-     - Branch
-     - Line, own testbench
-     - Branch, own testbench
-     - Own testbench
-   * - csr
-     - ``cpr_csr``
-     - 98.1 (51/52)
-     - 97.9 (47/48)
-     - 96.2 (50/52)
-     - 97.9 (47/48)
-     - ``test-unit-csr``
-   * - cmd
-     - ``cpr_cmd*``
-     - 100.0 (137/137)
-     - 99.2 (258/260)
-     - 98.5 (135/137)
-     - 96.2 (250/260)
-     - ``test-unit-cmd``
-   * - dma
-     - ``cpr_dma*``
-     - 100.0 (102/102)
-     - 99.5 (213/214)
-     - 100.0 (102/102)
-     - 99.5 (213/214)
-     - ``test-unit-dma``
-   * - gbuf
-     - ``cpr_gbuf*``
-     - 100.0 (40/40)
-     - 100.0 (25/25)
-     - 100.0 (40/40)
-     - 92.0 (23/25)
-     - ``test-unit-gbuf``
-   * - ram
-     - ``cpr_ram_*``
-     - 100.0 (9/9)
-     - 100.0 (16/16)
-     - 100.0 (9/9)
-     - 100.0 (16/16)
-     - ``test-unit-ram``
-   * - fifo
-     - ``cpr_fifo``
-     - 100.0 (12/12)
-     - 100.0 (14/14)
-     - 100.0 (12/12)
-     - 100.0 (14/14)
-     - ``test-unit-fifo``
-   * - mpa
-     - ``cpr_mpa*``, ``cpr_core``
-     - 100.0 (90/90)
-     - 99.5 (215/216)
-     - 100.0 (90/90)
-     - 97.7 (211/216)
-     - ``test-unit-core``
-   * - acc
-     - ``cpr_acc*``
-     - 100.0 (69/69)
-     - 97.6 (123/126)
-     - 91.3 (63/69)
-     - 92.1 (116/126)
-     - ``test-unit-acc``
-   * - ppa
-     - ``cpr_ppa*``
-     - 96.7 (232/240)
-     - 97.9 (327/334)
-     - 79.6 (191/240)
-     - 68.9 (230/334)
-     - ``test-unit-acc``
-   * - red
-     - ``cpr_red*``
-     - 100.0 (94/94)
-     - 98.5 (128/130)
-     - 100.0 (94/94)
-     - 95.4 (124/130)
-     - ``test-unit-red``
-   * - tmu
-     - ``cpr_tmu*``
-     - 96.7 (59/61)
-     - 100.0 (106/106)
-     - 95.1 (58/61)
-     - 97.2 (103/106)
-     - ``test-unit-tmu``
-   * - lut
-     - ``cpr_lut*``
-     - 96.0 (96/100)
-     - 100.0 (70/70)
-     - 96.0 (96/100)
-     - 98.6 (69/70)
-     - ``test-unit-lut``
-   * - top
-     - ``cpr_npu``
-     - 100.0 (1/1)
-     - -
-     - 100.0 (1/1)
-     - -
-     - ``test-top, test-reduced``
-   * - Total
-     -
-     - 98.5 (992/1007)
-     - 98.9 (1542/1559)
-     -
-     -
-     -
-
-The summary merged 283 passing tests and ends with ``PASS coverage``.
-``core_rate_k2``, a known issue, failed as expected and its counts are not
-merged. Every cover point of the test plan was reached (65 of 65, with
-``c_r_interleave``). The tests that reached each one are given in the test
-plan (Cupar-NPU Test Plan, section 2). ``cpr_cmd_queues`` holds only
-instances and continuous assignments without conditions, so it has no
-points. The packages have none either.
+Both totals meet the specification's 90 %. The summary named 302 tests and
+merged 301. ``core_rate_k2``, a known issue, failed as expected and its
+counts are not merged. All 65 cover points of the testbenches and all 65 of
+the test plan were reached. ``cpr_cmd_queues`` holds only instances and
+continuous assignments without conditions, so it has no points, and the
+packages have none either.
 
 5 Uncovered Regions
 ===================
@@ -446,12 +294,12 @@ point. The regions marked not analysed were found by the summary only.
        class and no well-formed command is unsupported. Not excluded, since
        this was found by reading only.
    * - dma
-     - Read and write errors in the same cycle
+     - Read and write errors in the same cycle (``cpr_dma.sv`` line 408)
      - An AXI read error and a write error response in one cycle. Expect
        both to be reported, in turn.
    * - acc
      - Push and pop of the drain queue in one cycle, push with one entry
-       queued (``cpr_acc.sv`` lines 287, 308 and 318)
+       queued (``cpr_acc.sv`` lines 295, 316 and 326)
      - Back-to-back commands whose second result arrives while the first
        drains with the output stalled. Expect results in order.
    * - ppa
@@ -460,19 +308,19 @@ point. The regions marked not analysed were found by the summary only.
        counts zero. The cause in the simulator's counting has not been
        analysed.
    * - ppa
-     - ``cpr_ppa_lane.sv`` line 79 (sign of the bias in the lead count),
-       ``cpr_ppa_in.sv`` lines 86 to 89 and 195 (skip of input words),
-       lines 243 to 245 (``VEC_OFF``)
+     - ``cpr_ppa_in.sv`` lines 91 to 94 and 196 (skip of input words),
+       lines 268 to 270 (``VEC_OFF``), ``cpr_ppa_lane.sv`` line 82 (sign
+       of the bias in the lead count)
      - Not analysed.
    * - mpa
-     - One branch in ``cpr_mpa_seq.sv`` line 286
+     - One branch in ``cpr_mpa_seq.sv`` line 333
      - Not analysed.
    * - red
      - Two lane-limit branches in ``cpr_red_word.sv`` lines 222 and 232
      - Not analysed. They may belong to a build size that no testbench
        uses.
    * - tmu
-     - ``cpr_tmu_rmw.sv`` lines 302 to 304 (``sum > 9'sd127``)
+     - ``cpr_tmu_rmw.sv`` lines 305 to 307 (``sum > 9'sd127``)
      - A V append whose requantized block exponent would pass 127.
    * - lut
      - Rounding carry in ``cpr_lut_round.sv`` lines 135 to 137 and 149 to

@@ -42,29 +42,29 @@ writes ``$(BUILD)/formal/<run>.log`` and leaves the sby work folder
 holds ``DONE (PASS, rc=0)``. A failed proof, an undecided one (UNKNOWN),
 an engine error, a time-out and a missing sby all fail the target.
 
-The runs and their times are given in the table below, measured by
-``make formal`` in one job on the build machine (8 cores shared with other
-simulations).
+The runs and their times are given in the table below, measured by ``make
+-j2 formal`` in ``.ci/run`` on the release commit, on 8 cores that the other
+release runs shared.
 
 .. table:: Proof runs
 
    ==================  =================  ==================  ================  ========
    Run                 Block              Size                Engine            Time
    ==================  =================  ==================  ================  ========
-   fifo--depth2        cpr_fifo           DEPTH 2, WIDTH 3    abc pdr           1 s
+   fifo--depth2        cpr_fifo           DEPTH 2, WIDTH 3    abc pdr           2 s
    fifo--depth3        cpr_fifo           DEPTH 3, WIDTH 3    abc pdr           2 s
-   fifo--depth4        cpr_fifo           DEPTH 4, WIDTH 3    abc pdr           2 s
-   fifo--depth8        cpr_fifo           DEPTH 8, WIDTH 3    abc pdr           7 s
-   cmd_sb              cpr_cmd_sb         16 tags,            smtbmc bitwuzla,  93 s
+   fifo--depth4        cpr_fifo           DEPTH 4, WIDTH 3    abc pdr           3 s
+   fifo--depth8        cpr_fifo           DEPTH 8, WIDTH 3    abc pdr           21 s
+   cmd_sb              cpr_cmd_sb         16 tags,            smtbmc bitwuzla,  198 s
                                           33 regions (full)   induction 1
-   cmd_sync            cpr_cmd_sync       16 IDs, queue 4     smtbmc bitwuzla,  2 s
+   cmd_sync            cpr_cmd_sync       16 IDs, queue 4     smtbmc bitwuzla,  7 s
                                           (full)              induction 2
-   gbuf                cpr_gbuf with      8 ports, 2 banks    smtbmc bitwuzla,  7 s
+   gbuf                cpr_gbuf with      8 ports, 2 banks    smtbmc bitwuzla,  25 s
                        age and arbiters   (CPR_REDUCED)       induction 2
    ==================  =================  ==================  ================  ========
 
-The whole target took 114 s, and 123 s with two jobs (``make formal -j2``)
-while other simulations ran, of which the scoreboard proof is nearly all. The induction depth is the number of steps that k-induction
+The whole target took 203 s at two jobs, of which the scoreboard proof is
+nearly all. The induction depth is the number of steps that k-induction
 assumes. The base case of each induction proof checks the same number of
 steps from reset.
 

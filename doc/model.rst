@@ -315,66 +315,31 @@ The checks below are made in every state or at the event named.
 4 Results
 =========
 
-The configurations below were run three times by
-``make -f model/model.mk model`` on an 8-thread machine shared with other
-jobs (load average 17 to 45), and the shortest and longest run times are
-given. The state counts were the same in every run. A pass means that rumur
-found no error, and sync_cross and sync_signal_cross pass only if the cross
-deadlock is found. The two signal-only configurations were added later and
-run once each, with the other sync configurations, through the same runner
-at a load average of about 28. In that run the four older sync
-configurations gave the state counts below again.
+The configurations below were run once by ``make model`` on the release
+commit, on an 8-core machine that the other release runs loaded to a load
+average of about 15 to 20. A pass means that rumur found no error, and
+sync_cross and sync_signal_cross pass only if the cross deadlock is found.
 
-.. list-table::
-   :header-rows: 1
+.. table:: Model runs (make model)
 
-   * - Configuration
-     - Result
-     - States
-     - Run time (s)
-   * - cmd_issue
-     - pass
-     - 3,706,528
-     - 134 to 173
-   * - cmd_issue_abort
-     - pass
-     - 3,834,968
-     - 116 to 221
-   * - cmd_issue_live
-     - pass
-     - 262,208
-     - 12 to 15
-   * - cmd_issue_live_abort
-     - pass
-     - 271,784
-     - 13 to 18
-   * - sync
-     - pass
-     - 2,291
-     - 0.2 to 0.4
-   * - sync_bypass
-     - pass
-     - 2,200
-     - 0.3 to 0.4
-   * - sync_faults
-     - pass
-     - 50,199
-     - 3.4 to 4.0
-   * - sync_cross
-     - deadlock found as expected
-     - 462
-     - 0.1 to 0.2
-   * - sync_signal_only
-     - pass
-     - 1,755
-     - 0.2
-   * - sync_signal_cross
-     - deadlock found as expected
-     - 443
-     - 0.1
+   ======================  ==========================  ==========  ============
+   Configuration           Result                      States      Run time (s)
+   ======================  ==========================  ==========  ============
+   cmd_issue               pass                        3,706,528   91.6
+   cmd_issue_abort         pass                        3,834,968   94.1
+   cmd_issue_live          pass                        262,208     12.1
+   cmd_issue_live_abort    pass                        271,784     13.2
+   sync                    pass                        2,291       0.2
+   sync_bypass             pass                        2,200       0.3
+   sync_faults             pass                        50,199      2.9
+   sync_cross              deadlock found as expected  462         0.1
+   sync_signal_only        pass                        1,755       0.2
+   sync_signal_cross       deadlock found as expected  443         0.1
+   ======================  ==========================  ==========  ============
 
-``make -f model/model.mk model-mutants`` plants the bugs below in copies of
-the models, and each must be caught. All nine were caught.
+``make -f model/model.mk model-mutants`` plants the deliberate bugs below in
+copies of the models, and each must be caught. On the release commit all
+nine were caught, in 99 s.
 
 .. list-table::
    :header-rows: 1

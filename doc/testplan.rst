@@ -13,8 +13,8 @@ cover point and the tests that reach it. The cover points are SystemVerilog
 ``cover property`` statements in the top-level testbench
 (``dv/tb/tb_cover.svh``). They watch the ports of ``cpr_npu``, the bus models
 and the testbench's own monitors, never a signal inside the design, so that
-they hold for any implementation of the specification. ``make coverage``
-counts them together with the line and branch points of the RTL
+they hold for any implementation of the specification. ``make
+coverage-check`` counts them together with the line and branch points of the RTL
 (Code Coverage, section 1.2), and every point must be reached.
 
 .. contents::
@@ -535,6 +535,17 @@ own.
        It checks that the request is held, that the counters equal the
        signals taken at the port, that the queue drains into the restarted
        peer, and the host recovery of section 5.4 to a clean second job.
+   * - Bias and rescale vectors across small tiles
+     - The ten ``pp_tile_*`` cases (``dv/model/gen_tile_cases.py``) run
+       TMATMUL and POST with bias and rescale along N and M, immediates,
+       rotary, combine and several segments, with M and N that leave
+       partial tiles (M of 1, 2, 3 and 33) and K of one or two blocks, so
+       that tiles follow each other as fast as the PPA takes them. Every
+       vector element has its own value and the exponents of neighbouring
+       elements differ, so that a value taken from the wrong tile, row or
+       column changes the result. ``pp_tile_b2b`` issues eight commands
+       per core back to back with changing vectors. The expected results
+       come from the model, in both simulators.
    * - RREADY and BREADY low
      - The specification leaves them to the NPU, so they are not a
        stimulus.
@@ -553,12 +564,11 @@ own.
 4 Results
 =========
 
-All 65 cover points were reached by the whole run of ``make coverage`` given
-in Code Coverage, section 4, which merged 283 passing tests. That run was made
-before the ``ileave_*`` cases were added, so they appear in the Tests columns
-of section 2 from their own runs and counters only. The other entries of the
-Tests columns were taken from the earlier partial runs and were not redrawn
-from the whole run.
+All 65 cover points of section 2 were reached by ``make coverage-check`` in
+``.ci/run`` on the release commit, which merged the counts of 301 passing
+tests (Code Coverage, section 4). The Tests columns of section 2 name tests
+that were seen to reach each point in earlier runs of the counters, and were
+not redrawn from the release run.
 
 4.1 Interleaved Read Data
 -------------------------
@@ -566,9 +576,9 @@ from the whole run.
 In interleave mode the memory model and the port monitor both count the R
 beats taken while a burst of another ID is open with beats still to come,
 and the run checks that the two counts agree. The counts of the interleave
-runs are given below for the first simulator (``make test-top``, seed 7)
-and the second (``make test-top-sim2``, seed 7), with the error beats among
-them.
+runs in ``.ci/run`` on the release commit are given below for the first
+simulator (``make test-top``, seed 7) and the second (``make
+test-top-sim2``, seed 7), with the error beats among them.
 
 .. list-table:: Interleaved R beats per run
    :header-rows: 1
