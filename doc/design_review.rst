@@ -236,8 +236,9 @@ or test that covers it.
        (doc/synthesis.rst), row address add split over two stages. Later
        paths of the command processor and the PPA lanes were shortened in
        two rounds each.
-     - make synth; test-unit-dma and the quiesce and reset modes of
-       test-top. The remaining miss is listed in doc/known_issues.rst.
+     - make synth of the release; test-unit-dma and the quiesce and reset
+       modes of test-top in .ci/run of the release. The remaining miss is
+       listed in doc/known_issues.rst.
    * - C2
      - The MAC-array share counted only cpr_mpa_array and cpr_acc, with
        most of the design still to come.
@@ -245,7 +246,8 @@ or test that covers it.
      - The cells that count are stated in doc/synthesis.rst (cpr_mpa_array,
        cpr_mpa_stat, cpr_acc); make synth prints that share and the narrow
        one, and fails if its report section is missing.
-     - make synth. The 55 % target is missed (doc/known_issues.rst).
+     - make synth of the release (44.74 %). The 55 % target is missed
+       (doc/known_issues.rst).
    * - C3
      - The waiver of M07 did not stand: the fault lowers the MXINT8 x
        MXINT8 rate at K = 2 from 0.945 to 0.919. M25 and M29 survived
@@ -430,8 +432,9 @@ changed (sections 5.6 and 5.8 of the interface specification).
        fails on a missing or partial part. The whole run reached an
        exclusion of the gbuf's age-violation flag from random start
        values, and the exclusion was removed.
-     - make coverage (98.5 % of lines, 98.9 % of branches, 65 of 65 cover
-       points, doc/coverage.rst, section 4).
+     - make coverage-check in .ci/run of the release (98.5 % of lines,
+       98.9 % of branches, 65 of 65 cover points, doc/coverage.rst,
+       section 4).
    * - A17
      - With the partial-sum preload at K = 3, 4 and 5 the PPA read port
        idled 6, 2.5 and 5 cycles a tile. The loader's slot rows are taken
@@ -442,7 +445,8 @@ changed (sections 5.6 and 5.8 of the interface specification).
        The cause is measured and listed. A fifth slot row recovers the
        rate at 487 um2 a core.
      - core_preload_pp_k4, core_preload_pp_k5, core_preload_k3,
-       core_preload_k4_ppa98 (breakdown printed with +port_probe).
+       core_preload_k4_ppa98 in .ci/run of the release (breakdown printed
+       with +port_probe).
    * - A18
      - Flops without reset that only load constants, or that equal another
        flop once loaded (the fetch error entry, the DMA beat count, tensor
@@ -493,7 +497,7 @@ changed (sections 5.6 and 5.8 of the interface specification).
      - low
      - None, listed. The draw skips the line numbers written in the table,
        and M15's number was out of date when M52 was drawn.
-     - make mutants (both killed).
+     - make mutants in .ci/run of the release (both killed).
    * - A24
      - The reduced proof of cpr_mpa_seq found the designs different at
        o_step[4]. Bit 4 of the clamped diagonal, the step descriptor's row
@@ -514,3 +518,78 @@ changed (sections 5.6 and 5.8 of the interface specification).
        flag is removed.
      - make equivalence-reduced (both equal), test-unit-acc,
        test-unit-core, test-unit-func.
+
+5 Findings of the Release Review
+================================
+
+A review of the tree that closed the area and closure review found the
+cases below before the release. The last column names the runs of the
+release commit (README, section 5) that cover each row.
+
+.. list-table:: Release review
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - make synth missed 2,220 ps in its path report by 114.1 ps at 136
+       endpoints in five groups: the table-engine lane's weight select
+       ahead of its residual products, the accumulator loader's write
+       slot selecting a passed row for all 32 lanes, the PPA fetch's
+       request address added after the step decode, the tile walker's
+       segment decode, and the PPA lane's b operand feeding both halves
+       of its product.
+     - high
+     - Each decision moved one register earlier: the weight alignment is
+       registered one-hot, the loader keeps a one-hot slot select and pass
+       flag with a copy for every eight lanes (and the accumulator its
+       buffer select), the fetch keeps the next input and combine
+       addresses in registers, the walker decodes the next segment's last
+       row, lane group and counts a cycle ahead, and each half of the
+       lane product has its own copy of the b operand.
+     - make synth: the five groups pass. The path report still misses by
+       26.3 ps at 186 endpoints in two other groups, and the miss is
+       listed in doc/known_issues.rst.
+   * - B2
+     - The rescale operand waited six stages in each of the 16 lanes of a
+       core, 6,144 flops in the design, because the input stage presented
+       it with the value.
+     - medium
+     - The input stage keeps a copy of the tile's rescale slice, held while
+       the tile's beats pass, and picks the operand from it in the cycle
+       before the multipliers take it. The last beat of the next tile
+       waits for the copy unless both tiles pick the same values.
+     - test-unit-acc, test-unit-core, the pp_tile cases of small tiles
+       with distinct vector values (make test, both simulators), make
+       layer-top-layer_prefill, make synth (4,014 fewer flip-flops).
+   * - B3
+     - Coverage ran outside CI, in a second build of every testbench.
+     - medium
+     - The Verilator testbenches of make test carry the counters, each test
+       keeps its own counts, and make coverage-check in .ci/run fails
+       below 90 % of lines or branches, on an unreached cover point and on
+       a test without counts.
+     - .ci/run (make test and make coverage-check).
+   * - B4
+     - The routed netlist of make pnr was proved against its synthesized
+       netlist only, because make pnr synthesizes its own flat netlist and
+       the module proofs cover another one.
+     - medium
+     - Partly. The proved module netlists are joined into one hierarchy
+       with a hash of every part and a check of any copy. make pnr does not
+       lay out that hierarchy yet.
+     - make equivalence-reduced, make equivalence-routed-layout. The
+       missing step is listed in doc/known_issues.rst.
+   * - B5
+     - Literal widths stood where names were required in the table-engine
+       lane and table view, cpr_npu, cpr_mpa, cpr_dma and the PPA walker.
+     - low
+     - Named from the packages or local parameters, also in the MPA and DMA
+       submodules and cpr_core. The netlists of cpr_mpa, cpr_dma and
+       cpr_core are the same before and after, byte for byte.
+     - make lint, make elab, make test. The widths left are listed in
+       doc/known_issues.rst.
