@@ -38,6 +38,7 @@ export BC_LIB_FILES      = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # The macros have one Liberty view, which both corners take.
 MACROS_cpr_cmd           = fakeregfile_32x46
 MACROS_cpr_acc           = fakeregfile_32x46
+MACROS_cpr_red           = fakeregfile_32x46
 MACROS_cpr_ppa           = fakeregfile_32x46
 MACROS_cpr_gbuf          = fakeram7_256x256
 MACROS_cpr_npu           = fakeram7_256x256 fakeregfile_32x46
