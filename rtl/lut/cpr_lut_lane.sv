@@ -46,10 +46,10 @@ module cpr_lut_lane
   // the whole part above them
   localparam int unsigned WHOLE_W = SHIFT_W - LUT_U_W;
 
-  // Slope times t, and the residual: two products of a knot and w (w with a
-  // zero sign bit) and their sum
+  // Slope times t, and the residual: two knots weighted by 2^12 - w and w,
+  // which stays within the range of one knot times 2^12
   localparam int unsigned LINE_W = LUT_SLOPE_W + LUT_T_W;
-  localparam int unsigned RES_W  = KNOT_W + (LUT_W_W + 1) + 1;
+  localparam int unsigned RES_W  = KNOT_W + LUT_W_W;
 
   // The sum of base, line and residual, wide enough for the wider product
   // at the largest of the shifts, 8
@@ -405,8 +405,11 @@ module cpr_lut_lane
   // ==========================================================================
   // w is aligned to 12 bits. The residual r0 x 2^12 + (r1 - r0) x w is
   // formed as r1 x w + r0 x ~w + r0, so that no subtraction stands ahead
-  // of the product rows. The factor of Largest is 1, which the rounding
-  // unit saturates from the exponent 255, far above the FI32 range.
+  // of the product rows. The residual equals r0 x (2^12 - w) + r1 x w,
+  // which lies between r0 x 2^12 and r1 x 2^12 and so fits RES_W bits, and
+  // a term that wraps at that width leaves the sum exact. The factor of
+  // Largest is 1, which the rounding unit saturates from the exponent 255,
+  // far above the FI32 range.
   logic signed [LINE_W-1:0] line;
   logic signed [RES_W-1:0]  residual;
   logic signed [LINE_W-1:0] line4_r;
