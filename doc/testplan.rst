@@ -546,6 +546,10 @@ own.
        column changes the result. ``pp_tile_b2b`` issues eight commands
        per core back to back with changing vectors. The expected results
        come from the model, in both simulators.
+   * - Residual knots at the ends of their range (5.10.1)
+     - ``fn_knot_extremes`` loads tables of knots at -128 and 127 and reads
+       every cell of each function at w of 0, 1, 2, the middle and 2^W - 1,
+       in both simulators.
    * - RREADY and BREADY low
      - The specification leaves them to the NPU, so they are not a
        stimulus.
