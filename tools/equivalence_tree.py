@@ -138,12 +138,21 @@ def write_tree(out_dir, tree, netlist_dir):
 
 def check_tree(out_dir, netlist_dir, copies):
     """Whether each copy is the hierarchy of the module netlists proved equal."""
+    try:
+        return judge_tree(out_dir, netlist_dir, copies)
+    except (OSError, ValueError, IndexError, StopIteration) as error:
+        print(f"FAIL equivalence chain: {error}")
+        return 1
+
+
+def judge_tree(out_dir, netlist_dir, copies):
     faults = []
     with open(os.path.join(out_dir, "summary.rpt")) as summary:
         last = summary.read().strip().splitlines()[-1]
     if not last.startswith("PASS"):
         faults.append(f"proof summary: {last}")
 
+    # A proof counts only if its log was written after the netlist it proved
     tree = []
     listed = None
     netlist = None
@@ -158,9 +167,14 @@ def check_tree(out_dir, netlist_dir, copies):
             path = module_netlist(out_dir, work, module)
             if sha256(path) != digest:
                 faults.append(f"{path}: changed since the hierarchy was written")
-            with open(os.path.join(out_dir, work + ".log")) as log:
+            log_path = os.path.join(out_dir, work + ".log")
+            with open(log_path) as log:
                 if f"PASS equivalence {module}\n" not in log.read():
                     faults.append(f"{work}: no passed proof in its log")
+            if os.path.getmtime(log_path) <= os.path.getmtime(path):
+                faults.append(f"{work}: proof older than its netlist")
+    if not tree:
+        faults.append(f"{netlist_dir}/parts: lists no module netlist")
 
     # Every child box of a proof has a netlist in the hierarchy with its ports
     ports = {box: module_ports(module_netlist(out_dir, work, module))
@@ -184,7 +198,9 @@ def check_tree(out_dir, netlist_dir, copies):
     for copy in copies:
         copy_digest = sha256(copy) if os.path.exists(copy) else "missing"
         print(f"{copy_digest}  {copy}")
-        if copy_digest != digest:
+        if copy_digest == "missing":
+            faults.append(f"{copy}: missing")
+        elif copy_digest != digest:
             faults.append(f"{copy}: differs from the hierarchy")
     for fault in faults:
         print(f"FAIL {fault}")

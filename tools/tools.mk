@@ -72,8 +72,7 @@ PNR_DONT_USE   := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 # $(call pnr_synth_run,TOP,SDC,OUTDIR,FILELIST): netlist OUTDIR/TOP.v
 # The standard cells come first, because the first library sets the time
-# unit. The inner stages are kept as hints for the proof of the routed
-# netlist. Latches, undriven nets and open inputs only warn, so the log is
+# unit. Latches, undriven nets and open inputs only warn, so the log is
 # searched for them.
 pnr_synth_run = mkdir -p $(3) && set -o pipefail && \
                 $(PNR_SYNTH_TOOL) --top $(1) $(addprefix --lib ,$(PNR_SYNTH_LIBS)) \
@@ -110,6 +109,10 @@ eq_layout = tools/equivalence_layout.sh $(1) $(2) $(3) $(4)
 # along its tree, each with its children as black boxes
 eq_tree = $(PYTHON) tools/equivalence_tree.py --table $(1) --unit $(2) --file-list $(3) \
           --out $(4) --jobs $(5)
+
+# $(call eq_tree_check,WORKDIR,NETLIST_DIR,COPIES): each copy is the proved
+# hierarchy of eq_tree
+eq_tree_check = $(PYTHON) tools/equivalence_tree.py --out $(1) --netlist $(2) --check $(3)
 
 # ============================================================================
 # Presence check
