@@ -423,9 +423,9 @@ synth-unit-%:
 	$(call eq_synth,$(BUILD)/synth-unit/$*,$(RTL_F),$*,)
 	@cat $(BUILD)/synth-unit/$*/summary.rpt
 
+include syn/equivalence.mk
 include syn/pnr/pnr.mk
 include dv/gls/gls.mk
-include syn/equivalence.mk
 
 # ============================================================================
 # Housekeeping

@@ -34,9 +34,22 @@ equivalence-unit-%:
 
 equivalence-reduced: equivalence-unit-reduced
 
+# The proved hierarchy of the reduced top level, which make pnr lays out. It
+# is proved again only when its sources change.
+EQ_RED_NET_DIR  = $(EQ_DIR)/reduced/netlist
+EQ_RED_NET      = $(EQ_RED_NET_DIR)/cpr_npu.v
+
+$(EQ_RED_NET): $(wildcard rtl/*/*.sv) $(RTL_RED_F) $(EQ_TABLE) syn/cpr_npu.sdc \
+               syn/asap7_macros.sv
+	@rm -rf $(EQ_DIR)/reduced
+	@$(RUN) equivalence-reduced $(BUILD)/logs/equivalence-reduced.log pass \
+	  $(call eq_tree,$(EQ_TABLE),reduced,$(EQ_F_reduced),$(EQ_DIR)/reduced,$(EQ_JOBS)) \
+	  --netlist $(EQ_RED_NET_DIR)
+
 # The routed netlist of make pnr is proved in two steps: against the netlist
-# that its layout started from, register by register, and that netlist, flat,
-# against the reduced RTL.
+# that its layout started from, register by register, and that netlist by
+# its hash against the hierarchy whose modules make equivalence-reduced
+# proved equal to the reduced RTL.
 EQ_ROUTED_NET   = $(PNR_RED_OUT)/results/asap7/cpr_npu/base/6_final.v
 
 .PHONY: equivalence-routed-layout equivalence-routed-synth
@@ -46,10 +59,8 @@ equivalence-routed-layout:
 	@test -s $(EQ_ROUTED_NET) || { echo "FAIL $@: no $(EQ_ROUTED_NET), run make pnr"; exit 1; }
 	@rm -rf $(EQ_DIR)/routed-layout
 	@$(RUN) $@ $(BUILD)/logs/$@.log $(call expect,$@) \
-	  $(call eq_layout,$(EQ_DIR)/routed-layout,cpr_npu,$(PNR_RED_NET),$(EQ_ROUTED_NET))
+	  $(call eq_layout,$(EQ_DIR)/routed-layout,cpr_npu,$(PNR_RED_READ),$(EQ_ROUTED_NET))
 
 equivalence-routed-synth:
-	@test -s $(PNR_RED_NET) || { echo "FAIL $@: no $(PNR_RED_NET), run make pnr"; exit 1; }
-	@rm -rf $(EQ_DIR)/routed-synth
 	@$(RUN) $@ $(BUILD)/logs/$@.log $(call expect,$@) \
-	  $(call eq_prove,$(EQ_DIR)/routed-synth,cpr_npu,$(RTL_RED_F),$(PNR_RED_OUT)/synth)
+	  $(call eq_tree_check,$(EQ_DIR)/reduced,$(EQ_RED_NET_DIR),$(PNR_RED_NET) $(PNR_RED_READ))

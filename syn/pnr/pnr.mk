@@ -9,6 +9,7 @@ PNR_DIR       := syn/pnr
 PNR_OUT        = $(abspath $(BUILD))/pnr
 PNR_RED_OUT    = $(PNR_OUT)/reduced
 PNR_RED_NET    = $(PNR_RED_OUT)/synth/cpr_npu.v
+PNR_RED_READ   = $(PNR_RED_OUT)/results/asap7/cpr_npu/base/1_2_yosys.v
 
 # $(call pnr_flow,UNIT,WORK,TARGETS): one call of the OpenROAD flow
 # The flow is a make of its own, so the variables of this make are not
@@ -47,11 +48,16 @@ SDC_UNIT       = $(PNR_DIR)/cpr_unit.sdc
 # ============================================================================
 # Reduced top level
 # ============================================================================
+# The layout starts from the hierarchy of module netlists that make
+# equivalence-reduced proved equal to the RTL, checked against its proofs
+# before it is copied in.
 pnr: $(PNR_RED_NET)
 	$(call pnr_layout,cpr_npu,$(PNR_RED_OUT))
 
-$(PNR_RED_NET): $(wildcard rtl/*/*.sv) $(RTL_RED_F) syn/cpr_npu.sdc syn/asap7_macros.sv
-	$(call pnr_synth_run,cpr_npu,syn/cpr_npu.sdc,$(@D),$(RTL_RED_F))
+$(PNR_RED_NET): $(EQ_RED_NET)
+	$(call eq_tree_check,$(EQ_DIR)/reduced,$(EQ_RED_NET_DIR),$<)
+	mkdir -p $(@D)
+	cp $< $@
 
 # ============================================================================
 # Full-size units
