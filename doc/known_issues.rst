@@ -43,14 +43,6 @@ The tests below fail.
        with one-word ports (doc/mutants.rst, section 6). Its MXINT8 x
        MXINT4 command reaches 1.0000, which shows that the drain is hidden
        at K = 2.
-   * - equivalence-routed-synth (make equivalence-routed)
-     - Undecided: the flat proof of the netlist that make pnr synthesized
-       against the reduced RTL spent its budget of 1,800 s without a result
-       (exit 2), so the routed netlist is proved against its synthesized
-       netlist but not against the RTL. make pnr synthesizes its own flat
-       netlist, which no module proof covers. The proved hierarchy of make
-       equivalence-reduced and its hash check are built (doc/synthesis.rst,
-       section 7.2), but make pnr does not lay it out yet.
 
 3 Targets Missed
 ================

@@ -280,11 +280,14 @@ its units are laid out alone: ``make pnr-UNIT`` runs one unit by its module
 name, and ``make pnr-units`` runs the ten units of section 6.3 one after the
 other. Each run takes these steps:
 
-#. The design is synthesized alone at the slow corner and flattened, with
-   the memory macros as black boxes. The reduced top level is synthesized
-   into ``build/pnr/reduced/synth`` and kept there while the RTL, its file
-   list and the constraints are unchanged. A unit is synthesized from
-   ``rtl/cpr_npu.f`` into ``build/pnr/UNIT/synth`` on every call.
+#. The reduced top level takes the hierarchy of module netlists that
+   ``make equivalence-reduced`` proved equal to its RTL (section 7.2). The
+   hierarchy is checked against its proofs and copied into
+   ``build/pnr/reduced/synth``. It is proved again only when the RTL, its
+   file list, the module table or the constraints change. A unit is
+   synthesized alone at the slow corner and flattened, with the memory
+   macros as black boxes, from ``rtl/cpr_npu.f`` into
+   ``build/pnr/UNIT/synth`` on every call.
 #. The stock OpenROAD flow scripts take the netlist (``SYNTH_NETLIST_FILES``)
    with the ASAP7 platform through floorplan, placement, clock tree, global
    and detailed routing, fill and extraction. The flow's own synthesis is
@@ -362,7 +365,9 @@ against the budget at each end only.
 6.2 Reduced Top Level
 ---------------------
 
-The table below gives the layout of the reduced top level by ``make pnr``.
+The table below gives the layout of the reduced top level by ``make pnr``,
+from a run after the release commit, the first to start from the proved
+module hierarchy (section 7.2).
 The cell and macro areas are those of the LEF outlines of the placed
 instances, without fill, tap and end cells.
 
@@ -371,29 +376,32 @@ instances, without fill, tap and end cells.
    ============================  =================
    Figure                        Value
    ============================  =================
-   Die                           381.8 x 381.8 um
-   Logic cells                   354,960
+   Die                           386.0 x 386.0 um
+   Logic cells                   376,398
    Macros                        21
-   Cell area                     49,866 um2
+   Cell area                     51,751 um2
    Macro area                    23,672 um2
-   Utilization of the core       51.6 %
-   Hold buffers inserted         7,277
-   Signal nets                   377,146
+   Utilization of the core       51.7 %
+   Hold buffers inserted         9,706
+   Signal nets                   400,901
    Unrouted nets                 0
    Router DRC violations         0
-   WC setup, worst / total       +62.1 / 0.0 ps
-   WC hold, worst / total        +42.3 / 0.0 ps
-   BC setup, worst / total       +515.7 / 0.0 ps
-   BC hold, worst / total        +12.9 / 0.0 ps
-   Wall time                     59 min 17 s
+   WC setup, worst / total       +359.1 / 0.0 ps
+   WC hold, worst / total        +51.8 / 0.0 ps
+   BC setup, worst / total       +688.6 / 0.0 ps
+   BC hold, worst / total        +15.7 / 0.0 ps
+   Wall time                     19 min 44 s
    Result                        pass
    ============================  =================
 
 The run has every net routed, no router DRC violation and no negative setup
 or hold slack at either corner, so the reduced top level passes the
-sign-off checks of ``make pnr``. It ran at two threads while the other
-release runs loaded the machine to a load average of about 20 to 40, which
-sets its wall time. The macro area is that of the LEF outlines, larger than
+sign-off checks of ``make pnr``. It ran at two threads while other runs
+loaded the machine to a load average of about 10 to 18. The hold buffers
+are those of the repairs after the clock tree (5,817) and after global
+routing (3,889). The layout starts from the proved module hierarchy, whose
+modules are synthesized alone, so no logic is shared or moved across their
+boundaries. The macro area is that of the LEF outlines, larger than
 the Liberty area that synthesis counts.
 
 6.3 Units
@@ -519,9 +527,11 @@ release, when they come from the flip-flops. The results are given below.
    ======================  ======  =========  ============
 
 The synthesized netlist has 331,471 cells, of which 70,358 are flip-flops,
-and 21 macros (make synth-reduced), and the routed netlist 354,960 logic
-cells. Every control output was known on every cycle out of reset in all 26
-runs. ``o_idle_ack``, which reset does not gate, was unknown before the
+and 21 macros (make synth-reduced), and the routed netlist of the release
+354,960 logic cells. The 13 cases also passed on the later routed netlist
+of section 6.2 (376,398 logic cells), which starts from the proved module
+hierarchy. Every control output was known on every cycle out of reset in
+all 39 runs. ``o_idle_ack``, which reset does not gate, was unknown before the
 first clock edge in every run, which shows that the netlists started from
 unknown values. Each target took about a minute and a half at four jobs.
 
@@ -568,13 +578,17 @@ netlist file. ``tools/equivalence_tree.py --check`` joins a copy of the
 hierarchy again from the proved files and fails unless every part's proof
 passed, every proved netlist still has its listed hash, every child box has
 a part with the same ports and the copy has the hash of the joined
-hierarchy. ``make pnr`` does not yet lay out this hierarchy (section 7.3).
+hierarchy. A proof whose log is older than its netlist, or a missing or
+unreadable file, fails the check.
 
-``make equivalence-routed`` proves the routed netlist of ``make pnr`` in
-two steps. ``equivalence-routed-layout`` proves it equal to the netlist that
-the layout started from, register by register from the first cycle, and
-``equivalence-routed-synth`` proves that netlist, flat, against the
-reduced RTL. The results are given below.
+``make pnr`` lays out the hierarchy of the reduced top level, so the
+routed netlist is tied to the RTL by one chain. ``make equivalence-routed``
+checks it in two steps. ``equivalence-routed-layout`` proves the routed
+netlist equal to the netlist that the layout read (``1_2_yosys.v``),
+register by register from the first cycle. ``equivalence-routed-synth``
+runs the check above on that netlist and on its copy in
+``build/pnr/reduced/synth``, so it passes only if the layout read the
+proved hierarchy. The results are given below.
 
 .. table:: Equivalence runs (make equivalence, make equivalence-reduced, make equivalence-routed)
 
@@ -585,28 +599,26 @@ reduced RTL. The results are given below.
    cpr_csr                                    1     7,259  equal                   19
    cpr_red                                    7    18,194  equal                   71
    cpr_lut                                    4    13,122  equal                1,480
-   Reduced top level                         96   222,530  equal                3,624
-   Routed against synthesized (layout)        1   354,960  equal                   48
-   Synthesized against RTL (flat)             1   331,273  undecided            1,802
+   Reduced top level                         96   222,530  equal                  486
+   Routed against synthesized (layout)        1   376,398  equal                   31
+   Layout input against hierarchy            96   222,530  same hash                 -
    ===================================  =======  ========  =========  ===============
 
 The last two rows are the two steps of ``make equivalence-routed``
 (``equivalence-routed-layout`` and ``equivalence-routed-synth``).
 The cells are the sum over the module netlists, each module counted once
 for each set of parameters, and the times are the sums of the proofs, two
-at a time, without synthesis (1,855 s of wall time for the reduced top
-level). The proofs ran while the other release runs loaded the machine, and
-the proof of ``cpr_lut_lane`` took 1,458 s of its 1,800 s budget there.
+at a time, without synthesis. The unit rows are of the release runs, which
+loaded the machine, and the proof of ``cpr_lut_lane`` took 1,458 s of its
+1,800 s budget there. The last three rows come from one later run of the
+chain, ``make equivalence-reduced`` (397 s of wall time with synthesis),
+``make pnr`` and ``make equivalence-routed``, in which ``cpr_lut_lane``
+took 21 s and ``cpr_ppa_tload`` was the longest proof at 279 s.
 
 7.3 Steps Not Run
 -----------------
 
 - The full-size netlist was neither simulated nor proved.
-- ``equivalence-routed-synth`` ended undecided when its budget ran out
-  (exit 2), so the routed netlist of the reduced top level is proved
-  against its synthesized netlist but not against the RTL. ``make pnr``
-  synthesizes its netlist flat and does not lay out the proved hierarchy
-  of ``make equivalence-reduced``.
 - The routed netlists of the units were neither simulated nor proved.
 - No simulation with cell or wire delays (SDF) was run.
 - The full-size design is placed and routed unit by unit. Its paths between

@@ -12,9 +12,6 @@ EQ_UNITS       ?= fifo csr red lut
 EQ_JOBS        ?= 1
 EQ_F_reduced   := $(RTL_RED_F)
 
-# Failing proofs, see doc/known_issues.rst
-KNOWN_FAIL     += equivalence-routed-synth
-
 # Wall-clock budget of one proof in seconds. A spent budget fails the proof.
 EQ_BUDGET_S    ?= 1800
 export EQ_BUDGET_S
