@@ -16,10 +16,10 @@ module cpr_csr
     input  logic                  i_pwrite,
     input  logic [APB_ADDR_W-1:0] i_paddr,
     input  logic [APB_DATA_W-1:0] i_pwdata,
-    input  logic [           3:0] i_pstrb,
+    input  logic [APB_STRB_W-1:0] i_pstrb,
     // Protection attributes are ignored by the register map
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [           2:0] i_pprot,
+    input  logic [APB_PROT_W-1:0] i_pprot,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                  o_pready,
     output logic [APB_DATA_W-1:0] o_prdata,
@@ -56,7 +56,7 @@ module cpr_csr
   // ==========================================================================
   // Register map
   // ==========================================================================
-  localparam logic [31:0] ID_VALUE = 32'h4350_5231;
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4350_5231;
 
   localparam logic [APB_ADDR_W-1:0] A_ID = 12'h000;
   localparam logic [APB_ADDR_W-1:0] A_CONFIG = 12'h004;
@@ -71,15 +71,28 @@ module cpr_csr
   localparam logic [APB_ADDR_W-1:0] A_CNT_BASE = 12'h300;
 
   // Offsets inside a ring's 32-byte window
-  localparam logic [4:0] R_BASE_LO = 5'h00;
-  localparam logic [4:0] R_BASE_HI = 5'h04;
-  localparam logic [4:0] R_SIZE = 5'h08;
-  localparam logic [4:0] R_TAIL = 5'h0c;
-  localparam logic [4:0] R_FETCH = 5'h10;
-  localparam logic [4:0] R_ENABLE = 5'h14;
-  localparam logic [4:0] R_JOBS = 5'h18;
+  localparam int unsigned RING_OFS_W = 5;
+  localparam logic [RING_OFS_W-1:0] R_BASE_LO = 5'h00;
+  localparam logic [RING_OFS_W-1:0] R_BASE_HI = 5'h04;
+  localparam logic [RING_OFS_W-1:0] R_SIZE = 5'h08;
+  localparam logic [RING_OFS_W-1:0] R_TAIL = 5'h0c;
+  localparam logic [RING_OFS_W-1:0] R_FETCH = 5'h10;
+  localparam logic [RING_OFS_W-1:0] R_ENABLE = 5'h14;
+  localparam logic [RING_OFS_W-1:0] R_JOBS = 5'h18;
 
+  // Fields of the CONFIG register
+  localparam int unsigned CFG_BLOCK_W = 8;
+  localparam int unsigned CFG_CORES_W = 4;
+  localparam int unsigned CFG_BANKS_W = 8;
+  localparam int unsigned CFG_RINGS_W = 4;
+
+  // Error log and activity counter windows
   localparam int unsigned ERR_DEPTH = 4;
+  localparam int unsigned ERR_IDX_W = $clog2(ERR_DEPTH);
+  localparam int unsigned ERR_CNT_W = $clog2(ERR_DEPTH + 1);
+  localparam int unsigned ERR_OFS_W = 4;
+  localparam int unsigned ERR_RING_W = 2;
+  localparam int unsigned CNT_OFS_W = 4;
   localparam int unsigned IRQ_W = 2 + NUM_RINGS;
   localparam int unsigned CNT_W = 48;
   localparam int unsigned CNT_HI_W = CNT_W - 32;
@@ -92,49 +105,49 @@ module cpr_csr
   // ==========================================================================
   // State
   // ==========================================================================
-  logic                        pready_r;
-  logic       [APB_DATA_W-1:0] prdata_r;
-  logic                        pslverr_r;
+  logic                         pready_r;
+  logic       [ APB_DATA_W-1:0] prdata_r;
+  logic                         pslverr_r;
 
-  logic                        ring_enable_r   [  NUM_RINGS];
-  logic       [AXI_ADDR_W-1:0] ring_base_r     [  NUM_RINGS];
-  logic       [           4:0] ring_size_r     [  NUM_RINGS];
-  logic       [RING_PTR_W-1:0] ring_tail_r     [  NUM_RINGS];
-  logic                        ring_stopped_r  [  NUM_RINGS];
+  logic                         ring_enable_r   [   NUM_RINGS];
+  logic       [ AXI_ADDR_W-1:0] ring_base_r     [   NUM_RINGS];
+  logic       [RING_SIZE_W-1:0] ring_size_r     [   NUM_RINGS];
+  logic       [ RING_PTR_W-1:0] ring_tail_r     [   NUM_RINGS];
+  logic                         ring_stopped_r  [   NUM_RINGS];
 
-  logic       [     IRQ_W-1:0] irq_status_r;
-  logic       [     IRQ_W-1:0] irq_enable_r;
-  logic                        irq_r;
+  logic       [      IRQ_W-1:0] irq_status_r;
+  logic       [      IRQ_W-1:0] irq_enable_r;
+  logic                         irq_r;
 
-  err_entry_t                  err_log_r       [  ERR_DEPTH];
-  logic       [           2:0] err_count_r;
-  logic                        err_overflow_r;
+  err_entry_t                   err_log_r       [   ERR_DEPTH];
+  logic       [  ERR_CNT_W-1:0] err_count_r;
+  logic                         err_overflow_r;
 
   // Padded to a power of two so that every index reads a defined entry
-  logic       [     CNT_W-1:0] busy_cnt_r      [2**ENG_IDX_W];
-  logic       [     CNT_W-1:0] stall_cnt_r     [2**ENG_IDX_W];
-  logic       [  CNT_HI_W-1:0] busy_hi_r       [2**ENG_IDX_W];
-  logic       [  CNT_HI_W-1:0] stall_hi_r      [2**ENG_IDX_W];
+  logic       [      CNT_W-1:0] busy_cnt_r      [2**ENG_IDX_W];
+  logic       [      CNT_W-1:0] stall_cnt_r     [2**ENG_IDX_W];
+  logic       [   CNT_HI_W-1:0] busy_hi_r       [2**ENG_IDX_W];
+  logic       [   CNT_HI_W-1:0] stall_hi_r      [2**ENG_IDX_W];
 
-  logic                        host_abort_r;
-  logic       [ NUM_RINGS-1:0] ptr_load_r;
-  logic       [RING_PTR_W-1:0] ptr_value_r;
-  logic                        sync_wr_valid_r;
-  logic       [ SYNC_ID_W-1:0] sync_wr_id_r;
-  logic       [SYNC_CNT_W-1:0] sync_wr_data_r;
+  logic                         host_abort_r;
+  logic       [  NUM_RINGS-1:0] ptr_load_r;
+  logic       [ RING_PTR_W-1:0] ptr_value_r;
+  logic                         sync_wr_valid_r;
+  logic       [  SYNC_ID_W-1:0] sync_wr_id_r;
+  logic       [ SYNC_CNT_W-1:0] sync_wr_data_r;
 
   // ==========================================================================
   // Access decode
   // ==========================================================================
   // The access takes effect in the first cycle of the access phase; PREADY
   // follows one cycle later with the registered read data and error.
-  logic                        access;
-  logic                        wr_access;
-  logic       [APB_DATA_W-1:0] byte_mask;
-  logic       [APB_DATA_W-1:0] read_data;
-  logic                        read_hit;
-  logic                        write_ok;
-  logic                        write_err;
+  logic                         access;
+  logic                         wr_access;
+  logic       [ APB_DATA_W-1:0] byte_mask;
+  logic       [ APB_DATA_W-1:0] read_data;
+  logic                         read_hit;
+  logic                         write_ok;
+  logic                         write_err;
 
   assign access    = i_psel && i_penable && !pready_r;
   assign wr_access = access && i_pwrite;
@@ -163,31 +176,31 @@ module cpr_csr
   // Decoded targets
   logic                  sel_ring;
   logic [    RING_W-1:0] ring_idx;
-  logic [           4:0] ring_ofs;
+  logic [RING_OFS_W-1:0] ring_ofs;
   logic                  sel_err;
   logic [APB_ADDR_W-1:0] err_rel;
-  logic [           1:0] err_idx;
-  logic [           3:0] err_ofs;
+  logic [ ERR_IDX_W-1:0] err_idx;
+  logic [ ERR_OFS_W-1:0] err_ofs;
   logic                  sel_sync;
   logic [ SYNC_ID_W-1:0] sync_idx;
   logic                  sel_cnt;
-  logic [ENG_IDX_W-1:0] cnt_idx;
-  logic [           3:0] cnt_ofs;
+  logic [ ENG_IDX_W-1:0] cnt_idx;
+  logic [ CNT_OFS_W-1:0] cnt_ofs;
 
   always_comb begin
     sel_ring = (addr_r[APB_ADDR_W-1:7] == A_RING_BASE[APB_ADDR_W-1:7]) &&
-               (32'(addr_r[6:5]) < NUM_RINGS) && (addr_r[1:0] == 2'b00);
+               (int'(addr_r[6:5]) < NUM_RINGS) && (addr_r[1:0] == 2'b00);
     ring_idx = RING_W'(addr_r[6:5]);
     ring_ofs = addr_r[4:0];
     err_rel = addr_r - A_ERR_BASE;
-    sel_err  = (addr_r >= A_ERR_BASE) && (err_rel < 12'(16 * ERR_DEPTH)) &&
+    sel_err  = (addr_r >= A_ERR_BASE) && (err_rel < APB_ADDR_W'(16 * ERR_DEPTH)) &&
                (err_rel[3:0] <= 4'h8) && (addr_r[1:0] == 2'b00);
     err_idx = err_rel[5:4];
     err_ofs = err_rel[3:0];
     sel_sync = (addr_r[APB_ADDR_W-1:6] == A_SYNC_BASE[APB_ADDR_W-1:6]) && (addr_r[1:0] == 2'b00);
     sync_idx = addr_r[5:2];
     sel_cnt  = (addr_r[APB_ADDR_W-1:8] == A_CNT_BASE[APB_ADDR_W-1:8]) &&
-               (32'(addr_r[7:4]) < NUM_ENGINES) && (addr_r[1:0] == 2'b00);
+               (int'(addr_r[7:4]) < NUM_ENGINES) && (addr_r[1:0] == 2'b00);
     cnt_idx = addr_r[4+:ENG_IDX_W];
     cnt_ofs = addr_r[3:0];
   end
@@ -206,10 +219,10 @@ module cpr_csr
         read_hit  = 1'b1;
       end
       (addr_r == A_CONFIG): begin
-        read_data[7:0]   = 8'(BLOCK);
-        read_data[11:8]  = 4'(NUM_CORES);
-        read_data[19:12] = 8'(NUM_BANKS);
-        read_data[23:20] = 4'(NUM_RINGS);
+        read_data[7:0]   = CFG_BLOCK_W'(BLOCK);
+        read_data[11:8]  = CFG_CORES_W'(NUM_CORES);
+        read_data[19:12] = CFG_BANKS_W'(NUM_BANKS);
+        read_data[23:20] = CFG_RINGS_W'(NUM_RINGS);
         read_hit         = 1'b1;
       end
       (addr_r == A_CONTROL): begin
@@ -246,7 +259,7 @@ module cpr_csr
         unique case (err_ofs)
           4'h0: begin
             read_data[3:0]   = err_log_r[err_idx].cause;
-            read_data[5:4]   = 2'(err_log_r[err_idx].ring);
+            read_data[5:4]   = ERR_RING_W'(err_log_r[err_idx].ring);
             read_data[31:16] = err_log_r[err_idx].cmd_index;
           end
           4'h4: read_data = err_log_r[err_idx].addr[31:0];
@@ -369,7 +382,7 @@ module cpr_csr
           ring_size_r[r] <= {1'b0, i_pwdata[3:0]};
         end
         if (hit && ring_ofs == R_TAIL) begin
-          ring_tail_r[r] <= RING_PTR_W'(merge(32'(ring_tail_r[r]), i_pwdata, byte_mask));
+          ring_tail_r[r] <= RING_PTR_W'(merge(APB_DATA_W'(ring_tail_r[r]), i_pwdata, byte_mask));
         end
         // A stop reported by the command processor wins over a host write in
         // the same cycle, so the host always sees the ring disabled after it.
@@ -444,7 +457,7 @@ module cpr_csr
 
     irq_enable_nxt = irq_enable_r;
     if (do_write && addr_r == A_IRQ_ENABLE) begin
-      irq_enable_nxt = IRQ_W'(merge(32'(irq_enable_r), i_pwdata, byte_mask));
+      irq_enable_nxt = IRQ_W'(merge(APB_DATA_W'(irq_enable_r), i_pwdata, byte_mask));
     end
   end
 
@@ -476,10 +489,10 @@ module cpr_csr
       err_count_r    <= '0;
       err_overflow_r <= 1'b0;
     end else if (i_err_valid) begin
-      if (err_count_r == 3'(ERR_DEPTH)) begin
+      if (err_count_r == ERR_CNT_W'(ERR_DEPTH)) begin
         err_overflow_r <= 1'b1;
       end else begin
-        err_count_r <= err_count_r + 3'd1;
+        err_count_r <= err_count_r + 1'b1;
       end
     end
   end
@@ -490,8 +503,8 @@ module cpr_csr
       for (int n = 0; n < ERR_DEPTH; n++) begin
         err_log_r[n] <= '0;
       end
-    end else if (i_err_valid && !err_clear && err_count_r < 3'(ERR_DEPTH)) begin
-      err_log_r[err_count_r[1:0]] <= i_err_entry;
+    end else if (i_err_valid && !err_clear && err_count_r < ERR_CNT_W'(ERR_DEPTH)) begin
+      err_log_r[err_count_r[ERR_IDX_W-1:0]] <= i_err_entry;
     end
   end
 
@@ -505,8 +518,10 @@ module cpr_csr
   function automatic logic [CNT_W-1:0] count_up(logic [CNT_W-1:0] count, logic step);
     logic low_full;
     low_full = &count[CNT_W/2-1:0];
-    return {count[CNT_W-1:CNT_W/2] + (CNT_W - CNT_W / 2)'(step && low_full),
-            count[CNT_W/2-1:0] + (CNT_W / 2)'(step)};
+    return {
+      count[CNT_W-1:CNT_W/2] + (CNT_W - CNT_W / 2)'(step && low_full),
+      count[CNT_W/2-1:0] + (CNT_W / 2)'(step)
+    };
   endfunction
 
   logic [NUM_ENGINES-1:0] busy_q;
@@ -580,7 +595,7 @@ module cpr_csr
 
   // The error log never holds more than its depth
   a_err_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) err_count_r <= 3'(ERR_DEPTH));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) err_count_r <= ERR_CNT_W'(ERR_DEPTH));
 
   // The interrupt follows status and enable
   a_irq_level :

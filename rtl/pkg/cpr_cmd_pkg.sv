@@ -259,10 +259,10 @@ package cpr_cmd_pkg;
   // Rings
   // ==========================================================================
   typedef struct packed {
-    logic                  enable;
-    logic [AXI_ADDR_W-1:0] base;
-    logic [4:0]            size_log2;
-    logic [RING_PTR_W-1:0] tail;
+    logic                   enable;
+    logic [AXI_ADDR_W-1:0]  base;
+    logic [RING_SIZE_W-1:0] size_log2;
+    logic [RING_PTR_W-1:0]  tail;
   } ring_cfg_t;
 
   typedef struct packed {
