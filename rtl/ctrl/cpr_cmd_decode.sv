@@ -121,10 +121,10 @@ module cpr_cmd_decode
   );
 
   always_comb begin
-    logic  [15:0] dma_row_words;
-    logic  [15:0] tmu_src_size;
-    logic  [15:0] tmu_dst_size;
-    logic  [15:0] tmu_rows;
+    logic  [SPAN_W-1:0] dma_row_words;
+    logic  [SPAN_W-1:0] tmu_src_size;
+    logic  [SPAN_W-1:0] tmu_dst_size;
+    logic  [SPAN_W-1:0] tmu_rows;
     tile_e        in_tile;
 
     for (int i = 0; i < NUM_SPANS; i++) begin
@@ -137,8 +137,8 @@ module cpr_cmd_decode
     table_wr      = 1'b0;
     in_tile       = TILE_MX8;
 
-    dma_row_words = (dma.row_bytes + 16'(WORD_BYTES - 1)) >> WORD_OFS_W;
-    tmu_rows      = 16'(tmu.rows);
+    dma_row_words = (dma.row_bytes + SPAN_W'(WORD_BYTES - 1)) >> WORD_OFS_W;
+    tmu_rows      = SPAN_W'(tmu.rows);
 
     case (i_cmd[7:0])
       // ------------------------------------------------------------------
@@ -167,9 +167,9 @@ module cpr_cmd_decode
           rd: dma.store,
           wr: !dma.store,
           base: dma.gbuf_addr,
-          count_a_m1: dma.count2 - 16'd1,
+          count_a_m1: dma.count2 - SPAN_W'(1),
           pitch_a: dma.gbuf_stride2,
-          count_b_m1: dma.count1 - 16'd1,
+          count_b_m1: dma.count1 - SPAN_W'(1),
           pitch_b: dma.gbuf_stride1,
           size: dma_row_words
         };
@@ -207,9 +207,9 @@ module cpr_cmd_decode
           field_bad = field_bad || (post.out_fmt == out_fmt_e'(2'd3)) ||
                       (post.out_fmt == OUT_NONE) ||
                       (post.pp.combine == combine_e'(2'd3)) || rows_bad(
-            16'(post.rows)
+            SPAN_W'(post.rows)
           ) || blocks_bad(
-            16'(post.blocks)
+            SPAN_W'(post.blocks)
           ) || vec_bad(
             post.pp.bias_mode, post.bias_arg
           ) || vec_bad(
@@ -217,10 +217,10 @@ module cpr_cmd_decode
           ) || ((post.pp.combine != COMB_NONE) && addr_bad(
             post.aux_a
           )) || pitch_bad(
-            16'(post.rows), 16'(post.blocks), post.in_pitch_g, post.in_pitch_k, in_tile
+            SPAN_W'(post.rows), SPAN_W'(post.blocks), post.in_pitch_g, post.in_pitch_k, in_tile
           ) || ((post.out_fmt != OUT_NONE) && pitch_bad(
-            16'(post.rows),
-            16'(post.blocks),
+            SPAN_W'(post.rows),
+            SPAN_W'(post.blocks),
             post.out_pitch_g,
             post.out_pitch_k,
             out_tile(
@@ -231,22 +231,22 @@ module cpr_cmd_decode
             1'b1,
             1'b0,
             post.in_base,
-            16'(post.rows),
-            16'(post.blocks),
+            SPAN_W'(post.rows),
+            SPAN_W'(post.blocks),
             post.in_pitch_g,
             post.in_pitch_k,
             in_tile
           );
           span[SPAN_BIAS] = vec_span(post.pp.bias_mode, post.bias_arg[15:0],
-                                     16'(post.blocks) << BLOCK_W, 16'(post.rows));
+                                     SPAN_W'(post.blocks) << BLOCK_W, SPAN_W'(post.rows));
           span[SPAN_SCALE] = vec_span(post.pp.scale_mode, post.scale_arg[15:0],
-                                      16'(post.blocks) << BLOCK_W, 16'(post.rows));
+                                      SPAN_W'(post.blocks) << BLOCK_W, SPAN_W'(post.rows));
           span[SPAN_AUX] = tensor_span(
             post.pp.combine != COMB_NONE,
             1'b0,
             post.aux_a,
-            16'(post.rows),
-            16'(post.blocks),
+            SPAN_W'(post.rows),
+            SPAN_W'(post.blocks),
             post.out_pitch_g,
             post.out_pitch_k,
             TILE_MX8
@@ -255,8 +255,8 @@ module cpr_cmd_decode
             1'b0,
             post.out_fmt != OUT_NONE,
             post.out_base,
-            16'(post.rows),
-            16'(post.blocks),
+            SPAN_W'(post.rows),
+            SPAN_W'(post.blocks),
             post.out_pitch_g,
             post.out_pitch_k,
             out_tile(
@@ -270,15 +270,15 @@ module cpr_cmd_decode
         in_tile = red.in_fi32 ? TILE_FI32 : TILE_MX8;
         field_bad = (|red.rsvd_hi) || (|red.rsvd1b) || (|red.rsvd1a) || (|red.rsvd0) ||
           core_bad(red.core) || (red.kind == reduce_e'(2'd3)) ||
-          (red.in_fi32 && (red.kind != RED_MAX)) || rows_bad(16'(red.rows)) ||
-          blocks_bad(16'(red.blocks)) ||
-          pitch_bad(16'(red.rows), 16'(red.blocks), red.in_pitch_g, red.in_pitch_k, in_tile);
+          (red.in_fi32 && (red.kind != RED_MAX)) || rows_bad(SPAN_W'(red.rows)) ||
+          blocks_bad(SPAN_W'(red.blocks)) ||
+          pitch_bad(SPAN_W'(red.rows), SPAN_W'(red.blocks), red.in_pitch_g, red.in_pitch_k, in_tile);
         span[SPAN_IN0] = tensor_span(
           1'b1,
           1'b0,
           red.in_base,
-          16'(red.rows),
-          16'(red.blocks),
+          SPAN_W'(red.rows),
+          SPAN_W'(red.blocks),
           red.in_pitch_g,
           red.in_pitch_k,
           in_tile
@@ -291,7 +291,7 @@ module cpr_cmd_decode
           pitch_a: '0,
           count_b_m1: '0,
           pitch_b: '0,
-          size: (16'(red.rows) + 16'(FI32_PER_WORD - 1)) >> $clog2(FI32_PER_WORD)
+          size: (SPAN_W'(red.rows) + SPAN_W'(FI32_PER_WORD - 1)) >> $clog2(FI32_PER_WORD)
         };
       end
 
@@ -299,33 +299,33 @@ module cpr_cmd_decode
       OP_TMU: begin
         field_bad = (|tmu.rsvd_hi) || (|tmu.rsvd2) || (|tmu.rsvd1b) || (|tmu.rsvd0) ||
                     (tmu.kind == tmu_kind_e'(2'd3)) || (tmu_rows == '0) ||
-                    (tmu_rows > 16'(BLOCK)) || (tmu.count1 == '0) || (tmu.count2 == '0);
+                    (tmu_rows > SPAN_W'(BLOCK)) || (tmu.count1 == '0) || (tmu.count2 == '0);
         field_bad = field_bad || ((tmu.kind == TMU_ZERO) &&
                     ((tmu.src_base != '0) || (tmu.src_row != '0) ||
                      (tmu.src_stride1 != '0) || (tmu.src_stride2 != '0)));
         case (tmu.kind)
           TMU_APPEND: begin
-            field_bad = field_bad || (16'(tmu.src_row) >= 16'(BLOCK)) ||
-                        (16'(tmu.dst_row) >= 16'(BLOCK));
-            tmu_src_size = 16'(tmu.src_row) + 16'd2;
-            tmu_dst_size = tmu_rows + 16'd1;
+            field_bad = field_bad || (SPAN_W'(tmu.src_row) >= SPAN_W'(BLOCK)) ||
+                        (SPAN_W'(tmu.dst_row) >= SPAN_W'(BLOCK));
+            tmu_src_size = SPAN_W'(tmu.src_row) + SPAN_W'(2);
+            tmu_dst_size = tmu_rows + SPAN_W'(1);
           end
           default: begin
             field_bad = field_bad ||
                         ((tmu.kind == TMU_COPY) &&
-                         (16'(tmu.src_row) + tmu_rows > 16'(BLOCK))) ||
-                        (16'(tmu.dst_row) + tmu_rows > 16'(BLOCK));
-            tmu_src_size = 16'(tmu.src_row) + tmu_rows + 16'd1;
-            tmu_dst_size = 16'(tmu.dst_row) + tmu_rows + 16'd1;
+                         (SPAN_W'(tmu.src_row) + tmu_rows > SPAN_W'(BLOCK))) ||
+                        (SPAN_W'(tmu.dst_row) + tmu_rows > SPAN_W'(BLOCK));
+            tmu_src_size = SPAN_W'(tmu.src_row) + tmu_rows + SPAN_W'(1);
+            tmu_dst_size = SPAN_W'(tmu.dst_row) + tmu_rows + SPAN_W'(1);
           end
         endcase
         span[SPAN_IN0] = '{
           rd: tmu.kind != TMU_ZERO,
           wr: 1'b0,
           base: tmu.src_base,
-          count_a_m1: tmu.count2 - 16'd1,
+          count_a_m1: tmu.count2 - SPAN_W'(1),
           pitch_a: tmu.src_stride2,
-          count_b_m1: tmu.count1 - 16'd1,
+          count_b_m1: tmu.count1 - SPAN_W'(1),
           pitch_b: tmu.src_stride1,
           size: tmu_src_size
         };
@@ -333,9 +333,9 @@ module cpr_cmd_decode
           rd: tmu.kind == TMU_APPEND,
           wr: 1'b1,
           base: tmu.dst_base,
-          count_a_m1: tmu.count2 - 16'd1,
+          count_a_m1: tmu.count2 - SPAN_W'(1),
           pitch_a: tmu.dst_stride2,
-          count_b_m1: tmu.count1 - 16'd1,
+          count_b_m1: tmu.count1 - SPAN_W'(1),
           pitch_b: tmu.dst_stride1,
           size: tmu_dst_size
         };

@@ -20,17 +20,17 @@ module cpr_cmd_decode_mm
   assign mm = cmd_mm_t'(i_cmd);
 
   // Per-segment TMATMUL geometry
-  logic  [15:0] seg_n       [        3];
-  logic  [15:0] seg_streamed[        3];
-  logic  [15:0] seg_station [        3];
-  logic         seg_used    [        3];
+  logic  [SPAN_W-1:0] seg_n       [  MM_SEGS];
+  logic  [SPAN_W-1:0] seg_streamed[  MM_SEGS];
+  logic  [SPAN_W-1:0] seg_station [  MM_SEGS];
+  logic               seg_used    [  MM_SEGS];
 
   always_comb begin
-    for (int s = 0; s < 3; s++) begin
-      seg_used[s]     = 2'(s) <= mm.nseg_m1;
-      seg_n[s]        = 16'(mm.seg[s].n);
-      seg_streamed[s] = mm.seg[s].in0_stationary ? seg_n[s] : 16'(mm.m);
-      seg_station[s]  = mm.seg[s].in0_stationary ? 16'(mm.m) : seg_n[s];
+    for (int s = 0; s < MM_SEGS; s++) begin
+      seg_used[s]     = MM_NSEG_W'(s) <= mm.nseg_m1;
+      seg_n[s]        = SPAN_W'(mm.seg[s].n);
+      seg_streamed[s] = mm.seg[s].in0_stationary ? seg_n[s] : SPAN_W'(mm.m);
+      seg_station[s]  = mm.seg[s].in0_stationary ? SPAN_W'(mm.m) : seg_n[s];
     end
   end
 
@@ -51,7 +51,7 @@ module cpr_cmd_decode_mm
     table_rd   = 1'b0;
     any_rotary = 1'b0;
 
-    for (int s = 0; s < 3; s++) begin
+    for (int s = 0; s < MM_SEGS; s++) begin
       any_rotary = any_rotary || (seg_used[s] && mm.seg[s].rotary);
     end
     // Codes and ranges
@@ -59,9 +59,9 @@ module cpr_cmd_decode_mm
     field_bad = field_bad || (mm.init == init_mode_e'(2'd3)) ||
         (mm.out_fmt == out_fmt_e'(2'd3)) || (mm.func > FUNC_SILU) ||
         (mm.pp.combine == combine_e'(2'd3));
-    field_bad = field_bad || rows_bad(16'(mm.m)) || blocks_bad(16'(mm.k));
+    field_bad = field_bad || rows_bad(SPAN_W'(mm.m)) || blocks_bad(SPAN_W'(mm.k));
     field_bad = field_bad || ((mm.init != INIT_ZERO) && (mm.nseg_m1 != 2'd0));
-    for (int s = 0; s < 3; s++) begin
+    for (int s = 0; s < MM_SEGS; s++) begin
       field_bad = field_bad || (seg_used[s] && mm.seg[s].rotary &&
                                 (mm.seg[s].in0_stationary || (mm.init != INIT_ZERO)));
     end
@@ -74,18 +74,18 @@ module cpr_cmd_decode_mm
 
     // Pitches and segments
     field_bad = field_bad ||
-      pitch_bad(16'(mm.m), 16'(mm.k), mm.in0_pitch_g, mm.in0_pitch_k, op_tile(mm.in0_fmt));
-    for (int s = 0; s < 3; s++) begin
+      pitch_bad(SPAN_W'(mm.m), SPAN_W'(mm.k), mm.in0_pitch_g, mm.in0_pitch_k, op_tile(mm.in0_fmt));
+    for (int s = 0; s < MM_SEGS; s++) begin
       if (seg_used[s]) begin
         field_bad = field_bad || rows_bad(seg_n[s]) || mm.seg[s].rsvd_a ||
           (mm.seg[s].rsvd_b != '0) ||
-          pitch_bad(seg_n[s], 16'(mm.k), mm.in1_pitch_g, mm.in1_pitch_k, op_tile(mm.in1_fmt));
+          pitch_bad(seg_n[s], SPAN_W'(mm.k), mm.in1_pitch_g, mm.in1_pitch_k, op_tile(mm.in1_fmt));
         if (mm.out_fmt != OUT_NONE) begin
           field_bad = field_bad || pitch_bad(
             seg_streamed[s],
             groups_m1(
               seg_station[s]
-            ) + 16'd1,
+            ) + SPAN_W'(1),
             mm.out_pitch_g,
             mm.out_pitch_k,
             out_tile(
@@ -97,7 +97,7 @@ module cpr_cmd_decode_mm
       end
     end
     if (mm.init == INIT_PSUM) begin
-      field_bad = field_bad || pitch_bad(seg_streamed[0], groups_m1(seg_station[0]) + 16'd1,
+      field_bad = field_bad || pitch_bad(seg_streamed[0], groups_m1(seg_station[0]) + SPAN_W'(1),
                                          mm.init_b, mm.init_a, TILE_FI32);
     end
 
@@ -107,27 +107,27 @@ module cpr_cmd_decode_mm
       1'b1,
       1'b0,
       mm.in0_base,
-      16'(mm.m),
-      16'(mm.k),
+      SPAN_W'(mm.m),
+      SPAN_W'(mm.k),
       mm.in0_pitch_g,
       mm.in0_pitch_k,
       op_tile(
         mm.in0_fmt)
     );
-    for (int s = 0; s < 3; s++) begin
+    for (int s = 0; s < MM_SEGS; s++) begin
       span[SPAN_IN1+s] = tensor_span(
         seg_used[s],
         1'b0,
         mm.seg[s].in1_base,
         seg_n[s],
-        16'(mm.k),
+        SPAN_W'(mm.k),
         mm.in1_pitch_g,
         mm.in1_pitch_k,
         op_tile(
           mm.in1_fmt)
       );
     end
-    for (int s = 0; s < 3; s++) begin
+    for (int s = 0; s < MM_SEGS; s++) begin
       span[(s==0)?SPAN_OUT0 : SPAN_OUT1+s-1] = tensor_span(
         1'b0,
         seg_used[s] && (mm.out_fmt != OUT_NONE),
@@ -135,7 +135,7 @@ module cpr_cmd_decode_mm
         seg_streamed[s],
         groups_m1(
           seg_station[s]
-        ) + 16'd1,
+        ) + SPAN_W'(1),
         mm.out_pitch_g,
         mm.out_pitch_k,
         out_tile(
@@ -143,11 +143,11 @@ module cpr_cmd_decode_mm
       );
     end
     begin
-      logic [15:0] total_n;
-      logic [15:0] rot_n;
+      logic [SPAN_W-1:0] total_n;
+      logic [SPAN_W-1:0] rot_n;
       total_n = '0;
       rot_n   = '0;
-      for (int s = 0; s < 3; s++) begin
+      for (int s = 0; s < MM_SEGS; s++) begin
         if (seg_used[s]) begin
           total_n = total_n + seg_n[s];
           if (mm.seg[s].rotary && (seg_n[s] > rot_n)) begin
@@ -155,14 +155,14 @@ module cpr_cmd_decode_mm
           end
         end
       end
-      span[SPAN_BIAS]  = vec_span(mm.pp.bias_mode, mm.bias_arg[15:0], total_n, 16'(mm.m));
-      span[SPAN_SCALE] = vec_span(mm.pp.scale_mode, mm.scale_arg[15:0], total_n, 16'(mm.m));
+      span[SPAN_BIAS]  = vec_span(mm.pp.bias_mode, mm.bias_arg[15:0], total_n, SPAN_W'(mm.m));
+      span[SPAN_SCALE] = vec_span(mm.pp.scale_mode, mm.scale_arg[15:0], total_n, SPAN_W'(mm.m));
 
       // Combine tensors on each segment's output grid; rotary, which
       // excludes combine, takes the first two spans for the cos and sin
       // tables. A table span starts at its base rather than at the
       // command's first position, which only widens the range.
-      for (int s = 0; s < 3; s++) begin
+      for (int s = 0; s < MM_SEGS; s++) begin
         span[SPAN_AUX+s] = tensor_span(
           seg_used[s] && (mm.pp.combine != COMB_NONE),
           1'b0,
@@ -170,7 +170,7 @@ module cpr_cmd_decode_mm
           seg_streamed[s],
           groups_m1(
             seg_station[s]
-          ) + 16'd1,
+          ) + SPAN_W'(1),
           mm.out_pitch_g,
           mm.out_pitch_k,
           TILE_MX8
@@ -182,11 +182,11 @@ module cpr_cmd_decode_mm
             rd: 1'b1,
             wr: 1'b0,
             base: (t == 0) ? mm.aux_a : mm.aux_b,
-            count_a_m1: 16'((17'(mm.init_a) + 17'(mm.m) - 17'd1) >> BLOCK_W),
+            count_a_m1: SPAN_W'((SPAN_CARRY_W'(mm.init_a) + SPAN_CARRY_W'(mm.m) - SPAN_CARRY_W'(1)) >> BLOCK_W),
             pitch_a: mm.init_b,
             count_b_m1: groups_m1(rot_n),
-            pitch_b: 16'(BLOCK + 1),
-            size: 16'(BLOCK + 1)
+            pitch_b: SPAN_W'(BLOCK + 1),
+            size: SPAN_W'(BLOCK + 1)
           };
         end
       end
@@ -199,7 +199,7 @@ module cpr_cmd_decode_mm
       seg_streamed[0],
       groups_m1(
         seg_station[0]
-      ) + 16'd1,
+      ) + SPAN_W'(1),
       mm.init_b,
       mm.init_a,
       TILE_FI32

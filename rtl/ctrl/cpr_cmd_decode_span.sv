@@ -32,12 +32,12 @@ module cpr_cmd_decode_span
   localparam int unsigned TOP_W = 17;
   localparam int unsigned PIECE_W = 4;
   localparam int unsigned PIECES = 16 / PIECE_W;
-  localparam int unsigned PART_W = 16 + PIECE_W;
+  localparam int unsigned PART_W = SPAN_W + PIECE_W;
 
   typedef struct packed {
     logic                          rd;
     logic                          wr;
-    logic [15:0]                   base;
+    logic [SPAN_W-1:0]                   base;
     logic [TOP_W-1:0]              top;
     logic [PIECES-1:0][PART_W-1:0] part_a;
     logic [PIECES-1:0][PART_W-1:0] part_b;

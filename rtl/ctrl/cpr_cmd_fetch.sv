@@ -646,16 +646,16 @@ module cpr_cmd_fetch
 
   a_req_in_page :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_fetch_req.valid |-> 32'(o_fetch_req.addr[SLOT_SH+:PAGE_W]) + 32'(o_fetch_req.cmds) <=
+    o_fetch_req.valid |-> int'(o_fetch_req.addr[SLOT_SH+:PAGE_W]) + int'(o_fetch_req.cmds) <=
                           PAGE_CMDS);
 
   a_req_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    issue_req |-> 32'(ring_burst_r[req_ring]) <= 32'(credit));
+    issue_req |-> int'(ring_burst_r[req_ring]) <= int'(credit));
 
   a_no_overfill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(outstanding_r) <= 32'(i_buf_free) + 32'(o_push_valid));
+    int'(outstanding_r) <= int'(i_buf_free) + int'(o_push_valid));
 
   a_rx_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
