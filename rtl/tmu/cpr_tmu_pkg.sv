@@ -6,6 +6,10 @@ package cpr_tmu_pkg;
   import cpr_pkg::*;
   import cpr_cmd_pkg::*;
 
+  // Line counts of a move, as wide as the command's count fields
+  localparam int unsigned TMU_COUNT_W = 16;
+  typedef logic [TMU_COUNT_W-1:0] tmu_count_t;
+
   typedef logic [BLOCK_W-1:0] tmu_byte_t;
 
   // ==========================================================================

@@ -252,8 +252,8 @@ module cpr_tmu_rmw
 
       // Both directions are formed and the sign of d picks one. A non-zero
       // element never moves up past its redundant sign bits.
-      left   = (d < -dexp_t'(LEFT_MAX)) ? LEFT_MAX : int'(-32'(d));
-      right  = (d > dexp_t'(RIGHT_MAX)) ? RIGHT_MAX : int'(32'(d));
+      left   = (d < -dexp_t'(LEFT_MAX)) ? LEFT_MAX : int'(-int'(d));
+      right  = (d > dexp_t'(RIGHT_MAX)) ? RIGHT_MAX : int'(d);
       raised = (2 * ELEM_W)'(m) <<< left;
       wide   = $signed({m, {(WIDE_W - ELEM_W) {1'b0}}}) >>> right;
 

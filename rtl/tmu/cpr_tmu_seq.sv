@@ -85,12 +85,12 @@ module cpr_tmu_seq
   gaddr_t           src_stride2_r;
   gaddr_t           dst_stride1_r;
   gaddr_t           dst_stride2_r;
-  logic      [15:0] count1_m1_r;
-  logic      [15:0] count2_m1_r;
+  tmu_count_t       count1_m1_r;
+  tmu_count_t       count2_m1_r;
 
   // Next move to start, and the first move of its line
-  logic      [15:0] c1_r;
-  logic      [15:0] c2_r;
+  tmu_count_t       c1_r;
+  tmu_count_t       c2_r;
   gaddr_t           mv_src_r;
   gaddr_t           mv_dst_r;
   gaddr_t           line_src_r;
