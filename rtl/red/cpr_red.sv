@@ -294,9 +294,9 @@ module cpr_red
   assign exp_back = rd_rsp.valid && rt_exp;
 
   always_comb begin
-    rt_cls.row       = fi32_r ? ROW_W'(rt_walk_r.word >> 2) : ROW_W'(rt_walk_r.word - TILE_W'(1));
-    rt_cls.fresh     = (rt_walk_r.block == '0) && (!fi32_r || rt_walk_r.word[1:0] == 2'd0);
-    rt_cls.last      = rt_end.last_block && (!fi32_r || rt_walk_r.word[1:0] == 2'd3);
+    rt_cls.row       = fi32_r ? ROW_W'(rt_walk_r.word >> ROW_WORD_W) : ROW_W'(rt_walk_r.word - TILE_W'(1));
+    rt_cls.fresh     = (rt_walk_r.block == '0) && (!fi32_r || rt_walk_r.word[ROW_WORD_W-1:0] == '0);
+    rt_cls.last      = rt_end.last_block && (!fi32_r || rt_walk_r.word[ROW_WORD_W-1:0] == '1);
     rt_cls.tile_end  = rt_end.last_word;
   end
 

@@ -22,6 +22,7 @@ package cpr_red_pkg;
   localparam int unsigned SUM_PAY_W  = SUM_W + SUM_EXP_W + ADD_LEAD_W;
   localparam int unsigned PAY_W      = (SUM_PAY_W > KEY_W) ? SUM_PAY_W : KEY_W;
   localparam int unsigned TILE_W     = $clog2(FI32_ROW_WORDS * BLOCK + 1);
+  localparam int unsigned ROW_WORD_W = $clog2(FI32_ROW_WORDS);
 
   // Order key of a normalized FI32 value. Keys compare as unsigned numbers
   // in the order of the values, and the mask code has key 0, below all.
