@@ -52,11 +52,11 @@ package cpr_dma_pkg;
   // ==========================================================================
   // Burst checks
   // ==========================================================================
-  function automatic logic in_page(logic [PAGE_OFS_W-1:0] beat, logic [7:0] len);
+  function automatic logic in_page(logic [PAGE_OFS_W-1:0] beat, logic [AXI_LEN_W-1:0] len);
     return ({1'b0, beat} + (PAGE_OFS_W + 1)'(len)) < (PAGE_OFS_W + 1)'(PAGE_BEATS);
   endfunction
 
-  function automatic logic in_block(logic [LEN_W-1:0] beat, logic [7:0] len);
+  function automatic logic in_block(logic [LEN_W-1:0] beat, logic [AXI_LEN_W-1:0] len);
     return ({4'b0, beat} + (LEN_W + 4)'(len)) < (LEN_W + 4)'(AXI_MAX_BEATS);
   endfunction
 
