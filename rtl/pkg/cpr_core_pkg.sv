@@ -93,11 +93,11 @@ package cpr_core_pkg;
   // tile's first K step, and reports each row whose words have arrived and
   // each row written or passed, both in job order.
   typedef struct packed {
-    logic                start;
-    logic                buf_sel;
-    gaddr_t              addr;
-    row_cnt_t            rows;
-    row_cnt_t [1:0]      free_rows;
+    logic                    start;
+    logic                    buf_sel;
+    gaddr_t                  addr;
+    row_cnt_t                rows;
+    row_cnt_t [ACC_BUFS-1:0] free_rows;
   } acc_load_t;
 
   // ==========================================================================
