@@ -208,7 +208,7 @@ module cpr_cmd
   tag_event_t                 dma_started;
   tag_event_t                 core_started   [NUM_CORES];
   tag_event_t                 tmu_started;
-  logic       [         31:0] jobs_done      [NUM_RINGS];
+  logic       [   JOBS_W-1:0] jobs_done      [NUM_RINGS];
   logic       [NUM_RINGS-1:0] running;
   logic                       issue_busy;
   logic                       issue_err_valid;

@@ -74,7 +74,7 @@ module cpr_cmd_issue
   output logic                       o_fence_irq,
   output logic                       o_err_valid,
   output err_entry_t                 o_err_entry,
-  output logic       [         31:0] o_jobs_done [NUM_RINGS],
+  output logic       [   JOBS_W-1:0] o_jobs_done [NUM_RINGS],
   output logic       [NUM_RINGS-1:0] o_running,
   output logic                       o_busy,
   output logic                       o_stall
@@ -166,7 +166,7 @@ module cpr_cmd_issue
   logic       [RING_W-1:0] poison_ring_r;
   ptr_t                    poison_start_r;
   err_entry_t              poison_entry_r;
-  logic       [      31:0] jobs_done_r    [NUM_RINGS];
+  logic       [JOBS_W-1:0] jobs_done_r    [NUM_RINGS];
 
   logic                    ferr_current;
   logic                    ferr_for_head;
@@ -418,7 +418,7 @@ module cpr_cmd_issue
       if (job_end) begin
         job_active_r <= 1'b0;
         job_ending_r <= 1'b0;
-        jobs_done_r[job_ring_r] <= jobs_done_r[job_ring_r] + 32'd1;
+        jobs_done_r[job_ring_r] <= jobs_done_r[job_ring_r] + JOBS_W'(1);
       end
 
       // Abort drain

@@ -267,7 +267,7 @@ package cpr_cmd_pkg;
 
   typedef struct packed {
     logic [RING_PTR_W-1:0] fetch_ptr;
-    logic [31:0]           jobs_done;
+    logic [JOBS_W-1:0]     jobs_done;
     logic                  running;
     logic                  stopped;
   } ring_status_t;

@@ -76,6 +76,7 @@ package cpr_pkg;
   localparam int unsigned REGION_W    = $clog2(NUM_REGIONS);
   localparam int unsigned RING_PTR_W  = 16;
   localparam int unsigned RING_SIZE_W = 5;
+  localparam int unsigned JOBS_W      = 32;
   localparam int unsigned JOB_LEN_W   = 16;
   localparam int unsigned DMA_QUEUE_DEPTH  = 4;
   localparam int unsigned CORE_QUEUE_DEPTH = 2;
