@@ -154,14 +154,19 @@ The checks below were not run on the release, or ran only in part.
        of M47 covers the write queue at depth 32, not the full build's 64
        or the reduced build's queue of flops (doc/mutants.rst, section 5).
    * - Literal widths
-     - The widths of cpr_csr, the command decoder and its package, the
-       command fetch and issue, the DMA package, the reduction unit, the
-       tensor unit and parts of cpr_core_pkg are still bare numbers where
-       the requirements ask for names. The top level, cpr_mpa and cpr_dma
-       with their submodules, cpr_core, the table engine and the PPA fetch
-       and walker have named widths. The fetch and stream logic of
-       cpr_mpa is written for two read ports, so changing OPA_PORTS alone
-       would not rescale it.
+     - In cpr_csr, the command unit, the DMA package, the reduction unit
+       and the tensor unit, declarations, ports and casts take named
+       widths. Numbers remain there in the widths of enumerated types, in
+       the packed command layouts of cpr_cmd_pkg, which follow the command
+       encoding, and in bit selects, such as the opcode and job length that
+       the command fetch, issue and decoder take from the raw command, the
+       register fields of cpr_csr and the four-bit pad of the block check
+       in the DMA package. The ACC (cpr_acc and its loader, lane and port),
+       the PPA (cpr_ppa, its package, input, share, stream and write
+       queue), the MPA issue stage and cpr_lut still declare or cast
+       literal widths, many of them sized by the two ACC buffers. The fetch
+       and stream logic of cpr_mpa is written for two read ports, so
+       changing OPA_PORTS alone would not rescale it.
 
 5 Weaknesses
 ============
@@ -316,6 +321,12 @@ The weaknesses below are open.
        corner, and these set the worst setup paths at the slow corner. A
        minimum input delay that counts the clock-to-output time of the
        driving register would need fewer of them, and has not been tried.
+   * - Burst checks of the DMA assertions
+     - The sums of beat and AXI length in in_page and in_block of
+       cpr_dma_pkg are eight bits wide in the full build (in_block also in
+       the reduced build), so a faulty length that brings the sum to 256 or
+       more wraps and passes the assertion. The lengths the DMA issues are
+       below 16 by design.
    * - Mutant rows M15 and M52
      - Both invert the same line of cpr_acc.sv, so the table holds 60
        distinct mutants in its 61 rows. M52 was drawn when the number in
