@@ -259,15 +259,15 @@ package cpr_cmd_pkg;
   // Rings
   // ==========================================================================
   typedef struct packed {
-    logic                  enable;
-    logic [AXI_ADDR_W-1:0] base;
-    logic [4:0]            size_log2;
-    logic [RING_PTR_W-1:0] tail;
+    logic                   enable;
+    logic [AXI_ADDR_W-1:0]  base;
+    logic [RING_SIZE_W-1:0] size_log2;
+    logic [RING_PTR_W-1:0]  tail;
   } ring_cfg_t;
 
   typedef struct packed {
     logic [RING_PTR_W-1:0] fetch_ptr;
-    logic [31:0]           jobs_done;
+    logic [JOBS_W-1:0]     jobs_done;
     logic                  running;
     logic                  stopped;
   } ring_status_t;
