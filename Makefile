@@ -38,8 +38,15 @@ VL_OPT      := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GL
 COVERAGE    ?= 1
 COV_DAT_DIR := $(abspath $(BUILD))/coverage/dat
 COV_FLAGS   := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
-VL_TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-               --x-assign unique --x-initial unique -j $(NPROC) $(VL_OPT) $(COV_FLAGS)
+VL_TB_BASE  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+               --x-assign unique --x-initial unique -j $(NPROC)
+VL_TB_FLAGS := $(VL_TB_BASE) $(VL_OPT) $(COV_FLAGS)
+
+# The long top-level runs outside CI (performance, decoder layer, function
+# sweep) take a second build of the same testbench, without counters and at
+# the compiler's default optimization. It takes about twenty minutes to
+# build with NPROC=2, so make test and CI never depend on it.
+VL_FAST_FLAGS := $(VL_TB_BASE)
 VL_LINT     := --lint-only -Wall
 
 # ============================================================================
@@ -273,8 +280,9 @@ KNOWN_FAIL    += $(foreach c,$(filter $(PP_XFAIL),$(PP_CASES)),top-$(c)) \
 
 # Simulator builds of the top level, named here so that the includes below
 # can depend on them
-TOP_BIN     := $(BUILD)/top/Vtb_top
-TOP_RED_BIN := $(BUILD)/top-reduced/Vtb_top
+TOP_BIN      := $(BUILD)/top/Vtb_top
+TOP_RED_BIN  := $(BUILD)/top-reduced/Vtb_top
+TOP_FAST_BIN := $(BUILD)/top-fast/Vtb_top
 
 # Case lists of the table engine, the reduction unit, the decoder layer and
 # the performance runs, one make include each
@@ -300,6 +308,11 @@ $(TOP_BIN): $(wildcard rtl/*/*.sv dv/tb/*) $(RTL_F) $(TB_F)
 $(TOP_RED_BIN): $(wildcard rtl/*/*.sv dv/tb/*) $(RTL_RED_F) $(TB_RED_F)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VL_TB_FLAGS) -f $(TB_RED_F) --top-module tb_top -Mdir $(@D)/obj -o ../Vtb_top \
+	  > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+
+$(TOP_FAST_BIN): $(wildcard rtl/*/*.sv dv/tb/*) $(RTL_F) $(TB_F)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VL_FAST_FLAGS) -f $(TB_F) --top-module tb_top -Mdir $(@D)/obj -o ../Vtb_top \
 	  > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
 top-case-%: $(TOP_BIN)

@@ -100,6 +100,11 @@ A test is named as in its log line (``unit-<unit>``, ``unit-reduced-<unit>``,
 the counters, and a known issue (``KNOWN_FAIL``) does not. The files of a
 test are removed when it starts again.
 
+The long top-level runs outside CI (``lut-mape-rtl``, ``perf-mac``,
+``perf-bus`` and ``layer-top``) run an optimized build of the top-level
+testbench without counters, so they leave no counts and are not part of the
+summary.
+
 2.2 Summary
 -----------
 

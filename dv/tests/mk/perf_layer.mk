@@ -6,8 +6,8 @@
 # minutes in the simulator, so neither is in the CI lists.
 PERF_DIR    := $(BUILD)/perf-cases
 
-# The top-level build carries coverage counters, so each run below names its
-# own counts file in the log folder. These counts are not merged.
+# Every run below takes the optimized build of the top level, which carries
+# no coverage counters.
 
 .PHONY: perf-mac perf-bus perf layer-cosine
 
@@ -16,17 +16,15 @@ $(PERF_DIR)/%/case.cfg: dv/model/gen_perf_cases.py dv/model/gen_cases.py \
 	$(PYTHON) dv/model/gen_perf_cases.py --out $(PERF_DIR) $*
 
 # MAC utilization (section 10.1), both cores, target 85 %
-perf-mac: $(TOP_BIN) $(PERF_DIR)/perf_mac/case.cfg
+perf-mac: $(TOP_FAST_BIN) $(PERF_DIR)/perf_mac/case.cfg
 	@$(RUN) perf-mac $(BUILD)/logs/perf-mac.log pass \
-	  $(TOP_BIN) +case=$(PERF_DIR)/perf_mac +mode=normal +verilator+seed+1 \
-	  +verilator+coverage+file+$(BUILD)/logs/perf-mac.dat; \
+	  $(TOP_FAST_BIN) +case=$(PERF_DIR)/perf_mac +mode=normal +verilator+seed+1; \
 	  status=$$?; grep '^PERF.*target' $(BUILD)/logs/perf-mac.log; exit $$status
 
 # Read-bus occupancy of a decode step (section 10.2), target 90 %
-perf-bus: $(TOP_BIN) $(PERF_DIR)/perf_bus/case.cfg
+perf-bus: $(TOP_FAST_BIN) $(PERF_DIR)/perf_bus/case.cfg
 	@$(RUN) perf-bus $(BUILD)/logs/perf-bus.log pass \
-	  $(TOP_BIN) +case=$(PERF_DIR)/perf_bus +mode=normal +verilator+seed+1 \
-	  +verilator+coverage+file+$(BUILD)/logs/perf-bus.dat; \
+	  $(TOP_FAST_BIN) +case=$(PERF_DIR)/perf_bus +mode=normal +verilator+seed+1; \
 	  status=$$?; grep '^PERF.*target' $(BUILD)/logs/perf-bus.log; exit $$status
 
 perf: perf-mac perf-bus
@@ -66,9 +64,8 @@ layer-cosine:
 	@mkdir -p $(LAYER_DIR)
 	$(PYTHON) dv/model/gen_layer.py --out $(LAYER_DIR) prefill decode
 
-layer-top-%: $(TOP_BIN) $(LAYER_DIR)/%/case.cfg
+layer-top-%: $(TOP_FAST_BIN) $(LAYER_DIR)/%/case.cfg
 	@$(RUN) $* $(BUILD)/logs/$*.log pass \
-	  $(TOP_BIN) +case=$(LAYER_DIR)/$* +mode=normal +verilator+seed+1 \
-	  +verilator+coverage+file+$(BUILD)/logs/$*.dat
+	  $(TOP_FAST_BIN) +case=$(LAYER_DIR)/$* +mode=normal +verilator+seed+1
 
 layer-top: $(addprefix layer-top-,$(LAYER_CASES))

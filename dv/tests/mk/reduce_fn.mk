@@ -30,7 +30,7 @@ LUT_RTL_POINTS ?= 32768
 LUT_RTL_FUNCS  := exp recip rsqrt silu
 
 .PHONY: lut-mape-rtl
-lut-mape-rtl: $(TOP_BIN)
+lut-mape-rtl: $(TOP_FAST_BIN)
 	$(PYTHON) dv/model/lut_mape_rtl.py write --out $(LUT_RTL_DIR) --points $(LUT_RTL_POINTS)
 	rm -f $(foreach f,$(LUT_RTL_FUNCS),$(LUT_RTL_DIR)/lut_rtl_$(f)/seen.hex)
 	@$(MAKE) --no-print-directory -k -j2 $(addprefix lut-rtl-run-,$(LUT_RTL_FUNCS)); \
@@ -38,8 +38,8 @@ lut-mape-rtl: $(TOP_BIN)
 	set -o pipefail; $(PYTHON) dv/model/lut_mape_rtl.py check --out $(LUT_RTL_DIR) \
 	  | tee $(BUILD)/logs/lut-mape-rtl.log && [ $$runs -eq 0 ]
 
-lut-rtl-run-%: $(TOP_BIN)
+lut-rtl-run-%: $(TOP_FAST_BIN)
 	@$(RUN) lut-rtl-$* $(BUILD)/logs/lut-rtl-$*.log pass \
-	  $(TOP_BIN) +case=$(LUT_RTL_DIR)/lut_rtl_$* +mode=normal +verilator+seed+1 \
-	  +dump=$(LUT_RTL_DIR)/lut_rtl_$*/seen.hex +verilator+coverage+file+$(BUILD)/logs/lut-rtl-$*.dat
+	  $(TOP_FAST_BIN) +case=$(LUT_RTL_DIR)/lut_rtl_$* +mode=normal +verilator+seed+1 \
+	  +dump=$(LUT_RTL_DIR)/lut_rtl_$*/seen.hex
 
