@@ -132,7 +132,11 @@ The checks below were not run on the release, or ran only in part.
        has no bit-exact check or cycle count on the release commit. The
        decode step ran bit-exact (make layer-top-layer_decode), and the
        post-processing change of the release is covered by the unit, core
-       and pp_tile cases of make test.
+       and pp_tile cases of make test. After the release commit, with the
+       RTL and testbench unchanged, the long top-level runs were given an
+       optimized build of the testbench. On it make layer-top-layer_prefill
+       passes bit-exact in 352,752 cycles (159 s) and make
+       layer-top-layer_prompt in 351,672 cycles (175 s).
    * - Full-size netlist in simulation and proof
      - Neither simulated nor proved. The gate-level runs and proofs use the
        reduced build, and make equivalence proves four units of the full
