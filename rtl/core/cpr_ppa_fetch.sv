@@ -115,12 +115,20 @@ module cpr_ppa_fetch
   logic [REC_CNT_W-1:0] rec_count_r;
   slot_t                wr_slot_r;
   slot_t                rd_slot_r;
-  tile_rec_t            slot_rec_r   [REC_SLOTS];
+  tile_rec_t            slot_rec_r    [REC_SLOTS];
   // Bias and rescale values are held apart, each under 4,096 bits of flops
-  fi32_t [BLOCK-1:0]    bias_vals_r  [REC_SLOTS];
-  fi32_t [BLOCK-1:0]    scale_vals_r [REC_SLOTS];
-  pend_t                slot_pend_r  [REC_SLOTS];
+  fi32_t [BLOCK-1:0]    bias_vals_r   [REC_SLOTS];
+  fi32_t [BLOCK-1:0]    scale_vals_r  [REC_SLOTS];
+  pend_t                slot_pend_r   [REC_SLOTS];
   logic [REC_SLOTS-1:0] slot_issued_r;
+  logic [HDR_READS-1:0] hdr_mask_nxt;
+  logic [REC_CNT_W-1:0] rec_count_nxt;
+  slot_t                wr_slot_nxt;
+  slot_t                rd_slot_nxt;
+  pend_t                slot_pend_nxt [REC_SLOTS];
+  logic [REC_SLOTS-1:0] slot_issued_nxt;
+  logic [REC_SLOTS-1:0] slot_ready;
+  logic                 rec_valid_r;
   logic                 job_ready;
   logic                 hdr_load;
   logic                 rsp_hdr;
@@ -200,6 +208,37 @@ module cpr_ppa_fetch
     hdr_left = hdr_mask_r & ~(HDR_READS'(1) << hdr_index);
   end
 
+  // Next slot state
+  always_comb begin
+    hdr_mask_nxt    = hdr_mask_r;
+    wr_slot_nxt     = wr_slot_r;
+    rd_slot_nxt     = rd_slot_r;
+    slot_issued_nxt = slot_issued_r;
+    if (build) begin
+      hdr_mask_nxt               = new_mask;
+      wr_slot_nxt                = !wr_slot_r;
+      slot_issued_nxt[wr_slot_r] = (new_mask == '0);
+    end else if (hdr_load) begin
+      hdr_mask_nxt = hdr_left;
+      if (hdr_left == '0) begin
+        slot_issued_nxt[hdr_slot_r] = 1'b1;
+      end
+    end
+    if (i_rec_pop) begin
+      rd_slot_nxt                = !rd_slot_r;
+      slot_issued_nxt[rd_slot_r] = 1'b0;
+    end
+    rec_count_nxt = rec_count_r + REC_CNT_W'(build) - REC_CNT_W'(i_rec_pop);
+    for (int s = 0; s < REC_SLOTS; s++) begin
+      slot_pend_nxt[s] = slot_pend_r[s] + pend_t'(hdr_load && hdr_slot_r == slot_t'(s)) -
+                         pend_t'(rsp_hdr && rsp_tag.sel == slot_t'(s));
+      slot_ready[s]    = slot_issued_nxt[s] && (slot_pend_nxt[s] == '0);
+    end
+  end
+
+  // The record valid is registered from the next slot state. It feeds the
+  // drain ready, which selects the read address of every accumulator buffer
+  // macro, and is too late there as a decode of the slot registers.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hdr_mask_r    <= '0;
@@ -208,31 +247,19 @@ module cpr_ppa_fetch
       rd_slot_r     <= 1'b0;
       slot_issued_r <= '0;
       slot_pend_r   <= '{default: '0};
+      rec_valid_r   <= 1'b0;
     end else begin
-      if (build) begin
-        hdr_mask_r               <= new_mask;
-        wr_slot_r                <= !wr_slot_r;
-        slot_issued_r[wr_slot_r] <= (new_mask == '0);
-      end else if (hdr_load) begin
-        hdr_mask_r <= hdr_left;
-        if (hdr_left == '0) begin
-          slot_issued_r[hdr_slot_r] <= 1'b1;
-        end
-      end
-      if (i_rec_pop) begin
-        rd_slot_r                <= !rd_slot_r;
-        slot_issued_r[rd_slot_r] <= 1'b0;
-      end
-      rec_count_r <= rec_count_r + REC_CNT_W'(build) - REC_CNT_W'(i_rec_pop);
-      for (int s = 0; s < REC_SLOTS; s++) begin
-        slot_pend_r[s] <= slot_pend_r[s] + pend_t'(hdr_load && hdr_slot_r == slot_t'(s)) -
-                          pend_t'(rsp_hdr && rsp_tag.sel == slot_t'(s));
-      end
+      hdr_mask_r    <= hdr_mask_nxt;
+      rec_count_r   <= rec_count_nxt;
+      wr_slot_r     <= wr_slot_nxt;
+      rd_slot_r     <= rd_slot_nxt;
+      slot_issued_r <= slot_issued_nxt;
+      slot_pend_r   <= slot_pend_nxt;
+      rec_valid_r   <= (rec_count_nxt != '0) && slot_ready[rd_slot_nxt];
     end
   end
 
-  assign o_rec_valid = (rec_count_r != '0) && slot_issued_r[rd_slot_r] &&
-                       (slot_pend_r[rd_slot_r] == '0);
+  assign o_rec_valid = rec_valid_r;
   assign o_rec       = slot_rec_r[rd_slot_r];
 
   for (genvar w = 0; w < FI32_ROW_WORDS; w++) begin : g_rec_word
@@ -592,6 +619,11 @@ module cpr_ppa_fetch
 
   a_rec_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rec_pop |-> o_rec_valid);
+
+  a_rec_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rec_valid == ((rec_count_r != '0) && slot_issued_r[rd_slot_r] &&
+                    (slot_pend_r[rd_slot_r] == '0)));
 
   a_rd_ready_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
