@@ -44,11 +44,11 @@ module cpr_lut
   group_ctl_t            grant;
 
   if (LUT_PORTS == 2) begin : g_turn
-    logic [1:0] busy;
-    logic       turn_r;
+    logic [LUT_PORTS-1:0] busy;
+    logic                 turn_r;
 
     always_comb begin
-      for (int p = 0; p < 2; p++) begin
+      for (int p = 0; p < LUT_PORTS; p++) begin
         busy[p] = |i_req_valid[p];
       end
       port = (busy[0] && busy[1]) ? turn_r : busy[1];
