@@ -8,9 +8,9 @@ module cpr_acc
   input logic i_clk,
   input logic i_rst_n,
 
-  input  mac_row_t       i_row,
-  output logic     [1:0] o_row_free,
-  output logic     [1:0] o_buf_done,
+  input  mac_row_t                i_row,
+  output logic     [ACC_BUFS-1:0] o_row_free,
+  output logic     [ACC_BUFS-1:0] o_buf_done,
 
   output acc_drain_t o_drain,
   input  logic       i_drain_ready,
@@ -102,8 +102,8 @@ module cpr_acc
   // ==========================================================================
   // The drain keeps its own copy, because the next tile of a buffer may
   // start while the buffer is still draining.
-  tile_desc_t desc_r       [2];
-  tile_desc_t drain_desc_r [2];
+  tile_desc_t desc_r       [ACC_BUFS];
+  tile_desc_t drain_desc_r [ACC_BUFS];
   logic       tile_written;
 
   assign entry_desc = i_row.desc_valid ? i_row.desc : desc_r[i_row.buf_sel];
@@ -139,10 +139,10 @@ module cpr_acc
   assign entry_reads = !i_row.first || entry_desc.preload;
 
   always_comb begin
-    row_ext  = {3'b000, i_row.row};
+    row_ext  = {{(DIAG_W + 1 - BLOCK_W) {1'b0}}, i_row.row};
     diag_ext = {entry_desc.diag[DIAG_W-1], entry_desc.diag};
     for (int j = 0; j < BLOCK; j++) begin
-      lane_ext = {3'b000, row_idx_t'(j)};
+      lane_ext = {{(DIAG_W + 1 - BLOCK_W) {1'b0}}, row_idx_t'(j)};
       causal_mask[j] = i_row.first && entry_desc.causal &&
           ((entry_desc.in0_stat ? row_ext - lane_ext : lane_ext - row_ext) > diag_ext);
     end
@@ -151,26 +151,28 @@ module cpr_acc
   // ==========================================================================
   // Tile buffers
   // ==========================================================================
-  logic                 rmw_re;
-  logic                 drain_re;
-  logic                 drain_buf;
-  logic                 cur_active;
-  logic                 cur_buf;
-  row_idx_t             cur_row;
-  logic                 out_valid_r;
-  logic                 out_buf_r;
-  row_idx_t             out_row_r;
-  logic                 hold;
-  logic     [      1:0] buf_re;
-  row_idx_t [      1:0] buf_raddr;
-  logic     [      1:0] buf_we;
-  logic     [ROW_W-1:0] buf_rdata   [2];
-  logic     [ROW_W-1:0] wr_data;
-  logic     [      1:0] lane_we;
-  logic                 load_wr_valid;
-  logic                 load_wr_buf;
-  row_idx_t             load_wr_row;
-  logic     [ROW_W-1:0] load_wr_data;
+  localparam int unsigned BUF_SEL_W = $clog2(ACC_BUFS);
+
+  logic                    rmw_re;
+  logic                    drain_re;
+  logic                    drain_buf;
+  logic                    cur_active;
+  logic                    cur_buf;
+  row_idx_t                cur_row;
+  logic                    out_valid_r;
+  logic                    out_buf_r;
+  row_idx_t                out_row_r;
+  logic                    hold;
+  logic     [ACC_BUFS-1:0] buf_re;
+  row_idx_t [ACC_BUFS-1:0] buf_raddr;
+  logic     [ACC_BUFS-1:0] buf_we;
+  logic     [   ROW_W-1:0] buf_rdata    [ACC_BUFS];
+  logic     [   ROW_W-1:0] wr_data;
+  logic     [ACC_BUFS-1:0] lane_we;
+  logic                    load_wr_valid;
+  logic                    load_wr_buf;
+  row_idx_t                load_wr_row;
+  logic     [   ROW_W-1:0] load_wr_data;
 
   // Gated with reset so that no RAM access takes place before the control
   // state is known
@@ -179,7 +181,7 @@ module cpr_acc
   // The drain ready arrives late and the read address drives every macro of
   // the buffer, so both outcomes of the hold are formed first and the hold
   // selects between them last.
-  for (genvar b = 0; b < 2; b++) begin : g_buf
+  for (genvar b = 0; b < ACC_BUFS; b++) begin : g_buf
     logic     rmw_here;
     logic     hold_here;
     logic     issue_here;
@@ -188,9 +190,9 @@ module cpr_acc
     row_idx_t hold_raddr;
     row_idx_t issue_raddr;
 
-    assign rmw_here     = rmw_re && (i_row.buf_sel == 1'(b));
-    assign hold_here    = out_valid_r && (out_buf_r == 1'(b));
-    assign issue_here   = cur_active && (cur_buf == 1'(b));
+    assign rmw_here     = rmw_re && (i_row.buf_sel == BUF_SEL_W'(b));
+    assign hold_here    = out_valid_r && (out_buf_r == BUF_SEL_W'(b));
+    assign issue_here   = cur_active && (cur_buf == BUF_SEL_W'(b));
     assign hold_re      = i_rst_n && hold_here;
     assign issue_re     = i_rst_n && issue_here;
     assign hold_raddr   = hold_here ? out_row_r : i_row.row;
@@ -198,8 +200,8 @@ module cpr_acc
     assign buf_re[b]    = rmw_here || (hold ? hold_re : issue_re);
     assign buf_raddr[b] = hold ? hold_raddr : issue_raddr;
     // The lanes have the write port, and the preload waits for a free cycle
-    assign lane_we[b]   = stage_valid_r[LANE_STAGES] && (write_stage.buf_sel == 1'(b));
-    assign buf_we[b]    = i_rst_n && (lane_we[b] || (load_wr_valid && load_wr_buf == 1'(b)));
+    assign lane_we[b]   = stage_valid_r[LANE_STAGES] && (write_stage.buf_sel == BUF_SEL_W'(b));
+    assign buf_we[b]    = i_rst_n && (lane_we[b] || (load_wr_valid && load_wr_buf == BUF_SEL_W'(b)));
 
     cpr_ram_1r1w #(
       .WIDTH(ROW_W),
@@ -279,29 +281,36 @@ module cpr_acc
   assign tile_written = stage_valid_r[LANE_STAGES] && write_stage.tile_end;
 
   // Drain queue, oldest first
-  logic [1:0] queue_valid_r;
-  logic [1:0] queue_buf_r;
-  logic       queue_pop;
-  logic [1:0] queue_op;
+  typedef enum logic [1:0] {
+    QUEUE_IDLE = 2'b00,
+    QUEUE_POP  = 2'b01,
+    QUEUE_PUSH = 2'b10,
+    QUEUE_BOTH = 2'b11
+  } queue_op_e;
 
-  assign queue_op = {tile_written, queue_pop};
+  logic      [ACC_BUFS-1:0] queue_valid_r;
+  logic      [ACC_BUFS-1:0] queue_buf_r;
+  logic                     queue_pop;
+  queue_op_e                queue_op;
+
+  assign queue_op = queue_op_e'({tile_written, queue_pop});
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       queue_valid_r <= '0;
     end else begin
       case (queue_op)
-        2'b10: begin
+        QUEUE_PUSH: begin
           if (queue_valid_r[0]) begin
             queue_valid_r[1] <= 1'b1;
           end else begin
             queue_valid_r[0] <= 1'b1;
           end
         end
-        2'b01: begin
+        QUEUE_POP: begin
           queue_valid_r <= {1'b0, queue_valid_r[1]};
         end
-        2'b11: begin
+        QUEUE_BOTH: begin
           queue_valid_r <= {1'b0, 1'b1};
         end
         default: begin
@@ -312,17 +321,17 @@ module cpr_acc
 
   always_ff @(posedge i_clk) begin
     case (queue_op)
-      2'b10: begin
+      QUEUE_PUSH: begin
         if (queue_valid_r[0]) begin
           queue_buf_r[1] <= write_stage.buf_sel;
         end else begin
           queue_buf_r[0] <= write_stage.buf_sel;
         end
       end
-      2'b01: begin
+      QUEUE_POP: begin
         queue_buf_r[0] <= queue_buf_r[1];
       end
-      2'b11: begin
+      QUEUE_BOTH: begin
         queue_buf_r[0] <= queue_valid_r[1] ? queue_buf_r[1] : write_stage.buf_sel;
       end
       default: begin
@@ -338,7 +347,7 @@ module cpr_acc
   // for one cycle only. An idle issue pointer starts on the queue head in
   // the cycle it appears. An active pointer stays on the buffer of the last
   // issue, which out_buf_r holds, so the pointer keeps no buffer of its own.
-  row_idx_t  last_row       [2];
+  row_idx_t  last_row       [ACC_BUFS];
   logic      issue_active_r;
   row_idx_t  issue_row_r;
   beat_idx_t issue_beat_r;
@@ -462,9 +471,9 @@ module cpr_acc
   // ==========================================================================
 `ifndef SYNTHESIS
   // Shadow state of the checks below, not part of the design
-  logic     [          1:0] pending_r;
-  row_cnt_t                 drained_rows_r[2];
-  row_cnt_t                 final_rows_r  [2];
+  logic     [ ACC_BUFS-1:0] pending_r;
+  row_cnt_t                 drained_rows_r[ACC_BUFS];
+  row_cnt_t                 final_rows_r  [ACC_BUFS];
   logic     [  BLOCK_W+1:0] drained_r;
   logic     [LANE_STAGES:1] last_pipe_r;
   logic                     final_write;
@@ -479,26 +488,26 @@ module cpr_acc
     if (!i_rst_n) begin
       pending_r <= '0;
       drained_r <= '0;
-      for (int b = 0; b < 2; b++) begin
+      for (int b = 0; b < ACC_BUFS; b++) begin
         drained_rows_r[b] <= '0;
         final_rows_r[b]   <= '0;
       end
     end else begin
-      for (int b = 0; b < 2; b++) begin
-        if (i_row.valid && tile_end && i_row.buf_sel == 1'(b)) begin
+      for (int b = 0; b < ACC_BUFS; b++) begin
+        if (i_row.valid && tile_end && i_row.buf_sel == BUF_SEL_W'(b)) begin
           pending_r[b]      <= 1'b1;
           drained_rows_r[b] <= '0;
         end else begin
-          if (drain_end && out_buf_r == 1'(b)) begin
+          if (drain_end && out_buf_r == BUF_SEL_W'(b)) begin
             pending_r[b] <= 1'b0;
           end
-          if (row_taken && out_buf_r == 1'(b)) begin
+          if (row_taken && out_buf_r == BUF_SEL_W'(b)) begin
             drained_rows_r[b] <= drained_rows_r[b] + row_cnt_t'(1);
           end
         end
-        if (tile_written && write_stage.buf_sel == 1'(b)) begin
+        if (tile_written && write_stage.buf_sel == BUF_SEL_W'(b)) begin
           final_rows_r[b] <= '0;
-        end else if (final_write && write_stage.buf_sel == 1'(b)) begin
+        end else if (final_write && write_stage.buf_sel == BUF_SEL_W'(b)) begin
           final_rows_r[b] <= final_rows_r[b] + row_cnt_t'(1);
         end
       end

@@ -235,7 +235,7 @@ module cpr_acc_lane
   always_comb begin
     sign_diff = sum_r[SUM_W-1:1] ^ sum_r[SUM_W-2:0];
     for (int k = 0; k < SUM_W - 1; k++) begin
-      stop[k] = (32'(norm_max4_r) == SUM_W - 2 - k);
+      stop[k] = (int'(norm_max4_r) == SUM_W - 2 - k);
     end
     search     = {sign_diff | stop, 1'b1, {(SEARCH_W - SUM_W) {1'b0}}};
     norm_shift = lead_zeros(search);

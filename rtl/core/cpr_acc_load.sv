@@ -20,7 +20,7 @@ module cpr_acc_load
   input  gb_rd_rsp_t i_rd_rsp,
 
   // Buffer row writes, which wait while the lanes write the same buffer
-  input  logic       [             1:0] i_lane_write,
+  input  logic       [    ACC_BUFS-1:0] i_lane_write,
   output logic                          o_wr_valid,
   output logic                          o_wr_buf,
   output row_idx_t                      o_wr_row,
@@ -54,6 +54,8 @@ module cpr_acc_load
   localparam int unsigned HERE_W = $clog2(SLOT_ROWS + 1);
   localparam int unsigned PICK_LANES = FI32_PER_WORD;
   localparam int unsigned PICK_COPIES = BLOCK / PICK_LANES;
+  localparam int unsigned JOBS_DEPTH = 2;
+  localparam int unsigned JOBS_COUNT_W = $clog2(JOBS_DEPTH + 1);
   localparam int unsigned ROW_W = BLOCK * FI32_W;
 
   typedef logic [COUNT_W-1:0] count_t;
@@ -61,6 +63,8 @@ module cpr_acc_load
   typedef logic [SLOT_ROWS-1:0] slot_pick_t;
   typedef logic [HERE_W-1:0] here_t;
   typedef logic [FLIGHT_W-1:0] flight_t;
+  typedef logic [ROW_SHIFT-1:0] row_word_t;
+  typedef logic [JOBS_COUNT_W-1:0] jobs_count_t;
 
   typedef struct packed {
     logic     buf_sel;
@@ -159,7 +163,7 @@ module cpr_acc_load
   // stop synthesis from joining them back into one register.
   word_t           slot_r     [SLOT_ROWS] [ROW_WORDS];
   slot_row_t       rcv_row_r;
-  logic      [1:0] rcv_word_r;
+  row_word_t       rcv_word_r;
   here_t           rows_here_r;
   logic            row_done;
   (* keep *) slot_pick_t [PICK_COPIES-1:0] slot_pick_r;
@@ -168,7 +172,7 @@ module cpr_acc_load
     return (slot == slot_row_t'(SLOT_ROWS - 1)) ? '0 : slot + slot_row_t'(1);
   endfunction
 
-  assign row_done = i_rd_rsp.valid && (rcv_word_r == 2'(ROW_WORDS - 1));
+  assign row_done = i_rd_rsp.valid && (rcv_word_r == row_word_t'(ROW_WORDS - 1));
 
   always_ff @(posedge i_clk) begin
     if (i_rd_rsp.valid) begin
@@ -184,7 +188,7 @@ module cpr_acc_load
       rows_here_r <= '0;
     end else begin
       if (i_rd_rsp.valid) begin
-        rcv_word_r <= rcv_word_r + 2'd1;
+        rcv_word_r <= rcv_word_r + row_word_t'(1);
       end
       if (row_done) begin
         rcv_row_r <= next_slot(rcv_row_r);
@@ -213,7 +217,7 @@ module cpr_acc_load
   logic       job_valid;
   job_t       job;
   row_cnt_t   wr_row_r;
-  logic [1:0] jobs_count;
+  jobs_count_t jobs_count;
   row_cnt_t   head_row;
   logic       pass;
   logic       pass_r;
@@ -222,11 +226,11 @@ module cpr_acc_load
 
   assign jobs_push = i_load.start;
   assign jobs_pop  = take && (wr_row_r + row_cnt_t'(1) == job.rows);
-  assign jobs_room = (jobs_count < 2'd2);
+  assign jobs_room = (jobs_count < jobs_count_t'(JOBS_DEPTH));
 
   cpr_fifo #(
     .WIDTH($bits(job_t)),
-    .DEPTH(2)
+    .DEPTH(JOBS_DEPTH)
   ) u_jobs (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),

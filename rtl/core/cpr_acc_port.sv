@@ -24,7 +24,8 @@ module cpr_acc_port
 );
 
   // Reads in flight on the port, whose data returns in request order
-  localparam int unsigned OWNER_DEPTH = 8;
+  localparam int unsigned OWNER_DEPTH   = 8;
+  localparam int unsigned OWNER_COUNT_W = $clog2(OWNER_DEPTH + 1);
 
   // ==========================================================================
   // Request select
@@ -63,12 +64,12 @@ module cpr_acc_port
   // ==========================================================================
   // Return routing
   // ==========================================================================
-  logic                                  owner_ppa;
-  logic                                  owner_valid;
-  logic [$clog2(OWNER_DEPTH+1)-1:0]      owner_count;
+  logic                     owner_ppa;
+  logic                     owner_valid;
+  logic [OWNER_COUNT_W-1:0] owner_count;
 
   cpr_fifo #(
-    .WIDTH(1),
+    .WIDTH($bits(owner_ppa)),
     .DEPTH(OWNER_DEPTH)
   ) u_owner (
     .i_clk       (i_clk),
@@ -98,7 +99,7 @@ module cpr_acc_port
 
   a_owner_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(owner_count) <= 32'(OWNER_DEPTH));
+    int'(owner_count) <= OWNER_DEPTH);
 
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
