@@ -150,9 +150,9 @@ module cpr_ppa
   stream_t                  in_head   [IN_BEAT_WORDS];
   logic     [ IN_CNT_W-1:0] in_count;
   logic     [ IN_POP_W-1:0] in_pop;
-  stream_t                  aux_head  [2];
+  stream_t                  aux_head  [AUX_TABLES];
   logic     [AUX_CNT_W-1:0] aux_count;
-  logic     [          1:0] aux_pop;
+  logic     [AUX_POP_W-1:0] aux_pop;
   logic                     fetch_busy;
 
   // A table load at the head of the queue goes to the load unit instead,
@@ -294,7 +294,7 @@ module cpr_ppa
   fi32_t      [DRAIN_LANES-1:0] in_scale;
   comb_mode_e                   in_comb_mode;
   elem_t      [DRAIN_LANES-1:0] in_comb_elem;
-  bexp_t      [            1:0] in_comb_exp;
+  bexp_t      [ AUX_TABLES-1:0] in_comb_exp;
   logic                         in_busy;
 
   cpr_ppa_in u_in (
@@ -623,10 +623,12 @@ module cpr_ppa
   // ==========================================================================
 `ifndef SYNTHESIS
   // Shadow state of the checks below, not part of the design
-  row_idx_t         expect_row_r;
-  beat_idx_t        expect_beat_r;
-  logic      [31:0] last_tiles_r;
-  logic      [31:0] events_r;
+  localparam int unsigned EVENT_COUNT_W = 32;
+
+  row_idx_t                      expect_row_r;
+  beat_idx_t                     expect_beat_r;
+  logic      [EVENT_COUNT_W-1:0] last_tiles_r;
+  logic      [EVENT_COUNT_W-1:0] events_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -646,8 +648,8 @@ module cpr_ppa
           expect_beat_r <= expect_beat_r + beat_idx_t'(1);
         end
       end
-      last_tiles_r <= last_tiles_r + 32'(accept && need_event);
-      events_r     <= events_r + 32'(event_fire);
+      last_tiles_r <= last_tiles_r + EVENT_COUNT_W'(accept && need_event);
+      events_r     <= events_r + EVENT_COUNT_W'(event_fire);
     end
   end
 

@@ -7,11 +7,9 @@ module cpr_ppa_fetch
   import cpr_core_pkg::*;
   import cpr_ppa_pkg::*;
 #(
-  localparam int unsigned AUX_TABLES = 2,
-  localparam int unsigned IN_POP_W   = $clog2(IN_BEAT_WORDS + 1),
-  localparam int unsigned IN_CNT_W   = $clog2(IN_FIFO_DEPTH + 1),
-  localparam int unsigned AUX_POP_W  = $clog2(AUX_TABLES + 1),
-  localparam int unsigned AUX_CNT_W  = $clog2(AUX_FIFO_DEPTH + 1)
+  localparam int unsigned IN_POP_W  = $clog2(IN_BEAT_WORDS + 1),
+  localparam int unsigned IN_CNT_W  = $clog2(IN_FIFO_DEPTH + 1),
+  localparam int unsigned AUX_CNT_W = $clog2(AUX_FIFO_DEPTH + 1)
 ) (
   input logic i_clk,
   input logic i_rst_n,

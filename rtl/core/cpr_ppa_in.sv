@@ -30,9 +30,9 @@ module cpr_ppa_in
   input  stream_t                 i_in_head  [IN_BEAT_WORDS],
   input  logic    [ IN_CNT_W-1:0] i_in_count,
   output logic    [ IN_POP_W-1:0] o_in_pop,
-  input  stream_t                 i_aux_head [2],
+  input  stream_t                 i_aux_head [AUX_TABLES],
   input  logic    [AUX_CNT_W-1:0] i_aux_count,
-  output logic    [          1:0] o_aux_pop,
+  output logic    [AUX_POP_W-1:0] o_aux_pop,
 
   // Next beat, taken when the output has room for it
   output beat_ctl_t o_next,
@@ -46,7 +46,7 @@ module cpr_ppa_in
   output func_e                       o_func,
   output comb_mode_e                  o_comb_mode,
   output elem_t     [DRAIN_LANES-1:0] o_comb_elem,
-  output bexp_t     [            1:0] o_comb_exp,
+  output bexp_t     [   AUX_TABLES-1:0] o_comb_exp,
 
   // Rescale operand of the beat that reaches the lane multipliers next,
   // ADD_LAT cycles after it was taken
@@ -79,7 +79,7 @@ module cpr_ppa_in
   logic     skip_head;
   logic     skip_busy_r;
   logic [BLOCK_W+1:0] skip_left_r;
-  logic [1:0] skip_pop;
+  logic [AUX_POP_W-1:0] skip_pop;
   logic     skip_end;
   logic     rec_ok;
 
@@ -90,9 +90,9 @@ module cpr_ppa_in
     skip_pop = '0;
     if (skip_busy_r && skip_left_r != '0) begin
       if (skip_left_r >= (BLOCK_W + 2)'(2) && i_aux_count >= AUX_CNT_W'(2)) begin
-        skip_pop = 2'd2;
+        skip_pop = AUX_POP_W'(2);
       end else if (i_aux_count != '0) begin
-        skip_pop = 2'd1;
+        skip_pop = AUX_POP_W'(1);
       end
     end
     skip_end = skip_busy_r && (skip_left_r == '0);
@@ -158,9 +158,9 @@ module cpr_ppa_in
     o_aux_pop = skip_pop;
     if (accept && row_end) begin
       if (i_rec.rotary) begin
-        o_aux_pop = 2'd2;
+        o_aux_pop = AUX_POP_W'(2);
       end else if (i_rec.combine != COMB_NONE) begin
-        o_aux_pop = 2'd1;
+        o_aux_pop = AUX_POP_W'(1);
       end
     end
   end
@@ -343,7 +343,7 @@ module cpr_ppa_in
   // element in the odd lane.
   comb_mode_e              comb_mode;
   elem_t [DRAIN_LANES-1:0] comb_elem;
-  bexp_t [            1:0] comb_exp;
+  bexp_t [   AUX_TABLES-1:0] comb_exp;
 
   always_comb begin
     comb_mode = COMB_MODE_NONE;

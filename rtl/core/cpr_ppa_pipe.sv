@@ -24,7 +24,7 @@ module cpr_ppa_pipe
   input func_e                        i_func,
   input comb_mode_e                   i_comb_mode,
   input elem_t      [DRAIN_LANES-1:0] i_comb_elem,
-  input bexp_t      [            1:0] i_comb_exp,
+  input bexp_t      [   AUX_TABLES-1:0] i_comb_exp,
 
   // Rescale operand, picked by the input stage for the beat one cycle
   // ahead of the lane multipliers

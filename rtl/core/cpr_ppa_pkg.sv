@@ -21,34 +21,36 @@ package cpr_ppa_pkg;
   // Leading zeros of a 64-bit vector, 64 when it is zero. The count is
   // formed as a tree, because a priority chain over 48 bits does not fit
   // one stage.
-  localparam int unsigned LEAD_MAX_W = 48;
+  localparam int unsigned LEAD_MAX_W   = 48;
+  localparam int unsigned LEAD_MARKS   = 64;
+  localparam int unsigned LEAD_COUNT_W = $clog2(LEAD_MARKS + 1);
   typedef logic [$clog2(LEAD_MAX_W)-1:0] lead_t;
-  typedef logic [6:0] lead_count_t;
+  typedef logic [LEAD_COUNT_W-1:0] lead_count_t;
 
-  function automatic lead_count_t lead_zeros(logic [63:0] marks);
-    logic   [63:0] zero;
-    lead_count_t        count[64];
-    for (int i = 0; i < 64; i++) begin
+  function automatic lead_count_t lead_zeros(logic [LEAD_MARKS-1:0] marks);
+    logic        [LEAD_MARKS-1:0] zero;
+    lead_count_t                  count[LEAD_MARKS];
+    for (int i = 0; i < LEAD_MARKS; i++) begin
       zero[i]  = !marks[i];
       count[i] = '0;
     end
-    for (int step = 1; step < 64; step = step * 2) begin
-      for (int i = 0; i < 64; i = i + 2 * step) begin
+    for (int step = 1; step < LEAD_MARKS; step = step * 2) begin
+      for (int i = 0; i < LEAD_MARKS; i = i + 2 * step) begin
         count[i] = zero[i+step] ? (lead_count_t'(step) | count[i]) : count[i+step];
         zero[i]  = zero[i+step] && zero[i];
       end
     end
-    return zero[0] ? lead_count_t'(64) : count[0];
+    return zero[0] ? lead_count_t'(LEAD_MARKS) : count[0];
   endfunction
 
   // Redundant sign bits of the low width bits of value, width - 1 for 0 and
   // -1. The adders take these counts from the stage before their own.
   function automatic lead_t lead_signs(logic [LEAD_MAX_W-1:0] value, int unsigned width);
-    logic   [63:0] marks;
-    lead_count_t        count;
+    logic        [LEAD_MARKS-1:0] marks;
+    lead_count_t                  count;
     marks = '0;
     for (int k = 0; k < LEAD_MAX_W - 1; k++) begin
-      if (k + 2 <= int'(width)) marks[63-k] = value[width-2-k] ^ value[width-1-k];
+      if (k + 2 <= int'(width)) marks[LEAD_MARKS-1-k] = value[width-2-k] ^ value[width-1-k];
     end
     count = lead_zeros(marks);
     return (count >= lead_count_t'(width - 1)) ? lead_t'(width - 1) : lead_t'(count);
@@ -56,11 +58,11 @@ package cpr_ppa_pkg;
 
   // Trailing zeros of the low width bits of value, width when they are zero
   function automatic lead_t trail_count(logic [LEAD_MAX_W-1:0] value, int unsigned width);
-    logic   [63:0] marks;
-    lead_count_t        count;
+    logic        [LEAD_MARKS-1:0] marks;
+    lead_count_t                  count;
     marks = '0;
     for (int k = 0; k < LEAD_MAX_W; k++) begin
-      if (k < int'(width)) marks[63-k] = value[k];
+      if (k < int'(width)) marks[LEAD_MARKS-1-k] = value[k];
     end
     count = lead_zeros(marks);
     return (count >= lead_count_t'(width)) ? lead_t'(width) : lead_t'(count);
@@ -110,6 +112,8 @@ package cpr_ppa_pkg;
   localparam int unsigned IN_BEAT_WORDS = DRAIN_LANES / FI32_PER_WORD;
   localparam int unsigned IN_FIFO_DEPTH = 2 * FI32_ROW_WORDS;
   localparam int unsigned AUX_FIFO_DEPTH = 6;
+  localparam int unsigned AUX_TABLES = 2;
+  localparam int unsigned AUX_POP_W = $clog2(AUX_TABLES + 1);
   // Row reads: POST input exponent, input words, two auxiliary exponents
   // and two auxiliary row words
   localparam int unsigned ROW_STEPS   = 1 + FI32_ROW_WORDS + 4;
@@ -171,7 +175,7 @@ package cpr_ppa_pkg;
     vec_mode_e mode;
     logic      by_lane;
     vofs_t     offset;
-    logic [31:0] imm;
+    logic [FI32_W-1:0] imm;
   } vec_sel_t;
 
   typedef struct packed {

@@ -36,15 +36,20 @@ module cpr_ppa_share
     assign o_alone = 1'b1;
     assign o_block = 1'b0;
   end else if (NUM_CORES == 2) begin : g_two
-    localparam logic [1:0] POST_SHIFT = 2'(LANE_LAT - COMB_AT);
+    // Two cycles a turn for each PPA
+    localparam int unsigned PHASE_W = $clog2(2 * NUM_CORES);
 
-    logic [1:0] phase_r;
-    logic [1:0] in_turn;
+    typedef logic [PHASE_W-1:0] phase_t;
+
+    localparam phase_t POST_SHIFT = phase_t'(LANE_LAT - COMB_AT);
+
+    phase_t               phase_r;
+    logic [NUM_CORES-1:0] in_turn;
 
     always_comb begin
       for (int c = 0; c < 2; c++) begin
         o_alone[c] = !i_want[1-c] && !i_full[1-c];
-        in_turn[c] = (phase_r + (i_post[c] ? POST_SHIFT : 2'd0)) == 2'(2 * c);
+        in_turn[c] = (phase_r + (i_post[c] ? POST_SHIFT : '0)) == phase_t'(2 * c);
         o_block[c] = i_full[1-c] || !in_turn[c];
       end
     end
@@ -53,7 +58,7 @@ module cpr_ppa_share
       if (!i_rst_n) begin
         phase_r <= '0;
       end else begin
-        phase_r <= phase_r + 2'd1;
+        phase_r <= phase_r + phase_t'(1);
       end
     end
 

@@ -68,7 +68,7 @@ module cpr_ppa_stream #(
     assign head_ptr  = ptr_add(rd_ptr_r, k);
     // The pointer stays below DEPTH. The guard keeps the read in range for
     // depths that are not a power of two.
-    assign o_head[k] = (32'(head_ptr) < DEPTH) ? mem_r[head_ptr] : '0;
+    assign o_head[k] = (int'(head_ptr) < DEPTH) ? mem_r[head_ptr] : '0;
   end
 
   assign o_count = count_r;

@@ -124,14 +124,19 @@ module cpr_ppa_wrq
   // ==========================================================================
   // The RAM read takes a cycle, so two entries wait in flops ahead of the
   // port and a read is issued whenever one of them will be free.
-  entry_t     out_r     [2];
-  logic [1:0] out_count_r;
+  localparam int unsigned OUT_DEPTH   = 2;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+
+  typedef logic [OUT_COUNT_W-1:0] out_count_t;
+
+  entry_t     out_r       [OUT_DEPTH];
+  out_count_t out_count_r;
   logic       pop;
-  logic [1:0] out_after;
+  out_count_t out_after;
 
   assign pop       = (out_count_r != '0) && i_ready;
-  assign out_after = out_count_r - 2'(pop) + 2'(read_valid_r);
-  assign read      = (stored_r != '0) && (out_after < 2'd2);
+  assign out_after = out_count_r - out_count_t'(pop) + out_count_t'(read_valid_r);
+  assign read      = (stored_r != '0) && (out_after < out_count_t'(OUT_DEPTH));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -158,7 +163,8 @@ module cpr_ppa_wrq
       out_r[0] <= out_r[1];
     end
     if (read_valid_r) begin
-      out_r[(out_count_r == 2'd2 || (out_count_r == 2'd1 && !pop)) ? 1 : 0] <=
+      out_r[(out_count_r == out_count_t'(OUT_DEPTH) ||
+             (out_count_r == out_count_t'(1) && !pop)) ? 1 : 0] <=
           bank_rdata[read_bank_r];
     end
   end
@@ -174,11 +180,11 @@ module cpr_ppa_wrq
     (COUNT_W + 1)'(o_count) + (COUNT_W + 1)'(i_push_count) <= (COUNT_W + 1)'(DEPTH));
 
   a_out_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_after <= 2'd2);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_after <= out_count_t'(OUT_DEPTH));
 
   a_ptr_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(wr_ptr_r.row) < BANK_DEPTH && 32'(rd_ptr_r.row) < BANK_DEPTH);
+    int'(wr_ptr_r.row) < BANK_DEPTH && int'(rd_ptr_r.row) < BANK_DEPTH);
 
   a_push_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_push_count));
