@@ -50,6 +50,7 @@ module cpr_mpa_issue
 );
 
   localparam int unsigned WAIT_W = $clog2(ACC_RMW_LATENCY + 1);
+  localparam int unsigned BUF_SEL_W = $clog2(ACC_BUFS);
   typedef logic [WAIT_W-1:0] wait_t;
 
   // Rows of preload jobs, counted freely. Two jobs of up to BLOCK rows can
@@ -224,7 +225,7 @@ module cpr_mpa_issue
     for (int b = 0; b < ACC_BUFS; b++) begin
       if (!i_rst_n) begin
         free_rows_r[b] <= row_cnt_t'(BLOCK);
-      end else if (issue && tile_end && !discard_r && row_buf == 1'(b)) begin
+      end else if (issue && tile_end && !discard_r && row_buf == BUF_SEL_W'(b)) begin
         free_rows_r[b] <= '0;
       end else if (i_buf_done[b]) begin
         free_rows_r[b] <= row_cnt_t'(BLOCK);
@@ -383,7 +384,7 @@ module cpr_mpa_issue
 
     a_final_row_free :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue && tile_end && !discard_r && row_buf == 1'(b) |->
+      issue && tile_end && !discard_r && row_buf == BUF_SEL_W'(b) |->
         !i_row_free[b] && !i_buf_done[b] && free_rows_r[b] == row_cnt_t'(BLOCK));
   end
 
