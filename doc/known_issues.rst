@@ -153,12 +153,17 @@ The checks below were not run on the release, or ran only in part.
        encoding, and in bit selects, such as the opcode and job length that
        the command fetch, issue and decoder take from the raw command, the
        register fields of cpr_csr and the four-bit pad of the block check
-       in the DMA package. The ACC (cpr_acc and its loader, lane and port),
-       the PPA (cpr_ppa, its package, input, share, stream and write
-       queue), the MPA issue stage and cpr_lut still declare or cast
-       literal widths, many of them sized by the two ACC buffers. The fetch
-       and stream logic of cpr_mpa is written for two read ports, so
-       changing OPA_PORTS alone would not rescale it.
+       in the DMA package. The ACC, the PPA, the MPA issue stage and
+       cpr_lut size their buffers, queues and counters by ACC_BUFS,
+       AUX_TABLES and local parameters. Literal widths remain in the value
+       constants of the PPA package and input stage (the zero exponent, the
+       unit scale and the masked element code) and in the two-entry room
+       check of the PPA events (ev_room). The drain queue of cpr_acc, the
+       free-row checks of the MPA issue stage and the phase counter of
+       cpr_ppa_share are written for two buffers or two cores, so changing
+       ACC_BUFS or NUM_CORES alone would not rescale them. The fetch and
+       stream logic of cpr_mpa is written for two read ports, so changing
+       OPA_PORTS alone would not rescale it either.
 
 5 Weaknesses
 ============
