@@ -257,16 +257,16 @@ exclusions, with every test merged and with the unit's own testbench alone.
    fifo   1      100.0 (12/12)     100.0 (14/14)     100.0 (12/12)        100.0 (14/14)          test-unit-fifo
    mpa    10     100.0 (90/90)     99.5 (217/218)    100.0 (90/90)        97.7 (213/218)         test-unit-core
    acc    4      100.0 (75/75)     97.6 (123/126)    92.0 (69/75)         92.1 (116/126)         test-unit-acc
-   ppa    16     96.9 (246/254)    98.0 (341/348)    79.5 (202/254)       68.7 (239/348)         test-unit-acc
+   ppa    16     96.9 (247/255)    98.0 (341/348)    79.6 (203/255)       68.7 (239/348)         test-unit-acc
    red    4      100.0 (95/95)     98.5 (132/134)    100.0 (95/95)        95.5 (128/134)         test-unit-red
    tmu    4      96.7 (59/61)      100.0 (106/106)   95.1 (58/61)         97.2 (103/106)         test-unit-tmu
    lut    5      96.0 (97/101)     100.0 (70/70)     96.0 (97/101)        98.6 (69/70)           test-unit-lut
    top    1      100.0 (1/1)       -                 100.0 (1/1)          -                      test-top, test-reduced
-   Total  76     98.5 (1016/1031)  98.9 (1566/1583)
+   Total  76     98.5 (1017/1032)  98.9 (1566/1583)
    =====  =====  ================  ================  ===================  =====================  ======================
 
-Both totals meet the specification's 90 %. The summary named 302 tests and
-merged 301. ``core_rate_k2``, a known issue, failed as expected and its
+Both totals meet the specification's 90 %. The summary named 303 tests and
+merged 302. ``core_rate_k2``, a known issue, failed as expected and its
 counts are not merged. All 65 cover points of the testbenches and all 65 of
 the test plan were reached. ``cpr_cmd_queues`` holds only instances and
 continuous assignments without conditions, so it has no points, and the
@@ -289,7 +289,7 @@ point. The regions marked not analysed were found by the summary only.
      - Test that would reach it
    * - csr
      - ``default`` arm of a register-block decoder (``cpr_csr.sv`` line
-       258), ``i_pstrb[0]`` clear on a write of ``R_BASE_HI`` (line 365)
+       271), ``i_pstrb[0]`` clear on a write of ``R_BASE_HI`` (line 378)
      - An APB access to an unused offset inside the block, and a write of
        ``R_BASE_HI`` with byte 0 disabled that must keep the register.
    * - cmd
@@ -304,7 +304,7 @@ point. The regions marked not analysed were found by the summary only.
        both to be reported, in turn.
    * - acc
      - Push and pop of the drain queue in one cycle, push with one entry
-       queued (``cpr_acc.sv`` lines 295, 316 and 326)
+       queued (``cpr_acc.sv`` lines 304, 325 and 335)
      - Back-to-back commands whose second result arrives while the first
        drains with the output stalled. Expect results in order.
    * - ppa

@@ -131,7 +131,7 @@ The findings of the first review are listed below.
      - The two read ports of a core form one fetch engine for both operands.
        The schedule slices N and starts after the first tiles land.
      - Core case core_rate: one streamed row a cycle with MXINT4 weights
-       (test-unit-core). make perf-mac measures 89.42 % MAC utilization.
+       (test-unit-core). make perf-mac measures 89.48 % MAC utilization.
    * - R12
      - The long target runs may not fit the CI time aim.
      - medium
@@ -246,7 +246,7 @@ or test that covers it.
      - The cells that count are stated in doc/synthesis.rst (cpr_mpa_array,
        cpr_mpa_stat, cpr_acc); make synth prints that share and the narrow
        one, and fails if its report section is missing.
-     - make synth of the release (44.74 %). The 55 % target is missed
+     - make synth of the release (44.77 %). The 55 % target is missed
        (doc/known_issues.rst).
    * - C3
      - The waiver of M07 did not stand: the fault lowers the MXINT8 x
@@ -551,9 +551,13 @@ release commit (README, section 5) that cover each row.
        addresses in registers, the walker decodes the next segment's last
        row, lane group and counts a cycle ahead, and each half of the
        lane product has its own copy of the b operand.
-     - make synth: the five groups pass. The path report still misses by
-       26.3 ps at 186 endpoints in two other groups, and the miss is
-       listed in doc/known_issues.rst.
+     - make synth: the five groups pass, and so does the table-engine
+       residual group that followed them, after the residual was formed at
+       the width of a knot times 2^12. The fetch's record valid is a
+       register. The path report still misses by 199.8 ps at 562
+       endpoints, on the path from the fetch's read slot to the read
+       address of the accumulator buffer macros and on the fetch's next
+       input address, and the miss is listed in doc/known_issues.rst.
    * - B2
      - The rescale operand waited six stages in each of the 16 lanes of a
        core, 6,144 flops in the design, because the input stage presented
@@ -579,17 +583,20 @@ release commit (README, section 5) that cover each row.
        netlist only, because make pnr synthesizes its own flat netlist and
        the module proofs cover another one.
      - medium
-     - Partly. The proved module netlists are joined into one hierarchy
-       with a hash of every part and a check of any copy. make pnr does not
-       lay out that hierarchy yet.
-     - make equivalence-reduced, make equivalence-routed-layout. The
-       missing step is listed in doc/known_issues.rst.
+     - make pnr lays out the hierarchy of module netlists that make
+       equivalence-reduced proved, after a check of every part against its
+       proof and hash. equivalence-routed-synth checks that the netlist the
+       layout read has the hash of that hierarchy, and
+       equivalence-routed-layout proves the routed netlist equal to it.
+     - make equivalence-reduced, make pnr, make equivalence-routed.
    * - B5
      - Literal widths stood where names were required in the table-engine
        lane and table view, cpr_npu, cpr_mpa, cpr_dma and the PPA walker.
      - low
      - Named from the packages or local parameters, also in the MPA and DMA
-       submodules and cpr_core. The netlists of cpr_mpa, cpr_dma and
-       cpr_core are the same before and after, byte for byte.
+       submodules, cpr_core, the register block, the command unit, the
+       reduction and tensor units, the accumulator and the PPA. The
+       netlists of every module that changed are the same before and
+       after, byte for byte (make synth-unit-MODULE).
      - make lint, make elab, make test. The widths left are listed in
        doc/known_issues.rst.

@@ -53,17 +53,17 @@ release runs shared.
    ==================  =================  ==================  ================  ========
    fifo--depth2        cpr_fifo           DEPTH 2, WIDTH 3    abc pdr           2 s
    fifo--depth3        cpr_fifo           DEPTH 3, WIDTH 3    abc pdr           2 s
-   fifo--depth4        cpr_fifo           DEPTH 4, WIDTH 3    abc pdr           3 s
-   fifo--depth8        cpr_fifo           DEPTH 8, WIDTH 3    abc pdr           21 s
-   cmd_sb              cpr_cmd_sb         16 tags,            smtbmc bitwuzla,  198 s
+   fifo--depth4        cpr_fifo           DEPTH 4, WIDTH 3    abc pdr           2 s
+   fifo--depth8        cpr_fifo           DEPTH 8, WIDTH 3    abc pdr           13 s
+   cmd_sb              cpr_cmd_sb         16 tags,            smtbmc bitwuzla,  144 s
                                           33 regions (full)   induction 1
-   cmd_sync            cpr_cmd_sync       16 IDs, queue 4     smtbmc bitwuzla,  7 s
+   cmd_sync            cpr_cmd_sync       16 IDs, queue 4     smtbmc bitwuzla,  5 s
                                           (full)              induction 2
-   gbuf                cpr_gbuf with      8 ports, 2 banks    smtbmc bitwuzla,  25 s
+   gbuf                cpr_gbuf with      8 ports, 2 banks    smtbmc bitwuzla,  14 s
                        age and arbiters   (CPR_REDUCED)       induction 2
    ==================  =================  ==================  ================  ========
 
-The whole target took 203 s at two jobs, of which the scoreboard proof is
+The whole target took 148 s at two jobs, of which the scoreboard proof is
 nearly all. The induction depth is the number of steps that k-induction
 assumes. The base case of each induction proof checks the same number of
 steps from reset.

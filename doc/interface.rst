@@ -1422,6 +1422,6 @@ match the reference model bit for bit. Their figures are listed below.
    ==============================  ========  ======  ==============  ==============
    Figure                          Target    Cycles  Measured        Make target
    ==============================  ========  ======  ==============  ==============
-   MAC utilization (10.1)          >= 85 %   73,293  89.42 %         perf-mac
-   Read-bus occupancy (10.2)       >= 90 %   74,349  94.11 %         perf-bus
+   MAC utilization (10.1)          >= 85 %   73,242  89.48 %         perf-mac
+   Read-bus occupancy (10.2)       >= 90 %   74,346  94.11 %         perf-bus
    ==============================  ========  ======  ==============  ==============

@@ -56,39 +56,39 @@ The targets of the specification below are missed.
    * - Target
      - State
    * - 450 MHz at the ASAP7 slow corner
-     - make synth meets 2,220 ps in its layout estimate (+21 ps) and misses
-       it in its path report by 26.3 ps at 186 endpoints, in a residual
-       stage of the table-engine lane (-26.3 ps, 2 endpoints) and on the
-       path from the PPA fetch's record slot through the drain hold to the
-       read address of the accumulator buffer macros (-6.2 ps, 184
-       endpoints, a net that drives 23 macro pins before repair). Three
-       rounds were made on this clock. The last closed the five groups
-       that failed before it (table-engine weight select, accumulator
-       loader slot select, PPA fetch address, tile walker, lane product),
-       so the miss is recorded with the figures above. Unit by
-       unit (make pnr-UNIT), cpr_ppa misses setup at WC by 64.0 ps and
-       cpr_acc by 5.0 ps, both on paths from an input port through the hold
-       buffers of the port constraints (section 5). cpr_mpa, cpr_dma,
-       cpr_cmd and cpr_lut meet the clock at both corners, and cpr_gbuf has
-       no result on the release (section 4).
+     - make synth meets 2,220 ps in its layout estimate (+12 ps) and misses
+       it in its path report by 199.8 ps at 562 endpoints. 552 of them are
+       on the path from the PPA fetch's read slot through the record
+       select, the input stage's ready and the accumulator's drain hold to
+       the read address of the accumulator buffer macros, whose last gate
+       drives 23 macro pins unbuffered and takes 865 ps of the path. The
+       other 10 run from the fetch's done flags to its next input address
+       (-16.7 ps). Three rounds were made on this clock. The last closed
+       the residual stage of the table-engine lane and registered the
+       fetch's record valid, which moved the worst path of that group but
+       did not end it. Registering the buffer's read address or the drain
+       hold is the next step. Unit by unit (make pnr-UNIT), cpr_ppa misses
+       setup at WC by 40.7 ps and cpr_acc by 5.0 ps, both on paths through
+       the hold buffers of the port constraints (section 5).
+       @@UNITS_MET
    * - MAC arrays and accumulators at least 55 % of cell area
-     - Missed: 44.74 % for cpr_mpa_array, cpr_mpa_stat and cpr_acc
-       (86,761.0 um2 of 193,944.2 um2), and 36.25 % for cpr_mpa_array and
+     - Missed: 44.77 % for cpr_mpa_array, cpr_mpa_stat and cpr_acc
+       (86,825.5 um2 of 193,956.6 um2), and 36.28 % for cpr_mpa_array and
        cpr_acc alone (make synth). For 55 % at the present area of the
        counted units the rest of the design would have to come to
-       70,986 um2, against 107,183 um2 now. The post-processing arrays of
-       the two cores hold 56,979.1 um2 of it, because each of their 32
+       71,039 um2, against 107,131 um2 now. The post-processing arrays of
+       the two cores hold 56,993.9 um2 of it, because each of their 32
        lanes keeps a 24 x 24 rescale multiplier, a 24 x 9 multiplier, two
        FI32 adders and three rounding units to round where the
        specification rounds. Rounding fewer times would change the
        specification's arithmetic.
    * - CI time aim of half an hour
      - Missed. .ci/run passed on a clean clone of the release commit with an
-       empty HOME in 127 min 39 s, while the other release runs (layouts,
+       empty HOME in 77 min 16 s, while the other release runs (layouts,
        synthesis, proofs and long simulations) shared the 8 cores, so the
-       time on an idle machine was not measured. It holds 481 passing
+       time on an idle machine was not measured. It holds 483 passing
        tests with coverage counters, the coverage summary, make formal and
-       make mutants.
+       make mutants (57 rows in 2,035 s).
 
 4 Checks Not Run
 ================
@@ -116,19 +116,6 @@ The checks below were not run on the release, or ran only in part.
        after the release commit (426a1fd, no RTL change), where make
        pnr-cpr_red passes: every net routed, no router DRC violation, setup
        +481.3 ps and hold +49.5 ps at WC, +718.1 ps and +21.0 ps at BC.
-   * - Decoder layer of 128 tokens on the design
-     - make layer-top-layer_prefill and make layer-top-layer_prompt were
-       stopped after 85 minutes without a result, on a machine loaded by the
-       other release runs. At the pace of layer_decode (116,082 cycles in
-       2,409 s) they needed about two hours. The 128-token layer therefore
-       has no bit-exact check or cycle count on the release commit. The
-       decode step ran bit-exact (make layer-top-layer_decode), and the
-       post-processing change of the release is covered by the unit, core
-       and pp_tile cases of make test. After the release commit, with the
-       RTL and testbench unchanged, the long top-level runs were given an
-       optimized build of the testbench. On it make layer-top-layer_prefill
-       passes bit-exact in 352,752 cycles (159 s) and make
-       layer-top-layer_prompt in 351,672 cycles (175 s).
    * - Full-size netlist in simulation and proof
      - Neither simulated nor proved. The gate-level runs and proofs use the
        reduced build, and make equivalence proves four units of the full

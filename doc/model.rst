@@ -316,8 +316,7 @@ The checks below are made in every state or at the event named.
 =========
 
 The configurations below were run once by ``make model`` on the release
-commit, on an 8-core machine that the other release runs loaded to a load
-average of about 15 to 20. A pass means that rumur found no error, and
+commit, on an 8-core machine that the other release runs shared. A pass means that rumur found no error, and
 sync_cross and sync_signal_cross pass only if the cross deadlock is found.
 
 .. table:: Model runs (make model)
@@ -325,21 +324,21 @@ sync_cross and sync_signal_cross pass only if the cross deadlock is found.
    ======================  ==========================  ==========  ============
    Configuration           Result                      States      Run time (s)
    ======================  ==========================  ==========  ============
-   cmd_issue               pass                        3,706,528   91.6
-   cmd_issue_abort         pass                        3,834,968   94.1
-   cmd_issue_live          pass                        262,208     12.1
-   cmd_issue_live_abort    pass                        271,784     13.2
+   cmd_issue               pass                        3,706,528   40.3
+   cmd_issue_abort         pass                        3,834,968   47.6
+   cmd_issue_live          pass                        262,208     7.4
+   cmd_issue_live_abort    pass                        271,784     6.9
    sync                    pass                        2,291       0.2
-   sync_bypass             pass                        2,200       0.3
-   sync_faults             pass                        50,199      2.9
+   sync_bypass             pass                        2,200       0.2
+   sync_faults             pass                        50,199      2.3
    sync_cross              deadlock found as expected  462         0.1
-   sync_signal_only        pass                        1,755       0.2
-   sync_signal_cross       deadlock found as expected  443         0.1
+   sync_signal_only        pass                        1,755       0.1
+   sync_signal_cross       deadlock found as expected  443         0.0
    ======================  ==========================  ==========  ============
 
 ``make -f model/model.mk model-mutants`` plants the deliberate bugs below in
 copies of the models, and each must be caught. On the release commit all
-nine were caught, in 99 s.
+nine were caught, in 56 s.
 
 .. list-table::
    :header-rows: 1

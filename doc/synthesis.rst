@@ -124,28 +124,28 @@ sequencer, the fetch engine, the stream buffers and the issue logic.
    ===============================  ==============  ======  ===========  ============  ========
    Instance                         Module          Places  Cells (um2)  Macros (um2)  Share
    ===============================  ==============  ======  ===========  ============  ========
-   u_cmd                            cpr_cmd         1           6,179.3         989.0    3.19 %
-   u_csr                            cpr_csr         1           1,015.8           0.0    0.52 %
-   u_dma                            cpr_dma         1           7,570.1           0.0    3.90 %
-   u_gbuf                           cpr_gbuf        1           7,531.7     176,120.5    3.88 %
-   g_core[*].u_core                 cpr_core        2         157,866.4      10,219.2   81.40 %
-   g_core[*].u_core.u_mpa           cpr_mpa         2          82,142.1           0.0   42.35 %
-   g_core[*].u_core.u_mpa.u_array   cpr_mpa_array   2          51,961.7           0.0   26.79 %
-   g_core[*].u_core.u_mpa.u_stat    cpr_mpa_stat    2          16,456.1           0.0    8.48 %
-   g_core[*].u_core.u_mpa.u_seq     cpr_mpa_seq     2             860.5           0.0    0.44 %
-   g_core[*].u_core.u_mpa.u_fetch   cpr_mpa_fetch   2           4,578.1           0.0    2.36 %
-   g_core[*].u_core.u_mpa.u_stream  cpr_mpa_stream  2           4,763.6           0.0    2.46 %
-   g_core[*].u_core.u_mpa.u_issue   cpr_mpa_issue   2           1,121.8           0.0    0.58 %
-   g_core[*].u_core.u_acc           cpr_acc         2          18,343.2       7,582.0    9.46 %
-   g_core[*].u_core.u_ppa           cpr_ppa         2          56,979.1       2,637.2   29.38 %
-   u_red                            cpr_red         1           2,436.2          82.4    1.26 %
-   u_lut                            cpr_lut         1           7,194.3           0.0    3.71 %
-   u_tmu                            cpr_tmu         1           3,758.0           0.0    1.94 %
-   Top-level logic                  cpr_npu         1             391.6           0.0    0.20 %
-   Total                                                      193,944.2     187,411.1  100.00 %
+   u_cmd                            cpr_cmd         1           6,194.7         989.0    3.19 %
+   u_csr                            cpr_csr         1           1,011.9           0.0    0.52 %
+   u_dma                            cpr_dma         1           7,583.7           0.0    3.91 %
+   u_gbuf                           cpr_gbuf        1           7,557.2     176,120.5    3.90 %
+   g_core[*].u_core                 cpr_core        2         157,986.5      10,219.2   81.45 %
+   g_core[*].u_core.u_mpa           cpr_mpa         2          82,225.7           0.0   42.39 %
+   g_core[*].u_core.u_mpa.u_array   cpr_mpa_array   2          51,999.7           0.0   26.81 %
+   g_core[*].u_core.u_mpa.u_stat    cpr_mpa_stat    2          16,461.6           0.0    8.49 %
+   g_core[*].u_core.u_mpa.u_seq     cpr_mpa_seq     2             861.4           0.0    0.44 %
+   g_core[*].u_core.u_mpa.u_fetch   cpr_mpa_fetch   2           4,595.7           0.0    2.37 %
+   g_core[*].u_core.u_mpa.u_stream  cpr_mpa_stream  2           4,774.5           0.0    2.46 %
+   g_core[*].u_core.u_mpa.u_issue   cpr_mpa_issue   2           1,123.8           0.0    0.58 %
+   g_core[*].u_core.u_acc           cpr_acc         2          18,364.2       7,582.0    9.47 %
+   g_core[*].u_core.u_ppa           cpr_ppa         2          56,993.9       2,637.2   29.38 %
+   u_red                            cpr_red         1           2,436.7          82.4    1.26 %
+   u_lut                            cpr_lut         1           7,034.6           0.0    3.63 %
+   u_tmu                            cpr_tmu         1           3,758.9           0.0    1.94 %
+   Top-level logic                  cpr_npu         1             391.5           0.0    0.20 %
+   Total                                                      193,956.6     187,411.1  100.00 %
    ===============================  ==============  ======  ===========  ============  ========
 
-The design has 1,327,937 cells, of which 260,935 are flip-flops, and 201
+The design has 1,328,524 cells, of which 260,920 are flip-flops, and 201
 macros.
 
 3.2 Area Shares
@@ -166,14 +166,14 @@ prints are given below.
    ===========================================  ============  =======  ==============  ======
    Counted units                                Cells (um2)   Share    Specification   Result
    ===========================================  ============  =======  ==============  ======
-   cpr_mpa_array, cpr_mpa_stat and cpr_acc      86,761.0      44.74 %  at least 55 %   missed
-   cpr_mpa_array and cpr_acc (narrow)           70,304.9      36.25 %  at least 55 %   missed
-   cpr_lut and cpr_red                          9,630.5       4.97 %   at most 6 %     met
+   cpr_mpa_array, cpr_mpa_stat and cpr_acc      86,825.5      44.77 %  at least 55 %   missed
+   cpr_mpa_array and cpr_acc (narrow)           70,363.9      36.28 %  at least 55 %   missed
+   cpr_lut and cpr_red                          9,471.3       4.88 %   at most 6 %     met
    ===========================================  ============  =======  ==============  ======
 
 For the 55 % share at the present area of the counted units, the rest of
-the design would have to come to 70,986 um2, against 107,183 um2 now. The
-post-processing arrays of the two cores (56,979.1 um2) are the largest part
+the design would have to come to 71,039 um2, against 107,131 um2 now. The
+post-processing arrays of the two cores (56,993.9 um2) are the largest part
 of the rest.
 
 3.3 Composition of the Larger Units
@@ -214,15 +214,14 @@ below.
    ==================================  ==============  ======
    Figure                              Value           Result
    ==================================  ==============  ======
-   Worst slack, layout estimate        +21 ps          met
-   Worst slack, path report            -26.3 ps        missed
-   Total negative slack, path report   -1,171.6 ps
-   Failing endpoints, path report      186
+   Worst slack, layout estimate        +12 ps          met
+   Worst slack, path report            -199.8 ps       missed
+   Total negative slack, path report   -57,417.8 ps
+   Failing endpoints, path report      562
    ==================================  ==============  ======
 
-The latest path of the layout estimate runs from the slot select copies of
-``cpr_acc_load`` (``slot_pick_r``) to the ``norm_max_r`` stage of an
-accumulator lane.
+The latest path of the layout estimate runs from the route register of the
+PPA (``route_r``) to the ``quad_max_r`` stage of its requantizer.
 
 4.2 Failing Path Groups
 -----------------------
@@ -234,19 +233,21 @@ The path report fails in the groups below.
    =====================  ==========  =========  ==========================================
    Unit                   Slack       Endpoints  Worst group
    =====================  ==========  =========  ==========================================
-   u_lut                  -26.3 ps    2          ``right3_r`` and ``left3_r`` to
-                                                 ``residual4_r`` of a lane
-   g_core[*].u_core       -6.2 ps     184        ``u_ppa/u_fetch/rd_slot_r`` to the read
+   g_core[*].u_core       -199.8 ps   552        ``u_ppa/u_fetch/rd_slot_r`` to the read
                                                  address of the accumulator buffer macros
+   g_core[*].u_core       -16.7 ps    10         ``u_ppa/u_fetch/done_r`` to the next
+                                                 input address ``in_next_r`` of the fetch
    =====================  ==========  =========  ==========================================
 
-The first group is the residual stage of the table-engine lane, whose weight
-select now comes from a register, so that its operands alone remain ahead of
-the products. The second runs from the PPA fetch's record slot through the
-record valid, the input stage's ready and the accumulator's drain hold to
-the read address of the accumulator buffer. Its last gate drives 23 macro
-pins before repair, so the figure depends mostly on the buffering that
-synthesis chose in the run.
+The first group runs from the PPA fetch's read slot through the record
+select, the input stage's ready and the accumulator's drain hold to the read
+address of the accumulator buffer. The record valid is a register, so the
+slot reaches the ready through the selected record fields alone. The last
+gate drives 23 macro pins with no buffer in the path report and takes 865 ps
+of the path, where the layout estimate, which counts the buffers that
+layout adds, meets the clock. Registering the read address of the buffer,
+or the drain hold, would end the group. The second group is the fetch's
+done flags feeding the next input address.
 
 4.3 Run-to-Run Spread
 ---------------------
@@ -263,7 +264,7 @@ The netlist of ``make synth`` holds no latch, and the run found no
 combinational loop, no net with several drivers, no undriven net and no open
 input. The synthesis checked each of its steps from the RTL as read to the
 netlist (this is no equivalence proof). 1,947 register bits were found
-constant and removed. 10,332 nets are over the slew limit and 65 over the
+constant and removed. 10,150 nets are over the slew limit and 67 over the
 capacitance limit of the pins they drive, the worst in the read address of
 an accumulator buffer macro (``u_acc/g_buf[*].u_ram``). Layout repair
 buffers them.
@@ -366,9 +367,8 @@ against the budget at each end only.
 ---------------------
 
 The table below gives the layout of the reduced top level by ``make pnr``,
-from a run after the release commit, the first to start from the proved
-module hierarchy (section 7.2).
-The cell and macro areas are those of the LEF outlines of the placed
+which starts from the proved module hierarchy (section 7.2). The cell and
+macro areas are those of the LEF outlines of the placed
 instances, without fill, tap and end cells.
 
 .. table:: Reduced top level in layout (make pnr)
@@ -377,29 +377,28 @@ instances, without fill, tap and end cells.
    Figure                        Value
    ============================  =================
    Die                           386.0 x 386.0 um
-   Logic cells                   376,398
+   Logic cells                   374,574
    Macros                        21
-   Cell area                     51,751 um2
+   Cell area                     51,481 um2
    Macro area                    23,672 um2
-   Utilization of the core       51.7 %
-   Hold buffers inserted         9,706
-   Signal nets                   400,901
+   Utilization of the core       51.5 %
+   Hold buffers inserted         9,855
+   Signal nets                   399,068
    Unrouted nets                 0
    Router DRC violations         0
-   WC setup, worst / total       +359.1 / 0.0 ps
-   WC hold, worst / total        +51.8 / 0.0 ps
-   BC setup, worst / total       +688.6 / 0.0 ps
-   BC hold, worst / total        +15.7 / 0.0 ps
-   Wall time                     19 min 44 s
+   WC setup, worst / total       +363.8 / 0.0 ps
+   WC hold, worst / total        +42.8 / 0.0 ps
+   BC setup, worst / total       +671.6 / 0.0 ps
+   BC hold, worst / total        +7.9 / 0.0 ps
+   Wall time                     40 min 42 s
    Result                        pass
    ============================  =================
 
 The run has every net routed, no router DRC violation and no negative setup
 or hold slack at either corner, so the reduced top level passes the
-sign-off checks of ``make pnr``. It ran at two threads while other runs
-loaded the machine to a load average of about 10 to 18. The hold buffers
-are those of the repairs after the clock tree (5,817) and after global
-routing (3,889). The layout starts from the proved module hierarchy, whose
+sign-off checks of ``make pnr``. It ran at two threads while the other
+release runs shared the machine. The hold buffers are those of the repairs
+after the clock tree (5,404 and 1,049) and after global routing (3,402). The layout starts from the proved module hierarchy, whose
 modules are synthesized alone, so no logic is shared or moved across their
 boundaries. The macro area is that of the LEF outlines, larger than
 the Liberty area that synthesis counts.
@@ -526,14 +525,12 @@ release, when they come from the flip-flops. The results are given below.
    tmu_reduced_rand         1,374  pass       pass
    ======================  ======  =========  ============
 
-The synthesized netlist has 331,471 cells, of which 70,358 are flip-flops,
-and 21 macros (make synth-reduced), and the routed netlist of the release
-354,960 logic cells. The 13 cases also passed on the later routed netlist
-of section 6.2 (376,398 logic cells), which starts from the proved module
-hierarchy. Every control output was known on every cycle out of reset in
-all 39 runs. ``o_idle_ack``, which reset does not gate, was unknown before the
+The synthesized netlist has 332,256 cells, of which 70,342 are flip-flops,
+and 21 macros (make synth-reduced), and the routed netlist 374,574 logic
+cells (section 6.2). Every control output was known on every cycle out of reset in
+all 26 runs. ``o_idle_ack``, which reset does not gate, was unknown before the
 first clock edge in every run, which shows that the netlists started from
-unknown values. Each target took about a minute and a half at four jobs.
+unknown values. Each target took about a minute at four jobs.
 
 7.2 Equivalence
 ---------------
@@ -595,34 +592,20 @@ proved hierarchy. The results are given below.
    ===================================  =======  ========  =========  ===============
    Proof                                Modules  Cells     Result     Proof time (s)
    ===================================  =======  ========  =========  ===============
-   cpr_fifo                                   1       524  equal                    4
-   cpr_csr                                    1     7,259  equal                   19
-   cpr_red                                    7    18,194  equal                   71
-   cpr_lut                                    4    13,122  equal                1,480
-   Reduced top level                         96   222,530  equal                  486
-   Routed against synthesized (layout)        1   376,398  equal                   31
-   Layout input against hierarchy            96   222,530  same hash                 -
+   cpr_fifo                                   1       524  equal                    3
+   cpr_csr                                    1     7,259  equal                   11
+   cpr_red                                    7    18,194  equal                   57
+   cpr_lut                                    4    13,122  equal                   45
+   Reduced top level                         96   222,534  equal                4,133
+   Routed against synthesized (layout)        1   374,574  equal                   22
+   Layout input against hierarchy            96   222,534  same hash                 -
    ===================================  =======  ========  =========  ===============
 
 The last two rows are the two steps of ``make equivalence-routed``
 (``equivalence-routed-layout`` and ``equivalence-routed-synth``).
 The cells are the sum over the module netlists, each module counted once
 for each set of parameters, and the times are the sums of the proofs, two
-at a time, without synthesis. The unit rows are of the release runs, which
-loaded the machine, and the proof of ``cpr_lut_lane`` took 1,458 s of its
-1,800 s budget there. The last three rows come from one later run of the
-chain, ``make equivalence-reduced`` (397 s of wall time with synthesis),
-``make pnr`` and ``make equivalence-routed``, in which ``cpr_lut_lane``
-took 21 s and ``cpr_ppa_tload`` was the longest proof at 279 s.
-
-7.3 Steps Not Run
------------------
-
-- The full-size netlist was neither simulated nor proved.
-- The routed netlists of the units were neither simulated nor proved.
-- No simulation with cell or wire delays (SDF) was run.
-- The full-size design is placed and routed unit by unit. Its paths between
-  units, its top-level logic and its clock tree are not laid out.
-- The flow's KLayout DRC of the GDS was not run, so the DRC figures are the
-  router's alone.
-- Each layout figure comes from one run with the flow's one seed.
+at a time, without synthesis, while the other release runs shared the
+machine. ``make equivalence-reduced`` took 2,463 s of wall time with
+synthesis, and its longest proof was that of ``cpr_ppa_tload`` (1,307 s of
+the 1,800 s budget).
