@@ -220,31 +220,31 @@ not run by ``make mutants``.
    ===  =======  ==========================  ========  ================  ==============================  ==========  =======
    Id   Unit     Line                        Class     Operator          Target                          Status      Outcome
    ===  =======  ==========================  ========  ================  ==============================  ==========  =======
-   M01  csr      ``cpr_csr.sv:249``          datapath  stuck-at          ``test-unit-csr``               ci          killed
+   M01  csr      ``cpr_csr.sv:262``          datapath  stuck-at          ``test-unit-csr``               ci          killed
    M02  core     ``cpr_mpa_stream.sv:107``   control   drop-not          ``test-unit-core-r8_in0s_8x8``  ci          killed
    M03  core     ``cpr_mpa_fetch.sv:129``    control   stuck-at          ``test-unit-core-r8_in0s_8x8``  ci          killed
    M04  core     ``cpr_mpa_stat.sv:62``      control   invert-condition  ``test-unit-core-r8_in0s_8x8``  ci          killed
-   M06  csr      ``cpr_csr.sv:199``          datapath  stuck-at          ``test-unit-csr``               ci          killed
+   M06  csr      ``cpr_csr.sv:212``          datapath  stuck-at          ``test-unit-csr``               ci          killed
    M07  core     ``cpr_mpa.sv:188``          datapath  bit-index         ``test-unit-core-rate_k2_i8``   ci          killed
    M08  gbuf     ``cpr_gbuf.sv:254``         control   invert-condition  ``test-unit-gbuf``              ci          killed
    M09  core     ``cpr_mpa_fetch.sv:261``    datapath  stuck-at          ``test-unit-core-r8_in0s_8x8``  ci          killed
    M10  common   ``cpr_ram_sp.sv:105``       datapath  stuck-at          ``test-unit-ram``               ci          killed
    M11  acc      ``cpr_ppa.sv:535``          datapath  stuck-at          ``test-unit-acc``               ci          killed
-   M12  cmd      ``cpr_cmd_issue.sv:363``    datapath  off-by-one        ``test-unit-cmd``               equivalent  proven 
+   M12  cmd      ``cpr_cmd_issue.sv:363``    datapath  off-by-one        ``test-unit-cmd``               equivalent  proven
    M13  cmd      ``cpr_cmd_issue.sv:99``     datapath  stuck-at          ``test-unit-cmd``               ci          killed
    M14  cmd      ``cpr_cmd_decode.sv:73``    control   invert-condition  ``test-unit-cmddec``            ci          killed
-   M15  acc      ``cpr_acc.sv:295``          control   invert-condition  ``test-unit-acc``               ci          killed
+   M15  acc      ``cpr_acc.sv:304``          control   invert-condition  ``test-unit-acc``               ci          killed
    M17  cmd      ``cpr_cmd_issue.sv:430``    control   invert-condition  ``test-unit-cmd``               ci          killed
    M18  cmd      ``cpr_cmd_decode.sv:256``   datapath  swap-eq-ne        ``test-unit-cmddec``            ci          killed
    M21  cmd      ``cpr_cmd_buf.sv:64``       control   stuck-at          ``test-unit-cmd``               ci          killed
    M22  cmd      ``cpr_cmd_fetch.sv:368``    control   stuck-at          ``test-unit-cmd``               ci          killed
    M23  cmd      ``cpr_cmd_queues.sv:65``    control   stuck-at          ``test-unit-cmd``               ci          killed
    M24  acc      ``cpr_acc_lane.sv:97``      datapath  stuck-at          ``test-unit-acc``               ci          killed
-   M25  dma      ``cpr_dma_track.sv:81``     datapath  stuck-at          ``test-unit-dma``               equivalent  proven 
+   M25  dma      ``cpr_dma_track.sv:81``     datapath  stuck-at          ``test-unit-dma``               equivalent  proven
    M26  dma      ``cpr_dma_split.sv:86``     datapath  swap-add-sub      ``test-unit-dma``               ci          killed
    M27  dma      ``cpr_dma_rd.sv:476``       datapath  stuck-at          ``test-unit-dma``               ci          killed
    M28  dma      ``cpr_dma_rd.sv:460``       datapath  stuck-at          ``test-unit-dma``               ci          killed
-   M29  dma      ``cpr_dma_rows.sv:95``      control   stuck-at          ``test-unit-dma``               equivalent  proven 
+   M29  dma      ``cpr_dma_rows.sv:95``      control   stuck-at          ``test-unit-dma``               equivalent  proven
    M30  dma      ``cpr_dma.sv:441``          control   drop-not          ``test-unit-dma``               ci          killed
    M31  dma      ``cpr_dma_st.sv:83``        control   drop-term         ``test-unit-dma``               ci          killed
    M32  dma      ``cpr_dma.sv:400``          control   stuck-at          ``test-unit-dma``               ci          killed
@@ -262,12 +262,12 @@ not run by ``make mutants``.
    M44  sync     ``cpr_cmd_sync.sv:119``     datapath  stuck-at          ``test-unit-cmd``               ci          killed
    M45  sync     ``cpr_cmd_sync.sv:104``     datapath  stuck-at          ``test-unit-cmd``               ci          killed
    M46  ppa      ``cpr_ppa_in.sv:187``       control   off-by-one        ``test-unit-acc``               ci          killed
-   M47  ppa      ``cpr_ppa_wrq.sv:113``      datapath  drop-term         ``test-unit-acc``               equivalent  proven 
+   M47  ppa      ``cpr_ppa_wrq.sv:113``      datapath  drop-term         ``test-unit-acc``               equivalent  proven
    M48  ppa      ``cpr_ppa_in.sv:190``       control   stuck-at          ``test-unit-core-abort_m1``     ci          killed
    M49  ppa      ``cpr_ppa_requant.sv:313``  datapath  stuck-at          ``test-unit-acc``               ci          killed
    M50  accinit  ``cpr_acc_lane.sv:277``     datapath  swap-add-sub      ``test-unit-acc``               ci          killed
-   M51  accinit  ``cpr_acc.sv:353``          control   bit-index         ``test-unit-acc``               ci          killed
-   M52  accinit  ``cpr_acc.sv:295``          control   invert-condition  ``test-unit-acc``               ci          killed
+   M51  accinit  ``cpr_acc.sv:362``          control   bit-index         ``test-unit-acc``               ci          killed
+   M52  accinit  ``cpr_acc.sv:304``          control   invert-condition  ``test-unit-acc``               ci          killed
    M53  accinit  ``cpr_acc.sv:139``          datapath  stuck-at          ``test-unit-acc``               ci          killed
    M54  red      ``cpr_red.sv:382``          control   invert-condition  ``test-unit-red``               ci          killed
    M55  red      ``cpr_red_word.sv:107``     datapath  stuck-at          ``test-unit-red``               ci          killed
@@ -292,7 +292,7 @@ run on a copy whose burst generator reports a command issued on any row, and
 for M47 with the read enables matched, and both proofs failed as they must.
 M25's harness has no such check.
 
-M12 (``cpr_cmd_issue.sv:310``, reset value of ``job_ending_r`` set to one).
+M12 (``cpr_cmd_issue.sv:363``, reset value of ``job_ending_r`` set to one).
 ``job_ending_r`` is read only in ``job_end`` together with
 ``job_active_r``, which reset clears and which is set only at the start of a
 job, in the cycle that also writes ``job_ending_r``. ``M12.sby`` joins the
@@ -311,7 +311,7 @@ valid. ``cmp_slot``, ``cmp_any`` and the completion register are left
 unmatched, so that the masked tag is proven against the registered valid by
 induction.
 
-M29 (``cpr_dma_rows.sv:86``, ``o_active`` of the row walker held low)
+M29 (``cpr_dma_rows.sv:95``, ``o_active`` of the row walker held low)
 changes only ``o_busy`` of the DMA, where ``o_active`` is ORed with
 ``live`` (a command slot is held). ``M29.sby`` proves by k-induction of depth
 3, with every DMA input free after one reset cycle (``dma_rows_live.sv``),
@@ -321,7 +321,7 @@ issued, that every row in the geometry stage, the row queue and the burst
 generator belongs to such a slot, and that no row follows a last row of its
 own slot.
 
-M47 (``cpr_ppa_wrq.sv:91``, the read enable of every bank of the PPA write
+M47 (``cpr_ppa_wrq.sv:113``, the read enable of every bank of the PPA write
 queue raised on each read) loads the read register of banks that are not
 read. The output buffer takes only the data of the bank read in the cycle
 before, whose enable and address are the same in both designs. ``M47.eqy``

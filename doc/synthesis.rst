@@ -415,16 +415,16 @@ buffers included, and hold buffers are those that hold repair added.
    ========  ===============  =======  ======  ===========  ============  ========  ===  ===========  ======
    Unit      Target           Cells    Macros  Die (um)     Hold buffers  Unrouted  DRC  Wall time    Result
    ========  ===============  =======  ======  ===========  ============  ========  ===  ===========  ======
-   cpr_csr   pnr-cpr_csr        8,575       0  48.6x48.6             822         0    0  1 min 35 s   pass
-   cpr_red   pnr-cpr_red      -        -       -            -             -         -    -            failed
-   cpr_tmu   pnr-cpr_tmu       32,509       0  92.0x92.0           3,572         0    0  4 min 0 s    pass
-   cpr_dma   pnr-cpr_dma       64,585       0  129.6x129.6         7,653         0    0  10 min 8 s   pass
-   cpr_cmd   pnr-cpr_cmd       72,579      12  139.0x139.0        14,624         0    0  7 min 13 s   pass
-   cpr_acc   pnr-cpr_acc       98,139      46  172.4x172.4        24,327         0    0  13 min 10 s  fail
-   cpr_lut   pnr-cpr_lut       60,676       0  123.7x123.7         4,703         0    0  9 min 42 s   pass
-   cpr_ppa   pnr-cpr_ppa      279,655      16  249.5x249.5        64,608         0    0  60 min 7 s   fail
-   cpr_gbuf  pnr-cpr_gbuf     -        -       -            -             -         -    -            stopped
-   cpr_mpa   pnr-cpr_mpa      327,477       0  298.4x298.4        15,523         0    0  48 min 38 s  pass
+   cpr_csr   pnr-cpr_csr        8,575       0  48.6x48.6             822         0    0  1 min 6 s    pass
+   cpr_red   pnr-cpr_red       22,166       1  74.7x74.7           3,052         0    0  1 min 52 s   pass
+   cpr_tmu   pnr-cpr_tmu       32,509       0  92.0x92.0           3,572         0    0  2 min 8 s    pass
+   cpr_dma   pnr-cpr_dma       64,585       0  129.6x129.6         7,653         0    0  3 min 44 s   pass
+   cpr_cmd   pnr-cpr_cmd       72,579      12  139.0x139.0        14,624         0    0  4 min 50 s   pass
+   cpr_acc   pnr-cpr_acc       98,139      46  172.4x172.4        24,327         0    0  5 min 49 s   fail
+   cpr_lut   pnr-cpr_lut       59,249       0  122.5x122.5         4,576         0    0  3 min 29 s   pass
+   cpr_ppa   pnr-cpr_ppa      269,103      16  249.4x249.4        54,616         0    0  38 min 19 s  fail
+   cpr_gbuf  pnr-cpr_gbuf     159,990      64  791.3x791.3        39,155         0    0  31 min 13 s  pass
+   cpr_mpa   pnr-cpr_mpa      327,477       0  298.4x298.4        15,523         0    0  42 min 20 s  pass
    ========  ===============  =======  ======  ===========  ============  ========  ===  ===========  ======
 
 The worst setup and hold slack of each unit that finished, after extraction
@@ -436,28 +436,25 @@ of the routed wires, is given in ps in the table below.
    Unit      WC setup  WC hold  BC setup  BC hold
    ========  ========  =======  ========  =======
    cpr_csr      691.8     52.9    1164.2      9.9
+   cpr_red      481.3     49.5     718.1     21.0
    cpr_tmu      664.4     46.6     800.5     19.4
    cpr_dma      189.6     50.4     546.3     18.5
    cpr_cmd      132.9     15.3     524.0     16.0
    cpr_acc       -5.0     35.2     845.3     11.0
-   cpr_lut      463.5     50.2     737.0     19.6
-   cpr_ppa      -64.0     13.0     484.6      0.6
+   cpr_lut      455.0     49.2     753.5     21.0
+   cpr_ppa      -40.7     11.2     475.8      3.4
+   cpr_gbuf      28.5     47.9     879.6     17.3
    cpr_mpa       47.4     43.3     540.0     16.2
    ========  ========  =======  ========  =======
 
-Every unit that finished has every net routed and no router DRC violation.
-cpr_ppa misses setup at WC by 64.0 ps (total -3,661.7 ps) and cpr_acc by
-5.0 ps (total -7.6 ps). In both the worst path starts at an input port
+Every unit has every net routed and no router DRC violation. cpr_ppa
+misses setup at WC by 40.7 ps (total -2,073.9 ps) and cpr_acc by 5.0 ps
+(total -7.6 ps). In both the worst path starts at an input port
 (``i_rd_rsp`` of cpr_ppa and ``i_row`` of cpr_acc, 666 ps of input delay)
 and runs through a chain of hold buffers that hold repair put in for the
-fast corner (section 6.1). The other units that finished have no negative
-slack at either corner. cpr_red failed at the start of the flow, because the
-flow configuration of the release commit did not list its register-file
-macro, which it has held since it became one unit for both cores. cpr_gbuf
-was stopped in global routing after 50
-minutes, so that the CI run could finish on the shared machine, and has no
-figure. The units ran two at a time at two threads each, beside the other
-release runs, which sets their wall times.
+fast corner (section 6.1). The other eight units have no negative slack at
+either corner. The units ran one or two at a time at two threads each,
+beside the other release runs, which sets their wall times.
 
 7 Gate-Level Simulation and Equivalence
 =======================================
