@@ -156,13 +156,7 @@ module cpr_acc
   logic                    rmw_re;
   logic                    drain_re;
   logic                    drain_buf;
-  logic                    cur_active;
-  logic                    cur_buf;
-  row_idx_t                cur_row;
-  logic                    out_valid_r;
-  logic                    out_buf_r;
-  row_idx_t                out_row_r;
-  logic                    hold;
+  row_idx_t                drain_row;
   logic     [ACC_BUFS-1:0] buf_re;
   row_idx_t [ACC_BUFS-1:0] buf_raddr;
   logic     [ACC_BUFS-1:0] buf_we;
@@ -178,27 +172,17 @@ module cpr_acc
   // state is known
   assign rmw_re = i_rst_n && i_row.valid && entry_reads;
 
-  // The drain ready arrives late and the read address drives every macro of
-  // the buffer, so both outcomes of the hold are formed first and the hold
-  // selects between them last.
+  // The drain read is formed from registers alone, and a beat that the PPA
+  // does not take waits in the skid, so the late drain ready never reaches
+  // the macro pins.
   for (genvar b = 0; b < ACC_BUFS; b++) begin : g_buf
-    logic     rmw_here;
-    logic     hold_here;
-    logic     issue_here;
-    logic     hold_re;
-    logic     issue_re;
-    row_idx_t hold_raddr;
-    row_idx_t issue_raddr;
+    logic rmw_here;
+    logic drain_here;
 
     assign rmw_here     = rmw_re && (i_row.buf_sel == BUF_SEL_W'(b));
-    assign hold_here    = out_valid_r && (out_buf_r == BUF_SEL_W'(b));
-    assign issue_here   = cur_active && (cur_buf == BUF_SEL_W'(b));
-    assign hold_re      = i_rst_n && hold_here;
-    assign issue_re     = i_rst_n && issue_here;
-    assign hold_raddr   = hold_here ? out_row_r : i_row.row;
-    assign issue_raddr  = issue_here ? cur_row : i_row.row;
-    assign buf_re[b]    = rmw_here || (hold ? hold_re : issue_re);
-    assign buf_raddr[b] = hold ? hold_raddr : issue_raddr;
+    assign drain_here   = drain_re && (drain_buf == BUF_SEL_W'(b));
+    assign buf_re[b]    = rmw_here || drain_here;
+    assign buf_raddr[b] = drain_here ? drain_row : i_row.row;
     // The lanes have the write port, and the preload waits for a free cycle
     assign lane_we[b]   = stage_valid_r[LANE_STAGES] && (write_stage.buf_sel == BUF_SEL_W'(b));
     assign buf_we[b]    = i_rst_n && (lane_we[b] || (load_wr_valid && load_wr_buf == BUF_SEL_W'(b)));
@@ -342,36 +326,46 @@ module cpr_acc
   // ==========================================================================
   // Drain read issue
   // ==========================================================================
-  // The beat on o_drain comes straight from the RAM read port. While it is
-  // held, the same row is read again, because the RAM keeps its read data
-  // for one cycle only. An idle issue pointer starts on the queue head in
-  // the cycle it appears. An active pointer stays on the buffer of the last
-  // issue, which out_buf_r holds, so the pointer keeps no buffer of its own.
+  // The RAM beat is the beat on the read port in this cycle. While the skid
+  // is full as well, the RAM beat is read again, because the RAM keeps its
+  // read data for one cycle only. An idle issue pointer starts on the queue
+  // head in the cycle it appears. An active pointer stays on the buffer of
+  // the last issue, which ram_buf_r holds, so the pointer keeps no buffer of
+  // its own.
   row_idx_t  last_row       [ACC_BUFS];
   logic      issue_active_r;
   row_idx_t  issue_row_r;
   beat_idx_t issue_beat_r;
+  logic      cur_active;
+  logic      cur_buf;
+  row_idx_t  cur_row;
   beat_idx_t cur_beat;
   logic      issue_last;
   logic      issue;
+  logic      reread;
 
-  beat_idx_t out_beat_r;
-  logic      out_last_r;
+  logic      ram_valid_r;
+  logic      ram_buf_r;
+  row_idx_t  ram_row_r;
+  beat_idx_t ram_beat_r;
+  logic      ram_last_r;
+  logic      skid_valid_r;
 
   assign last_row[0] = row_idx_t'(drain_desc_r[0].rows - row_cnt_t'(1));
   assign last_row[1] = row_idx_t'(drain_desc_r[1].rows - row_cnt_t'(1));
   assign cur_active  = issue_active_r || queue_valid_r[0];
-  assign cur_buf     = issue_active_r ? out_buf_r : queue_buf_r[0];
+  assign cur_buf     = issue_active_r ? ram_buf_r : queue_buf_r[0];
   assign cur_row     = issue_active_r ? issue_row_r : '0;
   assign cur_beat    = issue_active_r ? issue_beat_r : '0;
 
-  assign hold        = out_valid_r && !i_drain_ready;
-  assign issue       = cur_active && !hold;
+  assign reread      = skid_valid_r && ram_valid_r;
+  assign issue       = cur_active && !reread;
   assign issue_last  = (cur_row == last_row[cur_buf]) && (cur_beat == beat_idx_t'(DRAIN_BEATS - 1));
   assign queue_pop   = issue && !issue_active_r;
 
-  assign drain_re    = i_rst_n && (hold || issue);
-  assign drain_buf   = hold ? out_buf_r : cur_buf;
+  assign drain_re    = i_rst_n && (reread || issue);
+  assign drain_buf   = reread ? ram_buf_r : cur_buf;
+  assign drain_row   = reread ? ram_row_r : cur_row;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -395,49 +389,92 @@ module cpr_acc
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_valid_r <= 1'b0;
-    end else if (!hold) begin
-      out_valid_r <= issue;
+      ram_valid_r <= 1'b0;
+    end else begin
+      ram_valid_r <= reread || issue;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (issue) begin
-      out_buf_r  <= cur_buf;
-      out_row_r  <= cur_row;
-      out_beat_r <= cur_beat;
-      out_last_r <= issue_last;
+      ram_buf_r  <= cur_buf;
+      ram_row_r  <= cur_row;
+      ram_beat_r <= cur_beat;
+      ram_last_r <= issue_last;
     end
   end
 
   // ==========================================================================
-  // Drain beat
+  // Drain skid
   // ==========================================================================
-  logic       [ ROW_W-1:0] drain_row_data;
-  logic       [BEAT_W-1:0] beat_data;
+  // The skid takes the RAM beat whenever it is empty, and only its valid
+  // flag depends on the ready. o_drain shows the skid while it is valid.
+  logic       [ ROW_W-1:0] ram_row_data;
+  logic       [BEAT_W-1:0] ram_data;
+  logic                    skid_load;
+  logic       [BEAT_W-1:0] skid_data_r;
+  logic                    skid_buf_r;
+  row_idx_t                skid_row_r;
+  beat_idx_t               skid_beat_r;
+  logic                    skid_last_r;
+
+  logic                    out_valid;
+  logic                    out_buf;
+  row_idx_t                out_row;
+  beat_idx_t               out_beat;
+  logic                    out_last;
+  logic       [BEAT_W-1:0] out_data;
   tile_desc_t              out_desc;
 
-  assign drain_row_data = buf_rdata[out_buf_r];
-  assign out_desc       = drain_desc_r[out_buf_r];
+  assign ram_row_data = buf_rdata[ram_buf_r];
 
   if (DRAIN_BEATS > 1) begin : g_beat_select
-    assign beat_data = drain_row_data[out_beat_r*BEAT_W+:BEAT_W];
+    assign ram_data = ram_row_data[ram_beat_r*BEAT_W+:BEAT_W];
   end else begin : g_beat_whole
-    assign beat_data = drain_row_data;
+    assign ram_data = ram_row_data;
   end
+
+  assign skid_load = !skid_valid_r && ram_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      skid_valid_r <= 1'b0;
+    end else begin
+      skid_valid_r <= out_valid && !i_drain_ready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (skid_load) begin
+      skid_data_r <= ram_data;
+      skid_buf_r  <= ram_buf_r;
+      skid_row_r  <= ram_row_r;
+      skid_beat_r <= ram_beat_r;
+      skid_last_r <= ram_last_r;
+    end
+  end
+
+  // Drain beat
+  assign out_valid = skid_valid_r || ram_valid_r;
+  assign out_buf   = skid_valid_r ? skid_buf_r : ram_buf_r;
+  assign out_row   = skid_valid_r ? skid_row_r : ram_row_r;
+  assign out_beat  = skid_valid_r ? skid_beat_r : ram_beat_r;
+  assign out_last  = skid_valid_r ? skid_last_r : ram_last_r;
+  assign out_data  = skid_valid_r ? skid_data_r : ram_data;
+  assign out_desc  = drain_desc_r[out_buf];
 
   // Lanes at and above desc.lanes drain as zero
   always_comb begin
     o_drain       = '0;
-    o_drain.valid = out_valid_r;
-    o_drain.row   = out_row_r;
-    o_drain.beat  = out_beat_r;
-    o_drain.last  = out_last_r;
+    o_drain.valid = out_valid;
+    o_drain.row   = out_row;
+    o_drain.beat  = out_beat;
+    o_drain.last  = out_last;
     o_drain.desc  = out_desc;
     for (int j = 0; j < DRAIN_LANES; j++) begin
-      if ((BLOCK_W + 1)'(out_beat_r) * (BLOCK_W + 1)'(DRAIN_LANES) + (BLOCK_W + 1)'(j) <
+      if ((BLOCK_W + 1)'(out_beat) * (BLOCK_W + 1)'(DRAIN_LANES) + (BLOCK_W + 1)'(j) <
           out_desc.lanes) begin
-        o_drain.value[j] = beat_data[j*FI32_W+:FI32_W];
+        o_drain.value[j] = out_data[j*FI32_W+:FI32_W];
       end
     end
   end
@@ -445,24 +482,25 @@ module cpr_acc
   // ==========================================================================
   // Buffer release
   // ==========================================================================
-  // A row is free once its last beat is taken, because a held beat reads
-  // its row again. Both pulses are registered, and the MPA counts them
-  // against the first K step of the next tile of the buffer.
+  // A row is free once its last beat is taken, because until then a beat of
+  // the row may be read again while the skid is full. Both pulses are
+  // registered, and the MPA counts them against the first K step of the next
+  // tile of the buffer.
   logic drain_take;
   logic row_taken;
   logic drain_end;
 
-  assign drain_take = out_valid_r && i_drain_ready;
-  assign row_taken  = drain_take && (out_beat_r == beat_idx_t'(DRAIN_BEATS - 1));
-  assign drain_end  = drain_take && out_last_r;
+  assign drain_take = out_valid && i_drain_ready;
+  assign row_taken  = drain_take && (out_beat == beat_idx_t'(DRAIN_BEATS - 1));
+  assign drain_end  = drain_take && out_last;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_row_free <= '0;
       o_buf_done <= '0;
     end else begin
-      o_row_free <= {row_taken && out_buf_r, row_taken && !out_buf_r};
-      o_buf_done <= {drain_end && out_buf_r, drain_end && !out_buf_r};
+      o_row_free <= {row_taken && out_buf, row_taken && !out_buf};
+      o_buf_done <= {drain_end && out_buf, drain_end && !out_buf};
     end
   end
 
@@ -477,11 +515,24 @@ module cpr_acc
   logic     [  BLOCK_W+1:0] drained_r;
   logic     [LANE_STAGES:1] last_pipe_r;
   logic                     final_write;
+  row_idx_t                 skid_next_row;
+  beat_idx_t                skid_next_beat;
 
   assign final_write = stage_valid_r[LANE_STAGES] && last_pipe_r[LANE_STAGES];
 
   always_ff @(posedge i_clk) begin
     last_pipe_r <= {last_pipe_r[LANE_STAGES-1:1], i_row.last};
+  end
+
+  // Beat that follows the skid beat in its tile
+  always_comb begin
+    if (skid_beat_r == beat_idx_t'(DRAIN_BEATS - 1)) begin
+      skid_next_row  = skid_row_r + row_idx_t'(1);
+      skid_next_beat = '0;
+    end else begin
+      skid_next_row  = skid_row_r;
+      skid_next_beat = skid_beat_r + beat_idx_t'(1);
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -498,10 +549,10 @@ module cpr_acc
           pending_r[b]      <= 1'b1;
           drained_rows_r[b] <= '0;
         end else begin
-          if (drain_end && out_buf_r == BUF_SEL_W'(b)) begin
+          if (drain_end && out_buf == BUF_SEL_W'(b)) begin
             pending_r[b] <= 1'b0;
           end
-          if (row_taken && out_buf_r == BUF_SEL_W'(b)) begin
+          if (row_taken && out_buf == BUF_SEL_W'(b)) begin
             drained_rows_r[b] <= drained_rows_r[b] + row_cnt_t'(1);
           end
         end
@@ -512,7 +563,7 @@ module cpr_acc
         end
       end
       if (drain_take) begin
-        drained_r <= out_last_r ? '0 : drained_r + (BLOCK_W + 2)'(1);
+        drained_r <= out_last ? '0 : drained_r + (BLOCK_W + 2)'(1);
       end
     end
   end
@@ -563,12 +614,26 @@ module cpr_acc
 
   a_drain_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    row_taken |-> row_cnt_t'(out_row_r) == drained_rows_r[out_buf_r] && pending_r[out_buf_r]);
+    row_taken |-> row_cnt_t'(out_row) == drained_rows_r[out_buf] && pending_r[out_buf]);
 
   a_drain_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    out_valid_r && i_drain_ready && out_last_r |->
+    drain_end |->
       drained_r + (BLOCK_W + 2)'(1) == (BLOCK_W + 2)'(out_desc.rows) * (BLOCK_W + 2)'(DRAIN_BEATS));
+
+  // The drain reads only rows of a finished tile that are not yet free
+  a_drain_read_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    drain_re |-> pending_r[drain_buf] && row_cnt_t'(drain_row) >= drained_rows_r[drain_buf]);
+
+  // The RAM beat is the one right after the skid beat, so no issue passes
+  // the skid and no beat is lost or repeated
+  a_skid_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    skid_valid_r && ram_valid_r |->
+      (skid_last_r ? ram_row_r == '0 && ram_beat_r == '0 :
+                     ram_buf_r == skid_buf_r && ram_row_r == skid_next_row &&
+                     ram_beat_r == skid_next_beat));
 `endif
 
   // A passed row is the first K step of a preload tile
@@ -594,6 +659,15 @@ module cpr_acc
 
   a_queue_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_valid_r[1] |-> queue_valid_r[0]);
+
+  // Drain skid
+  a_skid_from_ram :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !skid_valid_r && !ram_valid_r |=> !skid_valid_r);
+
+  a_reread_same :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    reread |=> ram_valid_r && $stable(ram_data));
 
   a_drain_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
