@@ -304,7 +304,7 @@ point. The regions marked not analysed were found by the summary only.
        both to be reported, in turn.
    * - acc
      - Push and pop of the drain queue in one cycle, push with one entry
-       queued (``cpr_acc.sv`` lines 288, 309 and 319)
+       queued (``cpr_acc.sv`` lines 292, 313 and 323)
      - Back-to-back commands whose second result arrives while the first
        drains with the output stalled. Expect results in order.
    * - ppa

@@ -233,7 +233,7 @@ not run by ``make mutants``.
    M12  cmd      ``cpr_cmd_issue.sv:363``    datapath  off-by-one        ``test-unit-cmd``               equivalent  proven
    M13  cmd      ``cpr_cmd_issue.sv:99``     datapath  stuck-at          ``test-unit-cmd``               ci          killed
    M14  cmd      ``cpr_cmd_decode.sv:73``    control   invert-condition  ``test-unit-cmddec``            ci          killed
-   M15  acc      ``cpr_acc.sv:288``          control   invert-condition  ``test-unit-acc``               ci          killed
+   M15  acc      ``cpr_acc.sv:292``          control   invert-condition  ``test-unit-acc``               ci          killed
    M17  cmd      ``cpr_cmd_issue.sv:430``    control   invert-condition  ``test-unit-cmd``               ci          killed
    M18  cmd      ``cpr_cmd_decode.sv:256``   datapath  swap-eq-ne        ``test-unit-cmddec``            ci          killed
    M21  cmd      ``cpr_cmd_buf.sv:64``       control   stuck-at          ``test-unit-cmd``               ci          killed
@@ -266,9 +266,9 @@ not run by ``make mutants``.
    M48  ppa      ``cpr_ppa_in.sv:190``       control   stuck-at          ``test-unit-core-abort_m1``     ci          killed
    M49  ppa      ``cpr_ppa_requant.sv:313``  datapath  stuck-at          ``test-unit-acc``               ci          killed
    M50  accinit  ``cpr_acc_lane.sv:277``     datapath  swap-add-sub      ``test-unit-acc``               ci          killed
-   M51  accinit  ``cpr_acc.sv:355``          control   bit-index         ``test-unit-acc``               ci          killed
-   M52  accinit  ``cpr_acc.sv:288``          control   invert-condition  ``test-unit-acc``               ci          killed
-   M53  accinit  ``cpr_acc.sv:139``          datapath  stuck-at          ``test-unit-acc``               ci          killed
+   M51  accinit  ``cpr_acc.sv:359``          control   bit-index         ``test-unit-acc``               ci          killed
+   M52  accinit  ``cpr_acc.sv:292``          control   invert-condition  ``test-unit-acc``               ci          killed
+   M53  accinit  ``cpr_acc.sv:142``          datapath  stuck-at          ``test-unit-acc``               ci          killed
    M54  red      ``cpr_red.sv:382``          control   invert-condition  ``test-unit-red``               ci          killed
    M55  red      ``cpr_red_word.sv:107``     datapath  stuck-at          ``test-unit-red``               ci          killed
    M56  red      ``cpr_red_word.sv:278``     datapath  off-by-one        ``test-unit-red``               ci          killed

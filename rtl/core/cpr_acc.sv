@@ -131,20 +131,24 @@ module cpr_acc
   // ==========================================================================
   // A later K step and the first K step of a preload tile read the running
   // row. The first K step of a causal tile forces the mask code into the
-  // lanes above its diagonal instead.
+  // lanes above its diagonal instead. Those lanes lie beyond one bound
+  // (row + diag, or row - diag with IN0 stationary), so the late row input
+  // feeds one sum instead of a subtraction for every lane.
   logic signed [DIAG_W:0] row_ext;
   logic signed [DIAG_W:0] lane_ext;
   logic signed [DIAG_W:0] diag_ext;
+  logic signed [DIAG_W:0] mask_bound;
 
   assign entry_reads = !i_row.first || entry_desc.preload;
 
   always_comb begin
-    row_ext  = {{(DIAG_W + 1 - BLOCK_W) {1'b0}}, i_row.row};
-    diag_ext = {entry_desc.diag[DIAG_W-1], entry_desc.diag};
+    row_ext    = {{(DIAG_W + 1 - BLOCK_W) {1'b0}}, i_row.row};
+    diag_ext   = {entry_desc.diag[DIAG_W-1], entry_desc.diag};
+    mask_bound = entry_desc.in0_stat ? row_ext - diag_ext : row_ext + diag_ext;
     for (int j = 0; j < BLOCK; j++) begin
       lane_ext = {{(DIAG_W + 1 - BLOCK_W) {1'b0}}, row_idx_t'(j)};
       causal_mask[j] = i_row.first && entry_desc.causal &&
-          ((entry_desc.in0_stat ? row_ext - lane_ext : lane_ext - row_ext) > diag_ext);
+          (entry_desc.in0_stat ? lane_ext < mask_bound : lane_ext > mask_bound);
     end
   end
 
