@@ -313,7 +313,10 @@ module cpr_ppa_fetch
   logic [ROW_STEPS-2:0] done_r;
   logic [ROW_STEPS-1:0] steps;
   logic [ROW_STEPS-1:0] left;
-  gaddr_t               in_next_r;
+  gaddr_t               in_addr_r;
+  logic                 in_first_r;
+  logic                 in_read_r;
+  gaddr_t               in_next;
   gaddr_t               cmb_next_r;
   gaddr_t               rot_addr;
   step_t                step;
@@ -353,6 +356,8 @@ module cpr_ppa_fetch
       end
     end
 
+    in_next = in_first_r ? job_r.in_addr : in_read_r ? in_addr_r + gaddr_t'(1) : in_addr_r;
+
     // The sin row is read after the cos row, so the cos row's done flag
     // selects the table without waiting for the step
     rot_addr = (done_r[STEP_AUX_ROW] ? sin_r : cos_r) + gaddr_t'(1) + gaddr_t'(rot_pos_r);
@@ -365,12 +370,12 @@ module cpr_ppa_fetch
     if (int'(step) == STEP_IN_EXP) begin
       step_tag.dest   = DEST_IN;
       step_tag.is_exp = 1'b1;
-      step_addr       = in_next_r;
+      step_addr       = in_next;
     end else if (int'(step) < STEP_AUX_EXP) begin
       step_tag.dest  = DEST_IN;
       step_tag.index = TAG_IDX_W'(row_r);
       step_in        = 1'b1;
-      step_addr      = in_next_r;
+      step_addr      = in_next;
     end else if (int'(step) < STEP_AUX_ROW) begin
       step_tag.dest   = DEST_AUX;
       step_tag.is_exp = 1'b1;
@@ -421,18 +426,29 @@ module cpr_ppa_fetch
   end
 
   // The input and combine words of a job are read in address order, so each
-  // has a pointer to its next word in place of a sum over the row count
+  // has a pointer to its next word in place of a sum over the row count.
+  // The input pointer is formed a cycle late, from flags of the job pop and
+  // of the read, because the step decode behind both is too late for the
+  // select of the pointer's flops.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_first_r <= 1'b0;
+      in_read_r  <= 1'b0;
+    end else begin
+      in_first_r <= job_pop;
+      in_read_r  <= row_load && (step_tag.dest == DEST_IN) && !job_pop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    in_addr_r <= in_next;
+  end
+
   always_ff @(posedge i_clk) begin
     if (job_pop) begin
-      in_next_r  <= job_head.in_addr;
       cmb_next_r <= job_head.cmb_addr;
-    end else if (row_load) begin
-      if (step_tag.dest == DEST_IN) begin
-        in_next_r <= in_next_r + gaddr_t'(1);
-      end
-      if (step_cmb) begin
-        cmb_next_r <= cmb_next_r + gaddr_t'(1);
-      end
+    end else if (row_load && step_cmb) begin
+      cmb_next_r <= cmb_next_r + gaddr_t'(1);
     end
   end
 
