@@ -118,7 +118,8 @@ exponent E. Element i has the value m x 2^E. Every element value from -128 to
 are used. Blocks run along the reduction axis of the operation that consumes
 them. A block that the NPU produces from values that are all zero carries the
 exponent -128. A block whose non-zero values all round to zero keeps the
-exponent that requantization (3.3) gives it.
+exponent that requantization (3.3, 3.5) gives it. The floating-point block
+formats MXFP8 and MXFP4 are defined in 3.4.
 
 3.2 FI32
 --------
@@ -164,10 +165,14 @@ above. If either operand is the mask code, the result is the mask code, even
 when the other operand is zero.
 
 **Accumulate.** A TMATMUL block product is the exact integer dot product S of
-two blocks (at most 21 signed bits) with the exponent Ea + Eb. The accumulator
-adds S x 2^(Ea + Eb) to its running FI32 value by the add rule. The first K
-step of a tile adds to zero, so it is the rounding of S x 2^(Ea + Eb) alone.
-A running value equal to the mask code stays the mask code.
+two blocks as the array takes them (at most 21 signed bits), with the sum
+Ea + Eb of their operand exponents (3.6). The accumulator replaces its
+running FI32 value v by the rounding of the exact value v + S x 2^(Ea + Eb).
+The rounding applies its saturation and its smallest exponent whatever the
+exponent of the product, so a product below or above the FI32 range needs no
+rule of its own. The first K step of a tile adds to zero, so it is the
+rounding of S x 2^(Ea + Eb) alone. A running value equal to the mask code
+stays the mask code.
 
 3.3 Conversions
 ---------------
@@ -192,6 +197,191 @@ requantized as follows.
 The requantized block of a tile row is the row word. Its exponent goes into
 the tile's exponent word.
 
+3.4 Floating-Point Blocks
+-------------------------
+
+An MXFP8 block holds BLOCK E4M3 elements and an MXFP4 block holds BLOCK E2M1
+elements, each block with one signed 8-bit exponent X. Element e has the value
+e x 2^X. X is stored as the exponent of an MXINT block, in the tile's
+exponent word, and an MXFP8 or MXFP4 tile has the layout of the MXINT8 or
+MXINT4 tile (4.1). The element codes are those of the OCP Microscaling (MX)
+formats, except that the chip has no infinity or NaN. The block exponent is
+the signed byte of the MXINT formats, not an E8M0 scale.
+
+An E4M3 element is a byte with the sign s in bit 7, an exponent field e in
+bits 6:3 and a mantissa field f in bits 2:0. A code with e from 1 to 15 is
+normal and has the value (-1)^s x (1 + f / 8) x 2^(e - 7). A code with e = 0
+is subnormal and has the value (-1)^s x f x 2^-9. Every element value is
+therefore a multiple of 2^-9. Of the two codes that the OCP formats reserve
+for NaN, 0x7F reads as +448, and 0xFF is the mask code of MXFP8, the
+counterpart of -128 in MXINT8. 0xFF reads as the FI32 mask code where the
+command marks the input as masked, and as -448 elsewhere. The special and
+edge codes are listed below.
+
+.. table:: E4M3 special and edge codes
+
+   ======  =========  =============  ===========================================
+   Code    s, e, f    Value          Use
+   ======  =========  =============  ===========================================
+   0x00    0, 0, 0    0              Zero, the only zero a conversion writes
+   0x80    1, 0, 0    0              Negative zero, read as zero
+   0x01    0, 0, 1    2^-9           Smallest subnormal
+   0x07    0, 0, 7    7 x 2^-9       Largest subnormal
+   0x08    0, 1, 0    2^-6           Smallest normal
+   0x38    0, 7, 0    1              One
+   0x7E    0, 15, 6   448            Largest value
+   0x7F    0, 15, 7   448            Read as 0x7E, never written by a conversion
+   0xFE    1, 15, 6   -448           Most negative value
+   0xFF    1, 15, 7   Mask or -448   Mask code
+   ======  =========  =============  ===========================================
+
+An E2M1 element is a nibble with the sign in bit 3, an exponent field e in
+bits 2:1 and a mantissa bit f in bit 0. Its magnitude is
+(1 + f / 2) x 2^(e - 1) for e of 1 or more and f / 2 for e = 0. MXFP4 has no
+mask code. Every code is listed below with twice its magnitude, the integer
+with which it enters the array (3.6).
+
+.. table:: E2M1 codes
+
+   =============  =============  =========  ===================
+   Positive code  Negative code  Magnitude  Twice the magnitude
+   =============  =============  =========  ===================
+   0x0            0x8            0          0
+   0x1            0x9            0.5        1
+   0x2            0xA            1          2
+   0x3            0xB            1.5        3
+   0x4            0xC            2          4
+   0x5            0xD            3          6
+   0x6            0xE            4          8
+   0x7            0xF            6          12
+   =============  =============  =========  ===================
+
+The code 0x8 is negative zero and reads as zero.
+
+The binade of a non-zero value v is the integer k for which
+2^k <= abs(v) < 2^(k + 1), and abs(v) / 2^k is its significand. A normal
+E4M3 code has the binade e - 7. A subnormal code has the binade -9 for
+f = 1, -8 for f of 2 or 3 and -7 for f from 4 to 7. A non-zero FI32 value
+F x 2^E has the binade E + n - 1, where n is the bit length of abs(F).
+
+Copies, zero fill and DMA transfers move words and exponent bytes as they
+are, so they carry every element code unchanged, 0x7F and 0x80 included.
+Because a floating-point tensor takes the words of the integer tensor of the
+same width, every rate given in this specification for MXINT8 or MXINT4
+holds for MXFP8 or MXFP4, and MXFP8 output is written at the rate of MXINT8
+output. MXFP4 tensors are prepared by the host and never written by a
+conversion.
+
+3.5 Floating-Point Conversions
+------------------------------
+
+**MXFP8 to FI32.** An element converts to the FI32 rounding (3.2) of its
+value times 2^X, or to the mask code where it is the mask code of a masked
+input. The conversion is exact for X of -119 or more. At a smaller X the
+rounding can take effect, because the finest FI32 step is 2^-128, and a
+magnitude of 2^-129 or less becomes zero. MXFP4 is read only as a TMATMUL
+operand (3.6) and is not converted to FI32.
+
+**E4M3 grid.** The E4M3 grid of an exponent X holds zero and every value
+g x 2^X for which abs(g) is a multiple of 2^-9 below 2^-6, or a multiple of
+2^(k - 3) in a binade k of -6 or more. A value a x 2^X is rounded onto the
+grid by rounding a to the nearest multiple of the step of its binade (2^-9
+below 2^-6), with ties to the even multiple. The result may be the lowest
+value of the next binade.
+
+**FI32 to MXFP8 (requantization).** A block of BLOCK FI32 values is
+requantized as follows.
+
+1. Among the values that are neither zero nor the mask code, let b be the
+   binade of the largest magnitude and s its significand. If there is no
+   such value, X is -128 and every element is 0x00, except that masked
+   values are written as 0xFF.
+2. X is b - 8 when s is at most 1.8125 and b - 7 when s is larger, limited
+   to the range -128 to 127. Before the limit, this is the smallest X at
+   which the largest magnitude rounds to at most 448 x 2^X, so a
+   maximum whose significand rounds above 1.75 at the top binade takes the
+   next X.
+3. Each value that is not the mask code is rounded once onto the E4M3 grid
+   of X, and a result above 448 x 2^X in magnitude becomes plus or minus
+   448 x 2^X. A result of zero is written as 0x00. Otherwise the sign goes
+   into bit 7, a magnitude g x 2^X with g below 2^-6 is written with e = 0
+   and f = g x 2^9, and one in binade k of -6 or more with e = k + 7 and
+   f = g / 2^(k - 3) - 8.
+4. A mask code is written as 0xFF, whether or not the command marks the
+   output as masked.
+
+Only a block whose X is limited to 127 can saturate, and it writes 0x7E or
+0xFE for a value that rounds above 448 x 2^127. A block whose X is raised to
+-128 loses nothing to the limit, because every non-zero FI32 value is at
+least 2^-128 and so rounds to at least 1 on the grid of -128.
+A value that rounds to zero, of either sign, is written as 0x00, so no
+conversion writes 0x7F or 0x80, and 0xFF only for a mask code. The table
+below gives X and the code of the largest value for block maxima of four
+significands at binade b.
+
+.. table:: MXFP8 requantization of a block maximum
+
+   ==============  ======  ==========  ===========================  ======
+   Maximum         X       Max / 2^X   Rounded on the grid          Code
+   ==============  ======  ==========  ===========================  ======
+   1.75 x 2^b      b - 8   448         448 (exact)                  0x7E
+   1.8125 x 2^b    b - 8   464         448 (tie, even mantissa)     0x7E
+   1.9 x 2^b       b - 7   243.2       240, step 16                 0x77
+   1.99 x 2^b      b - 7   254.72      256, next binade             0x78
+   ==============  ======  ==========  ===========================  ======
+
+3.6 Floating-Point Operands of the Array
+----------------------------------------
+
+The MAC array multiplies integer blocks. A block enters it as BLOCK signed
+integers n_i with an exponent adjustment A, and stands for the values
+n_i x 2^(X + A). X + A is the operand exponent of the block. An MXINT8 or
+MXINT4 block enters as stored, with A = 0. The stored exponent X is not
+changed. The sum and the sum of squares of REDUCE (5.8) work on the same
+integer blocks, so a row sum matches what a TMATMUL reads.
+
+**MXFP4.** n_i is twice the element, from the last column of the E2M1 table
+(3.4) with the element's sign, and A is -1. The conversion is exact.
+
+**MXFP8.** kmax is the largest binade among the elements that are neither
+zero nor masked. Each element value v is rounded to the nearest multiple of
+2^(kmax - 6), ties to even, and n_i is that multiple divided by
+2^(kmax - 6). A is kmax - 6, from -15 to 2. A block with no such element
+enters with every n_i zero and A = 0. A masked element is left out of kmax
+and, as a masked MXINT8 element is, out of the REDUCE sums. A TMATMUL
+operand is never a masked input, so 0xFF enters the array as -448.
+
+The largest element has four significant bits in binade kmax, so it is
+exact, and its n_i has a magnitude from 64 to 120 (120 for a significand of
+1.875, 112 for 448). No other element rounds beyond it, so every n_i lies
+from -120 to 120. Every element of binade kmax - 3 or more is exact, and so
+is every element of a block with kmax of -3 or less, whose values are all
+multiples of 2^-9. Any other element is rounded with an error of at most
+half a step, 2^(kmax - 7) x 2^X. For example, the block [448, 0.5, 0, ...]
+at X = 0 has kmax = 8 and a step of 4, so 0.5 enters as 0, and its product
+with [0, 448, 0, ...] is 0 where the stored blocks give 224.
+
+The operand exponent is a 9-bit signed value from -143 to 129. The exponent
+of a block product, the sum of two operand exponents, and twice the operand
+exponent in a sum of squares are 10-bit signed values from -286 to 258.
+
+3.7 Floating-Point Decoder Layer
+--------------------------------
+
+The decoder layer that the reference model and the testbench run has an
+integer and a floating-point configuration. The integer configuration holds
+the weights in MXINT4 and every other block tensor in MXINT8. The
+floating-point configuration holds the weights in MXFP4 and the activations,
+the attention scores and the KV cache in MXFP8. Its softmax probabilities
+stay MXINT8, because the array takes an MXFP8 block no finer than the MXINT8
+grid of its largest element (3.6), and MXINT8 keeps seven bits for the
+largest probabilities where E4M3 keeps four. The rotary cos and sin tables
+stay MXINT8 in both (5.6.1). Each configuration must match the reference
+model bit for bit and reach a cosine similarity of 0.999 against float64
+(make layer-cosine). The floating-point configuration is run in the model
+before the design. If it misses the target there, its residual stream stays
+MXINT8, and the figure of each choice is recorded in this section.
+
 4 Tensors and Tiles
 ===================
 
@@ -207,11 +397,11 @@ The table below gives the word layout of each tile type.
    ==========  =====================  ============================================
    Type        Words                  Layout
    ==========  =====================  ============================================
-   MXINT8      1 + R                  Word 0 holds the row exponents, byte r for
-                                      row r. Word 1 + r holds row r, element i
+   MXINT8,     1 + R                  Word 0 holds the row exponents, byte r for
+   MXFP8                              row r. Word 1 + r holds row r, element i
                                       in byte i.
-   MXINT4      1 + ceil(R / 2)        Word 0 as above. Word 1 + j holds row 2j
-                                      in its low half and row 2j + 1 in its
+   MXINT4,     1 + ceil(R / 2)        Word 0 as above. Word 1 + j holds row 2j
+   MXFP4                              in its low half and row 2j + 1 in its
                                       high half, element i in nibble i.
    FI32        4 x R                  Row r takes words 4r to 4r + 3. Value i
                                       of the row is in lane i mod (BLOCK / 4)
@@ -234,7 +424,8 @@ pitch_g between successive groups of BLOCK rows. Tile (g, k) of a tensor
 starts at base + g x pitch_g + k x pitch_k. A pitch that is used (more than
 one tile along its axis) must be at least the size of the largest tile it
 holds. A tensor that grows in place, such as a KV cache, uses full-size
-pitches (33 words for MXINT8 and 17 for MXINT4 at BLOCK = 32).
+pitches (33 words for an 8-bit format and 17 for a 4-bit format at
+BLOCK = 32).
 
 An FI32 vector holds one value per index, value i in lane i mod (BLOCK / 4)
 of word base + i / (BLOCK / 4).
@@ -455,10 +646,12 @@ rotary enable, and runs in segment order. The fields are listed below.
    core             dw0[8]       Core, below NUM_CORES
    nseg_m1          dw0[10:9]    Segments minus one, 0 to 2
    init             dw0[12:11]   0 zero, 1 causal mask, 2 partial sum
-   in0_fmt          dw0[13]      0 MXINT8, 1 MXINT4
-   in1_fmt          dw0[14]      0 MXINT8, 1 MXINT4
-   out_fmt          dw0[16:15]   0 MXINT8, 1 FI32, 2 none
-   out_masked       dw0[17]      Requantize as a masked tensor (3.3)
+   in0_fmt          dw0[13]      IN0 element width, 0 eight bits, 1 four bits
+   in1_fmt          dw0[14]      IN1 element width, as in0_fmt
+   out_fmt          dw0[16:15]   0 MXINT8, 1 FI32, 2 none, 3 MXFP8
+   out_masked       dw0[17]      Requantize as a masked tensor (3.3, 3.5)
+   in0_fp           dw0[18]      IN0 elements, 0 integer, 1 floating point
+   in1_fp           dw0[19]      IN1 elements, as in0_fp
    m                dw1[12:0]    M, 1 to 4,096
    func             dw1[15:13]   Function, 0 none, 1 exp, 2 reciprocal,
                                  3 inverse square root, 4 SiLU
@@ -468,6 +661,7 @@ rotary enable, and runs in segment order. The fields are listed below.
    bias_negate      dw1[26]      Subtract the bias
    scale_mode       dw1[28:27]   Coded as bias_mode
    combine          dw1[30:29]   0 none, 1 multiply, 2 add
+   comb_fp8         dw1[31]      Combine tensor is MXFP8 (else MXINT8)
    in0_base         dw2[15:0]    IN0 base word
    in0_pitch_k      dw2[31:16]
    in0_pitch_g      dw3[15:0]
@@ -492,28 +686,32 @@ rotary enable, and runs in segment order. The fields are listed below.
    aux_b            dw15[31:16]  Rotary sin base
    ===============  ===========  =============================================
 
-The fields of unused segments must be zero. Only the operands that a command
-uses are checked: the output when out_fmt is not none, the partial sum when
-init is 2 (FI32 tiles on the output's grid, init_a its pitch_k and init_b its
-pitch_g), and a bias or rescale vector when its mode selects one. The output
-pitch_k is used when there is more than one stationary row group and must hold
-a tile of min(streamed rows, BLOCK) rows. The output pitch_g is used when there
-is more than one streamed row group and must hold a full tile. A command that
-is both malformed and unsupported is reported as malformed. A JOB of length 0
-is malformed. A WAIT with a non-zero peer is malformed. A vector along N is indexed by
-the output's N coordinate, counted across the segments in order, and a vector
-along M by its M coordinate. The hardware picks lane or row indexing from
-each segment's stationary choice. Rotary and combine may not both be enabled.
+The pairs (in0_fp, in0_fmt) and (in1_fp, in1_fmt) select the format of each
+operand: MXINT8 (0, 0), MXINT4 (0, 1), MXFP8 (1, 0) or MXFP4 (1, 1). Every
+pair is legal for either operand, and the two operands are chosen
+independently. The fields of unused segments must be zero. Only the operands
+that a command uses are checked: the output when out_fmt is not none, the
+partial sum when init is 2 (FI32 tiles on the output's grid, init_a its
+pitch_k and init_b its pitch_g), and a bias or rescale vector when its mode
+selects one. The output pitch_k is used when there is more than one stationary
+row group and must hold a tile of min(streamed rows, BLOCK) rows. The output
+pitch_g is used when there is more than one streamed row group and must hold a
+full tile. A command that is both malformed and unsupported is reported as
+malformed. A JOB of length 0 is malformed. A WAIT with a non-zero peer is
+malformed. A vector along N is indexed by the output's N coordinate, counted
+across the segments in order, and a vector along M by its M coordinate. The
+hardware picks lane or row indexing from each segment's stationary choice.
+Rotary and combine may not both be enabled.
 
-**Causal init** (init 1). Output element (m, n), for row m of IN0 and row n
-of the segment's IN1, starts as the mask code where the key position
-init_b + n is above the query position init_a + m, and as zero elsewhere. The
-rule is the same whichever operand is stationary. A row whose every key is
-masked stays the mask code through the accumulation (3.2) and through every
-post-processing stage, requantizes to -128 in a masked output, is the mask
-code in an FI32 output, and gives -- as the later stages of a softmax -- a
-row maximum equal to the mask code, an exponential of exactly zero and a row
-sum of zero.
+**Causal init** (init 1). Output element (m, n), for row m of IN0 and row n of
+the segment's IN1, starts as the mask code where the key position init_b + n
+is above the query position init_a + m, and as zero elsewhere. The rule is the
+same whichever operand is stationary. A row whose every key is masked stays
+the mask code through the accumulation (3.2) and through every post-processing
+stage, requantizes to -128 in a masked MXINT8 output and to 0xFF in an MXFP8
+output, is the mask code in an FI32 output, and gives -- as the later stages
+of a softmax -- a row maximum equal to the mask code, an exponential of
+exactly zero and a row sum of zero.
 
 **Partial-sum init** (init 2). Output tile (i, j) starts as the FI32 tile at
 init_base + i x init_b + j x init_a, on the output's grid and orientation,
@@ -533,12 +731,13 @@ without from K = 4 on (make test-unit-core, cases core_preload_k4 and
 core_preload_rate). At K = 4 the port has no cycle to spare.
 
 The checks below make a TMATMUL malformed: a field out of range, a core not
-present, a reserved code (init 3, out_fmt 3, function above 4, combine 3), a
-pitch below the tile size it holds, any tile of an operand, the output, the
-partial sum, a vector or a post-processing tensor reaching beyond the gbuf,
-init 1 or 2 with more than one segment, rotary on a segment with IN0
-stationary or with init other than 0, and rotary together with combine.
-Every TMATMUL feature is built, so no well-formed TMATMUL is unsupported.
+present, a reserved code (init 3, function above 4, combine 3), comb_fp8 set
+with combine 0, a pitch below the tile size it holds, any tile of an operand,
+the output, the partial sum, a vector or a post-processing tensor reaching
+beyond the gbuf, init 1 or 2 with more than one segment, rotary on a segment
+with IN0 stationary or with init other than 0, and rotary together with
+combine. Every TMATMUL feature is built, so no well-formed TMATMUL is
+unsupported.
 
 5.6.1 Post-Processing Stages
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -546,10 +745,12 @@ Every TMATMUL feature is built, so no well-formed TMATMUL is unsupported.
 Every value of a TMATMUL output tile, or of a POST input tensor, passes the
 stages below in this order. Each stage is enabled by the command and is
 computed exactly and rounded once by the rules of 3.2. The mask code passes
-every stage unchanged and requantizes to -128.
+every stage unchanged and requantizes to -128 in MXINT8 and to 0xFF in
+MXFP8.
 
 1. **Input.** The accumulator value, or for POST the gbuf tensor converted
-   to FI32 (3.3, with the masked decode of -128 when in_masked is set).
+   to FI32 (3.3 or 3.5, with the masked decode of -128 or 0xFF when
+   in_masked is set).
 2. **Bias.** v + b, or v - b when bias_negate is set (the negation of b is
    exact; the negated mask code is the mask code).
 3. **Rescale.** v x s.
@@ -562,9 +763,9 @@ every stage unchanged and requantizes to -128.
    table engine (cpr_lut).
 6. **Combine.** v x t (multiply, for gating) or v + t (add, for a residual),
    where t is the element of the combine tensor at the same output
-   position, converted to FI32 (3.3, not masked).
+   position, converted to FI32 (3.3 or 3.5, not masked).
 7. **Output.** Requantization to MXINT8 (3.3, masked when out_masked is
-   set), the FI32 value, or nothing.
+   set) or to MXFP8 (3.5), the FI32 value, or nothing.
 
 **Operands.** b and s come from bias_arg and scale_arg by their mode: an
 FI32 immediate (mode 3), or an FI32 vector (4.2) at bits 15:0 of the field,
@@ -574,9 +775,10 @@ n has index n plus the N of the segments before it. For POST, a tensor of
 rows x blocks, the N coordinate of element i of block k is k x BLOCK + i and
 the M coordinate is the row.
 
-The combine tensor is an MXINT8 tensor at aux_a with the output's tile grid,
-orientation and pitches (out_pitch_k, out_pitch_g), so tile (i, j) of it is
-at aux_a + i x out_pitch_g + j x out_pitch_k.
+The combine tensor is an MXINT8 tensor, or an MXFP8 tensor with comb_fp8, at
+aux_a with the output's tile grid, orientation and pitches (out_pitch_k,
+out_pitch_g), so tile (i, j) of it is at aux_a + i x out_pitch_g + j x
+out_pitch_k.
 
 The cos and sin tensors of rotary are MXINT8 tensors at aux_a and aux_b
 with one row per token position and the segment's N columns, stored as full
@@ -652,10 +854,11 @@ a function table. Its fields are listed below.
    opcode           dw0[7:0]     0x04
    core             dw0[8]       Core
    table_load       dw0[9]       Load the table of func from in_base
-   in_fi32          dw0[10]      Input is FI32 (else MXINT8)
-   in_masked        dw0[11]      Input is a masked tensor (3.3)
+   in_fi32          dw0[10]      Input is FI32
+   in_masked        dw0[11]      Input is a masked tensor (3.3, 3.4)
    out_fmt          dw0[13:12]   As TMATMUL
    out_masked       dw0[14]      As TMATMUL
+   in_fp8           dw0[15]      Input is MXFP8
    rows             dw1[12:0]    1 to 4,096
    func             dw1[15:13]   As TMATMUL
    blocks           dw1[23:16]   1 to 128
@@ -671,14 +874,16 @@ a function table. Its fields are listed below.
    aux_a, aux_b     dw15         As TMATMUL
    ===============  ===========  =============================================
 
-POST reads tile (g, k) of its input, for row group g and block k, at
-in_base + g x in_pitch_g + k x in_pitch_k, as an MXINT8 tile or, with
-in_fi32, an FI32 tile of the same rows. It runs the stages of 5.6.1 except
-rotary (dw1 bit 31 is reserved) and writes tile (g, k) of the output at
+POST reads tile (g, k) of its input, for row group g and block k, at in_base +
+g x in_pitch_g + k x in_pitch_k, as an FI32 tile of the same rows with
+in_fi32, an MXFP8 tile with in_fp8, and an MXINT8 tile with neither. It runs
+the stages of 5.6.1 except rotary and writes tile (g, k) of the output at
 out_base + g x out_pitch_g + k x out_pitch_k. out_fmt none is malformed for
-POST unless table_load is set. A POST whose output is its input, with the
-same base, pitches and format, runs in place; any other overlap of input and
-output gives results that are not specified.
+POST unless table_load is set. Apart from a table load, a POST with both
+in_fi32 and in_fp8 set, or with comb_fp8 set and combine 0, is malformed. A
+POST whose output is its input, with the same base, pitches and format, runs
+in place; any other overlap of input and output gives results that are not
+specified.
 
 A table load is issued to core 0 only, and is malformed with core 1, with a
 func of none or with an out_fmt other than none. It reads the function's
@@ -709,7 +914,9 @@ listed below.
    core             dw0[8]       Core whose PPA ports the reduction unit uses
    kind             dw0[10:9]    0 max, 1 sum, 2 sum of squares
    in_fi32          dw0[11]      Input is FI32 (max only)
-   in_masked        dw0[12]      MXINT8 input is a masked tensor (3.3)
+   in_masked        dw0[12]      MXINT8 or MXFP8 input is a masked tensor
+                                 (3.3, 3.4)
+   in_fp8           dw0[15]      Input is MXFP8
    rows             dw1[12:0]    1 to 4,096
    blocks           dw1[23:16]   1 to 128
    in_base          dw2[15:0]
@@ -718,36 +925,42 @@ listed below.
    out_base         dw3[31:16]   FI32 vector, one value per row
    ===============  ===========  =============================================
 
-Tile (g, k) of the input, for row group g and block k, is at in_base +
-g x in_pitch_g + k x in_pitch_k, an MXINT8 tile or, with in_fi32, an FI32
-tile of the same rows (4.1). Row r of the tensor holds blocks x BLOCK values.
-The result of row r is value r of the FI32 vector at out_base (4.2). The
-vector takes ceil(rows / (BLOCK / 4)) words, and the lanes of its last word
-past the last row are written as zero.
+Tile (g, k) of the input, for row group g and block k, is at in_base + g x
+in_pitch_g + k x in_pitch_k, an FI32 tile of the same rows with in_fi32, an
+MXFP8 tile with in_fp8, and an MXINT8 tile with neither (4.1). Row r of the
+tensor holds blocks x BLOCK values. The result of row r is value r of the FI32
+vector at out_base (4.2). The vector takes ceil(rows / (BLOCK / 4)) words, and
+the lanes of its last word past the last row are written as zero.
 
 The kinds are defined below. An MXINT8 element m of a block with exponent E
-has the value m x 2^E. With in_masked, an element of -128 is masked. An FI32
-input value equal to the mask code is masked whatever in_masked says.
+has the value m x 2^E, and an MXFP8 element has its value of 3.4. With
+in_masked, an MXINT8 element of -128 and an MXFP8 element of 0xFF are masked.
+An FI32 input value equal to the mask code is masked whatever in_masked says.
 
 * **Max** (kind 0). The largest value of the row, masked values left out,
-  rounded by 3.2 (so the result is normalized, and exact). A row whose
-  every value is masked gives the mask code.
-* **Sum** (kind 1, MXINT8 only). For each block k of the row in order, the
-  exact integer S_k, the sum of its elements that are not masked, is added
-  to the running FI32 value v by v = round(v + S_k x 2^E_k), starting from
-  v = 0, with round() the rounding of 3.2. A fully masked row gives zero.
-* **Sum of squares** (kind 2, MXINT8 only). As the sum, with S_k the sum of
-  the squares of the elements that are not masked and the block's value
+  rounded by 3.2 (so the result is normalized, and exact except for an
+  MXFP8 block exponent below -119, 3.5). A row whose every value is masked
+  gives the mask code.
+* **Sum** (kind 1, MXINT8 or MXFP8). For each block k of the row in order,
+  the exact integer S_k, the sum of its elements that are not masked, is
+  added to the running FI32 value v by v = round(v + S_k x 2^E_k), starting
+  from v = 0, with round() the rounding of 3.2. The elements and E_k are the
+  integers and the operand exponent with which the block enters the array
+  (3.6), so an MXINT8 block is summed as stored and an MXFP8 block after
+  its rounding onto its MXINT8 grid. A fully masked row gives zero.
+* **Sum of squares** (kind 2, MXINT8 or MXFP8). As the sum, with S_k the sum
+  of the squares of the elements that are not masked and the block's value
   S_k x 2^(2 E_k). Block values below the FI32 range round towards zero and
   values above it saturate by 3.2, at the add where they occur.
 
-Because the sums work on the MXINT8 blocks exactly as they are stored, the
+Because the sums work on the blocks exactly as the array takes them, the
 row sum of a softmax's probabilities matches the probabilities that a later
 TMATMUL reads.
 
-REDUCE with in_fi32 and a kind other than max, kind 3, a core not present,
-rows or blocks out of range, a pitch below the tile it holds, or an input
-tile or the output vector reaching beyond the gbuf is malformed. Overlap of
+REDUCE with in_fi32 and a kind other than max, in_fi32 and in_fp8 both set,
+kind 3, a core not present, rows or blocks out of range, a pitch below the
+tile it holds, or an input tile or the output vector reaching beyond the gbuf
+is malformed. Overlap of
 the input and the output vector gives results that are not specified.
 
 **Schedule.** One reduction unit (cpr_red) serves both cores and runs one
@@ -757,11 +970,11 @@ completed. The unit reads and writes on the PPA read and write ports of the
 core whose REDUCE it runs. When both cores have a REDUCE waiting, the unit
 takes them in turn, and the REDUCE of one core waits until the other's has
 completed. The unit reads the tiles of row group g for k = 0 to blocks - 1,
-the exponent word of an MXINT8 tile first, and keeps the running values of
-the group's BLOCK rows in BLOCK row contexts. In the group's last block it
-writes each vector word as soon as the rows of its lanes are final, so the
-vector words of a group go out while its last tiles are read. The reduction
-unit's busy and stall counters (engine 4, section 8) count the unit.
+the exponent word of an MXINT8 or MXFP8 tile first, and keeps the running
+values of the group's BLOCK rows in BLOCK row contexts. In the group's last
+block it writes each vector word as soon as the rows of its lanes are final,
+so the vector words of a group go out while its last tiles are read. The
+reduction unit's busy and stall counters (engine 4, section 8) count the unit.
 
 **Rate.** The unit takes one gbuf word a cycle: 32 MXINT8 elements a cycle
 (a tile of 32 rows is 33 words with its exponent word) or 8 FI32 values a
@@ -791,8 +1004,8 @@ PPA.
 5.9 TMU
 -------
 
-TMU moves MXINT8 tile rows with their exponent bytes. Its fields are listed
-below.
+TMU moves tile rows of MXINT8 and MXFP8 tensors with their exponent bytes.
+Its fields are listed below.
 
 .. table:: TMU fields
 
@@ -801,6 +1014,8 @@ below.
    ===============  ===========  =============================================
    opcode           dw0[7:0]     0x06
    kind             dw0[9:8]     0 copy, 1 zero fill, 2 V append
+   src_fp8          dw0[10]      V append source is MXFP8 (else MXINT8)
+   dst_fp8          dw0[11]      V append destination is MXFP8 (else MXINT8)
    src_base         dw1[15:0]    Source tile
    src_row          dw1[20:16]   First source row
    rows             dw1[26:21]   Rows per move, 1 to BLOCK
@@ -830,27 +1045,28 @@ used and must be zero.
 **V append** (kind 2) merges one token into a V tile, whose rows are channels
 and whose blocks run along tokens. Source row src_row of the source tile holds
 the token's values for BLOCK channels with one exponent. For each destination
-row c from 0 to rows - 1, element dst_row of that row is replaced by element
-c of the source row, and the row is requantized: the merged block is the FI32
-to MXINT8 requantization (3.3, not masked) of the FI32 conversions (3.3) of
-its BLOCK exact values, the older ones at the row's old exponent and the new
-one at the source exponent. A new value beyond the block's range therefore
-raises the block exponent and rounds the older elements again, and a row
-whose older elements are all zero takes the exponent that requantization
-gives the new value alone. The requantized row and its exponent byte are
-written back. Rows at and beyond rows are not changed.
+row c from 0 to rows - 1, element dst_row of that row is replaced by element c
+of the source row, and the row is requantized: the merged block is the
+requantization to the destination format (3.3 or 3.5, not masked) of the FI32
+conversions (3.3 or 3.5, not masked) of its BLOCK values, the older ones in
+the destination format at the row's old exponent and the new one in the source
+format at the source exponent. A new value beyond the block's range therefore
+raises the block exponent and rounds the older elements again, and a row whose
+older elements are all zero takes the exponent that requantization gives the
+new value alone. The requantized row and its exponent byte are written back.
+Rows at and beyond rows are not changed.
 
 The checks below make a TMU command malformed: a reserved kind (3), rows of 0
 or above BLOCK, src_row + rows or dst_row + rows above BLOCK for copy,
-dst_row + rows above BLOCK for zero fill, rows above BLOCK or src_row or
-dst_row at or above BLOCK for V append (possible only where BLOCK is below
-32), a count of 0, a non-zero source field for zero fill, a word reaching
-beyond the gbuf, or a source word range that meets the destination word
-range. Each range runs from the first to the last word that the command's
-moves read (source) or write (destination), exponent words included; a V
-append's destination range ends at row rows of its last tile. Source and
-destination may lie in one region, which is no hazard for the command
-itself.
+dst_row + rows above BLOCK for zero fill, src_fp8 or dst_fp8 set for copy or
+zero fill, rows above BLOCK or src_row or dst_row at or above BLOCK for V append
+(possible only where BLOCK is below 32), a count of 0, a non-zero source field
+for zero fill, a word reaching beyond the gbuf, or a source word range that
+meets the destination word range. Each range runs from the first to the last
+word that the command's moves read (source) or write (destination), exponent
+words included; a V append's destination range ends at row rows of its last
+tile. Source and destination may lie in one region, which is no hazard for the
+command itself.
 
 The tensor unit reads and writes one word a cycle on its own gbuf ports when
 no other port competes for the bank. Its release and completion events are
