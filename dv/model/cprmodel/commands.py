@@ -5,9 +5,8 @@
 from dataclasses import dataclass, field
 
 from .lut import table_words
-from .tmatmul import (MXINT8, OUT_FI32, OUT_NONE, TmatmulFields,
-                      ceil_div, fi32_lanes, fi32_tile_words, group_rows,
-                      groups, mx_tile_words)
+from .tmatmul import (MXINT8, OUT_FI32, OUT_NONE, TmatmulFields, ceil_div, fi32_lanes,
+                      fi32_tile_words, group_rows, groups, mx_tile_words, operand_format)
 
 OP_JOB = 0x01
 OP_DMA = 0x02
@@ -59,7 +58,7 @@ class Build:
 
 PP_FIELDS = [
     ("bias_mode", 1, 24, 2), ("bias_negate", 1, 26, 1), ("scale_mode", 1, 27, 2),
-    ("combine", 1, 29, 2), ("bias_arg", 13, 0, 32), ("scale_arg", 14, 0, 32),
+    ("combine", 1, 29, 2), ("comb_fp8", 1, 31, 1), ("bias_arg", 13, 0, 32), ("scale_arg", 14, 0, 32),
     ("aux_a", 15, 0, 16), ("aux_b", 15, 16, 16),
 ]
 
@@ -84,7 +83,7 @@ FIELDS = {
     OP_TMATMUL: [
         ("core", 0, 8, 1), ("nseg_m1", 0, 9, 2), ("init", 0, 11, 2),
         ("in0_fmt", 0, 13, 1), ("in1_fmt", 0, 14, 1), ("out_fmt", 0, 15, 2),
-        ("out_masked", 0, 17, 1), ("m", 1, 0, 13), ("func", 1, 13, 3), ("k", 1, 16, 8),
+        ("out_masked", 0, 17, 1), ("in0_fp", 0, 18, 1), ("in1_fp", 0, 19, 1), ("m", 1, 0, 13), ("func", 1, 13, 3), ("k", 1, 16, 8),
         ("in0_base", 2, 0, 16), ("in0_pitch_k", 2, 16, 16), ("in0_pitch_g", 3, 0, 16),
         ("in1_pitch_k", 3, 16, 16), ("in1_pitch_g", 4, 0, 16), ("out_pitch_k", 4, 16, 16),
         ("out_pitch_g", 5, 0, 16), ("init_base", 5, 16, 16), ("init_a", 6, 0, 16),
@@ -93,17 +92,19 @@ FIELDS = {
     OP_POST: [
         ("core", 0, 8, 1), ("table_load", 0, 9, 1), ("in_fi32", 0, 10, 1),
         ("in_masked", 0, 11, 1), ("out_fmt", 0, 12, 2), ("out_masked", 0, 14, 1),
+        ("in_fp8", 0, 15, 1),
         ("rows", 1, 0, 13), ("func", 1, 13, 3), ("blocks", 1, 16, 8),
         ("in_base", 2, 0, 16), ("in_pitch_k", 2, 16, 16), ("in_pitch_g", 3, 0, 16),
         ("out_pitch_k", 3, 16, 16), ("out_base", 4, 0, 16), ("out_pitch_g", 4, 16, 16),
     ] + PP_FIELDS,
     OP_REDUCE: [
         ("core", 0, 8, 1), ("kind", 0, 9, 2), ("in_fi32", 0, 11, 1), ("in_masked", 0, 12, 1),
+        ("in_fp8", 0, 15, 1),
         ("rows", 1, 0, 13), ("blocks", 1, 16, 8), ("in_base", 2, 0, 16),
         ("in_pitch_k", 2, 16, 16), ("in_pitch_g", 3, 0, 16), ("out_base", 3, 16, 16),
     ],
     OP_TMU: [
-        ("kind", 0, 8, 2), ("src_base", 1, 0, 16), ("src_row", 1, 16, 5), ("rows", 1, 21, 6),
+        ("kind", 0, 8, 2), ("src_fp8", 0, 10, 1), ("dst_fp8", 0, 11, 1), ("src_base", 1, 0, 16), ("src_row", 1, 16, 5), ("rows", 1, 21, 6),
         ("dst_base", 2, 0, 16), ("dst_row", 2, 16, 5), ("count1", 3, 0, 16),
         ("count2", 3, 16, 16), ("src_stride1", 4, 0, 16), ("src_stride2", 4, 16, 16),
         ("dst_stride1", 5, 0, 16), ("dst_stride2", 5, 16, 16),
@@ -170,7 +171,8 @@ def encode_tmatmul(fields_or_values=None, **values):
     merged = {}
     if isinstance(fields_or_values, TmatmulFields):
         f = fields_or_values
-        merged = dict(m=f.m, k=f.k, in0_fmt=f.in0_fmt, in1_fmt=f.in1_fmt,
+        merged = dict(m=f.m, k=f.k, in0_fmt=f.in0_fmt & 1, in1_fmt=f.in1_fmt & 1,
+                      in0_fp=f.in0_fmt >> 1, in1_fp=f.in1_fmt >> 1,
                       out_fmt=f.out_fmt, out_masked=f.out_masked, in0_base=f.in0_base,
                       in0_pitch_k=f.in0_pitch_k, in0_pitch_g=f.in0_pitch_g,
                       in1_pitch_k=f.in1_pitch_k, in1_pitch_g=f.in1_pitch_g,
@@ -326,6 +328,7 @@ def check_pp(v, build, rows_n, rows_m, outputs):
     """Vector, table and combine reads; outputs lists (streamed, stationary)."""
     require(v["func"] <= 4, "reserved func")
     require(v["combine"] != 3, "reserved combine")
+    require(v["combine"] or not v["comb_fp8"], "comb_fp8 without combine")
     reads = []
     for mode, arg in (("bias_mode", "bias_arg"), ("scale_mode", "scale_arg")):
         if v[mode] in (1, 2):
@@ -358,7 +361,6 @@ def check_tmatmul(v, build):
     require(1 <= v["m"] <= 4096, "m out of range")
     require(1 <= v["k"] <= 128, "k out of range")
     require(v["init"] != 3, "reserved init")
-    require(v["out_fmt"] != 3, "reserved out_fmt")
     for s in range(nseg, 3):
         for name in ("n", "in0_stat", "rotary", "in1_base", "out_base"):
             require(v[f"seg{s}_{name}"] == 0, f"unused segment {s} not zero")
@@ -408,8 +410,8 @@ def check_post(v, build):
         return [(v["in_base"], last)], [(None, None)]
     require(1 <= v["rows"] <= 4096, "rows out of range")
     require(1 <= v["blocks"] <= 128, "blocks out of range")
-    require(v["out_fmt"] != 3, "reserved out_fmt")
-    require(v["out_fmt"] != OUT_NONE or v["table_load"], "POST without an output")
+    require(v["out_fmt"] != OUT_NONE, "POST without an output")
+    require(not (v["in_fi32"] and v["in_fp8"]), "in_fi32 and in_fp8 both set")
     reads = check_pp(v, build, v["blocks"] * build.block, v["rows"],
                      [(v["rows"], v["blocks"] * build.block)])
     in_words = fi32_tile_words if v["in_fi32"] else mx_words(MXINT8)
@@ -427,6 +429,7 @@ def check_reduce(v, build):
     require(v["core"] < build.num_cores, "core not present")
     require(v["kind"] != 3, "reserved kind")
     require(not v["in_fi32"] or v["kind"] == 0, "FI32 input to a sum")
+    require(not (v["in_fi32"] and v["in_fp8"]), "in_fi32 and in_fp8 both set")
     require(1 <= v["rows"] <= 4096, "rows out of range")
     require(1 <= v["blocks"] <= 128, "blocks out of range")
     in_words = fi32_tile_words if v["in_fi32"] else mx_words(MXINT8)
@@ -441,6 +444,8 @@ def check_tmu(v, build):
     require(kind != 3, "reserved kind")
     require(1 <= rows <= block, "rows out of range")
     require(v["count1"] >= 1 and v["count2"] >= 1, "count out of range")
+    if kind != 2:
+        require(not (v["src_fp8"] or v["dst_fp8"]), "format bit set on copy or zero fill")
     if kind == 0:
         require(v["src_row"] + rows <= block, "source rows beyond the tile")
         require(v["dst_row"] + rows <= block, "destination rows beyond the tile")
@@ -488,8 +493,10 @@ UNSUPPORTED_RULES = {opcode: (lambda v: "") for opcode in FIELDS}
 def tmatmul_fields(values):
     """Single-segment TMATMUL fields of a decoded command."""
     return TmatmulFields(
-        m=values["m"], n=values["seg0_n"], k=values["k"], in0_fmt=values["in0_fmt"],
-        in1_fmt=values["in1_fmt"], out_fmt=values["out_fmt"], out_masked=values["out_masked"],
+        m=values["m"], n=values["seg0_n"], k=values["k"],
+        in0_fmt=operand_format(values["in0_fp"], values["in0_fmt"]),
+        in1_fmt=operand_format(values["in1_fp"], values["in1_fmt"]),
+        out_fmt=values["out_fmt"], out_masked=values["out_masked"],
         in0_stat=values["seg0_in0_stat"], in0_base=values["in0_base"],
         in0_pitch_k=values["in0_pitch_k"], in0_pitch_g=values["in0_pitch_g"],
         in1_base=values["seg0_in1_base"], in1_pitch_k=values["in1_pitch_k"],

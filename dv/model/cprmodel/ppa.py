@@ -4,12 +4,12 @@
 
 from dataclasses import dataclass
 
-from .formats import (FI32_MASK, FI32_ZERO, fi32_round, fi32_unpack, mx_to_fi32,
-                      requant_block, sign_extend)
+from .formats import (FI32_MASK, FI32_ZERO, fi32_round, fi32_unpack, fp8_to_fi32,
+                      mx_to_fi32, sign_extend)
 from .lut import lut_eval, table_words, unpack_items, words_to_items
-from .tmatmul import (MXINT8, OUT_FI32, OUT_NONE, fi32_lanes, fi32_tile,
-                      group_rows, groups, matmul_fi32, mx_tile, read_mx_tensor, tile_base,
-                      unpack_fi32_tile)
+from .tmatmul import (MXFP8, MXINT8, OUT_FI32, OUT_NONE, array_operand, fi32_lanes,
+                      fi32_tile, group_rows, groups, matmul_fi32, mx_out_tile,
+                      operand_format, read_mx_tensor, tile_base, unpack_fi32_tile)
 
 MODE_OFF = 0
 MODE_ALONG_N = 1
@@ -176,13 +176,7 @@ def write_tiles(image, stored, base, pitch_k, pitch_g, out_fmt, out_masked, bloc
             if out_fmt == OUT_FI32:
                 words = fi32_tile(rows, block)
             else:
-                exps, elems = [], []
-                for row in rows:
-                    exp, q = requant_block(list(row) + [FI32_ZERO] * (block - nl),
-                                           bool(out_masked))
-                    exps.append(exp)
-                    elems.append(q)
-                words = mx_tile(MXINT8, elems, exps, block)
+                words = mx_out_tile(out_fmt, rows, bool(out_masked), block)
             for offset, word in enumerate(words):
                 image[addr + offset] = word
 
@@ -201,12 +195,27 @@ def read_fi32_tiles(image, base, pitch_k, pitch_g, nrows, ncols, block):
     return out
 
 
-def read_mx_grid(image, base, pitch_k, pitch_g, nrows, ncols, block):
-    """(element, exponent) grid of an MXINT8 tensor stored as tiles."""
-    elems, exps = read_mx_tensor(image, base, pitch_k, pitch_g, MXINT8, nrows,
+def read_mx_grid(image, base, pitch_k, pitch_g, nrows, ncols, block, fmt=MXINT8):
+    """(element, exponent) grid of an MXINT8 or MXFP8 tensor stored as tiles."""
+    elems, exps = read_mx_tensor(image, base, pitch_k, pitch_g, fmt, nrows,
                                  groups(ncols, block), block)
     return [[(elems[r][c // block][c % block], exps[r][c // block]) for c in range(ncols)]
             for r in range(nrows)]
+
+
+def grid_to_fi32(grid, fmt, masked):
+    convert = fp8_to_fi32 if fmt == MXFP8 else mx_to_fi32
+    return [[convert(m, e, masked) for m, e in row] for row in grid]
+
+
+def read_combine(image, v, nrows, ncols, block):
+    """Combine tensor as (fraction, exponent) of its unmasked FI32 conversions."""
+    if not v.get("comb_fp8"):
+        return read_mx_grid(image, v["aux_a"], v["out_pitch_k"], v["out_pitch_g"],
+                            nrows, ncols, block)
+    grid = read_mx_grid(image, v["aux_a"], v["out_pitch_k"], v["out_pitch_g"],
+                        nrows, ncols, block, MXFP8)
+    return [[fi32_unpack(fp8_to_fi32(code, x)) for code, x in row] for row in grid]
 
 
 def transpose(grid):
@@ -226,15 +235,15 @@ def post(image, v, block, tables=None):
         values = read_fi32_tiles(image, v["in_base"], v["in_pitch_k"], v["in_pitch_g"],
                                  rows, ncols, block)
     else:
+        fmt = MXFP8 if v.get("in_fp8") else MXINT8
         grid = read_mx_grid(image, v["in_base"], v["in_pitch_k"], v["in_pitch_g"],
-                            rows, ncols, block)
-        values = [[mx_to_fi32(m, e, bool(v["in_masked"])) for m, e in row] for row in grid]
+                            rows, ncols, block, fmt)
+        values = grid_to_fi32(grid, fmt, bool(v["in_masked"]))
 
     ppa = PpaControls.from_values(v)
     combine_tensor = None
     if ppa.combine:
-        table = read_mx_grid(image, ppa.aux_a, v["out_pitch_k"], v["out_pitch_g"],
-                             rows, ncols, block)
+        table = read_combine(image, v, rows, ncols, block)
         combine_tensor = lambda r, c: table[r][c]
     run_stages(image, values, range(rows), range(ncols), ppa, block, combine_tensor,
                tables=tables)
@@ -265,15 +274,18 @@ def segment_count(v):
 def tmatmul_command(image, v, block, tables=None):
     """Runs a TMATMUL command (decoded field values); returns OUT per segment."""
     m, k = v["m"], v["k"]
-    a, ea = read_mx_tensor(image, v["in0_base"], v["in0_pitch_k"], v["in0_pitch_g"],
-                           v["in0_fmt"], m, k, block)
+    in0_fmt = operand_format(v.get("in0_fp", 0), v["in0_fmt"])
+    in1_fmt = operand_format(v.get("in1_fp", 0), v["in1_fmt"])
+    a, ea = array_operand(in0_fmt, *read_mx_tensor(image, v["in0_base"], v["in0_pitch_k"],
+                                                   v["in0_pitch_g"], in0_fmt, m, k, block))
     ppa = PpaControls.from_values(v)
     results = []
     n_offset = 0
     for s in range(segment_count(v)):
         n, in0_stat = v[f"seg{s}_n"], v[f"seg{s}_in0_stat"]
-        b, eb = read_mx_tensor(image, v[f"seg{s}_in1_base"], v["in1_pitch_k"],
-                               v["in1_pitch_g"], v["in1_fmt"], n, k, block)
+        b, eb = array_operand(in1_fmt, *read_mx_tensor(image, v[f"seg{s}_in1_base"],
+                                                       v["in1_pitch_k"], v["in1_pitch_g"],
+                                                       in1_fmt, n, k, block))
         stored_shape = (n, m) if in0_stat else (m, n)
         orient = transpose if in0_stat else (lambda grid: grid)
 
@@ -288,8 +300,7 @@ def tmatmul_command(image, v, block, tables=None):
 
         combine_tensor = None
         if ppa.combine:
-            table = orient(read_mx_grid(image, ppa.aux_a, v["out_pitch_k"], v["out_pitch_g"],
-                                        *stored_shape, block))
+            table = orient(read_combine(image, v, *stored_shape, block))
             combine_tensor = lambda r, c, table=table: table[r][c]
         rotary = (v["init_a"], v["init_b"]) if v[f"seg{s}_rotary"] else None
         run_stages(image, out, range(m), range(n_offset, n_offset + n), ppa, block,

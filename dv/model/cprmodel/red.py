@@ -2,9 +2,10 @@
 # red.py  REDUCE: row maximum, sum and sum of squares
 # ============================================================================
 
-from .formats import FI32_MASK, FI32_ZERO, fi32_round, fi32_unpack
+from .formats import (E4M3_MASK, E4M3_STEP, FI32_MASK, FI32_ZERO, e4m3_units, fi32_round,
+                      fi32_unpack, fp8_grid_block)
 from .ppa import read_fi32_tiles, read_mx_grid
-from .tmatmul import ceil_div, fi32_lanes
+from .tmatmul import MXFP8, MXINT8, ceil_div, fi32_lanes
 
 KIND_MAX = 0
 KIND_SUM = 1
@@ -67,18 +68,28 @@ def reduce_rows(image, v, block):
             results.append(row_max(live))
         return results
 
+    fp8 = bool(v.get("in_fp8"))
     grid = read_mx_grid(image, v["in_base"], v["in_pitch_k"], v["in_pitch_g"],
-                        rows, ncols, block)
+                        rows, ncols, block, MXFP8 if fp8 else MXINT8)
     masked = bool(v["in_masked"])
+    mask_code = E4M3_MASK if fp8 else -128
     results = []
     for row in grid:
-        blocks = []
+        blocks, values = [], []
         for k in range(v["blocks"]):
             cells = row[k * block:(k + 1) * block]
-            elems = [m for m, _ in cells if not (masked and m == -128)]
-            blocks.append((elems, cells[0][1]))
+            elems = [m for m, _ in cells if not (masked and m == mask_code)]
+            exp = cells[0][1]
+            if fp8:
+                # Masked elements stay out of kmax as well as out of the sums
+                values += [(e4m3_units(code), exp + E4M3_STEP) for code in elems]
+                ints, adjust = fp8_grid_block(elems) if elems else ([], 0)
+                blocks.append((ints, exp + adjust))
+            else:
+                values += [(m, exp) for m in elems]
+                blocks.append((elems, exp))
         if kind == KIND_MAX:
-            results.append(row_max([(m, exp) for elems, exp in blocks for m in elems]))
+            results.append(row_max(values))
         else:
             results.append(row_sum(blocks, kind == KIND_SUMSQ))
     return results

@@ -6,14 +6,21 @@ from dataclasses import dataclass, fields
 
 import numpy as np
 
-from .formats import FI32_ZERO, acc_step, requant_block, sign_extend
+from .formats import (FI32_ZERO, acc_step, fp4_grid_block, fp8_grid_block, requant_block,
+                      requant_fp8_block, sign_extend)
 
 MXINT8 = 0
 MXINT4 = 1
+MXFP8 = 2
+MXFP4 = 3
+
+WIDE_FORMATS = (MXINT8, MXFP8)
+FLOAT_FORMATS = (MXFP8, MXFP4)
 
 OUT_MXINT8 = 0
 OUT_FI32 = 1
 OUT_NONE = 2
+OUT_MXFP8 = 3
 
 
 # ----------------------------------------------------------------------------
@@ -32,8 +39,13 @@ def group_rows(rows, group, block):
     return min(block, rows - group * block)
 
 
+def operand_format(fp, width):
+    """Format of a TMATMUL operand from its fp and width fields."""
+    return 2 * fp + width
+
+
 def mx_tile_words(fmt, rows):
-    return 1 + (rows if fmt == MXINT8 else ceil_div(rows, 2))
+    return 1 + (rows if fmt in WIDE_FORMATS else ceil_div(rows, 2))
 
 
 def fi32_tile_words(rows):
@@ -76,7 +88,7 @@ def pack_int4_pair(low_row, high_row, block):
 def mx_tile(fmt, rows, exps, block):
     """Words of one MX tile: rows is R lists of BLOCK elements."""
     words = [pack_exponents(exps, block)]
-    if fmt == MXINT8:
+    if fmt in WIDE_FORMATS:
         words += [pack_int8_row(row) for row in rows]
     else:
         for j in range(0, len(rows), 2):
@@ -86,16 +98,21 @@ def mx_tile(fmt, rows, exps, block):
 
 
 def unpack_mx_tile(fmt, words, nrows, block):
-    """Inverse of mx_tile, reading only the words of valid rows."""
+    """Inverse of mx_tile, reading only the words of valid rows.
+
+    Integer elements are signed, floating-point elements their codes.
+    """
     exps = [sign_extend(words[0] >> (8 * r), 8) for r in range(nrows)]
+    width = 8 if fmt in WIDE_FORMATS else 4
+    extend = (lambda code: code) if fmt in FLOAT_FORMATS else \
+        (lambda code: sign_extend(code, width))
     rows = []
     for r in range(nrows):
-        if fmt == MXINT8:
+        if width == 8:
             word = words[1 + r]
-            rows.append([sign_extend(word >> (8 * i), 8) for i in range(block)])
         else:
             word = words[1 + r // 2] >> (4 * block * (r % 2))
-            rows.append([sign_extend(word >> (4 * i), 4) for i in range(block)])
+        rows.append([extend((word >> (width * i)) & ((1 << width) - 1)) for i in range(block)])
     return rows, exps
 
 
@@ -165,6 +182,41 @@ def read_mx_tensor(image, base, pitch_k, pitch_g, fmt, nrows, kblocks, block):
 # ----------------------------------------------------------------------------
 # Matrix product
 # ----------------------------------------------------------------------------
+
+def array_operand(fmt, elems, exps):
+    """Integer blocks and 9-bit exponents that enter the array.
+
+    elems[row][kblock] and exps[row][kblock] as read; a floating-point
+    block becomes its integer block with X plus the adjustment.
+    """
+    if fmt not in FLOAT_FORMATS:
+        return elems, exps
+    convert = fp8_grid_block if fmt == MXFP8 else fp4_grid_block
+    out_elems, out_exps = [], []
+    for row, row_exps in zip(elems, exps):
+        pairs = [convert(block) for block in row]
+        out_elems.append([ints for ints, _ in pairs])
+        out_exps.append([x + adjust for (_, adjust), x in zip(pairs, row_exps)])
+    return out_elems, out_exps
+
+
+def requant_row(out_fmt, values, masked, block):
+    """Output block of a row of up to BLOCK FI32 values, padded with zero."""
+    padded = list(values) + [FI32_ZERO] * (block - len(values))
+    if out_fmt == OUT_MXFP8:
+        return requant_fp8_block(padded)
+    return requant_block(padded, masked)
+
+
+def mx_out_tile(out_fmt, rows, masked, block):
+    """Words of an MXINT8 or MXFP8 output tile of FI32 rows."""
+    exps, elems = [], []
+    for row in rows:
+        exp, q = requant_row(out_fmt, row, masked, block)
+        exps.append(exp)
+        elems.append(q)
+    return mx_tile(MXINT8, elems, exps, block)
+
 
 def block_dot(a, b):
     return int(np.dot(np.asarray(a, dtype=np.int64), np.asarray(b, dtype=np.int64)))
@@ -243,14 +295,8 @@ def output_tiles(cmd, out, block):
             addr = tile_base(cmd.out_base, cmd.out_pitch_k, cmd.out_pitch_g, i, j)
             if cmd.out_fmt == OUT_FI32:
                 yield addr, fi32_tile(rows, block)
-                continue
-            exps, qrows = [], []
-            for row in rows:
-                padded = row + [FI32_ZERO] * (block - nl)
-                exp, elems = requant_block(padded, bool(cmd.out_masked))
-                exps.append(exp)
-                qrows.append(elems)
-            yield addr, mx_tile(MXINT8, qrows, exps, block)
+            else:
+                yield addr, mx_out_tile(cmd.out_fmt, rows, bool(cmd.out_masked), block)
 
 
 def tmatmul(image, cmd, block):
@@ -260,8 +306,8 @@ def tmatmul(image, cmd, block):
                            cmd.in0_fmt, cmd.m, cmd.k, block)
     b, eb = read_mx_tensor(image, cmd.in1_base, cmd.in1_pitch_k, cmd.in1_pitch_g,
                            cmd.in1_fmt, cmd.n, cmd.k, block)
-    out = matmul_fi32(a, ea, b, eb)
-    if cmd.out_fmt in (OUT_MXINT8, OUT_FI32):
+    out = matmul_fi32(*array_operand(cmd.in0_fmt, a, ea), *array_operand(cmd.in1_fmt, b, eb))
+    if cmd.out_fmt != OUT_NONE:
         for addr, words in output_tiles(cmd, out, block):
             for offset, word in enumerate(words):
                 image[addr + offset] = word

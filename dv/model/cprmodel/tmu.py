@@ -2,7 +2,7 @@
 # tmu.py  Tensor unit: row copy, zero fill and V append
 # ============================================================================
 
-from .formats import mx_to_fi32, requant_block, sign_extend
+from .formats import fp8_to_fi32, mx_to_fi32, requant_block, requant_fp8_block, sign_extend
 
 COPY = 0
 ZERO_FILL = 1
@@ -23,8 +23,14 @@ def put_byte(word, index, value):
     return (word & ~(0xFF << (8 * index))) | ((value & 0xFF) << (8 * index))
 
 
-def row_elements(word, block):
+def row_elements(word, block, fp8=False):
+    if fp8:
+        return [(word >> (8 * i)) & 0xFF for i in range(block)]
     return [sign_extend(word >> (8 * i), 8) for i in range(block)]
+
+
+def to_fi32(element, exp, fp8):
+    return fp8_to_fi32(element, exp) if fp8 else mx_to_fi32(element, exp)
 
 
 def pack_row(elements):
@@ -60,15 +66,18 @@ def zero_rows(image, dst, dst_row, rows, block):
     image[dst] = exps
 
 
-def append_value(image, src, dst, src_row, position, rows, block):
+def append_value(image, src, dst, src_row, position, rows, block, src_fp8=False,
+                 dst_fp8=False):
     new_exp = sign_extend(get_byte(image[src], src_row), 8)
-    new_values = row_elements(image[src + 1 + src_row], block)
+    new_values = row_elements(image[src + 1 + src_row], block, src_fp8)
+    requant = requant_fp8_block if dst_fp8 else requant_block
     exps = image[dst]
     for c in range(rows):
         old_exp = sign_extend(get_byte(exps, c), 8)
-        values = [mx_to_fi32(m, old_exp) for m in row_elements(image[dst + 1 + c], block)]
-        values[position] = mx_to_fi32(new_values[c], new_exp)
-        exp, elements = requant_block(values)
+        values = [to_fi32(m, old_exp, dst_fp8)
+                  for m in row_elements(image[dst + 1 + c], block, dst_fp8)]
+        values[position] = to_fi32(new_values[c], new_exp, src_fp8)
+        exp, elements = requant(values)
         image[dst + 1 + c] = pack_row(elements)
         exps = put_byte(exps, c, exp)
     image[dst] = exps
@@ -89,6 +98,7 @@ def tmu(image, v, block):
             elif v["kind"] == ZERO_FILL:
                 zero_rows(image, dst, v["dst_row"], v["rows"], block)
             elif v["kind"] == V_APPEND:
-                append_value(image, src, dst, v["src_row"], v["dst_row"], v["rows"], block)
+                append_value(image, src, dst, v["src_row"], v["dst_row"], v["rows"], block,
+                             bool(v.get("src_fp8")), bool(v.get("dst_fp8")))
             else:
                 raise ValueError(f"reserved TMU kind {v['kind']}")

@@ -114,7 +114,7 @@ def test_tmatmul_ranges():
     cases = [
         (dict(m=0), MALFORMED), (dict(m=4097), MALFORMED), (dict(k=0), MALFORMED),
         (dict(k=129), MALFORMED), (dict(n=0), MALFORMED), (dict(n=4097), MALFORMED),
-        (dict(out_fmt=3), MALFORMED), (dict(in0_pitch_k=32), MALFORMED),
+        (dict(out_fmt=3), OK), (dict(in0_pitch_k=32), MALFORMED),
         (dict(in0_pitch_g=32), MALFORMED), (dict(in1_pitch_g=32), MALFORMED),
         (dict(out_pitch_g=32), MALFORMED), (dict(out_pitch_k=32), MALFORMED),
         (dict(out_base=16300), MALFORMED), (dict(in1_base=16300), MALFORMED),
@@ -180,7 +180,7 @@ def test_other_classes():
     post = VALID[OP_POST]
     assert decode(set_bits(post, 1, 0, 13, 0)).status == MALFORMED
     assert decode(set_bits(post, 1, 16, 8, 129)).status == MALFORMED
-    assert decode(set_bits(post, 0, 12, 2, 3)).status == MALFORMED
+    assert decode(set_bits(post, 0, 12, 2, 3)).status == OK
     assert decode(set_bits(post, 1, 13, 3, 6)).status == MALFORMED
     assert decode(set_bits(post, 1, 13, 3, 1)).status == OK
     assert decode(set_bits(post, 0, 12, 2, 2)).status == MALFORMED

@@ -2,8 +2,6 @@
 # test_fp_formats.py  E4M3 and E2M1 elements, grid rounding, MXFP8 requant
 # ============================================================================
 
-import bisect
-import math
 import random
 from fractions import Fraction
 
@@ -13,77 +11,9 @@ from cprmodel.formats import (FI32_MASK, FI32_MAX_NEG, FI32_MAX_POS, FI32_ZERO,
                               acc_step, e2m1_units, e4m3_units, fi32_pack, fi32_round,
                               fp4_grid_block, fp4_to_fi32, fp8_grid_block, fp8_to_fi32,
                               requant_fp8_block, requant_fp8_exact)
+from fp_reference import (E2M1_TABLE, TWO, binade, e4m3_exact, grid_round,
+                          requant_reference)
 from reference import encode, value
-
-TWO = Fraction(2)
-E2M1_TABLE = [0, 0.5, 1, 1.5, 2, 3, 4, 6]
-
-
-# ----------------------------------------------------------------------------
-# Independent element values
-# ----------------------------------------------------------------------------
-
-def e4m3_float(code):
-    """E4M3 value from its bit fields in float arithmetic."""
-    if code == 0x7F:
-        return 448.0
-    if code == 0xFF:
-        return -448.0
-    sign = -1.0 if code >= 128 else 1.0
-    exp = (code // 8) % 16
-    mant = code % 8
-    if exp == 0:
-        return sign * (mant / 8.0) * 2.0 ** -6
-    return sign * (1.0 + mant / 8.0) * 2.0 ** (exp - 7)
-
-
-def e4m3_exact(code):
-    return Fraction(e4m3_float(code))
-
-
-def binade(v):
-    return math.frexp(abs(v))[1] - 1
-
-
-def grid_values():
-    """Every non-negative value of the E4M3 grid with its mantissa bits, the grid
-    continued above 448 so that a rounding past 448 is seen."""
-    values = [(Fraction(m, 8) * TWO ** -6, m) for m in range(8)]
-    for exp in range(-6, 12):
-        values += [((1 + Fraction(m, 8)) * TWO ** exp, m) for m in range(8)]
-    return values
-
-
-GRID = grid_values()
-GRID_KEYS = [g for g, _ in GRID]
-
-
-def grid_round(v):
-    """|v| rounded to the nearest grid value, ties to the even mantissa."""
-    target = abs(v)
-    at = bisect.bisect_left(GRID_KEYS, target)
-    near = GRID[max(at - 1, 0):at + 1]
-    return min(near, key=lambda g: (abs(g[0] - target), g[1] % 2))[0]
-
-
-def requant_reference(values):
-    """X and rounded values of a block of exact Fractions (None masked)."""
-    live = [abs(v) for v in values if v is not None and v != 0]
-    if not live:
-        return -128, None
-    top = max(live)
-    # Below this X the maximum is at least 1024
-    x = min(max(math.frexp(top)[1] - 12, -128), 127)
-    while x < 127 and grid_round(top / TWO ** x) > 448:
-        x += 1
-    rounded = []
-    for v in values:
-        if v is None:
-            rounded.append(None)
-            continue
-        r = min(grid_round(v / TWO ** x), Fraction(448))
-        rounded.append(-r if v < 0 else r)
-    return x, rounded
 
 
 # ----------------------------------------------------------------------------
