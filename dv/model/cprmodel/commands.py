@@ -58,8 +58,8 @@ class Build:
 
 PP_FIELDS = [
     ("bias_mode", 1, 24, 2), ("bias_negate", 1, 26, 1), ("scale_mode", 1, 27, 2),
-    ("combine", 1, 29, 2), ("comb_fp8", 1, 31, 1), ("bias_arg", 13, 0, 32), ("scale_arg", 14, 0, 32),
-    ("aux_a", 15, 0, 16), ("aux_b", 15, 16, 16),
+    ("combine", 1, 29, 2), ("comb_fp8", 1, 31, 1), ("bias_arg", 13, 0, 32),
+    ("scale_arg", 14, 0, 32), ("aux_a", 15, 0, 16), ("aux_b", 15, 16, 16),
 ]
 
 SEGMENT_FIELDS = [
@@ -83,7 +83,8 @@ FIELDS = {
     OP_TMATMUL: [
         ("core", 0, 8, 1), ("nseg_m1", 0, 9, 2), ("init", 0, 11, 2),
         ("in0_fmt", 0, 13, 1), ("in1_fmt", 0, 14, 1), ("out_fmt", 0, 15, 2),
-        ("out_masked", 0, 17, 1), ("in0_fp", 0, 18, 1), ("in1_fp", 0, 19, 1), ("m", 1, 0, 13), ("func", 1, 13, 3), ("k", 1, 16, 8),
+        ("out_masked", 0, 17, 1), ("in0_fp", 0, 18, 1), ("in1_fp", 0, 19, 1),
+        ("m", 1, 0, 13), ("func", 1, 13, 3), ("k", 1, 16, 8),
         ("in0_base", 2, 0, 16), ("in0_pitch_k", 2, 16, 16), ("in0_pitch_g", 3, 0, 16),
         ("in1_pitch_k", 3, 16, 16), ("in1_pitch_g", 4, 0, 16), ("out_pitch_k", 4, 16, 16),
         ("out_pitch_g", 5, 0, 16), ("init_base", 5, 16, 16), ("init_a", 6, 0, 16),
@@ -104,7 +105,8 @@ FIELDS = {
         ("in_pitch_k", 2, 16, 16), ("in_pitch_g", 3, 0, 16), ("out_base", 3, 16, 16),
     ],
     OP_TMU: [
-        ("kind", 0, 8, 2), ("src_fp8", 0, 10, 1), ("dst_fp8", 0, 11, 1), ("src_base", 1, 0, 16), ("src_row", 1, 16, 5), ("rows", 1, 21, 6),
+        ("kind", 0, 8, 2), ("src_fp8", 0, 10, 1), ("dst_fp8", 0, 11, 1),
+        ("src_base", 1, 0, 16), ("src_row", 1, 16, 5), ("rows", 1, 21, 6),
         ("dst_base", 2, 0, 16), ("dst_row", 2, 16, 5), ("count1", 3, 0, 16),
         ("count2", 3, 16, 16), ("src_stride1", 4, 0, 16), ("src_stride2", 4, 16, 16),
         ("dst_stride1", 5, 0, 16), ("dst_stride2", 5, 16, 16),

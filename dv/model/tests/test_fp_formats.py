@@ -82,9 +82,9 @@ def test_fp8_grid_every_code_at_every_maximum():
             for block, at in (([top, code], 1), ([code, top ^ 0x80], 0)):
                 elems, adjust = fp8_grid_block(block)
                 assert adjust == kmax - 6
-                assert all(-128 <= m <= 127 for m in elems)
+                assert all(-120 <= m <= 120 for m in elems)
                 got = elems[at] * step
-                if v == 0 or binade(v) >= kmax - 3:
+                if v == 0 or binade(v) >= kmax - 3 or kmax <= -3:
                     assert got == v, (hex(top), hex(code))
                 else:
                     assert abs(got - v) <= step / 2
@@ -162,6 +162,18 @@ def test_requant_maxima_never_saturate(significand):
             if -128 < x <= 127 and p - shift <= 127:
                 assert grid_round(value(top) / TWO ** (x - 1)) > 448
             assert codes[1] == 0x00
+
+
+def test_requant_exponent_from_significand():
+    # X is b - 8 up to a significand of 1.8125 and b - 7 above it
+    edge = 0x740000
+    for frac in list(range(edge - 40, edge + 40)) + [1 << 22, (1 << 23) - 1, 0x700000]:
+        for exp in (-100, -22, 0, 100):
+            for sign in (1, -1):
+                x, _ = requant_fp8_block([fi32_pack(sign * frac, exp)])
+                b = exp + 22
+                expected = b - 8 if Fraction(frac, 1 << 22) <= Fraction(29, 16) else b - 7
+                assert x == min(max(expected, -128), 127)
 
 
 def test_requant_explicit_maxima():
