@@ -43,6 +43,12 @@ The tests below fail.
        with one-word ports (doc/mutants.rst, section 6). Its MXINT8 x
        MXINT4 command reaches 1.0000, which shows that the drain is hidden
        at K = 2.
+   * - layer_fp_prefill, layer_fp_prompt, layer_fp_decode (make
+       layer-top-fp)
+     - The floating-point decoder layer of the specification (section 3.7)
+       uses the MXFP8 and MXFP4 fields, which the design does not take
+       yet, so these runs are expected to fail until it does. They have not
+       been run on the design.
 
 3 Targets Missed
 ================

@@ -34,7 +34,11 @@ perf: perf-mac perf-bus
 # ----------------------------------------------------------------------------
 # The layer cases are written into the build folder, and make layer-cosine
 # prints the cosine similarity of the model's output against the float64
-# layer and onnxruntime (about two minutes).
+# layer and onnxruntime for each configuration in LAYER_CONFIGS (about two
+# minutes each). The configurations are int, fp (MXFP4 weights, MXFP8
+# activations, scores and caches, MXINT8 residual stream) and
+# fp-fp8-residual (fp with an MXFP8 residual stream, which misses the
+# target and is measured only on request).
 # layer_prompt is the 127-token prompt whose caches layer_decode starts
 # from. layer_qkv is the batched Q, K and V projection and the cache writes
 # alone (layer_qkv_token the same for the token at position 127),
@@ -42,16 +46,22 @@ perf: perf-mac perf-bus
 # the normalized rows stored as well, and
 # layer_ffn the FFN and its residual with the gate taken without
 # SiLU, both without REDUCE or a function, and layer_ffn_silu the FFN with
-# SiLU but without REDUCE. The top-level runs take from minutes
-# to tens of minutes and are not in the CI lists.
-LAYER_DIR   := $(BUILD)/layer-cases
-LAYER_CASES := layer_qkv layer_qkv_token layer_norm_qkv layer_norm_qkv_token layer_ffn \
-               layer_ffn_silu layer_prefill layer_prompt layer_decode
-LAYER_DEPS  := dv/model/gen_layer.py dv/model/layer_ref.py dv/model/layer_onnx.py \
-               dv/model/gen_cases.py dv/model/tables/cpr_tables.hex \
-               $(wildcard dv/model/cprmodel/*.py)
+# SiLU but without REDUCE. layer_fp_prefill, layer_fp_prompt and
+# layer_fp_decode are the same three runs in the fp configuration, and they
+# are known to fail until the design takes the floating-point fields. The
+# top-level runs take from minutes to tens of minutes and are not in the CI
+# lists.
+LAYER_DIR     := $(BUILD)/layer-cases
+LAYER_CASES   := layer_qkv layer_qkv_token layer_norm_qkv layer_norm_qkv_token layer_ffn \
+                 layer_ffn_silu layer_prefill layer_prompt layer_decode
+LAYER_FP      := layer_fp_prefill layer_fp_prompt layer_fp_decode
+LAYER_CONFIGS ?= int fp
+KNOWN_FAIL    += $(LAYER_FP)
+LAYER_DEPS    := dv/model/gen_layer.py dv/model/layer_ref.py dv/model/layer_onnx.py \
+                 dv/model/gen_cases.py dv/model/tables/cpr_tables.hex \
+                 $(wildcard dv/model/cprmodel/*.py)
 
-.PHONY: layer-top
+.PHONY: layer-top layer-top-fp
 
 # Case name to the writer's argument; layer_prompt comes with layer_decode
 layer_arg = $(patsubst layer_%,%,$(subst layer_prompt,layer_decode,$(1)))
@@ -60,12 +70,24 @@ $(LAYER_DIR)/%/case.cfg: $(LAYER_DEPS)
 	@mkdir -p $(LAYER_DIR)
 	$(PYTHON) dv/model/gen_layer.py --out $(LAYER_DIR) $(call layer_arg,$*)
 
+$(LAYER_DIR)/layer_fp_%/case.cfg: $(LAYER_DEPS)
+	@mkdir -p $(LAYER_DIR)
+	$(PYTHON) dv/model/gen_layer.py --config fp --out $(LAYER_DIR) \
+	  $(call layer_arg,layer_$*)
+
+# Every configuration is measured before the target fails
 layer-cosine:
 	@mkdir -p $(LAYER_DIR)
-	$(PYTHON) dv/model/gen_layer.py --out $(LAYER_DIR) prefill decode
+	@status=0; for config in $(LAYER_CONFIGS); do \
+	  echo "configuration $$config"; \
+	  $(PYTHON) dv/model/gen_layer.py --config $$config --out $(LAYER_DIR) prefill decode \
+	    || status=1; \
+	done; exit $$status
 
 layer-top-%: $(TOP_FAST_BIN) $(LAYER_DIR)/%/case.cfg
-	@$(RUN) $* $(BUILD)/logs/$*.log pass \
+	@$(RUN) $* $(BUILD)/logs/$*.log $(call expect,$*) \
 	  $(TOP_FAST_BIN) +case=$(LAYER_DIR)/$* +mode=normal +verilator+seed+1
 
 layer-top: $(addprefix layer-top-,$(LAYER_CASES))
+
+layer-top-fp: $(addprefix layer-top-,$(LAYER_FP))
