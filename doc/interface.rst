@@ -382,6 +382,24 @@ model bit for bit and reach a cosine similarity of 0.999 against float64
 before the design. If it misses the target there, its residual stream stays
 MXINT8, and the figure of each choice is recorded in this section.
 
+The residual stream is the layer input, the sum after the output projection
+and the layer output. With it in MXFP8 the floating-point configuration
+misses the target in the model, so it keeps the residual stream in MXINT8.
+The table below gives the cosine similarity of the model's layer output
+against float64 for the 128-token prompt and the decode step at position
+127. Against onnxruntime in float32 every figure is the same to six places.
+
+.. table:: Cosine similarity of the decoder layer in the model
+
+   ===============================  ========  ===========  ===============================
+   Configuration                    Prompt    Decode step  Make target
+   ===============================  ========  ===========  ===============================
+   Integer                          0.999848  0.999883     make layer-cosine
+   Floating point, MXINT8 residual  0.999285  0.999503     make layer-cosine
+   Floating point, MXFP8 residual   0.998437  0.998649     make layer-cosine
+                                                           LAYER_CONFIGS=fp-fp8-residual
+   ===============================  ========  ===========  ===============================
+
 4 Tensors and Tiles
 ===================
 
