@@ -605,6 +605,58 @@ def edges(name, block, seed):
 
 
 # ----------------------------------------------------------------------------
+# Every byte code through a copy
+# ----------------------------------------------------------------------------
+
+def copy_all_codes(name, block, seed):
+    """Tiles whose row words hold each byte value once, copied and stored.
+
+    Copies and the DMA have no format, so every code must come back as it
+    was, including those that no conversion writes (the NaN 0x7F and the
+    negative zero 0x80 of E4M3).
+    """
+    def build(out_dir):
+        case = TmuCase(name, block, seed)
+        rng = case.rng
+        tw = tile_words(block)
+        total_rows = 256 // block
+        rows = min(total_rows, block // 2)
+        tiles = total_rows // rows
+        src_pitch, dst_row = 1 + rows, block - rows - 1
+        src_base, dst_base = 40, 40 + tiles * src_pitch + 60
+
+        codes = list(range(256))
+        rng.shuffle(codes)
+        exps = [0x80, 0x7F, 0x00, 0xFF, 0x01, 0x8F]
+        exps += [rng.randrange(256) for _ in range(total_rows - len(exps))]
+        rng.shuffle(exps)
+
+        # Exponent bytes past the valid rows are random, so a copy that
+        # moves the whole exponent word shows in the destination
+        words = []
+        for t in range(tiles):
+            exp_bytes = [rng.randrange(256) for _ in range(block)]
+            exp_bytes[:rows] = exps[t * rows:(t + 1) * rows]
+            words.append(int.from_bytes(bytes(exp_bytes), "little"))
+            for r in range(rows):
+                start = (t * rows + r) * block
+                words.append(int.from_bytes(bytes(codes[start:start + block]), "little"))
+        destination = [case.random_word() for _ in range(tiles * tw)]
+
+        commands = [case.load_words(src_base, words, rng.randrange(32)),
+                    case.load_words(dst_base, destination, rng.randrange(32)),
+                    encode_fence(),
+                    case.tmu(COPY, rows, dst_base, dst_row=dst_row, src_base=src_base,
+                             count1=tiles, src_stride1=src_pitch, dst_stride1=tw),
+                    encode_fence(),
+                    case.store_words(dst_base, tiles * tw),
+                    case.store_words(src_base, len(words))]
+        case.add_job(0, commands)
+        return case.finish(out_dir, {0: RING0})
+    return build
+
+
+# ----------------------------------------------------------------------------
 # Malformed TMU commands
 # ----------------------------------------------------------------------------
 
@@ -845,6 +897,7 @@ CASES = {
     "tmu_rand_s2": random_moves("tmu_rand_s2", 32, 122, True),
     "tmu_rand_s3": random_moves("tmu_rand_s3", 32, 123, False),
     "tmu_rand_s4": random_moves("tmu_rand_s4", 32, 124, False),
+    "tmu_copy_all_codes": copy_all_codes("tmu_copy_all_codes", 32, 125),
     "tmu_reduced_heads": heads("tmu_reduced_heads", 8, 111, 13),
     "tmu_reduced_concat": concat("tmu_reduced_concat", 8, 112),
     "tmu_reduced_zero_fill": zero_fill("tmu_reduced_zero_fill", 8, 113),
@@ -852,6 +905,7 @@ CASES = {
     "tmu_reduced_v_append": v_append("tmu_reduced_v_append", 8, 115),
     "tmu_reduced_decode": decode_step("tmu_reduced_decode", 8, 116),
     "tmu_reduced_rand": random_moves("tmu_reduced_rand", 8, 117, True),
+    "tmu_reduced_copy_all_codes": copy_all_codes("tmu_reduced_copy_all_codes", 8, 118),
     "sb_chain": sb_chain("sb_chain", 201),
     "sb_war": sb_war("sb_war", 202),
     "sb_waw": sb_waw("sb_waw", 203),
