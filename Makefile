@@ -214,7 +214,7 @@ test-units: $(foreach u,$(UNITS),test-unit-$(u)) $(foreach u,$(UNITS_RED),test-u
 CASES_DIR   := dv/tests/cases
 TMU_CASES   := tmu_heads tmu_concat tmu_zero_fill tmu_k_append tmu_v_append tmu_decode \
                tmu_malformed tmu_append_repeat tmu_abort tmu_edges tmu_rand_s1 tmu_rand_s2 \
-               tmu_rand_s3 tmu_rand_s4
+               tmu_rand_s3 tmu_rand_s4 tmu_copy_all_codes
 SB_CASES    := sb_chain sb_war sb_waw sb_tmu sb_decode
 ABORT_CASES := abort_dma_slverr abort_dma_decerr abort_store_bresp abort_host_dma abort_host_store \
                abort_host_core0 abort_host_core1 abort_host_tmu abort_fetch_ring1 \
@@ -249,7 +249,7 @@ TOP_MODES   := mm_i8i8_in1stat--reset_mid mm_i8i4_in0stat--quiesce_reset \
 TOP_MODES   += $(INTERLEAVE_MODES)
 RED_CASES   := reduced_mm reduced_mm_in0stat tmu_reduced_heads tmu_reduced_concat \
                tmu_reduced_zero_fill tmu_reduced_k_append tmu_reduced_v_append \
-               tmu_reduced_decode tmu_reduced_rand
+               tmu_reduced_decode tmu_reduced_rand tmu_reduced_copy_all_codes
 
 # Inits, batched segments, post-processing stages and POST
 PP_CASES    := pp_causal_first pp_causal_masked_row pp_causal_diagonal init_preload \

@@ -550,6 +550,14 @@ own.
      - ``fn_knot_extremes`` loads tables of knots at -128 and 127 and reads
        every cell of each function at w of 0, 1, 2, the middle and 2^W - 1,
        in both simulators.
+   * - Every element code through a copy and the DMA (5.5, 5.9)
+     - ``tmu_copy_all_codes`` copies eight rows that hold each byte value
+       once, with exponent bytes of -128 and 127, into a tile of random
+       words, and ``reduced-tmu_reduced_copy_all_codes`` spreads the codes
+       over eight tiles of four rows. Each passes in both simulators in
+       2 s or less (``make top-case-tmu_copy_all_codes``,
+       ``sim2-case-tmu_copy_all_codes``, ``red-case-`` and ``sim2-red-``
+       of the reduced one).
    * - RREADY and BREADY low
      - The specification leaves them to the NPU, so they are not a
        stimulus.
