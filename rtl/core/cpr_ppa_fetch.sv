@@ -302,22 +302,27 @@ module cpr_ppa_fetch
   // with its exponent byte. The last step always ends its row, so it has no
   // done flop.
   logic                 row_active_r;
-  // The cos and sin fields of a job load their own registers
+  // The rotary row of a job loads the position register
   /* verilator lint_off UNUSEDSIGNAL */
   row_job_t             job_r;
   /* verilator lint_on UNUSEDSIGNAL */
   row_cnt_t             row_r;
   row_idx_t             rot_pos_r;
+  logic                 rot_wrap_r;
   gaddr_t               cos_r;
   gaddr_t               sin_r;
+  gaddr_t               cos_addr;
+  gaddr_t               sin_addr;
   logic [ROW_STEPS-2:0] done_r;
   logic [ROW_STEPS-1:0] steps;
   logic [ROW_STEPS-1:0] left;
+  logic                 job_first_r;
   gaddr_t               in_addr_r;
-  logic                 in_first_r;
   logic                 in_read_r;
   gaddr_t               in_next;
-  gaddr_t               cmb_next_r;
+  gaddr_t               cmb_addr_r;
+  logic                 cmb_read_r;
+  gaddr_t               cmb_next;
   gaddr_t               rot_addr;
   step_t                step;
   logic                 step_any;
@@ -333,6 +338,16 @@ module cpr_ppa_fetch
   logic                 new_group;
   logic [IN_CNT_W-1:0]  in_reserved_r;
   logic [AUX_CNT_W-1:0] aux_reserved_r;
+
+  // Operand addresses formed a cycle late
+  always_comb begin
+    in_next  = job_first_r ? job_r.in_addr :
+               in_read_r   ? in_addr_r + gaddr_t'(1) : in_addr_r;
+    cmb_next = job_first_r ? job_r.cmb_addr :
+               cmb_read_r  ? cmb_addr_r + gaddr_t'(1) : cmb_addr_r;
+    cos_addr = job_first_r ? job_r.cos_addr : rot_wrap_r ? cos_r + job_r.rot_pitch : cos_r;
+    sin_addr = job_first_r ? job_r.sin_addr : rot_wrap_r ? sin_r + job_r.rot_pitch : sin_r;
+  end
 
   always_comb begin
     new_group = (row_r == '0) || (rot_pos_r == '0);
@@ -356,11 +371,9 @@ module cpr_ppa_fetch
       end
     end
 
-    in_next = in_first_r ? job_r.in_addr : in_read_r ? in_addr_r + gaddr_t'(1) : in_addr_r;
-
     // The sin row is read after the cos row, so the cos row's done flag
     // selects the table without waiting for the step
-    rot_addr = (done_r[STEP_AUX_ROW] ? sin_r : cos_r) + gaddr_t'(1) + gaddr_t'(rot_pos_r);
+    rot_addr = (done_r[STEP_AUX_ROW] ? sin_addr : cos_addr) + gaddr_t'(1) + gaddr_t'(rot_pos_r);
 
     step_tag       = '0;
     step_in        = 1'b0;
@@ -381,14 +394,14 @@ module cpr_ppa_fetch
       step_tag.is_exp = 1'b1;
       step_tag.sel    = (int'(step) == STEP_AUX_EXP + 1);
       step_cmb        = job_r.cmb && !step_tag.sel;
-      step_addr       = step_tag.sel ? sin_r : (job_r.cmb ? cmb_next_r : cos_r);
+      step_addr       = step_tag.sel ? sin_addr : (job_r.cmb ? cmb_next : cos_addr);
     end else begin
       step_tag.dest  = DEST_AUX;
       step_tag.sel   = (int'(step) == STEP_AUX_ROW + 1);
       step_tag.index = TAG_IDX_W'(job_r.cmb ? row_idx_t'(row_r) : rot_pos_r);
       step_aux       = 1'b1;
       step_cmb       = job_r.cmb;
-      step_addr      = job_r.cmb ? cmb_next_r : rot_addr;
+      step_addr      = job_r.cmb ? cmb_next : rot_addr;
     end
 
     step_ok = row_active_r && step_any &&
@@ -427,29 +440,28 @@ module cpr_ppa_fetch
 
   // The input and combine words of a job are read in address order, so each
   // has a pointer to its next word in place of a sum over the row count.
-  // The input pointer is formed a cycle late, from flags of the job pop and
-  // of the read, because the step decode behind both is too late for the
-  // select of the pointer's flops.
+  // The pointers and the rotary table rows are formed a cycle late, from
+  // flags of the job pop, the reads and the group end, because the step
+  // decode behind those is too late for the select of their flops.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      in_first_r <= 1'b0;
-      in_read_r  <= 1'b0;
+      job_first_r <= 1'b0;
+      in_read_r   <= 1'b0;
+      cmb_read_r  <= 1'b0;
+      rot_wrap_r  <= 1'b0;
     end else begin
-      in_first_r <= job_pop;
-      in_read_r  <= row_load && (step_tag.dest == DEST_IN) && !job_pop;
+      job_first_r <= job_pop;
+      in_read_r   <= row_load && (step_tag.dest == DEST_IN);
+      cmb_read_r  <= row_load && step_cmb;
+      rot_wrap_r  <= row_done && (rot_pos_r == row_idx_t'(BLOCK - 1));
     end
   end
 
   always_ff @(posedge i_clk) begin
-    in_addr_r <= in_next;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (job_pop) begin
-      cmb_next_r <= job_head.cmb_addr;
-    end else if (row_load && step_cmb) begin
-      cmb_next_r <= cmb_next_r + gaddr_t'(1);
-    end
+    in_addr_r  <= in_next;
+    cmb_addr_r <= cmb_next;
+    cos_r      <= cos_addr;
+    sin_r      <= sin_addr;
   end
 
   always_ff @(posedge i_clk) begin
@@ -457,15 +469,9 @@ module cpr_ppa_fetch
       job_r     <= job_head;
       row_r     <= '0;
       rot_pos_r <= job_head.rot_row;
-      cos_r     <= job_head.cos_addr;
-      sin_r     <= job_head.sin_addr;
     end else if (row_done) begin
       row_r     <= row_r + row_cnt_t'(1);
       rot_pos_r <= rot_pos_r + row_idx_t'(1);
-      if (rot_pos_r == row_idx_t'(BLOCK - 1)) begin
-        cos_r <= cos_r + job_r.rot_pitch;
-        sin_r <= sin_r + job_r.rot_pitch;
-      end
     end
   end
 
