@@ -236,7 +236,7 @@ not run by ``make mutants``.
    M15  acc      ``cpr_acc.sv:292``          control   invert-condition  ``test-unit-acc``               ci          killed
    M17  cmd      ``cpr_cmd_issue.sv:430``    control   invert-condition  ``test-unit-cmd``               ci          killed
    M18  cmd      ``cpr_cmd_decode.sv:256``   datapath  swap-eq-ne        ``test-unit-cmddec``            ci          killed
-   M21  cmd      ``cpr_cmd_buf.sv:64``       control   stuck-at          ``test-unit-cmd``               ci          killed
+   M21  cmd      ``cpr_cmd_buf.sv:69``       control   stuck-at          ``test-unit-cmd``               ci          killed
    M22  cmd      ``cpr_cmd_fetch.sv:368``    control   stuck-at          ``test-unit-cmd``               ci          killed
    M23  cmd      ``cpr_cmd_queues.sv:65``    control   stuck-at          ``test-unit-cmd``               ci          killed
    M24  acc      ``cpr_acc_lane.sv:97``      datapath  stuck-at          ``test-unit-acc``               ci          killed

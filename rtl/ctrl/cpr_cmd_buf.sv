@@ -36,19 +36,24 @@ module cpr_cmd_buf
   // ==========================================================================
   // The RAM output is the head entry. When the decoder does not take it, the
   // same entry is read again, because macro read data is held for one cycle
-  // only. The next read address therefore depends on this cycle's ready.
+  // only. The next read address therefore depends on this cycle's ready,
+  // which comes late from the issue stage. The read enable does not wait
+  // for it: the macros read whenever the buffer holds an entry, and a read
+  // past the last entry is dropped by out_valid_r.
   ptr_t   wr_ptr_r;
   ptr_t   rd_ptr_r;
   count_t count_r;
   logic   out_valid_r;
   logic   pop;
   logic   read;
+  logic   fill;
   ptr_t   read_addr;
   count_t count_after_pop;
 
   assign pop             = out_valid_r && i_ready;
   assign count_after_pop = count_r - count_t'(pop);
-  assign read            = count_after_pop != '0;
+  assign fill            = count_after_pop != '0;
+  assign read            = count_r != '0;
   assign read_addr       = pop ? rd_ptr_r + ptr_t'(1) : rd_ptr_r;
 
   always_ff @(posedge i_clk) begin
@@ -63,7 +68,7 @@ module cpr_cmd_buf
       end
       rd_ptr_r    <= read_addr;
       count_r     <= count_after_pop + count_t'(i_push_valid);
-      out_valid_r <= read;
+      out_valid_r <= fill;
     end
   end
 
@@ -100,6 +105,9 @@ module cpr_cmd_buf
 
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= count_t'(DEPTH));
+
+  a_read_for_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill |-> read);
 
   a_valid_means_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_valid_r |-> count_r != '0);
