@@ -42,6 +42,11 @@ module cpr_lut_lane
   localparam int unsigned LEAD_W      = $clog2(FRAC_W);
   localparam int unsigned SHIFT_AMT_W = $clog2(SHIFT_W);
 
+  // The right shift takes a one-hot step of 16 bits, then the low bits of
+  // the amount
+  localparam int unsigned FINE_W   = 4;
+  localparam int unsigned COARSE_N = 1 << (SHIFT_AMT_W - FINE_W);
+
   // The shifted operand has LUT_U_W fraction bits, the reduced input u, and
   // the whole part above them
   localparam int unsigned WHOLE_W = SHIFT_W - LUT_U_W;
@@ -57,6 +62,14 @@ module cpr_lut_lane
 
   // One-hot selects of one of three choices, the last when no bit is set
   localparam int unsigned SEL_W = 2;
+
+  // One-hot shape of the group and cell index, SiLU's for any function
+  // other than the first three
+  localparam int unsigned SHAPE_N     = 4;
+  localparam int unsigned SHAPE_EXP   = 0;
+  localparam int unsigned SHAPE_RECIP = 1;
+  localparam int unsigned SHAPE_RSQRT = 2;
+  localparam int unsigned SHAPE_SILU  = 3;
 
   typedef logic signed [SHIFT_W-1:0] shift_t;
   typedef logic signed [LEXP_W-1:0]  lexp_t;
@@ -127,9 +140,11 @@ module cpr_lut_lane
   // ==========================================================================
   // One right shifter in L3 serves three reductions: the product for exp,
   // the fraction placed 24 bits up for SiLU, and the magnitude placed 24
-  // bits up for the reciprocal and the inverse square root, which the shift
-  // by its leading one position plus one normalizes to bit 23. The other
-  // operands pass in the upper sum row with zero below.
+  // bits up for the reciprocal and the inverse square root. The shift by
+  // the leading one position plus 8 (reciprocal) or 9 (inverse square root)
+  // puts the bits below the leading one at the top of u, as for exp and
+  // SiLU, so that u needs no select by function ahead of the table index.
+  // The other operands pass in the upper sum row with zero below.
   logic signed [FRAC_W-1:0]    frac0;
   logic signed [EXP_W-1:0]     exp0;
   rows_t                       exp_rows;
@@ -180,6 +195,14 @@ module cpr_lut_lane
       FUNC_SILU: begin
         operand   = {frac0[FRAC_W-1], frac0, FRAC_W'(0)};
         shift_amt = SHIFT_AMT_W'(EXP_SUM_W'(24) - silu_point);
+      end
+      FUNC_RECIP: begin
+        operand   = {1'b0, size, FRAC_W'(0)};
+        shift_amt = SHIFT_AMT_W'(lead) + SHIFT_AMT_W'(8);
+      end
+      FUNC_RSQRT: begin
+        operand   = {1'b0, size, FRAC_W'(0)};
+        shift_amt = SHIFT_AMT_W'(lead) + SHIFT_AMT_W'(9);
       end
       default: begin
         operand   = {1'b0, size, FRAC_W'(0)};
@@ -234,7 +257,9 @@ module cpr_lut_lane
   end
 
   shift_t                   shift_in2_r;
-  logic [SHIFT_AMT_W-1:0]   shift_amt2_r;
+  logic [COARSE_N-1:0]      coarse_sel2_r;
+  logic [FINE_W-1:0]        fine_amt2_r;
+  logic [SHAPE_N-1:0]       shape2_r;
   logic                     frac_zero2_r;
   logic                     frac_neg2_r;
   logic signed [EXP_W-1:0]  exp2_r;
@@ -242,13 +267,19 @@ module cpr_lut_lane
   logic                     mask2_r;
 
   always_ff @(posedge i_clk) begin
-    shift_in2_r  <= {(i_func[1] == FUNC_EXP) ? high[EXP_HIGH_W-1] : top1_r, high, low1_r};
-    shift_amt2_r <= shift_amt1_r;
-    frac_zero2_r <= frac_zero1_r;
-    frac_neg2_r  <= frac_neg1_r;
-    exp2_r       <= exp1_r;
-    lead2_r      <= lead1_r;
-    mask2_r      <= mask1_r;
+    shift_in2_r   <= {(i_func[1] == FUNC_EXP) ? high[EXP_HIGH_W-1] : top1_r, high, low1_r};
+    coarse_sel2_r <= COARSE_N'(1) << shift_amt1_r[SHIFT_AMT_W-1:FINE_W];
+    fine_amt2_r   <= shift_amt1_r[FINE_W-1:0];
+    frac_zero2_r  <= frac_zero1_r;
+    frac_neg2_r   <= frac_neg1_r;
+    exp2_r        <= exp1_r;
+    lead2_r       <= lead1_r;
+    mask2_r       <= mask1_r;
+
+    shape2_r[SHAPE_EXP]   <= (i_func[1] == FUNC_EXP);
+    shape2_r[SHAPE_RECIP] <= (i_func[1] == FUNC_RECIP);
+    shape2_r[SHAPE_RSQRT] <= (i_func[1] == FUNC_RSQRT);
+    shape2_r[SHAPE_SILU]  <= !(i_func[1] inside {FUNC_EXP, FUNC_RECIP, FUNC_RSQRT});
   end
 
   // ==========================================================================
@@ -261,6 +292,8 @@ module cpr_lut_lane
   // tables holds the entries and the residual groups of the function from
   // place 0, the knots of a group in a row of eight. The cell selects two of
   // them, and knot c + 1 past the last cell is zero.
+  shift_t                      step;
+  shift_t                      coarse;
   shift_t                      shifted;
   logic signed [WHOLE_W-1:0]   whole;
   logic signed [EXP_SUM_W-1:0] mant_exp;
@@ -280,7 +313,14 @@ module cpr_lut_lane
   lut_entry_t                  entry;
 
   always_comb begin
-    shifted   = shift_in2_r >>> shift_amt2_r;
+    // Each step is shifted in its own statement, because inside the mask
+    // with the unsigned select the shift would turn logical.
+    coarse = '0;
+    for (int k = 0; k < COARSE_N; k++) begin
+      step   = shift_in2_r >>> (k << FINE_W);
+      coarse = coarse | (step & {SHIFT_W{coarse_sel2_r[k]}});
+    end
+    shifted   = coarse >>> fine_amt2_r;
     whole     = shifted[SHIFT_W-1:LUT_U_W];
     mant_exp  = EXP_SUM_W'(lead2_r) + EXP_SUM_W'(exp2_r);
     frac_zero = frac_zero2_r;
@@ -304,7 +344,7 @@ module cpr_lut_lane
         end
       end
       FUNC_RECIP: begin
-        u       = shifted[22:7];
+        u       = shifted[15:0];
         exp_pre = -lexp_t'(mant_exp) - lexp_t'(15);
         if (frac_neg) factor = FRAC_W'(-1);
         if (mask2_r) begin
@@ -314,7 +354,7 @@ module cpr_lut_lane
         end
       end
       FUNC_RSQRT: begin
-        u       = {mant_exp[0], shifted[22:8]};
+        u       = {mant_exp[0], shifted[14:0]};
         exp_pre = -lexp_t'(mant_exp >>> 1) - lexp_t'(15);
         if (mask2_r) begin
           special = SPECIAL_MASK;
@@ -340,33 +380,39 @@ module cpr_lut_lane
     case (i_func[2])
       FUNC_EXP: begin
         entry_idx = ENTRY_IDX_W'(u[15:14]);
-        group_idx = GROUP_IDX_W'(u[15]);
-        cell_idx  = CELL_IDX_W'(u[13:12]);
         t_align   = u[13:0];
         w_align   = u[11:0];
       end
       FUNC_RECIP: begin
         entry_idx = ENTRY_IDX_W'(u[15:14]);
-        group_idx = GROUP_IDX_W'(u[15:14]);
-        cell_idx  = CELL_IDX_W'(u[13:12]);
         t_align   = u[13:0];
         w_align   = u[11:0];
       end
       FUNC_RSQRT: begin
         entry_idx = ENTRY_IDX_W'(u[15:13]);
-        group_idx = GROUP_IDX_W'(u[15:13]);
-        cell_idx  = CELL_IDX_W'(u[12]);
         t_align   = {u[12:0], 1'b0};
         w_align   = u[11:0];
       end
       default: begin
         entry_idx = u[15:12];
-        group_idx = u[15:12];
-        cell_idx  = u[11:9];
         t_align   = {u[11:0], 2'b0};
         w_align   = {u[8:0], 3'b0};
       end
     endcase
+
+    // Group and cell straight from the shifter, selected by the shape
+    // decoded in L2, so that no compare of the function stands ahead of
+    // the knot select
+    group_idx = ({GROUP_IDX_W{shape2_r[SHAPE_EXP]}} & GROUP_IDX_W'(shifted[15])) |
+                ({GROUP_IDX_W{shape2_r[SHAPE_RECIP]}} & GROUP_IDX_W'(shifted[15:14])) |
+                ({GROUP_IDX_W{shape2_r[SHAPE_RSQRT]}} &
+                 GROUP_IDX_W'({mant_exp[0], shifted[14:13]})) |
+                ({GROUP_IDX_W{shape2_r[SHAPE_SILU]}} & {~shifted[15], shifted[14:12]});
+    cell_idx  = ({CELL_IDX_W{shape2_r[SHAPE_EXP] | shape2_r[SHAPE_RECIP]}} &
+                 CELL_IDX_W'(shifted[13:12])) |
+                ({CELL_IDX_W{shape2_r[SHAPE_RSQRT]}} & CELL_IDX_W'(shifted[12])) |
+                ({CELL_IDX_W{shape2_r[SHAPE_SILU]}} & shifted[11:9]);
+
     entry = i_view.entry[entry_idx];
     row   = {knot_t'(0), i_view.knot[group_idx], knot_t'(0)};
   end
