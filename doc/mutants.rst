@@ -248,7 +248,7 @@ not run by ``make mutants``.
    M30  dma      ``cpr_dma.sv:441``          control   drop-not          ``test-unit-dma``               ci          killed
    M31  dma      ``cpr_dma_st.sv:83``        control   drop-term         ``test-unit-dma``               ci          killed
    M32  dma      ``cpr_dma.sv:400``          control   stuck-at          ``test-unit-dma``               ci          killed
-   M33  acc      ``cpr_acc_lane.sv:149``     datapath  stuck-at          ``test-unit-acc``               ci          killed
+   M33  acc      ``cpr_acc_lane.sv:160``     datapath  stuck-at          ``test-unit-acc``               ci          killed
    M34  tmu      ``cpr_tmu_rmw.sv:232``      control   stuck-at          ``test-unit-tmu``               ci          killed
    M35  tmu      ``cpr_tmu_rmw.sv:258``      datapath  stuck-at          ``test-unit-tmu``               ci          killed
    M36  tmu      ``cpr_tmu_rmw.sv:350``      control   stuck-at          ``test-unit-tmu``               ci          killed
@@ -265,7 +265,7 @@ not run by ``make mutants``.
    M47  ppa      ``cpr_ppa_wrq.sv:113``      datapath  drop-term         ``test-unit-acc``               equivalent  proven
    M48  ppa      ``cpr_ppa_in.sv:190``       control   stuck-at          ``test-unit-core-abort_m1``     ci          killed
    M49  ppa      ``cpr_ppa_requant.sv:313``  datapath  stuck-at          ``test-unit-acc``               ci          killed
-   M50  accinit  ``cpr_acc_lane.sv:277``     datapath  swap-add-sub      ``test-unit-acc``               ci          killed
+   M50  accinit  ``cpr_acc_lane.sv:289``     datapath  swap-add-sub      ``test-unit-acc``               ci          killed
    M51  accinit  ``cpr_acc.sv:359``          control   bit-index         ``test-unit-acc``               ci          killed
    M52  accinit  ``cpr_acc.sv:292``          control   invert-condition  ``test-unit-acc``               ci          killed
    M53  accinit  ``cpr_acc.sv:142``          datapath  stuck-at          ``test-unit-acc``               ci          killed

@@ -107,8 +107,14 @@ module cpr_acc_lane
   frac_t                  a_frac;
   xexp_t                  a_exp;
   logic                   a_mask;
+  logic                   a_zero;
+  xexp_t                  read_exp;
   logic signed [XEXP_W:0] a_minus_b;
   logic signed [XEXP_W:0] b_minus_a;
+  logic signed [XEXP_W:0] read_minus_b;
+  logic signed [XEXP_W:0] b_minus_read;
+  logic signed [XEXP_W:0] floor_minus_b;
+  logic signed [XEXP_W:0] b_minus_floor;
   logic                   a_larger;
   frac_t                  big_frac;
   frac_t                  small_frac;
@@ -126,18 +132,23 @@ module cpr_acc_lane
   shift_t                 norm_max_r;
   logic                   mask2_r;
 
+  // The zero check of the running fraction is as slow as the exponent
+  // difference, so the differences are formed for the read exponent and for
+  // the floor side by side, and the check selects between them.
   always_comb begin
-    a_frac = i_running.frac;
-    a_exp  = xexp_t'(i_running.exp);
-    a_mask = (i_use_running && (i_running == FI32_MASK)) || i_force_mask;
-    if (!i_use_running || i_running.frac == '0) begin
-      a_frac = '0;
-      a_exp  = EXP_FLOOR;
-    end
+    a_zero   = !i_use_running || i_running.frac == '0;
+    read_exp = xexp_t'(i_running.exp);
+    a_frac   = a_zero ? '0 : i_running.frac;
+    a_exp    = a_zero ? EXP_FLOOR : read_exp;
+    a_mask   = (i_use_running && (i_running == FI32_MASK)) || i_force_mask;
 
-    a_minus_b = (XEXP_W + 1)'(a_exp) - (XEXP_W + 1)'(b_exp_r);
-    b_minus_a = (XEXP_W + 1)'(b_exp_r) - (XEXP_W + 1)'(a_exp);
-    a_larger  = !a_minus_b[XEXP_W];
+    read_minus_b  = (XEXP_W + 1)'(read_exp) - (XEXP_W + 1)'(b_exp_r);
+    b_minus_read  = (XEXP_W + 1)'(b_exp_r) - (XEXP_W + 1)'(read_exp);
+    floor_minus_b = (XEXP_W + 1)'(EXP_FLOOR) - (XEXP_W + 1)'(b_exp_r);
+    b_minus_floor = (XEXP_W + 1)'(b_exp_r) - (XEXP_W + 1)'(EXP_FLOOR);
+    a_minus_b     = a_zero ? floor_minus_b : read_minus_b;
+    b_minus_a     = a_zero ? b_minus_floor : b_minus_read;
+    a_larger      = !a_minus_b[XEXP_W];
     if (a_larger) begin
       big_frac   = a_frac;
       small_frac = b_frac_r;
@@ -152,7 +163,8 @@ module cpr_acc_lane
 
     // Largest left shift that keeps the result exponent at or above -128,
     // formed for both operands ahead of the swap
-    a_floor_gap = (XEXP_W + 1)'(a_exp) - (XEXP_W + 1)'(EXP_FLOOR) + (XEXP_W + 1)'(1);
+    a_floor_gap = a_zero ? (XEXP_W + 1)'(1) :
+                  (XEXP_W + 1)'(read_exp) - (XEXP_W + 1)'(EXP_FLOOR) + (XEXP_W + 1)'(1);
     b_floor_gap = (XEXP_W + 1)'(b_exp_r) - (XEXP_W + 1)'(EXP_FLOOR) + (XEXP_W + 1)'(1);
     a_norm_max  = (a_floor_gap > (XEXP_W + 1)'(SHIFT_MAX)) ? SHIFT_MAX : shift_t'(a_floor_gap);
     b_norm_max  = (b_floor_gap > (XEXP_W + 1)'(SHIFT_MAX)) ? SHIFT_MAX : shift_t'(b_floor_gap);
