@@ -278,7 +278,7 @@ not run by ``make mutants``.
    M60  lut      ``cpr_lut_lane.sv:380``     control   bit-index         ``test-unit-lut``               ci          killed
    M62  func     ``cpr_ppa_tload.sv:88``     datapath  stuck-at          ``test-unit-func``              ci          killed
    M64  func     ``cpr_ppa_tload.sv:72``     control   off-by-one        ``test-unit-func``              ci          killed
-   M65  red      ``cpr_red_word.sv:337``     datapath  stuck-at          ``test-unit-red``               ci          killed
+   M65  red      ``cpr_red_word.sv:341``     datapath  stuck-at          ``test-unit-red``               ci          killed
    M66  red      ``cpr_red_ctx.sv:139``      datapath  stuck-at          ``test-unit-red``               ci          killed
    M67  red      ``cpr_red_word.sv:158``     datapath  stuck-at          ``test-unit-red``               ci          killed
    ===  =======  ==========================  ========  ================  ==============================  ==========  =======

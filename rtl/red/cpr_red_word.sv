@@ -312,8 +312,12 @@ module cpr_red_word
   sum_pay_t sum_pay;
   key_t     mx_key;
   key_t     fi_key;
+  elem_t    max_elem;
 
+  // A maximum other than NONE is one element, so only its low byte is
+  // normalized. That keeps the wide leading sign count off the key path.
   always_comb begin
+    max_elem     = total3_r[ELEM_W-1:0];
     sum_pay.sum  = total3_r;
     sum_pay.exp  = is_sq ? (SUM_EXP_W'(exp3_r) <<< 1) : SUM_EXP_W'(exp3_r);
     sum_pay.lead = ADD_LEAD_W'(lead_signs(LEAD_MAX_W'(total3_r), ADD_OP_W));
@@ -323,7 +327,7 @@ module cpr_red_word
     end else if (total3_r == '0) begin
       mx_key = KEY_ZERO;
     end else begin
-      mx_key = key_of(fi32_normalize(FRAC_W'(total3_r), exp3_r));
+      mx_key = key_of(fi32_normalize(FRAC_W'(max_elem), exp3_r));
     end
 
     fi_key = key3_r[0];
@@ -354,5 +358,12 @@ module cpr_red_word
   assign o_valid = v4_r;
   assign o_cand  = cand4_r;
   assign o_busy  = v0_r || v1_r || v2_r || v3_r || v4_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  a_max_elem :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    v3_r && is_max && !i_fi32 |-> total3_r == sum_t'(NONE) || total3_r == sum_t'(max_elem));
 
 endmodule
