@@ -273,9 +273,9 @@ not run by ``make mutants``.
    M55  red      ``cpr_red_word.sv:107``     datapath  stuck-at          ``test-unit-red``               ci          killed
    M56  red      ``cpr_red_word.sv:278``     datapath  off-by-one        ``test-unit-red``               ci          killed
    M57  lut      ``cpr_lut_round.sv:84``     datapath  swap-add-sub      ``test-unit-lut``               ci          killed
-   M58  lut      ``cpr_lut_lane.sv:437``     datapath  stuck-at          ``test-unit-lut``               ci          killed
-   M59  lut      ``cpr_lut_lane.sv:332``     control   bit-index         ``test-unit-lut``               ci          killed
-   M60  lut      ``cpr_lut_lane.sv:380``     control   bit-index         ``test-unit-lut``               ci          killed
+   M58  lut      ``cpr_lut_lane.sv:443``     datapath  stuck-at          ``test-unit-lut``               ci          killed
+   M59  lut      ``cpr_lut_lane.sv:338``     control   bit-index         ``test-unit-lut``               ci          killed
+   M60  lut      ``cpr_lut_lane.sv:386``     control   bit-index         ``test-unit-lut``               ci          killed
    M62  func     ``cpr_ppa_tload.sv:88``     datapath  stuck-at          ``test-unit-func``              ci          killed
    M64  func     ``cpr_ppa_tload.sv:72``     control   off-by-one        ``test-unit-func``              ci          killed
    M65  red      ``cpr_red_word.sv:341``     datapath  stuck-at          ``test-unit-red``               ci          killed

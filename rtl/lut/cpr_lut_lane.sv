@@ -29,7 +29,7 @@ module cpr_lut_lane
   localparam int unsigned NUM_W   = FRAC_W + LUT_BASE_W;
 
   // Split of the two long additions between stages
-  localparam int unsigned EXP_LOW_W = 26;
+  localparam int unsigned EXP_LOW_W = 22;
   localparam int unsigned NUM_LOW_W = 24;
 
   // Output exponents from the reduction on are below 2^8 in magnitude,
@@ -55,6 +55,12 @@ module cpr_lut_lane
   // which stays within the range of one knot times 2^12
   localparam int unsigned LINE_W = LUT_SLOPE_W + LUT_T_W;
   localparam int unsigned RES_W  = KNOT_W + LUT_W_W;
+
+  // The slope product in two parts, by the low and the high half of t,
+  // each shifted by 0, 1 or 3 toward its place in the sum
+  localparam int unsigned PART_T_W = LUT_T_W / 2;
+  localparam int unsigned PART_W   = LUT_SLOPE_W + PART_T_W + 1;
+  localparam int unsigned TERM_W   = PART_W + 3;
 
   // The sum of base, line and residual, wide enough for the wider product
   // at the largest of the shifts, 8
@@ -456,9 +462,14 @@ module cpr_lut_lane
   // a term that wraps at that width leaves the sum exact. The factor of
   // Largest is 1, which the rounding unit saturates from the exponent 255,
   // far above the FI32 range.
-  logic signed [LINE_W-1:0] line;
+  logic signed [PART_W-1:0] line_low;
+  logic signed [PART_W-1:0] line_high;
+  logic [SEL_W-1:0]         line_sel;
+  logic signed [TERM_W-1:0] low_term;
+  logic signed [TERM_W-1:0] high_term;
   logic signed [RES_W-1:0]  residual;
-  logic signed [LINE_W-1:0] line4_r;
+  logic signed [TERM_W-1:0] low_term4_r;
+  logic signed [TERM_W-1:0] high_term4_r;
   logic signed [RES_W-1:0]  residual4_r;
   logic [LUT_BASE_W-1:0]    base4_r;
   logic [LUT_SCALE_W-1:0]   scale4_r;
@@ -466,27 +477,40 @@ module cpr_lut_lane
   lut_special_e             special4_r;
   logic                     pass4_r;
   logic signed [FRAC_W-1:0] factor4_r;
-  logic [SEL_W-1:0]         line_sel4_r;
   logic [SEL_W-1:0]         curve_sel4_r;
 
   always_comb begin
-    line     = $signed(entry3_r.slope) * $signed({1'b0, t3_r});
-    residual = right3_r * $signed({1'b0, w3_r}) + left3_r * $signed({1'b0, ~w3_r}) +
-               RES_W'(left3_r);
+    line_low  = $signed(entry3_r.slope) * $signed({1'b0, t3_r[PART_T_W-1:0]});
+    line_high = $signed(entry3_r.slope) * $signed({1'b0, t3_r[LUT_T_W-1:PART_T_W]});
+    residual  = right3_r * $signed({1'b0, w3_r}) + left3_r * $signed({1'b0, ~w3_r}) +
+                RES_W'(left3_r);
+
+    // Shift of the line by 2 or 3, else 5, taken here where the parts
+    // arrive early, so that no select stands ahead of the sum in L5
+    line_sel = {func3_r inside {FUNC_EXP, FUNC_RECIP}, func3_r == FUNC_RSQRT};
+    if (line_sel[0]) begin
+      low_term  = TERM_W'(line_low);
+      high_term = TERM_W'(line_high);
+    end else if (line_sel[1]) begin
+      low_term  = TERM_W'(line_low) <<< 1;
+      high_term = TERM_W'(line_high) <<< 1;
+    end else begin
+      low_term  = TERM_W'(line_low) <<< 3;
+      high_term = TERM_W'(line_high) <<< 3;
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    line4_r     <= line;
-    residual4_r <= residual;
-    base4_r     <= entry3_r.base;
-    scale4_r    <= entry3_r.scale;
-    exp4_r      <= exp3_r;
-    special4_r  <= special3_r;
-    pass4_r     <= pass3_r;
-    factor4_r   <= (special3_r == SPECIAL_LARGEST) ? FRAC_W'(1) : factor3_r;
-    // Shifts of line and residual as one-hot selects: by 2 or 3, else 5,
-    // and by 3 or 4, else 8 (SiLU)
-    line_sel4_r  <= {func3_r inside {FUNC_EXP, FUNC_RECIP}, func3_r == FUNC_RSQRT};
+    low_term4_r  <= low_term;
+    high_term4_r <= high_term;
+    residual4_r  <= residual;
+    base4_r      <= entry3_r.base;
+    scale4_r     <= entry3_r.scale;
+    exp4_r       <= exp3_r;
+    special4_r   <= special3_r;
+    pass4_r      <= pass3_r;
+    factor4_r    <= (special3_r == SPECIAL_LARGEST) ? FRAC_W'(1) : factor3_r;
+    // Shift of the residual as a one-hot select: by 3 or 4, else 8 (SiLU)
     curve_sel4_r <= {func3_r == FUNC_RECIP, func3_r inside {FUNC_EXP, FUNC_RSQRT}};
   end
 
@@ -508,13 +532,7 @@ module cpr_lut_lane
   always_comb begin
     // The selects are one-hot or zero while a value is valid. They are
     // datapath flops without reset, so no unique check is placed on them.
-    if (line_sel4_r[0]) begin
-      line_term = SUM_W'(line4_r) <<< 2;
-    end else if (line_sel4_r[1]) begin
-      line_term = SUM_W'(line4_r) <<< 3;
-    end else begin
-      line_term = SUM_W'(line4_r) <<< 5;
-    end
+    line_term = (SUM_W'(low_term4_r) <<< 2) + (SUM_W'(high_term4_r) <<< (2 + PART_T_W));
     if (curve_sel4_r[0]) begin
       curve_term = SUM_W'(residual4_r) <<< 3;
     end else if (curve_sel4_r[1]) begin
