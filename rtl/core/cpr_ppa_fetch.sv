@@ -314,7 +314,12 @@ module cpr_ppa_fetch
   gaddr_t               cos_addr;
   gaddr_t               sin_addr;
   logic [ROW_STEPS-2:0] done_r;
+  logic                 first_row_r;
+  logic                 group_row_r;
+  logic                 final_row_r;
   logic [ROW_STEPS-1:0] steps;
+  logic                 next_first;
+  logic                 next_group;
   logic [ROW_STEPS-1:0] left;
   logic                 job_first_r;
   gaddr_t               in_addr_r;
@@ -331,11 +336,11 @@ module cpr_ppa_fetch
   logic                 step_in;
   logic                 step_aux;
   logic                 step_cmb;
+  logic                 step_last;
   logic                 step_ok;
   logic                 row_load;
   logic                 row_done;
   logic                 job_end;
-  logic                 new_group;
   logic [IN_CNT_W-1:0]  in_reserved_r;
   logic [AUX_CNT_W-1:0] aux_reserved_r;
 
@@ -349,15 +354,18 @@ module cpr_ppa_fetch
     sin_addr = job_first_r ? job_r.sin_addr : rot_wrap_r ? sin_r + job_r.rot_pitch : sin_r;
   end
 
+  // Next row of the current job
+  assign next_first = (row_r + row_cnt_t'(1) == '0);
+  assign next_group = next_first || (rot_pos_r + row_idx_t'(1) == '0);
+
   always_comb begin
-    new_group = (row_r == '0) || (rot_pos_r == '0);
-    steps     = '0;
-    steps[STEP_IN_EXP] = job_r.post && !job_r.in_fi32 && (row_r == '0);
+    steps = '0;
+    steps[STEP_IN_EXP] = job_r.post && !job_r.in_fi32 && first_row_r;
     for (int w = 0; w < FI32_ROW_WORDS; w++) begin
       steps[STEP_IN_WORD+w] = job_r.post && (job_r.in_fi32 || w == 0);
     end
-    steps[STEP_AUX_EXP]     = (job_r.cmb && row_r == '0) || (job_r.rotary && new_group);
-    steps[STEP_AUX_EXP + 1] = job_r.rotary && new_group;
+    steps[STEP_AUX_EXP]     = (job_r.cmb && first_row_r) || (job_r.rotary && group_row_r);
+    steps[STEP_AUX_EXP + 1] = job_r.rotary && group_row_r;
     steps[STEP_AUX_ROW]     = job_r.cmb || job_r.rotary;
     steps[STEP_AUX_ROW + 1] = job_r.rotary;
     left = steps & ~{1'b0, done_r};
@@ -371,13 +379,16 @@ module cpr_ppa_fetch
       end
     end
 
+    // Kind of the picked step and the row's last step, flat from the flops
+    step_in   = !left[STEP_IN_EXP] && (left[STEP_AUX_EXP-1:STEP_IN_WORD] != '0);
+    step_aux  = (left[STEP_AUX_ROW-1:0] == '0) && (left[ROW_STEPS-1:STEP_AUX_ROW] != '0);
+    step_last = ((left & (left - ROW_STEPS'(1))) == '0);
+
     // The sin row is read after the cos row, so the cos row's done flag
     // selects the table without waiting for the step
     rot_addr = (done_r[STEP_AUX_ROW] ? sin_addr : cos_addr) + gaddr_t'(1) + gaddr_t'(rot_pos_r);
 
     step_tag       = '0;
-    step_in        = 1'b0;
-    step_aux       = 1'b0;
     step_cmb       = 1'b0;
     step_addr      = '0;
     if (int'(step) == STEP_IN_EXP) begin
@@ -387,7 +398,6 @@ module cpr_ppa_fetch
     end else if (int'(step) < STEP_AUX_EXP) begin
       step_tag.dest  = DEST_IN;
       step_tag.index = TAG_IDX_W'(row_r);
-      step_in        = 1'b1;
       step_addr      = in_next;
     end else if (int'(step) < STEP_AUX_ROW) begin
       step_tag.dest   = DEST_AUX;
@@ -399,7 +409,6 @@ module cpr_ppa_fetch
       step_tag.dest  = DEST_AUX;
       step_tag.sel   = (int'(step) == STEP_AUX_ROW + 1);
       step_tag.index = TAG_IDX_W'(job_r.cmb ? row_idx_t'(row_r) : rot_pos_r);
-      step_aux       = 1'b1;
       step_cmb       = job_r.cmb;
       step_addr      = job_r.cmb ? cmb_next : rot_addr;
     end
@@ -407,24 +416,36 @@ module cpr_ppa_fetch
     step_ok = row_active_r && step_any &&
               (!step_in || in_reserved_r < IN_CNT_W'(IN_FIFO_DEPTH)) &&
               (!step_aux || aux_reserved_r < AUX_CNT_W'(AUX_FIFO_DEPTH));
-    row_done = row_load && ((left & ~(ROW_STEPS'(1) << step)) == '0);
+    row_done = row_load && step_last;
   end
 
   // The next job is taken in the cycle of the last row's last read, so
   // that the port does not idle for a cycle between tiles
-  assign job_end = row_done && (row_r + row_cnt_t'(1) == job_r.rows);
+  assign job_end = row_done && final_row_r;
   assign job_pop = job_valid && (!row_active_r || job_end);
 
+  // The row flags are formed a cycle ahead, at the job pop or the end of
+  // the row before, so that the step pick starts from flops and not from
+  // compares of the row counters.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       row_active_r <= 1'b0;
       done_r       <= '0;
+      first_row_r  <= 1'b0;
+      group_row_r  <= 1'b0;
+      final_row_r  <= 1'b0;
     end else begin
       if (job_pop) begin
         row_active_r <= 1'b1;
         done_r       <= '0;
+        first_row_r  <= 1'b1;
+        group_row_r  <= 1'b1;
+        final_row_r  <= (job_head.rows == row_cnt_t'(1));
       end else if (row_done) begin
-        done_r <= '0;
+        done_r      <= '0;
+        first_row_r <= next_first;
+        group_row_r <= next_group;
+        final_row_r <= (row_r + row_cnt_t'(2) == job_r.rows);
         if (job_end) begin
           row_active_r <= 1'b0;
         end
