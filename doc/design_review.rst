@@ -600,3 +600,177 @@ release commit (README, section 5) that cover each row.
        after, byte for byte (make synth-unit-MODULE).
      - make lint, make elab, make test. The widths left are listed in
        doc/known_issues.rst.
+
+6 Findings of the Clock-Boundary Review
+=======================================
+
+A review of the release found that the miss of the path report at
+450 MHz was structural, and the items below were taken up as one design
+change with two rounds of repair after it. The last column names the runs
+that cover each row, whose figures are in the README, section 5.
+
+.. list-table:: Clock-boundary review
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - 552 endpoints of the path report were the read-address pins of the
+       accumulator buffer macros. The path started at the PPA fetch's read
+       slot, formed the PPA input stage's ready, entered the accumulator
+       as the drain ready and decided the drain hold, which re-read a row
+       while its beat was not taken, because the beat came straight from
+       the RAM read port. It crossed two units and ended on a gate driving
+       23 macro pins.
+     - high
+     - The drain has a skid register of one beat. The read is formed from
+       the accumulator's own registers: the next beat, or the beat on the
+       read port again while the skid is full. The ready only sets the
+       skid's valid flag and the row and buffer release. A tile still
+       drains in 64 cycles.
+     - test-unit-acc (rate tiles fail on any bubble), test-unit-core (every
+       rate case at its release figure), the top-level TMATMUL and POST
+       cases in both simulators, make synth (no path from the PPA to an
+       accumulator macro pin), make pnr-cpr_acc.
+   * - D2
+     - The PPA fetch's done flags reached its next input address through
+       the step decode (10 endpoints). Once that was registered, the same
+       decode limited the combine and rotary pointers, the request address
+       and the job registers, by up to 165 ps.
+     - medium
+     - The input, combine and rotary pointers are formed a cycle late from
+       registered flags of the job pop, the reads and the group end. The
+       step pick starts from registered row flags (first row, first row of
+       a rotary group, last row of the job) formed a cycle ahead.
+     - test-unit-core (every log equal before and after), test-unit-func,
+       the top-level POST, combine and rotary cases, make synth.
+   * - D3
+     - make pnr-cpr_ppa and make pnr-cpr_acc missed setup at WC by 40.7
+       and 5.0 ps on paths from input ports through chains of hold
+       buffers, which hold repair had added for a minimum input delay of
+       zero.
+     - medium
+     - The unit constraints take a minimum input delay of 32 ps, the
+       fast-corner clock-to-output time of the smallest flip-flop, because
+       every unit input comes from a register of a neighbouring unit. The
+       inputs from the chip's pins are checked at zero in the layout of the
+       reduced top level.
+     - make pnr-cpr_ppa, make pnr-cpr_acc and the other unit layouts.
+   * - D4
+     - The other macros of the design were checked for signals that reach
+       their pins from another unit in the same cycle. The command buffer's
+       read enable came from the decoder's ready and the abort decision,
+       and the read addresses of the command buffer and the reduction
+       unit's contexts, the PPA write queue's read enable and the
+       accumulator loader's write enable are still reached from input
+       ports.
+     - low
+     - The command buffer reads whenever it holds a command, so its read
+       enable comes from its own count. The rest are kept and listed with
+       their slack in doc/synthesis.rst, section 4.4. The gbuf banks take
+       every pin from their own registers.
+     - make synth (slack of every macro pin group).
+   * - D5
+     - After the change, the path report failed on stages that had passed
+       before: the command unit's job ring into the buffer's valid, the
+       accumulator lane's zero check ahead of its exponent difference, the
+       table-engine lane's shift, slope product and first sum, and the
+       reduction unit's word maximum.
+     - medium
+     - Each stage is shortened without a change of latency: the buffer
+       read enable above, both exponent differences formed beside the zero
+       check, the shift decoded a stage earlier, the slope product split
+       into two halves, four bits of the first sum moved a stage later, and
+       only the low byte of a word maximum normalized.
+     - test-unit-acc, test-unit-lut, test-unit-red, test-unit-func, test-unit-cmd,
+       make synth (no negative slack in the path report or the layout
+       estimate).
+
+7 Findings of the Floating-Point Review
+=======================================
+
+The MXFP8 and MXFP4 elements change the architecture, so the plan for them
+was reviewed before the specification was written, by working cases through
+it. The findings are below. The formats are specified (sections 3.4 to 3.7
+of the interface specification) and modelled, but not yet built in the
+RTL, so the last column names the model tests and the runs on the design
+that exist so far, and doc/known_issues.rst lists what is still open.
+
+.. list-table:: Floating-point review
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - Q = [448, 0.5, 0, ...] and K = [0, 448, 0, ...], both MXFP8 at block
+       exponent 0. On the MXINT8 grid of 448 (step 4) the 0.5 rounds to 0,
+       so the array gives 0 where the exact block product is 224. An MXFP8
+       block reaches the array no finer than MXINT8 would.
+     - high
+     - No change. An exact MXFP8 product needs an alignment per product and
+       a product tree about 75 % wider in every MAC, about 15 % of the cell
+       area for one MXFP8 operand, and splitting rows into exact integer
+       slices halves the rate. The array stays exact for the integer blocks
+       it receives, and the rounding of an MXFP8 block onto its grid is
+       specified bit for bit with its bound (section 3.6). MXINT8 stays the
+       recommended activation format.
+     - Model tests test_fp_formats (grid rounding of every E4M3 code at
+       each binade of the block maximum, with the bound) and test_fp_engines
+       (this block pair gives 0). Not yet run on the design.
+   * - F2
+     - IN0 MXFP8 at X = 127 holding -448 against IN1 MXINT8 at 127. Read as
+       an MXINT8 requantization the converted exponent 129 does not fit,
+       and as an 8-bit adjustment 127 + 2 + 127 wraps. An MXFP4 block at
+       X = -128 needs -129.
+     - medium
+     - X is kept as stored and the converter gives an adjustment (kmax - 6,
+       or -1 for MXFP4). Operand exponents are 9 bits and product
+       exponents and the doubled exponent of a sum of squares 10 bits, and
+       the accumulator and the reduction unit round to FI32 with
+       saturation.
+     - Model tests test_tmatmul_exponent_extremes and
+       test_reduce_sum_of_squares_at_the_exponent_limits (blocks at
+       X = 127 and X = -128 in the new formats, against each other and
+       against MXINT8). Not yet run on the design.
+   * - F3
+     - A PPA block whose maximum is 1.9 x 2^b, written with X = b - 8,
+       saturates to 448 (7.9 % low), and so does every maximum whose
+       significand is above 1.8125, about one block in seven.
+     - medium
+     - X is the smallest exponent at which the unmasked maximum rounds to
+       at most 448, in the PPA and the TMU alike (section 3.5). The
+       floating-point decoder layer was run in the model before the RTL,
+       and its residual stream stays MXINT8 because an MXFP8 one misses
+       the cosine target (section 3.7).
+     - Model tests test_fp_formats (maxima of 1.75, 1.8125, 1.9 and 1.99
+       times a power of two). make layer-cosine on both configurations.
+       Not yet run on the design.
+   * - F4
+     - A TMATMUL with the causal init and MXFP8 output, or an FI32 POST
+       input holding mask codes, wrote each masked score as -448 x 2^X, and
+       after the exponential 100 masked keys took about 29 % of a row's
+       probability.
+     - medium
+     - MXFP8 has a mask code, 0xFF. A mask code is always written as 0xFF
+       and reads as the mask where the input is marked as masked.
+     - Model tests test_fp_engines (causal scores written as 0xFF, a
+       masked MXFP8 POST input). Not yet run on the design.
+   * - F5
+     - A host MXFP8 tensor holding 0x7F or negative zero, moved by a TMU
+       copy and stored by the DMA, makes the NPU write a code that no
+       conversion writes, so a check taken from the conversion rule fails
+       on correct hardware.
+     - low
+     - No conversion writes 0x7F or negative zero, and copies, zero fill
+       and stores carry every code unchanged (section 3.4).
+     - Top-level cases tmu_copy_all_codes and tmu_reduced_copy_all_codes
+       (every byte code through a DMA load, a TMU copy and a DMA store,
+       compared word for word, both simulators, make test).

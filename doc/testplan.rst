@@ -550,6 +550,15 @@ own.
      - ``fn_knot_extremes`` loads tables of knots at -128 and 127 and reads
        every cell of each function at w of 0, 1, 2, the middle and 2^W - 1,
        in both simulators.
+   * - MXFP8 and MXFP4 elements (3.4 to 3.7)
+     - In the model alone, because the design does not take them yet:
+       ``test_fp_formats`` (every E4M3 and E2M1 code, the grid rounding at
+       every binade of the block maximum, requantization), ``test_fp_engines``
+       (every format pair of TMATMUL, MXFP8 output, POST, REDUCE, V append,
+       the review cases) and ``test_layer_fp`` (the floating-point layer's
+       commands), 73 tests in 11 s of ``make test-model`` on a loaded
+       machine. The floating-point decoder layer on the design (``make
+       layer-top-fp``) is a known failure.
    * - Every element code through a copy and the DMA (5.5, 5.9)
      - ``tmu_copy_all_codes`` copies eight rows that hold each byte value
        once, with exponent bytes of -128 and 127, into a tile of random
