@@ -25,6 +25,13 @@ elements, 2:4 structured weight sparsity, KV compression on append, a paged
 KV cache and partial-sum exchange between NPUs) are not part of this
 release.
 
+The MXFP8 and MXFP4 elements are specified (sections 3.4 to 3.7 of the
+interface specification) and built in the reference model, with its tests,
+but not in the RTL. The design takes their fields for reserved fields and
+reports a command that sets one as malformed, where the specification makes
+it well-formed. The floating-point decoder layer therefore fails on the
+design (section 2).
+
 2 Failing Tests
 ===============
 
@@ -302,12 +309,19 @@ The weaknesses below are open.
        that share a tile run one at a time. The rate check covers disjoint
        tiles alone (test-unit-tmu).
    * - Port constraints in layout
-     - The reduced top level and each unit are laid out with the chip's
-       port budget on every port and a minimum input delay of zero. Hold
-       repair then puts chains of buffers behind the inputs for the fast
-       corner, and these set the worst setup paths at the slow corner. A
-       minimum input delay that counts the clock-to-output time of the
-       driving register would need fewer of them, and has not been tried.
+     - Each unit is laid out with a minimum input delay of 32 ps, the
+       fast-corner clock-to-output time of the smallest flip-flop, because
+       its inputs come from registers of other units. The inputs from the
+       chip's pins reach cpr_csr, cpr_dma and cpr_cmd without a register, so
+       their hold is checked at zero only in the layout of the reduced top
+       level (doc/synthesis.rst, section 6.1).
+   * - Macro pins reached from another unit
+     - The read address and enables of the command buffer and the reduction
+       unit's contexts, the accumulator buffers' read address and write
+       enable, and the PPA write queue's read enable and write data are
+       reached in the same cycle from registers of other units. Each meets
+       the clock in make synth with at least 342 ps of slack
+       (doc/synthesis.rst, section 4.4).
    * - Burst checks of the DMA assertions
      - The sums of beat and AXI length in in_page and in_block of
        cpr_dma_pkg are eight bits wide in the full build (in_block also in

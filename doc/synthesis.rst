@@ -124,28 +124,28 @@ sequencer, the fetch engine, the stream buffers and the issue logic.
    ===============================  ==============  ======  ===========  ============  ========
    Instance                         Module          Places  Cells (um2)  Macros (um2)  Share
    ===============================  ==============  ======  ===========  ============  ========
-   u_cmd                            cpr_cmd         1           6,194.7         989.0    3.19 %
-   u_csr                            cpr_csr         1           1,011.9           0.0    0.52 %
-   u_dma                            cpr_dma         1           7,583.7           0.0    3.91 %
-   u_gbuf                           cpr_gbuf        1           7,557.2     176,120.5    3.90 %
-   g_core[*].u_core                 cpr_core        2         157,986.5      10,219.2   81.45 %
-   g_core[*].u_core.u_mpa           cpr_mpa         2          82,225.7           0.0   42.39 %
-   g_core[*].u_core.u_mpa.u_array   cpr_mpa_array   2          51,999.7           0.0   26.81 %
-   g_core[*].u_core.u_mpa.u_stat    cpr_mpa_stat    2          16,461.6           0.0    8.49 %
-   g_core[*].u_core.u_mpa.u_seq     cpr_mpa_seq     2             861.4           0.0    0.44 %
-   g_core[*].u_core.u_mpa.u_fetch   cpr_mpa_fetch   2           4,595.7           0.0    2.37 %
-   g_core[*].u_core.u_mpa.u_stream  cpr_mpa_stream  2           4,774.5           0.0    2.46 %
-   g_core[*].u_core.u_mpa.u_issue   cpr_mpa_issue   2           1,123.8           0.0    0.58 %
-   g_core[*].u_core.u_acc           cpr_acc         2          18,364.2       7,582.0    9.47 %
-   g_core[*].u_core.u_ppa           cpr_ppa         2          56,993.9       2,637.2   29.38 %
-   u_red                            cpr_red         1           2,436.7          82.4    1.26 %
-   u_lut                            cpr_lut         1           7,034.6           0.0    3.63 %
-   u_tmu                            cpr_tmu         1           3,758.9           0.0    1.94 %
-   Top-level logic                  cpr_npu         1             391.5           0.0    0.20 %
-   Total                                                      193,956.6     187,411.1  100.00 %
+   u_cmd                            cpr_cmd         1           6,187.8         989.0    3.18 %
+   u_csr                            cpr_csr         1           1,013.8           0.0    0.52 %
+   u_dma                            cpr_dma         1           7,583.3           0.0    3.90 %
+   u_gbuf                           cpr_gbuf        1           7,555.1     176,120.5    3.88 %
+   g_core[*].u_core                 cpr_core        2         158,604.2      10,219.2   81.48 %
+   g_core[*].u_core.u_mpa           cpr_mpa         2          82,044.7           0.0   42.15 %
+   g_core[*].u_core.u_mpa.u_array   cpr_mpa_array   2          51,949.6           0.0   26.69 %
+   g_core[*].u_core.u_mpa.u_stat    cpr_mpa_stat    2          16,369.9           0.0    8.41 %
+   g_core[*].u_core.u_mpa.u_seq     cpr_mpa_seq     2             863.0           0.0    0.44 %
+   g_core[*].u_core.u_mpa.u_fetch   cpr_mpa_fetch   2           4,574.3           0.0    2.35 %
+   g_core[*].u_core.u_mpa.u_stream  cpr_mpa_stream  2           4,744.5           0.0    2.44 %
+   g_core[*].u_core.u_mpa.u_issue   cpr_mpa_issue   2           1,121.6           0.0    0.58 %
+   g_core[*].u_core.u_acc           cpr_acc         2          18,930.5       7,582.0    9.73 %
+   g_core[*].u_core.u_ppa           cpr_ppa         2          56,917.7       2,637.2   29.24 %
+   u_red                            cpr_red         1           2,435.2          82.4    1.25 %
+   u_lut                            cpr_lut         1           7,086.7           0.0    3.64 %
+   u_tmu                            cpr_tmu         1           3,788.3           0.0    1.95 %
+   Top-level logic                  cpr_npu         1             390.8           0.0    0.20 %
+   Total                                                      194,646.1     187,411.1  100.00 %
    ===============================  ==============  ======  ===========  ============  ========
 
-The design has 1,328,524 cells, of which 260,920 are flip-flops, and 201
+The design has 1,333,236 cells, of which 262,265 are flip-flops, and 201
 macros.
 
 3.2 Area Shares
@@ -166,14 +166,14 @@ prints are given below.
    ===========================================  ============  =======  ==============  ======
    Counted units                                Cells (um2)   Share    Specification   Result
    ===========================================  ============  =======  ==============  ======
-   cpr_mpa_array, cpr_mpa_stat and cpr_acc      86,825.5      44.77 %  at least 55 %   missed
-   cpr_mpa_array and cpr_acc (narrow)           70,363.9      36.28 %  at least 55 %   missed
-   cpr_lut and cpr_red                          9,471.3       4.88 %   at most 6 %     met
+   cpr_mpa_array, cpr_mpa_stat and cpr_acc      87,250.0      44.82 %  at least 55 %   missed
+   cpr_mpa_array and cpr_acc (narrow)           70,880.1      36.41 %  at least 55 %   missed
+   cpr_lut and cpr_red                          9,522.0       4.89 %   at most 6 %     met
    ===========================================  ============  =======  ==============  ======
 
 For the 55 % share at the present area of the counted units, the rest of
-the design would have to come to 71,039 um2, against 107,131 um2 now. The
-post-processing arrays of the two cores (56,993.9 um2) are the largest part
+the design would have to come to 71,386 um2, against 107,396 um2 now. The
+post-processing arrays of the two cores (56,917.7 um2) are the largest part
 of the rest.
 
 3.3 Composition of the Larger Units
@@ -188,9 +188,17 @@ operand through the stages ahead of the multiplier. The write queue holds 64
 words in twelve 32 x 46 register-file macros, and the combine and rotary
 operands wait in four more.
 
+Each core's accumulator holds two tile buffers of 32 rows of 32 FI32 values
+in 46 register-file macros, 32 lanes of six stages and the partial-sum
+loader. Its drain has a skid register of one beat (16 FI32 values with
+their row, beat and buffer), so that the read of the next beat is formed
+from the accumulator's own registers (section 4.2). The skid takes
+291 um2 of each accumulator (make synth-unit-cpr_acc).
+
 The table engine has one group of eight lanes, shared in turns by the two
 cores. Each lane has the exp product of x and log2 e, a 49-bit shifter, the
-entry and knot multiplexers, the 12 x 14 slope product, the residual as two
+entry and knot multiplexers, the slope product as two products of the slope
+by seven bits of t each, the residual as two
 8 x 12 products in one sum, the 24 x 16 output product and an FI32 rounding
 unit, with nine stages of flops. The reduction unit serves both cores at one
 gbuf word a cycle, with its 32 row contexts in one 32 x 46 register-file
@@ -214,40 +222,51 @@ below.
    ==================================  ==============  ======
    Figure                              Value           Result
    ==================================  ==============  ======
-   Worst slack, layout estimate        +12 ps          met
-   Worst slack, path report            -199.8 ps       missed
-   Total negative slack, path report   -57,417.8 ps
-   Failing endpoints, path report      562
+   Worst slack, layout estimate        +30 ps          met
+   Worst slack, path report            +17.2 ps        met
+   Total negative slack, path report   0.0 ps
+   Failing endpoints, path report      0
    ==================================  ==============  ======
 
-The latest path of the layout estimate runs from the route register of the
-PPA (``route_r``) to the ``quad_max_r`` stage of its requantizer.
+The latest path of the layout estimate runs from the pass copy of the
+accumulator loader (``pass_copy_r``) to the ``gap_r`` stage of an
+accumulator lane.
 
-4.2 Failing Path Groups
+4.2 Register Boundaries
 -----------------------
 
-The path report fails in the groups below.
+The decisions below are taken one register ahead of the logic that uses
+them, because a path that formed them in the same cycle did not meet the
+clock.
 
-.. table:: Failing path groups (make synth)
+.. table:: Decisions taken a register ahead (make synth)
 
-   =====================  ==========  =========  ==========================================
-   Unit                   Slack       Endpoints  Worst group
-   =====================  ==========  =========  ==========================================
-   g_core[*].u_core       -199.8 ps   552        ``u_ppa/u_fetch/rd_slot_r`` to the read
-                                                 address of the accumulator buffer macros
-   g_core[*].u_core       -16.7 ps    10         ``u_ppa/u_fetch/done_r`` to the next
-                                                 input address ``in_next_r`` of the fetch
-   =====================  ==========  =========  ==========================================
-
-The first group runs from the PPA fetch's read slot through the record
-select, the input stage's ready and the accumulator's drain hold to the read
-address of the accumulator buffer. The record valid is a register, so the
-slot reaches the ready through the selected record fields alone. The last
-gate drives 23 macro pins with no buffer in the path report and takes 865 ps
-of the path, where the layout estimate, which counts the buffers that
-layout adds, meets the clock. Registering the read address of the buffer,
-or the drain hold, would end the group. The second group is the fetch's
-done flags feeding the next input address.
+   ======================  ===================================================
+   Unit                    Decision
+   ======================  ===================================================
+   ``cpr_acc``             The drain read is formed from the accumulator's own
+                           registers, the next beat or the beat on the read
+                           port again while the skid is full. The PPA's ready
+                           sets only the skid's valid flag and the row and
+                           buffer release, so no signal of the PPA reaches an
+                           accumulator macro pin.
+   ``cpr_acc_lane``        Both exponent differences of the add are formed
+                           for the read exponent and for the floor, beside the
+                           zero check of the running value.
+   ``cpr_ppa_fetch``       The input, combine and rotary pointers are formed a
+                           cycle late from flags of the job pop, the reads and
+                           the group end. The step pick starts from row flags
+                           (first row, first row of a rotary group, last row
+                           of the job) formed a cycle ahead.
+   ``cpr_cmd_buf``         The buffer macros are read whenever the buffer holds
+                           a command, so the read enable follows the count and
+                           not the decoder's ready.
+   ``cpr_lut_lane``        The shift is decoded a stage ahead of the shifter,
+                           the slope product is formed as two halves of t, and
+                           four bits of the first sum are added a stage later.
+   ``cpr_red_word``        A word maximum is a single element, so only its low
+                           byte is normalized.
+   ======================  ===================================================
 
 4.3 Run-to-Run Spread
 ---------------------
@@ -257,6 +276,43 @@ unrelated RTL changes, because the structure that synthesis picks for a sum
 or a high fan-out net changes. The path report therefore shows no margin
 below that spread, and a group that passes in one run can fail in the next.
 
+4.4 Macro Inputs
+----------------
+
+Every memory macro pin is driven from registers of its own unit through
+logic of that unit, except for the pins below, which a register of another
+unit reaches in the same cycle through the logic named. Each is kept
+because registering it would add a cycle to a handshake or a read loop. The
+slack is the worst of the pin group in ``build/synth/endpoints.rpt`` of
+``make synth``, which bounds the path from the other unit. The gbuf banks
+take every pin from their own registers (worst slack 1,339.9 ps, on the
+write data).
+
+.. table:: Macro pins reached from another unit (make synth)
+
+   ========================  ===========  ===================================  ==========
+   Macros                    Pins         Reached from                         Slack (ps)
+   ========================  ===========  ===================================  ==========
+   ``cpr_acc`` buffers       read         the MPA's row (``i_row``), through          575.1
+                             address,     the select of the read-modify-write
+                             enable       row, and the chip's reset
+   ``cpr_acc`` buffers       write        the MPA's free-row count and row,           568.8
+                             enable       through the loader's pass decision
+   ``cpr_ppa`` write queue   read         the gbuf write port's ready and the        1,139.2
+                             enable       reduction unit's busy flag
+   ``cpr_ppa`` write queue   write data   the table engine's result                     699.1
+   ``cpr_ppa`` operands      enables      the chip's reset                           1,596.0
+   ``cpr_cmd`` buffer        read         the DMA's error report, the host           342.4
+                             address      abort and the sync counter write,
+                                          through the abort decision
+   ``cpr_cmd`` buffer        write        the DMA's fetch response, wired             406.8
+                             enable,      through
+                             data
+   ``cpr_red`` contexts      read         the abort and the gbuf write port's         934.1
+                             address,     ready, through the take select
+                             enables
+   ========================  ===========  ===================================  ==========
+
 5 Checks
 ========
 
@@ -264,10 +320,10 @@ The netlist of ``make synth`` holds no latch, and the run found no
 combinational loop, no net with several drivers, no undriven net and no open
 input. The synthesis checked each of its steps from the RTL as read to the
 netlist (this is no equivalence proof). 1,947 register bits were found
-constant and removed. 10,150 nets are over the slew limit and 67 over the
-capacitance limit of the pins they drive, the worst in the read address of
-an accumulator buffer macro (``u_acc/g_buf[*].u_ram``). Layout repair
-buffers them.
+constant and removed. 10,596 nets are over the slew limit and 64 over the
+capacitance limit of the pins they drive, the worst inside the RAM wrapper
+of an accumulator buffer (``u_acc/g_buf[*].u_ram``), where one net drives
+the macros of a buffer. Layout repair buffers them.
 
 6 Place and Route
 =================
@@ -305,8 +361,9 @@ other. Each run takes these steps:
 All runs share one flow configuration, ``syn/pnr/config.mk``, keyed by the
 make variable ``UNIT``. The top level takes the constraints of synthesis,
 ``syn/cpr_npu.sdc`` (section 2). The units take ``syn/pnr/cpr_unit.sdc``,
-which puts the same clock and port delays on every port of the unit.
-Neither file holds a timing exception.
+which puts the same clock and maximum port delays on every port of the
+unit, and a minimum input delay of 32 ps (below). Neither file holds a
+timing exception.
 
 The reset input ``i_rst_n`` drives every register and is buffered only by
 the design repair after global placement. Before placement only the data
@@ -357,11 +414,17 @@ the XOR and XNOR cells a non-unate arc beside their two unate arcs, which
 the slow-corner library lacks. The timer passes that arc by and times those
 cells by their unate arcs at both corners.
 
-Every port is laid out with the chip's port budget and a minimum input delay
-of zero. Hold repair therefore puts chains of buffers behind the inputs for
-the fast corner, and these chains set the worst setup paths at the slow
-corner where a unit misses. A path that crosses two units is checked
-against the budget at each end only.
+Every port is laid out with the chip's port budget as its maximum delay.
+Every input of a unit is driven from a register of a neighbouring unit, so
+a unit takes as its minimum input delay the clock-to-output time of the
+smallest flip-flop at the fast corner, 32 ps (``DFFHQNx1_ASAP7_75t_R``, CLK
+to QN, in ``asap7sc7p5t_SEQ_RVT_FF_nldm_220123.lib``, at its smallest clock
+slew and load). The inputs that come from the chip's pins (APB, AXI, sync,
+quiesce and reset) reach ``cpr_csr``, ``cpr_dma`` and ``cpr_cmd`` without a
+register, so their hold is checked at zero only in the layout of the
+reduced top level, which takes ``syn/cpr_npu.sdc``. The minimum output delay
+is zero. A path that crosses two units is checked against the budget at
+each end only.
 
 6.2 Reduced Top Level
 ---------------------
