@@ -68,31 +68,24 @@ The targets of the specification below are missed.
 
    * - Target
      - State
-   * - 450 MHz at the ASAP7 slow corner
-     - make synth meets 2,220 ps in its layout estimate (+12 ps) and misses
-       it in its path report by 199.8 ps at 562 endpoints. 552 of them are
-       on the path from the PPA fetch's read slot through the record
-       select, the input stage's ready and the accumulator's drain hold to
-       the read address of the accumulator buffer macros, whose last gate
-       drives 23 macro pins unbuffered and takes 865 ps of the path. The
-       other 10 run from the fetch's done flags to its next input address
-       (-16.7 ps). Three rounds were made on this clock. The last closed
-       the residual stage of the table-engine lane and registered the
-       fetch's record valid. The read-address group stayed open: it missed
-       by 6.2 ps before that change and by 199.8 ps in this run, where
-       synthesis left the 23 macro pins on one small gate. Registering the
-       buffer's read address or the drain hold is the next step. Unit by
-       unit (make pnr-UNIT), cpr_ppa misses setup at WC by 40.7 ps and
-       cpr_acc by 5.0 ps, both on paths through the hold buffers of the
-       port constraints (section 5). The other eight units meet the clock
-       at both corners.
+   * - 450 MHz at the ASAP7 slow corner, unit layouts
+     - make synth meets 2,220 ps with +17.2 ps in its path report and
+       +30 ps in its layout estimate, and nine of the ten full-size units
+       meet it in layout at both corners (make pnr-UNIT). cpr_gbuf, whose
+       RTL is unchanged since the release, does not route with the minimum
+       input delay of 32 ps that the unit constraints now take: the router
+       left 122 violations over the bank macros, and a second run with
+       wider macro halos stopped in global routing. Its layout with a
+       minimum input delay of zero passed on commit 9da95a1
+       (doc/synthesis.rst, section 6.3). The path report has no margin
+       against its run-to-run spread (doc/synthesis.rst, section 4.3).
    * - MAC arrays and accumulators at least 55 % of cell area
-     - Missed: 44.77 % for cpr_mpa_array, cpr_mpa_stat and cpr_acc
-       (86,825.5 um2 of 193,956.6 um2), and 36.28 % for cpr_mpa_array and
+     - Missed: 44.82 % for cpr_mpa_array, cpr_mpa_stat and cpr_acc
+       (87,250.0 um2 of 194,646.1 um2), and 36.41 % for cpr_mpa_array and
        cpr_acc alone (make synth). For 55 % at the present area of the
        counted units the rest of the design would have to come to
-       71,039 um2, against 107,131 um2 now. The post-processing arrays of
-       the two cores hold 56,993.9 um2 of it, because each of their 32
+       71,386 um2, against 107,396 um2 now. The post-processing arrays of
+       the two cores hold 56,917.7 um2 of it, because each of their 32
        lanes keeps a 24 x 24 rescale multiplier, a 24 x 9 multiplier, two
        FI32 adders and three rounding units to round where the
        specification rounds. Rounding fewer times would change the

@@ -12,8 +12,8 @@ ASAP7 RVT standard cells at the slow corner (SS NLDM) for one 450 MHz clock
 are black boxes with their own Liberty timing. The reduced build
 (``CPR_REDUCED``: one 8x8 core, two banks) is laid out whole, and the
 full-size units are laid out one by one. Every figure of this document was
-measured on the release commit named in the README, by the make target that
-its table names.
+measured on commit a818a86, the commit that the README names, by the make
+target that its table names, except where a commit is named beside it.
 
 1 Running Synthesis
 ===================
@@ -393,7 +393,7 @@ The flow settings are listed in the table below.
                                    setup slack that repair had left
    CORNER              WC          libraries of the single-corner steps
    CORNERS             WC BC       timing and repair
-   NUM_CORES           3           ``PNR_CORES``, 2 in the release runs
+   NUM_CORES           3           ``PNR_CORES``
    ==================  ==========  ===========================================
 
 Timing is signed off at the two corners below, and the flow repairs setup
@@ -439,29 +439,30 @@ instances, without fill, tap and end cells.
    ============================  =================
    Figure                        Value
    ============================  =================
-   Die                           386.0 x 386.0 um
-   Logic cells                   374,574
+   Die                           386.7 x 386.7 um
+   Logic cells                   375,348
    Macros                        21
-   Cell area                     51,481 um2
+   Cell area                     51,766 um2
    Macro area                    23,672 um2
-   Utilization of the core       51.5 %
-   Hold buffers inserted         9,855
-   Signal nets                   399,068
+   Utilization of the core       51.6 %
+   Hold buffers inserted         8,644
+   Signal nets                   399,973
    Unrouted nets                 0
    Router DRC violations         0
-   WC setup, worst / total       +363.8 / 0.0 ps
-   WC hold, worst / total        +42.8 / 0.0 ps
-   BC setup, worst / total       +671.6 / 0.0 ps
-   BC hold, worst / total        +7.9 / 0.0 ps
-   Wall time                     40 min 42 s
+   WC setup, worst / total       +352.2 / 0.0 ps
+   WC hold, worst / total        +43.9 / 0.0 ps
+   BC setup, worst / total       +791.5 / 0.0 ps
+   BC hold, worst / total        +15.0 / 0.0 ps
+   Wall time                     13 min 3 s
    Result                        pass
    ============================  =================
 
 The run has every net routed, no router DRC violation and no negative setup
 or hold slack at either corner, so the reduced top level passes the
-sign-off checks of ``make pnr``. It ran at two threads while the other
-release runs shared the machine. The hold buffers are those of the repairs
-after the clock tree (5,404 and 1,049) and after global routing (3,402). The layout starts from the proved module hierarchy, whose
+sign-off checks of ``make pnr``. It ran at three threads while other runs
+shared the machine. The hold buffers are those of the repairs after the
+clock tree (5,526) and after global routing (3,118). The layout starts from
+the proved module hierarchy, whose
 modules are synthesized alone, so no logic is shared or moved across their
 boundaries. The macro area is that of the LEF outlines, larger than
 the Liberty area that synthesis counts.
@@ -478,16 +479,16 @@ buffers included, and hold buffers are those that hold repair added.
    ========  ===============  =======  ======  ===========  ============  ========  ===  ===========  ======
    Unit      Target           Cells    Macros  Die (um)     Hold buffers  Unrouted  DRC  Wall time    Result
    ========  ===============  =======  ======  ===========  ============  ========  ===  ===========  ======
-   cpr_csr   pnr-cpr_csr        8,575       0  48.6x48.6             822         0    0  1 min 6 s    pass
-   cpr_red   pnr-cpr_red       22,166       1  74.7x74.7           3,052         0    0  1 min 52 s   pass
-   cpr_tmu   pnr-cpr_tmu       32,509       0  92.0x92.0           3,572         0    0  2 min 8 s    pass
-   cpr_dma   pnr-cpr_dma       64,585       0  129.6x129.6         7,653         0    0  3 min 44 s   pass
-   cpr_cmd   pnr-cpr_cmd       72,579      12  139.0x139.0        14,624         0    0  4 min 50 s   pass
-   cpr_acc   pnr-cpr_acc       98,139      46  172.4x172.4        24,327         0    0  5 min 49 s   fail
-   cpr_lut   pnr-cpr_lut       59,249       0  122.5x122.5         4,576         0    0  3 min 29 s   pass
-   cpr_ppa   pnr-cpr_ppa      269,103      16  249.4x249.4        54,616         0    0  38 min 19 s  fail
-   cpr_gbuf  pnr-cpr_gbuf     159,990      64  791.3x791.3        39,155         0    0  31 min 13 s  pass
-   cpr_mpa   pnr-cpr_mpa      327,477       0  298.4x298.4        15,523         0    0  42 min 20 s  pass
+   cpr_csr   pnr-cpr_csr        8,120       0  48.6x48.6             371         0    0  1 min 3 s    pass
+   cpr_red   pnr-cpr_red       21,173       1  74.7x74.7           2,125         0    0  2 min 10 s   pass
+   cpr_tmu   pnr-cpr_tmu       31,254       0  92.0x92.0           2,329         0    0  1 min 14 s   pass
+   cpr_dma   pnr-cpr_dma       63,669       0  129.6x129.6         6,737         0    0  1 min 34 s   pass
+   cpr_cmd   pnr-cpr_cmd       66,930      12  139.0x139.0         5,657         0    0  3 min 34 s   pass
+   cpr_acc   pnr-cpr_acc       98,053      46  174.7x174.7        21,306         0    0  6 min 17 s   pass
+   cpr_lut   pnr-cpr_lut       59,468       0  123.2x123.2         4,212         0    0  3 min 11 s   pass
+   cpr_ppa   pnr-cpr_ppa      263,960      16  249.6x249.6        50,484         0    0  14 min 43 s  pass
+   cpr_gbuf  pnr-cpr_gbuf           -      64  -                       -         -  122  -            fail
+   cpr_mpa   pnr-cpr_mpa      323,279       0  298.4x298.4        11,404         0    0  12 min 14 s  pass
    ========  ===============  =======  ======  ===========  ============  ========  ===  ===========  ======
 
 The worst setup and hold slack of each unit that finished, after extraction
@@ -498,26 +499,29 @@ of the routed wires, is given in ps in the table below.
    ========  ========  =======  ========  =======
    Unit      WC setup  WC hold  BC setup  BC hold
    ========  ========  =======  ========  =======
-   cpr_csr      691.8     52.9    1164.2      9.9
-   cpr_red      481.3     49.5     718.1     21.0
-   cpr_tmu      664.4     46.6     800.5     19.4
-   cpr_dma      189.6     50.4     546.3     18.5
-   cpr_cmd      132.9     15.3     524.0     16.0
-   cpr_acc       -5.0     35.2     845.3     11.0
-   cpr_lut      455.0     49.2     753.5     21.0
-   cpr_ppa      -40.7     11.2     475.8      3.4
-   cpr_gbuf      28.5     47.9     879.6     17.3
-   cpr_mpa       47.4     43.3     540.0     16.2
+   cpr_csr      702.1     31.9    1205.5     16.1
+   cpr_red      579.4     47.9     770.1     20.7
+   cpr_tmu      664.8     46.2     823.0     19.1
+   cpr_dma      396.5     50.5     649.2     18.2
+   cpr_cmd       68.3     23.3     526.0     11.9
+   cpr_acc       56.2     32.1     884.5     11.3
+   cpr_lut      490.4     43.5     736.6     15.1
+   cpr_ppa       18.7     15.6     506.0     11.8
+   cpr_gbuf         -        -         -        -
+   cpr_mpa       68.5     42.4     567.7     15.2
    ========  ========  =======  ========  =======
 
-Every unit has every net routed and no router DRC violation. cpr_ppa
-misses setup at WC by 40.7 ps (total -2,073.9 ps) and cpr_acc by 5.0 ps
-(total -7.6 ps). In both the worst path starts at an input port
-(``i_rd_rsp`` of cpr_ppa and ``i_row`` of cpr_acc, 666 ps of input delay)
-and runs through a chain of hold buffers that hold repair put in for the
-fast corner (section 6.1). The other eight units have no negative slack at
-either corner. The units ran one or two at a time at two threads each,
-beside the other release runs, which sets their wall times.
+Nine units have every net routed, no router DRC violation and no negative
+slack at either corner. The tightest is cpr_ppa, with 18.7 ps of setup
+slack at WC. cpr_gbuf, whose RTL is that of the release, does not route
+with the minimum input delay of 32 ps. The router left 122 violations, most
+of them over the bank macros, and extraction found 92 nets touching another
+net's metal. A second run with halos of 4 um round the macros, a setting
+that was not kept, stopped in global routing with 432 gcell edges short of
+tracks. Its last layout that passed (every net routed, no DRC violation,
++28.5 ps of setup slack at WC) had the minimum input delay of zero and was
+made on commit 9da95a1. The units ran one to three at a time at three
+threads each, beside the other runs, which sets their wall times.
 
 7 Gate-Level Simulation and Equivalence
 =======================================
@@ -567,30 +571,32 @@ release, when they come from the flip-flops. The results are given below.
 
 .. table:: Reduced netlists from unknown values (make gls, make gls-routed)
 
-   ======================  ======  =========  ============
-   Case                    Cycles  Synthesis  Routed
-   ======================  ======  =========  ============
-   reduced_mm                 732  pass       pass
-   reduced_mm_in0stat         696  pass       pass
-   reduced_reduce           1,218  pass       pass
-   reduced_fn               2,586  pass       pass
-   pp_reduced               3,204  pass       pass
-   init_reduced             1,920  pass       pass
-   tmu_reduced_heads        2,016  pass       pass
-   tmu_reduced_concat         552  pass       pass
-   tmu_reduced_zero_fill      462  pass       pass
-   tmu_reduced_k_append       408  pass       pass
-   tmu_reduced_v_append       528  pass       pass
-   tmu_reduced_decode         810  pass       pass
-   tmu_reduced_rand         1,374  pass       pass
-   ======================  ======  =========  ============
+   ==========================  ======  =========  ============
+   Case                        Cycles  Synthesis  Routed
+   ==========================  ======  =========  ============
+   reduced_mm                     732  pass       pass
+   reduced_mm_in0stat             696  pass       pass
+   reduced_reduce               1,218  pass       pass
+   reduced_fn                   2,586  pass       pass
+   pp_reduced                   3,204  pass       pass
+   init_reduced                 1,920  pass       pass
+   tmu_reduced_heads            2,016  pass       pass
+   tmu_reduced_concat             552  pass       pass
+   tmu_reduced_copy_all_codes     432  pass       pass
+   tmu_reduced_zero_fill          462  pass       pass
+   tmu_reduced_k_append           408  pass       pass
+   tmu_reduced_v_append           528  pass       pass
+   tmu_reduced_decode             810  pass       pass
+   tmu_reduced_rand             1,374  pass       pass
+   ==========================  ======  =========  ============
 
-The synthesized netlist has 332,256 cells, of which 70,342 are flip-flops,
-and 21 macros (make synth-reduced), and the routed netlist 374,574 logic
-cells (section 6.2). Every control output was known on every cycle out of reset in
-all 26 runs. ``o_idle_ack``, which reset does not gate, was unknown before the
-first clock edge in every run, which shows that the netlists started from
-unknown values. Each target took about a minute at four jobs.
+The synthesized netlist has 333,447 cells, of which 70,833 are flip-flops,
+and 21 macros (make synth-reduced), and the routed netlist 375,348 logic
+cells (section 6.2). Every control output was known on every cycle out of
+reset in all 28 runs. ``o_idle_ack``, which reset does not gate, was unknown
+before the first clock edge in every run, which shows that the netlists
+started from unknown values. ``make gls`` took 54 s and ``make gls-routed``
+26 s at two jobs.
 
 7.2 Equivalence
 ---------------
@@ -652,20 +658,19 @@ proved hierarchy. The results are given below.
    ===================================  =======  ========  =========  ===============
    Proof                                Modules  Cells     Result     Proof time (s)
    ===================================  =======  ========  =========  ===============
-   cpr_fifo                                   1       524  equal                    3
-   cpr_csr                                    1     7,259  equal                   11
-   cpr_red                                    7    18,194  equal                   57
-   cpr_lut                                    4    13,122  equal                   45
-   Reduced top level                         96   222,534  equal                4,133
-   Routed against synthesized (layout)        1   374,574  equal                   22
-   Layout input against hierarchy            96   222,534  same hash                 -
+   cpr_fifo                                   1       524  equal                    2
+   cpr_csr                                    1     7,259  equal                    7
+   cpr_red                                    7    18,127  equal                   38
+   cpr_lut                                    4    13,171  equal                   36
+   Reduced top level                         96   223,756  equal                  719
+   Routed against synthesized (layout)        1   375,348  equal                   13
+   Layout input against hierarchy            96   223,756  same hash                 -
    ===================================  =======  ========  =========  ===============
 
 The last two rows are the two steps of ``make equivalence-routed``
 (``equivalence-routed-layout`` and ``equivalence-routed-synth``).
 The cells are the sum over the module netlists, each module counted once
 for each set of parameters, and the times are the sums of the proofs, two
-at a time, without synthesis, while the other release runs shared the
-machine. ``make equivalence-reduced`` took 2,463 s of wall time with
-synthesis, and its longest proof was that of ``cpr_ppa_tload`` (1,307 s of
-the 1,800 s budget).
+at a time, without synthesis, while other runs shared the machine.
+``make equivalence-reduced`` took 485 s of wall time with synthesis, and its
+longest proof was that of ``cpr_ppa_tload`` (324 s of the 1,800 s budget).
