@@ -240,7 +240,7 @@ offset inside the error-log or ring block reaches them.
 =========
 
 The figures below were measured by ``make test`` and ``make
-coverage-check`` in ``.ci/run`` on the release commit. Each cell gives the
+coverage-check`` in ``.ci/run`` on commit a818a86. Each cell gives the
 percentage and, in parentheses, covered points over points after the
 exclusions, with every test merged and with the unit's own testbench alone.
 
@@ -256,17 +256,17 @@ exclusions, with every test merged and with the unit's own testbench alone.
    ram    2      100.0 (9/9)       100.0 (16/16)     100.0 (9/9)          100.0 (16/16)          test-unit-ram
    fifo   1      100.0 (12/12)     100.0 (14/14)     100.0 (12/12)        100.0 (14/14)          test-unit-fifo
    mpa    10     100.0 (90/90)     99.5 (217/218)    100.0 (90/90)        97.7 (213/218)         test-unit-core
-   acc    4      100.0 (75/75)     97.6 (123/126)    92.0 (69/75)         92.1 (116/126)         test-unit-acc
-   ppa    16     96.9 (247/255)    98.0 (341/348)    79.6 (203/255)       68.7 (239/348)         test-unit-acc
+   acc    4      100.0 (77/77)     98.0 (147/150)    92.2 (71/77)         93.3 (140/150)         test-unit-acc
+   ppa    16     96.9 (248/256)    98.0 (351/358)    80.1 (205/256)       69.3 (248/358)         test-unit-acc
    red    4      100.0 (95/95)     98.5 (132/134)    100.0 (95/95)        95.5 (128/134)         test-unit-red
    tmu    4      96.7 (59/61)      100.0 (106/106)   95.1 (58/61)         97.2 (103/106)         test-unit-tmu
-   lut    5      96.0 (97/101)     100.0 (70/70)     96.0 (97/101)        98.6 (69/70)           test-unit-lut
+   lut    5      96.2 (100/104)    100.0 (70/70)     96.2 (100/104)       98.6 (69/70)           test-unit-lut
    top    1      100.0 (1/1)       -                 100.0 (1/1)          -                      test-top, test-reduced
-   Total  76     98.5 (1017/1032)  98.9 (1566/1583)
+   Total  76     98.6 (1023/1038)  98.9 (1600/1617)
    =====  =====  ================  ================  ===================  =====================  ======================
 
-Both totals meet the specification's 90 %. The summary named 303 tests and
-merged 302. ``core_rate_k2``, a known issue, failed as expected and its
+Both totals meet the specification's 90 %. The summary named 305 tests and
+merged 304. ``core_rate_k2``, a known issue, failed as expected and its
 counts are not merged. All 65 cover points of the testbenches and all 65 of
 the test plan were reached. ``cpr_cmd_queues`` holds only instances and
 continuous assignments without conditions, so it has no points, and the

@@ -54,8 +54,10 @@ The tests below fail.
        layer-top-fp)
      - The floating-point decoder layer of the specification (section 3.7)
        uses the MXFP8 and MXFP4 fields, which the design does not take
-       yet, so these runs are expected to fail until it does. They have not
-       been run on the design.
+       yet, so these runs fail until it does. layer_fp_decode was run: the
+       design aborts the job at command 18, the first that sets a
+       floating-point field, with error cause 3 (malformed). The other two
+       were not run.
 
 3 Targets Missed
 ================
