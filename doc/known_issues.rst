@@ -93,12 +93,12 @@ The targets of the specification below are missed.
        specification rounds. Rounding fewer times would change the
        specification's arithmetic.
    * - CI time aim of half an hour
-     - Missed. .ci/run passed on a clean clone of the release commit with an
-       empty HOME in 77 min 16 s, while the other release runs (layouts,
-       synthesis, proofs and long simulations) shared the 8 cores, so the
-       time on an idle machine was not measured. It holds 483 passing
-       tests with coverage counters, the coverage summary, make formal and
-       make mutants (57 rows in 2,035 s).
+     - Missed. .ci/run passed on a clean clone of commit a818a86 with an
+       empty HOME in 53 min 16 s, while layouts, synthesis, proofs and long
+       simulations shared the 8 cores, so the time on an idle machine was
+       not measured. It holds 487 passing tests with coverage counters, the
+       coverage summary, make formal (79 s) and make mutants (57 rows in
+       1,034 s).
 
 4 Checks Not Run
 ================

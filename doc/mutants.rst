@@ -210,10 +210,11 @@ names the fastest target that was seen to kill it.
 =========
 
 The table below was printed by ``run_mutants.py --rst`` from the outcomes of
-``make mutants`` in ``.ci/run`` on the release commit, and gives the target
+``make mutants`` in ``.ci/run`` on commit a818a86, and gives the target
 that ran each row. ``make mutants`` killed 57 of the 57 ``ci`` rows. The
 ``equivalent`` rows are proved by ``make mutants-equiv`` (section 5) and are
-not run by ``make mutants``.
+not run by ``make mutants``. Their outcome is that of ``make mutants-equiv``
+on commit 9da95a1, because their modules have not changed since.
 
 .. table:: Mutant rows and outcomes (make mutants)
 
