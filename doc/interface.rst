@@ -378,9 +378,7 @@ grid of its largest element (3.6), and MXINT8 keeps seven bits for the
 largest probabilities where E4M3 keeps four. The rotary cos and sin tables
 stay MXINT8 in both (5.6.1). Each configuration must match the reference
 model bit for bit and reach a cosine similarity of 0.999 against float64
-(make layer-cosine). The floating-point configuration is run in the model
-before the design. If it misses the target there, its residual stream stays
-MXINT8, and the figure of each choice is recorded in this section.
+(make layer-cosine).
 
 The residual stream is the layer input, the sum after the output projection
 and the layer output. With it in MXFP8 the floating-point configuration
