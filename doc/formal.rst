@@ -43,27 +43,27 @@ holds ``DONE (PASS, rc=0)``. A failed proof, an undecided one (UNKNOWN),
 an engine error, a time-out and a missing sby all fail the target.
 
 The runs and their times are given in the table below, measured by ``make
--j2 formal`` in ``.ci/run`` on the release commit, on 8 cores that the other
-release runs shared.
+-j2 formal`` in ``.ci/run`` on commit a818a86, on 8 cores that other runs
+shared.
 
 .. table:: Proof runs
 
    ==================  =================  ==================  ================  ========
    Run                 Block              Size                Engine            Time
    ==================  =================  ==================  ================  ========
-   fifo--depth2        cpr_fifo           DEPTH 2, WIDTH 3    abc pdr           2 s
-   fifo--depth3        cpr_fifo           DEPTH 3, WIDTH 3    abc pdr           2 s
-   fifo--depth4        cpr_fifo           DEPTH 4, WIDTH 3    abc pdr           2 s
-   fifo--depth8        cpr_fifo           DEPTH 8, WIDTH 3    abc pdr           13 s
-   cmd_sb              cpr_cmd_sb         16 tags,            smtbmc bitwuzla,  144 s
+   fifo--depth2        cpr_fifo           DEPTH 2, WIDTH 3    abc pdr           0 s
+   fifo--depth3        cpr_fifo           DEPTH 3, WIDTH 3    abc pdr           1 s
+   fifo--depth4        cpr_fifo           DEPTH 4, WIDTH 3    abc pdr           1 s
+   fifo--depth8        cpr_fifo           DEPTH 8, WIDTH 3    abc pdr           5 s
+   cmd_sb              cpr_cmd_sb         16 tags,            smtbmc bitwuzla,  78 s
                                           33 regions (full)   induction 1
-   cmd_sync            cpr_cmd_sync       16 IDs, queue 4     smtbmc bitwuzla,  5 s
+   cmd_sync            cpr_cmd_sync       16 IDs, queue 4     smtbmc bitwuzla,  3 s
                                           (full)              induction 2
-   gbuf                cpr_gbuf with      8 ports, 2 banks    smtbmc bitwuzla,  14 s
+   gbuf                cpr_gbuf with      8 ports, 2 banks    smtbmc bitwuzla,  8 s
                        age and arbiters   (CPR_REDUCED)       induction 2
    ==================  =================  ==================  ================  ========
 
-The whole target took 148 s at two jobs, of which the scoreboard proof is
+The whole target took 79 s at two jobs, of which the scoreboard proof is
 nearly all. The induction depth is the number of steps that k-induction
 assumes. The base case of each induction proof checks the same number of
 steps from reset.

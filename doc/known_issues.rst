@@ -10,8 +10,9 @@ Every open item of the release is listed here with its reason: tests that
 run and fail, targets that are missed, checks that were not run and
 weaknesses found by review, by the models or by probes. Tests listed here
 run in their make target and are reported as XFAIL, so that they do not stop
-the run while staying visible. Figures are those of the release commit named
-in the README, with the make target that measured them.
+the run while staying visible. Figures are those of the commit named in the
+README, with the make target that measured them, unless another commit is
+named beside them.
 
 1 Features
 ==========

@@ -337,7 +337,7 @@ sync_cross and sync_signal_cross pass only if the cross deadlock is found.
    ======================  ==========================  ==========  ============
 
 ``make -f model/model.mk model-mutants`` plants the deliberate bugs below in
-copies of the models, and each must be caught. On the release commit all
+copies of the models, and each must be caught. On commit 9da95a1 all
 nine were caught, in 56 s.
 
 .. list-table::

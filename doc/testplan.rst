@@ -586,10 +586,10 @@ own.
 =========
 
 All 65 cover points of section 2 were reached by ``make coverage-check`` in
-``.ci/run`` on the release commit, which merged the counts of 301 passing
+``.ci/run`` on commit a818a86, which merged the counts of 304 passing
 tests (Code Coverage, section 4). The Tests columns of section 2 name tests
 that were seen to reach each point in earlier runs of the counters, and were
-not redrawn from the release run.
+not redrawn from that run.
 
 4.1 Interleaved Read Data
 -------------------------
@@ -597,7 +597,7 @@ not redrawn from the release run.
 In interleave mode the memory model and the port monitor both count the R
 beats taken while a burst of another ID is open with beats still to come,
 and the run checks that the two counts agree. The counts of the interleave
-runs in ``.ci/run`` on the release commit are given below for the first
+runs in ``.ci/run`` on commit a818a86 are given below for the first
 simulator (``make test-top``, seed 7) and the second (``make
 test-top-sim2``, seed 7), with the error beats among them.
 
