@@ -658,7 +658,11 @@ that cover each row, whose figures are in the README, section 5.
        fast-corner clock-to-output time of the smallest flip-flop, because
        every unit input comes from a register of a neighbouring unit. The
        inputs from the chip's pins are checked at zero in the layout of the
-       reduced top level.
+       reduced top level. No edge register was added: one on the PPA's
+       read response cost three mixed-tile core cases 2 to 6 % of their
+       rate, and the accumulator's row input comes from the MPA's registers
+       and feeds the read-modify-write loop, which a register would
+       lengthen by a cycle.
      - make pnr-cpr_ppa, make pnr-cpr_acc and the other unit layouts.
    * - D4
      - The other macros of the design were checked for signals that reach
