@@ -664,6 +664,8 @@ that cover each row, whose figures are in the README, section 5.
        and feeds the read-modify-write loop, which a register would
        lengthen by a cycle.
      - make pnr-cpr_ppa, make pnr-cpr_acc and the other unit layouts.
+       cpr_gbuf does not route with the new constraints (listed in
+       doc/known_issues.rst).
    * - D4
      - The other macros of the design were checked for signals that reach
        their pins from another unit in the same cycle. The command buffer's
