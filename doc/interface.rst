@@ -978,8 +978,8 @@ TMATMUL reads.
 REDUCE with in_fi32 and a kind other than max, in_fi32 and in_fp8 both set,
 kind 3, a core not present, rows or blocks out of range, a pitch below the
 tile it holds, or an input tile or the output vector reaching beyond the gbuf
-is malformed. Overlap of
-the input and the output vector gives results that are not specified.
+is malformed. Overlap of the input and the output vector gives results that
+are not specified.
 
 **Schedule.** One reduction unit (cpr_red) serves both cores and runs one
 REDUCE at a time. A core hands it a REDUCE once every earlier command of the
