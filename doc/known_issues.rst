@@ -94,12 +94,12 @@ The targets of the specification below are missed.
        specification rounds. Rounding fewer times would change the
        specification's arithmetic.
    * - CI time aim of half an hour
-     - Missed. .ci/run passed on a clean clone of commit a818a86 with an
-       empty HOME in 53 min 16 s, while layouts, synthesis, proofs and long
-       simulations shared the 8 cores, so the time on an idle machine was
-       not measured. It holds 487 passing tests with coverage counters, the
-       coverage summary, make formal (79 s) and make mutants (57 rows in
-       1,034 s).
+     - Missed. .ci/run passed on a clean clone with an empty HOME in
+       45 min 29 s on an otherwise idle machine of 8 cores (commit 28317c3,
+       whose changes after a818a86 are documents only), and in 53 min 16 s
+       on a818a86 while layouts and synthesis shared the machine. It holds
+       487 passing tests with coverage counters, the coverage summary, make
+       formal (82 s) and make mutants (57 rows in 1,110 s).
 
 4 Checks Not Run
 ================
