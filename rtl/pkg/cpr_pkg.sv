@@ -139,8 +139,37 @@ package cpr_pkg;
   typedef enum logic [1:0] {
     OUT_MXINT8 = 2'd0,
     OUT_FI32   = 2'd1,
-    OUT_NONE   = 2'd2
+    OUT_NONE   = 2'd2,
+    OUT_MXFP8  = 2'd3
   } out_fmt_e;
+
+  // ==========================================================================
+  // Floating-point elements
+  // ==========================================================================
+  // A block enters the array as integers n with an adjustment A of its
+  // stored exponent X. The operand exponent X + A takes one bit more than X.
+  localparam int unsigned OP_EXP_W      = EXP_W + 1;
+  localparam int unsigned EXP_ADJ_W     = 5;
+  localparam int unsigned E4M3_BINADE_W = 5;
+  localparam int unsigned E4M3_MANT_W   = 4;
+
+  typedef logic signed [OP_EXP_W-1:0]  op_exp_t;
+  typedef logic signed [EXP_ADJ_W-1:0] exp_adj_t;
+  // Binade plus 9, from 0 for 2^-9 to 17 for 448
+  typedef logic [E4M3_BINADE_W-1:0]    e4m3_binade_t;
+
+  localparam logic [ELEM_W-1:0] E4M3_MASK   = 8'hff;
+  localparam exp_adj_t          E2M1_ADJUST = -5'sd1;
+  // A from the binade plus 9 of the largest element: kmax - 6
+  localparam exp_adj_t          E4M3_ADJUST_OFFSET = 5'sd15;
+
+  // E4M3 element with its significand scaled to 8 to 15
+  typedef struct packed {
+    logic                         negative;
+    logic                         zero;
+    e4m3_binade_t                 binade;
+    logic [E4M3_MANT_W-1:0]       mant;
+  } e4m3_t;
 
   // ==========================================================================
   // Global buffer
@@ -249,6 +278,96 @@ package cpr_pkg;
     logic [AXI_ADDR_W-1:0] addr;
     axi_resp_e             resp;
   } err_entry_t;
+
+  // ==========================================================================
+  // Floating-point element decode
+  // ==========================================================================
+  // 0x7F reads as 0x7E and 0x80 as zero. The caller handles the mask code.
+  function automatic e4m3_t e4m3_decode(logic [ELEM_W-1:0] code);
+    e4m3_t   d;
+    logic [3:0] field_e;
+    logic [2:0] field_f;
+    field_e    = code[6:3];
+    field_f    = code[2:0];
+    d.negative = code[7];
+    d.zero     = (code[6:0] == '0);
+    if (field_e == 4'd15 && field_f == 3'd7) begin
+      field_f = 3'd6;
+    end
+    if (field_e != '0) begin
+      d.binade = e4m3_binade_t'(field_e) + e4m3_binade_t'(2);
+      d.mant   = {1'b1, field_f};
+    end else if (field_f[2]) begin
+      d.binade = e4m3_binade_t'(2);
+      d.mant   = {field_f, 1'b0};
+    end else if (field_f[1]) begin
+      d.binade = e4m3_binade_t'(1);
+      d.mant   = {field_f[1:0], 2'b00};
+    end else begin
+      d.binade = '0;
+      d.mant   = {field_f[0], 3'b000};
+    end
+    return d;
+  endfunction
+
+  // Twice an E2M1 element, from -12 to 12
+  function automatic elem_t e2m1_units(logic [ELEM4_W-1:0] code);
+    logic [ELEM_W-1:0] mag;
+    case (code[2:0])
+      3'd0:    mag = 8'd0;
+      3'd1:    mag = 8'd1;
+      3'd2:    mag = 8'd2;
+      3'd3:    mag = 8'd3;
+      3'd4:    mag = 8'd4;
+      3'd5:    mag = 8'd6;
+      3'd6:    mag = 8'd8;
+      default: mag = 8'd12;
+    endcase
+    return code[3] ? -elem_t'(mag) : elem_t'(mag);
+  endfunction
+
+  // FI32 rounding of an E4M3 element times 2^x, exact for x of -119 or
+  // more. The caller applies the mask code of a masked input.
+  localparam int unsigned E4M3_DROP_W = $clog2(FRAC_W + 1);
+  typedef logic signed [EXP_W+1:0] e4m3_fi32_exp_t;
+
+  function automatic fi32_t e4m3_to_fi32(logic [ELEM_W-1:0] code, bexp_t x);
+    e4m3_t                  d;
+    e4m3_fi32_exp_t         e;
+    logic [E4M3_DROP_W-1:0] drop;
+    logic [FRAC_W:0]        ext;
+    logic [FRAC_W-1:0]      mag;
+    logic                   guard;
+    logic                   sticky;
+    fi32_t                  r;
+    d   = e4m3_decode(code);
+    // Significand 8 to 15 placed at bits 22:19
+    e   = e4m3_fi32_exp_t'(x) + e4m3_fi32_exp_t'(d.binade) - e4m3_fi32_exp_t'(31);
+    mag = FRAC_W'(d.mant) << (FRAC_W - 1 - E4M3_MANT_W);
+
+    // Below the smallest exponent the significand is shifted out and
+    // rounded once
+    if (e < e4m3_fi32_exp_t'(FI32_EXP_MIN)) begin
+      drop   = (e < e4m3_fi32_exp_t'(FI32_EXP_MIN) - e4m3_fi32_exp_t'(FRAC_W)) ?
+               E4M3_DROP_W'(FRAC_W) : E4M3_DROP_W'(e4m3_fi32_exp_t'(FI32_EXP_MIN) - e);
+      ext    = {mag, 1'b0} >> drop;
+      guard  = ext[0];
+      sticky = ({mag, 1'b0} & (((FRAC_W + 1)'(1) << drop) - (FRAC_W + 1)'(1))) != '0;
+      mag    = ext[FRAC_W:1] + FRAC_W'(guard && (sticky || ext[1]));
+      e      = e4m3_fi32_exp_t'(FI32_EXP_MIN);
+    end else if (d.negative && d.mant == 4'd8 && e > e4m3_fi32_exp_t'(FI32_EXP_MIN)) begin
+      // -2^22 is written as -2^23 one exponent lower
+      mag = mag << 1;
+      e   = e - e4m3_fi32_exp_t'(1);
+    end
+    if (d.zero || mag == '0) begin
+      r = FI32_ZERO;
+    end else begin
+      r.exp  = bexp_t'(e);
+      r.frac = d.negative ? -$signed(mag) : $signed(mag);
+    end
+    return r;
+  endfunction
 
   /* verilator lint_on UNUSEDPARAM */
 

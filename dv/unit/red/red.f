@@ -8,6 +8,7 @@ rtl/core/cpr_ppa_pkg.sv
 rtl/red/cpr_red_pkg.sv
 rtl/common/cpr_fifo.sv
 rtl/common/cpr_ram_sp.sv
+rtl/common/cpr_fp8_grid.sv
 rtl/common/cpr_ram_1r1w.sv
 rtl/mem/cpr_gbuf_age.sv
 rtl/mem/cpr_gbuf_arb.sv
