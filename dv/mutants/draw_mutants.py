@@ -9,7 +9,8 @@ random source made from the seed, and taken in that order until each unit has
 its share and half of the rows are control lines. Each line gets one operator
 from OPERATORS, picked by a second seeded shuf among the operators that change
 its text. Files are read as committed at --rev (HEAD unless told), so a draw
-does not depend on work in progress. Lines already in the table are skipped,
+does not depend on work in progress. With --since, only the lines added or
+changed after that revision are drawn. Lines already in the table are skipped,
 and the new rows are printed (or appended with --append). Existing rows are
 never rewritten.
 
@@ -143,6 +144,18 @@ def read_source(path, revision):
         with open(path, encoding="utf-8") as handle:
             text = handle.read()
     return text.split("\n")
+
+
+def changed_lines(path, since, revision):
+    """Numbers of the lines of a file added or changed after revision since."""
+    target = [revision] if revision else []
+    diff = subprocess.run(["git", "diff", "-U0", since, *target, "--", path],
+                          capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        first, count = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(first, first + count))
+    return numbers
 
 
 def candidate_lines(path, revision=None):
@@ -455,6 +468,8 @@ def main():
                         "gives one file a target of its own")
     parser.add_argument("--rev", default="HEAD",
                         help="git revision to read, or an empty string for the work tree")
+    parser.add_argument("--since", default="",
+                        help="draw only lines added or changed after this git revision")
     parser.add_argument("--status", default="pending", help="status of the new rows")
     parser.add_argument("--stats", action="store_true",
                         help="print candidate lines per unit and stop")
@@ -475,8 +490,11 @@ def main():
         for spec in files:
             path, _, test = spec.partition("=")
             test = test or unit_test
+            fresh = changed_lines(path, args.since, args.rev) if args.since else None
             for number, text, kind in candidate_lines(path, args.rev):
                 if (path, number) in taken or not mutations(text):
+                    continue
+                if fresh is not None and number not in fresh:
                     continue
                 pool[f"{path}:{number}"] = (unit, test, path, number, text, kind)
 
