@@ -12,70 +12,23 @@ module cpr_fp8_grid
   output exp_adj_t          o_adjust
 );
 
-  localparam int unsigned BINADES = 18;
-  localparam int unsigned SCALED_W = E4M3_MANT_W + 3;
-  localparam int unsigned DROP_MAX = SCALED_W + 1;
-  localparam int unsigned DROP_W = $clog2(DROP_MAX + 1);
-  localparam int unsigned WIDE_W = SCALED_W + DROP_MAX;
-
-  typedef logic [BINADES-1:0] binade_set_t;
-  typedef logic [SCALED_W-1:0] scaled_t;
-  typedef logic [DROP_W-1:0] drop_t;
-  typedef logic [WIDE_W-1:0] wide_t;
-
-  // ==========================================================================
-  // Element decode and the largest binade
-  // ==========================================================================
-  e4m3_t        elem_d[BLOCK];
-  logic         live  [BLOCK];
-  binade_set_t  present;
   e4m3_binade_t top;
-  logic         any_live;
+  logic         live;
 
-  always_comb begin
-    present = '0;
-    for (int i = 0; i < BLOCK; i++) begin
-      elem_d[i] = e4m3_decode(i_word[i*ELEM_W+:ELEM_W]);
-      live[i]   = !elem_d[i].zero && !(i_masked && i_word[i*ELEM_W+:ELEM_W] == E4M3_MASK);
-      if (live[i]) begin
-        present[elem_d[i].binade] = 1'b1;
-      end
-    end
+  cpr_fp8_top u_top (
+    .i_word  (i_word),
+    .i_masked(i_masked),
+    .o_top   (top),
+    .o_live  (live)
+  );
 
-    top = '0;
-    for (int k = 0; k < BINADES; k++) begin
-      if (present[k]) begin
-        top = e4m3_binade_t'(k);
-      end
-    end
-    any_live = |present;
-  end
-
-  // ==========================================================================
-  // Rounding to multiples of 2^(kmax - 6)
-  // ==========================================================================
-  // The largest element scales to 64 to 120. A smaller binade shifts right
-  // and rounds to nearest even, and eight places or more leave nothing.
-  always_comb begin
-    for (int i = 0; i < BLOCK; i++) begin
-      e4m3_binade_t drop;
-      drop_t        amount;
-      wide_t        wide;
-      scaled_t      kept;
-      scaled_t      mag;
-
-      drop   = top - elem_d[i].binade;
-      amount = (drop > e4m3_binade_t'(DROP_MAX)) ? drop_t'(DROP_MAX) : drop_t'(drop);
-      wide   = {elem_d[i].mant, 3'b000, {DROP_MAX{1'b0}}} >> amount;
-      kept   = wide[WIDE_W-1-:SCALED_W];
-      mag    = kept + scaled_t'(wide[DROP_MAX-1] && ((|wide[DROP_MAX-2:0]) || kept[0]));
-      if (!live[i]) begin
-        mag = '0;
-      end
-      o_elem[i] = elem_d[i].negative ? -elem_t'(mag) : elem_t'(mag);
-    end
-  end
-
-  assign o_adjust = any_live ? exp_adj_t'(top) - E4M3_ADJUST_OFFSET : '0;
+  cpr_fp8_round u_round (
+    .i_word  (i_word),
+    .i_masked(i_masked),
+    .i_top   (top),
+    .i_live  (live),
+    .o_elem  (o_elem),
+    .o_adjust(o_adjust)
+  );
 
 endmodule

@@ -7,6 +7,9 @@ rtl/red/cpr_red_pkg.sv
 rtl/lut/cpr_lut_pkg.sv
 rtl/common/cpr_fifo.sv
 rtl/common/cpr_ram_1r1w.sv
+rtl/common/cpr_fp8_top.sv
+rtl/common/cpr_fp8_round.sv
+rtl/common/cpr_fp8_grid.sv
 dv/macro/fakeregfile_32x46.sv
 rtl/core/cpr_mpa_seq.sv
 rtl/core/cpr_mpa_fetch.sv

@@ -8,6 +8,8 @@ rtl/core/cpr_ppa_pkg.sv
 rtl/red/cpr_red_pkg.sv
 rtl/common/cpr_fifo.sv
 rtl/common/cpr_ram_sp.sv
+rtl/common/cpr_fp8_top.sv
+rtl/common/cpr_fp8_round.sv
 rtl/common/cpr_fp8_grid.sv
 rtl/common/cpr_ram_1r1w.sv
 rtl/mem/cpr_gbuf_age.sv
