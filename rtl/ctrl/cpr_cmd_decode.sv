@@ -185,7 +185,7 @@ module cpr_cmd_decode
       // ------------------------------------------------------------------
       OP_POST: begin
         in_tile = post.in_fi32 ? TILE_FI32 : TILE_MX8;
-        field_bad = (|post.rsvd_mid) || (|post.rsvd0) || post.in_fp8 || post.pp.comb_fp8 || core_bad(post.core) ||
+        field_bad = (|post.rsvd_mid) || (|post.rsvd0) || core_bad(post.core) ||
           (post.func > FUNC_SILU);
         if (post.table_load) begin
           // A table load writes nothing, so it names no output
@@ -204,8 +204,8 @@ module cpr_cmd_decode
           };
         end else begin
           // A POST without an output has no effect and is malformed
-          field_bad = field_bad || (post.out_fmt == OUT_MXFP8) ||
-                      (post.out_fmt == OUT_NONE) ||
+          field_bad = field_bad || (post.out_fmt == OUT_NONE) ||
+                      (post.in_fi32 && post.in_fp8) || comb_fp8_bad(post.pp) ||
                       (post.pp.combine == combine_e'(2'd3)) || rows_bad(
             SPAN_W'(post.rows)
           ) || blocks_bad(
@@ -268,7 +268,8 @@ module cpr_cmd_decode
       // ------------------------------------------------------------------
       OP_REDUCE: begin
         in_tile = red.in_fi32 ? TILE_FI32 : TILE_MX8;
-        field_bad = (|red.rsvd_hi) || (|red.rsvd1b) || (|red.rsvd1a) || (|red.rsvd0) || (|red.rsvd0b) || red.in_fp8 ||
+        field_bad = (|red.rsvd_hi) || (|red.rsvd1b) || (|red.rsvd1a) || (|red.rsvd0) ||
+          (|red.rsvd0b) || (red.in_fi32 && red.in_fp8) ||
           core_bad(red.core) || (red.kind == reduce_e'(2'd3)) ||
           (red.in_fi32 && (red.kind != RED_MAX)) || rows_bad(SPAN_W'(red.rows)) ||
           blocks_bad(SPAN_W'(red.blocks)) ||
@@ -297,7 +298,8 @@ module cpr_cmd_decode
 
       // ------------------------------------------------------------------
       OP_TMU: begin
-        field_bad = (|tmu.rsvd_hi) || (|tmu.rsvd2) || (|tmu.rsvd1b) || (|tmu.rsvd0) || tmu.src_fp8 || tmu.dst_fp8 ||
+        field_bad = (|tmu.rsvd_hi) || (|tmu.rsvd2) || (|tmu.rsvd1b) || (|tmu.rsvd0) ||
+                    ((tmu.src_fp8 || tmu.dst_fp8) && (tmu.kind != TMU_APPEND)) ||
                     (tmu.kind == tmu_kind_e'(2'd3)) || (tmu_rows == '0) ||
                     (tmu_rows > SPAN_W'(BLOCK)) || (tmu.count1 == '0) || (tmu.count2 == '0);
         field_bad = field_bad || ((tmu.kind == TMU_ZERO) &&

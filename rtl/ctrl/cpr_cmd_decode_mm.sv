@@ -55,10 +55,9 @@ module cpr_cmd_decode_mm
       any_rotary = any_rotary || (seg_used[s] && mm.seg[s].rotary);
     end
     // Codes and ranges
-    field_bad = (|mm.rsvd0) || mm.in0_fp || mm.in1_fp || mm.pp.comb_fp8 || core_bad(mm.core) || (mm.nseg_m1 == 2'd3);
-    field_bad = field_bad || (mm.init == init_mode_e'(2'd3)) ||
-        (mm.out_fmt == OUT_MXFP8) || (mm.func > FUNC_SILU) ||
-        (mm.pp.combine == combine_e'(2'd3));
+    field_bad = (|mm.rsvd0) || core_bad(mm.core) || (mm.nseg_m1 == 2'd3);
+    field_bad = field_bad || (mm.init == init_mode_e'(2'd3)) || (mm.func > FUNC_SILU) ||
+        (mm.pp.combine == combine_e'(2'd3)) || comb_fp8_bad(mm.pp);
     field_bad = field_bad || rows_bad(SPAN_W'(mm.m)) || blocks_bad(SPAN_W'(mm.k));
     field_bad = field_bad || ((mm.init != INIT_ZERO) && (mm.nseg_m1 != 2'd0));
     for (int s = 0; s < MM_SEGS; s++) begin

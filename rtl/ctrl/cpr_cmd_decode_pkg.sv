@@ -144,6 +144,12 @@ package cpr_cmd_decode_pkg;
     return int'(core) >= NUM_CORES;
   endfunction
 
+  // comb_fp8 without a combine
+  function automatic logic comb_fp8_bad(pp_ctl_t pp);
+    return pp.comb_fp8 && (pp.combine == COMB_NONE);
+  endfunction
+
+  // Output tile, MXFP8 as MXINT8
   function automatic tile_e out_tile(out_fmt_e fmt);
     return (fmt == OUT_FI32) ? TILE_FI32 : TILE_MX8;
   endfunction
