@@ -98,7 +98,7 @@ package cmd_gen_pkg;
     nseg     = chance(80) ? 1 : pick(1, 4);
     in0_kind = $urandom % 2;
     in1_kind = $urandom % 2;
-    out_fmt  = chance(95) ? pick(0, 2) : 3;
+    out_fmt  = pick(0, 3);
     put(c, 0, 0, 8, 8'h03);
     put(c, 0, 8, 1, chance(90) ? pick(0, NUM_CORES - 1) : 1);
     put(c, 0, 9, 2, nseg - 1);
@@ -107,10 +107,12 @@ package cmd_gen_pkg;
     put(c, 0, 14, 1, in1_kind);
     put(c, 0, 15, 2, out_fmt);
     put(c, 0, 17, 1, $urandom % 2);
+    put(c, 0, 18, 2, $urandom);
     put(c, 1, 0, 13, m);
     put(c, 1, 13, 3, chance(90) ? 0 : pick(1, 7));
     put(c, 1, 16, 8, k);
-    if (chance(10)) put(c, 1, 24, 7, $urandom);
+    if (chance(10)) put(c, 1, 24, 8, $urandom);
+    else if (chance(5)) put(c, 1, 31, 1, 1);
     put(c, 2, 0, 16, base_value());
     put(c, 2, 16, 16, pitch_value(tile_size(in0_kind, (m < BLOCK) ? m : BLOCK)));
     put(c, 3, 0, 16, pitch_value(k * tile_size(in0_kind, BLOCK)));
@@ -149,7 +151,7 @@ package cmd_gen_pkg;
     rows    = size_value(3 * BLOCK, 8191);
     blocks  = size_value(4, 255);
     in_kind = ($urandom % 2) * 2;
-    out_fmt = chance(95) ? pick(0, 2) : 3;
+    out_fmt = pick(0, 3);
     put(c, 0, 0, 8, 8'h04);
     put(c, 0, 8, 1, chance(90) ? pick(0, NUM_CORES - 1) : 1);
     put(c, 0, 9, 1, chance(20));
@@ -157,10 +159,13 @@ package cmd_gen_pkg;
     put(c, 0, 11, 1, $urandom % 2);
     put(c, 0, 12, 2, out_fmt);
     put(c, 0, 14, 1, $urandom % 2);
+    // MXFP8 input mostly in place of MXINT8, sometimes with in_fi32 too
+    put(c, 0, 15, 1, (in_kind == 0) ? chance(40) : chance(15));
     put(c, 1, 0, 13, rows);
     put(c, 1, 13, 3, pick(0, 5));
     put(c, 1, 16, 8, blocks);
-    if (chance(20)) put(c, 1, 24, 7, $urandom);
+    if (chance(20)) put(c, 1, 24, 8, $urandom);
+    else if (chance(5)) put(c, 1, 31, 1, 1);
     put(c, 2, 0, 16, base_value());
     put(c, 2, 16, 16, pitch_value(tile_size(in_kind, (rows < BLOCK) ? rows : BLOCK)));
     put(c, 3, 0, 16, pitch_value(blocks * tile_size(in_kind, BLOCK)));
@@ -190,6 +195,7 @@ package cmd_gen_pkg;
     put(c, 0, 9, 2, chance(95) ? pick(0, 2) : 3);
     put(c, 0, 11, 1, in_kind / 2);
     put(c, 0, 12, 1, $urandom % 2);
+    put(c, 0, 15, 1, (in_kind == 0) ? chance(40) : chance(15));
     put(c, 1, 0, 13, rows);
     put(c, 1, 16, 8, blocks);
     put(c, 2, 0, 16, base_value());
@@ -204,6 +210,8 @@ package cmd_gen_pkg;
     c = '0;
     put(c, 0, 0, 8, 8'h06);
     put(c, 0, 8, 2, chance(95) ? pick(0, 2) : 3);
+    put(c, 0, 10, 1, chance(30));
+    put(c, 0, 11, 1, chance(30));
     put(c, 1, 0, 16, base_value());
     put(c, 1, 16, 5, pick(0, BLOCK - 1));
     put(c, 1, 21, 6, size_value(BLOCK / 2, 63));
@@ -219,6 +227,248 @@ package cmd_gen_pkg;
       put(c, 4, 0, 32, 0);
     end
     return c;
+  endfunction
+
+  // ==========================================================================
+  // Directed floating-point cases
+  // ==========================================================================
+  // Each case carries the verdict that the command tables give it, so that
+  // the reference checks are tested along with the decoder.
+  typedef struct {
+    cmd_t  cmd;
+    bit    malformed;
+    string name;
+  } directed_t;
+
+  localparam int unsigned MX8_TILE = BLOCK + 1;
+  localparam int unsigned MX4_TILE = 1 + BLOCK / 2;
+  localparam int unsigned FI32_TILE = 4 * BLOCK;
+  localparam int unsigned OUT_BASE = GBUF_WORDS / 4;
+  localparam int unsigned AUX_BASE = GBUF_WORDS / 2;
+
+  // One group of BLOCK streamed rows against two stationary groups, K = 2
+  function automatic cmd_t base_tmatmul();
+    cmd_t c;
+    c = '0;
+    put(c, 0, 0, 8, 8'h03);
+    put(c, 1, 0, 13, BLOCK);
+    put(c, 1, 16, 8, 2);
+    put(c, 2, 16, 16, MX8_TILE);
+    put(c, 3, 0, 16, 2 * MX8_TILE);
+    put(c, 3, 16, 16, MX8_TILE);
+    put(c, 4, 0, 16, 2 * MX8_TILE);
+    put(c, 4, 16, 16, MX8_TILE);
+    put(c, 5, 0, 16, 2 * MX8_TILE);
+    put(c, 7, 0, 13, 2 * BLOCK);
+    put(c, 7, 16, 16, 4 * MX8_TILE);
+    put(c, 8, 0, 16, OUT_BASE);
+    put(c, 15, 0, 16, AUX_BASE);
+    return c;
+  endfunction
+
+  // BLOCK rows of two blocks, MXINT8 in and out
+  function automatic cmd_t base_post();
+    cmd_t c;
+    c = '0;
+    put(c, 0, 0, 8, 8'h04);
+    put(c, 1, 0, 13, BLOCK);
+    put(c, 1, 16, 8, 2);
+    put(c, 2, 16, 16, MX8_TILE);
+    put(c, 3, 0, 16, 2 * MX8_TILE);
+    put(c, 3, 16, 16, MX8_TILE);
+    put(c, 4, 0, 16, OUT_BASE);
+    put(c, 4, 16, 16, 2 * MX8_TILE);
+    put(c, 15, 0, 16, AUX_BASE);
+    return c;
+  endfunction
+
+  function automatic cmd_t base_table_load();
+    cmd_t c;
+    c = '0;
+    put(c, 0, 0, 8, 8'h04);
+    put(c, 0, 9, 1, 1);
+    put(c, 0, 12, 2, 2);
+    put(c, 1, 13, 3, 1);
+    return c;
+  endfunction
+
+  // Row sum of BLOCK rows of two MXINT8 blocks
+  function automatic cmd_t base_reduce();
+    cmd_t c;
+    c = '0;
+    put(c, 0, 0, 8, 8'h05);
+    put(c, 0, 9, 2, 1);
+    put(c, 1, 0, 13, BLOCK);
+    put(c, 1, 16, 8, 2);
+    put(c, 2, 16, 16, MX8_TILE);
+    put(c, 3, 0, 16, 2 * MX8_TILE);
+    put(c, 3, 16, 16, OUT_BASE);
+    return c;
+  endfunction
+
+  // One move of all rows of a tile
+  function automatic cmd_t base_tmu(int unsigned kind);
+    cmd_t c;
+    c = '0;
+    put(c, 0, 0, 8, 8'h06);
+    put(c, 0, 8, 2, kind);
+    put(c, 1, 21, 6, BLOCK);
+    put(c, 2, 0, 16, OUT_BASE);
+    put(c, 3, 0, 16, 1);
+    put(c, 3, 16, 16, 1);
+    return c;
+  endfunction
+
+  function automatic void add_case(ref directed_t cases[$], input cmd_t c, input bit malformed,
+                                   input string name);
+    directed_t d;
+    d.cmd       = c;
+    d.malformed = malformed;
+    d.name      = name;
+    cases.push_back(d);
+  endfunction
+
+  function automatic void fp_directed(ref directed_t cases[$]);
+    cmd_t c;
+
+    // TMATMUL operand formats, each pair on either operand
+    for (int fp0 = 0; fp0 < 2; fp0++) begin
+      for (int fp1 = 0; fp1 < 2; fp1++) begin
+        c = base_tmatmul();
+        put(c, 0, 18, 1, fp0);
+        put(c, 0, 19, 1, fp1);
+        add_case(cases, c, 0, $sformatf("tmatmul in0_fp %0d in1_fp %0d", fp0, fp1));
+      end
+    end
+
+    // MXFP4 takes the tile of MXINT4, MXFP8 that of MXINT8
+    c = base_tmatmul();
+    put(c, 0, 13, 1, 1);
+    put(c, 0, 18, 1, 1);
+    put(c, 2, 16, 16, MX4_TILE);
+    add_case(cases, c, 0, "tmatmul in0 mxfp4 at the mxint4 pitch");
+    put(c, 2, 16, 16, MX4_TILE - 1);
+    add_case(cases, c, 1, "tmatmul in0 mxfp4 below the mxint4 pitch");
+    c = base_tmatmul();
+    put(c, 0, 18, 1, 1);
+    put(c, 2, 16, 16, MX8_TILE - 1);
+    add_case(cases, c, 1, "tmatmul in0 mxfp8 below the mxint8 pitch");
+    c = base_tmatmul();
+    put(c, 0, 14, 1, 1);
+    put(c, 0, 19, 1, 1);
+    put(c, 3, 16, 16, MX4_TILE);
+    put(c, 4, 0, 16, 2 * MX4_TILE);
+    add_case(cases, c, 0, "tmatmul in1 mxfp4 at the mxint4 pitches");
+    put(c, 4, 0, 16, MX4_TILE - 1);
+    add_case(cases, c, 1, "tmatmul in1 mxfp4 below the mxint4 pitch_g");
+    c = base_tmatmul();
+    put(c, 0, 19, 1, 1);
+    put(c, 3, 16, 16, MX4_TILE);
+    add_case(cases, c, 1, "tmatmul in1 mxfp8 at the mxint4 pitch_k");
+
+    // MXFP8 output: the MXINT8 tile, masked or not, up to the last word
+    c = base_tmatmul();
+    put(c, 0, 15, 2, 3);
+    add_case(cases, c, 0, "tmatmul out mxfp8");
+    put(c, 0, 17, 1, 1);
+    add_case(cases, c, 0, "tmatmul out mxfp8 masked");
+    put(c, 4, 16, 16, MX8_TILE - 1);
+    add_case(cases, c, 1, "tmatmul out mxfp8 below the mxint8 pitch_k");
+    c = base_tmatmul();
+    put(c, 0, 15, 2, 3);
+    put(c, 8, 0, 16, GBUF_WORDS - 2 * MX8_TILE);
+    add_case(cases, c, 0, "tmatmul out mxfp8 ending on the last word");
+    put(c, 8, 0, 16, GBUF_WORDS - 2 * MX8_TILE + 1);
+    add_case(cases, c, 1, "tmatmul out mxfp8 one word beyond the gbuf");
+
+    // comb_fp8 needs a combine
+    for (int comb = 0; comb < 3; comb++) begin
+      c = base_tmatmul();
+      put(c, 1, 29, 2, comb);
+      put(c, 1, 31, 1, 1);
+      add_case(cases, c, comb == 0, $sformatf("tmatmul comb_fp8 combine %0d", comb));
+    end
+    c = base_tmatmul();
+    put(c, 0, 15, 2, 3);
+    put(c, 0, 18, 2, 3);
+    put(c, 1, 29, 3, 3'b101);
+    add_case(cases, c, 0, "tmatmul all floating point, multiply by mxfp8");
+
+    // POST: MXFP8 input and output, and the two new checks
+    c = base_post();
+    put(c, 0, 15, 1, 1);
+    add_case(cases, c, 0, "post in_fp8");
+    put(c, 0, 11, 1, 1);
+    add_case(cases, c, 0, "post in_fp8 masked");
+    put(c, 2, 16, 16, MX8_TILE - 1);
+    add_case(cases, c, 1, "post in_fp8 below the mxint8 pitch_k");
+    c = base_post();
+    put(c, 0, 10, 1, 1);
+    put(c, 2, 16, 16, FI32_TILE);
+    put(c, 3, 0, 16, 2 * FI32_TILE);
+    add_case(cases, c, 0, "post in_fi32");
+    put(c, 0, 15, 1, 1);
+    add_case(cases, c, 1, "post in_fi32 and in_fp8");
+    put(c, 0, 15, 1, 0);
+    put(c, 0, 12, 2, 3);
+    add_case(cases, c, 0, "post in_fi32 out mxfp8");
+    c = base_post();
+    put(c, 0, 12, 2, 3);
+    add_case(cases, c, 0, "post out mxfp8");
+    put(c, 3, 16, 16, MX8_TILE - 1);
+    add_case(cases, c, 1, "post out mxfp8 below the mxint8 pitch_k");
+    for (int comb = 0; comb < 3; comb++) begin
+      c = base_post();
+      put(c, 1, 29, 2, comb);
+      put(c, 1, 31, 1, 1);
+      add_case(cases, c, comb == 0, $sformatf("post comb_fp8 combine %0d", comb));
+    end
+
+    // A table load checks neither rule, but still its out_fmt
+    c = base_table_load();
+    add_case(cases, c, 0, "table load");
+    put(c, 0, 10, 1, 1);
+    put(c, 0, 15, 1, 1);
+    add_case(cases, c, 0, "table load with in_fi32 and in_fp8");
+    c = base_table_load();
+    put(c, 1, 31, 1, 1);
+    add_case(cases, c, 0, "table load with comb_fp8 and combine 0");
+    c = base_table_load();
+    put(c, 0, 12, 2, 3);
+    add_case(cases, c, 1, "table load with out mxfp8");
+
+    // REDUCE: MXFP8 for every kind, never with FI32
+    for (int kind = 0; kind < 3; kind++) begin
+      c = base_reduce();
+      put(c, 0, 9, 2, kind);
+      put(c, 0, 15, 1, 1);
+      add_case(cases, c, 0, $sformatf("reduce kind %0d in_fp8", kind));
+    end
+    c = base_reduce();
+    put(c, 0, 12, 1, 1);
+    put(c, 0, 15, 1, 1);
+    add_case(cases, c, 0, "reduce in_fp8 masked");
+    put(c, 2, 16, 16, MX8_TILE - 1);
+    add_case(cases, c, 1, "reduce in_fp8 below the mxint8 pitch_k");
+    c = base_reduce();
+    put(c, 0, 9, 2, 0);
+    put(c, 0, 11, 1, 1);
+    put(c, 2, 16, 16, FI32_TILE);
+    put(c, 3, 0, 16, 2 * FI32_TILE);
+    add_case(cases, c, 0, "reduce max in_fi32");
+    put(c, 0, 15, 1, 1);
+    add_case(cases, c, 1, "reduce max in_fi32 and in_fp8");
+
+    // TMU: the format bits belong to V append alone
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int fmt = 0; fmt < 4; fmt++) begin
+        c = base_tmu(kind);
+        if (kind == 2) put(c, 1, 21, 6, 1);
+        put(c, 0, 10, 2, fmt);
+        add_case(cases, c, kind != 2 && fmt != 0,
+                 $sformatf("tmu kind %0d src_fp8 %0d dst_fp8 %0d", kind, fmt % 2, fmt / 2));
+      end
+    end
   endfunction
 
   // Any class, with an occasional flipped bit outside the opcode

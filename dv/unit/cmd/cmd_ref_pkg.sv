@@ -58,8 +58,8 @@ package cmd_ref_pkg;
         for (int d = 5; d <= 8; d++) put(m, d, 0, 32, '1);
       end
       3: begin
-        put(m, 0, 8, 10, '1);
-        put(m, 1, 0, 31, '1);
+        put(m, 0, 8, 12, '1);
+        put(m, 1, 0, 32, '1);
         for (int d = 2; d <= 6; d++) put(m, d, 0, 32, '1);
         for (int s = 0; s < 3; s++) begin
           put(m, 7 + 2 * s, 0, 15, '1);
@@ -69,20 +69,21 @@ package cmd_ref_pkg;
         for (int d = 13; d <= 15; d++) put(m, d, 0, 32, '1);
       end
       4: begin
-        put(m, 0, 8, 7, '1);
-        put(m, 1, 0, 31, '1);
+        put(m, 0, 8, 8, '1);
+        put(m, 1, 0, 32, '1);
         for (int d = 2; d <= 4; d++) put(m, d, 0, 32, '1);
         for (int d = 13; d <= 15; d++) put(m, d, 0, 32, '1);
       end
       5: begin
         put(m, 0, 8, 5, '1);
+        put(m, 0, 15, 1, 1);
         put(m, 1, 0, 13, '1);
         put(m, 1, 16, 8, '1);
         put(m, 2, 0, 32, '1);
         put(m, 3, 0, 32, '1);
       end
       6: begin
-        put(m, 0, 8, 2, '1);
+        put(m, 0, 8, 4, '1);
         put(m, 1, 0, 27, '1);
         put(m, 2, 0, 21, '1);
         for (int d = 3; d <= 5; d++) put(m, d, 0, 32, '1);
@@ -299,6 +300,7 @@ package cmd_ref_pkg;
         bit rotary;
         nseg     = int'(fld(c, 0, 9, 2)) + 1;
         init     = int'(fld(c, 0, 11, 2));
+        // A floating-point operand has the tile of its element width
         in0_kind = int'(fld(c, 0, 13, 1));
         in1_kind = int'(fld(c, 0, 14, 1));
         out_fmt  = int'(fld(c, 0, 15, 2));
@@ -310,7 +312,8 @@ package cmd_ref_pkg;
         combine  = int'(fld(c, 1, 29, 2));
         rotary   = 0;
         if (fld(c, 0, 8, 1) >= NUM_CORES) bad = 1;
-        if (nseg == 4 || init == 3 || out_fmt == 3 || func > 4 || combine == 3) bad = 1;
+        if (nseg == 4 || init == 3 || func > 4 || combine == 3) bad = 1;
+        if (fld(c, 1, 31, 1) == 1 && combine == 0) bad = 1;
         if (m < 1 || m > 4096 || k < 1 || k > 128) bad = 1;
         for (int s = 0; s < 3; s++) begin
           if (s < nseg) begin
@@ -452,9 +455,11 @@ package cmd_ref_pkg;
           end
           v.wr[NUM_REGIONS] = 1;
         end else begin
-          if (out_fmt == 3 || out_fmt == 2 || combine == 3 || rows < 1 || rows > 4096 ||
-              blocks < 1 || blocks > 128)
+          if (out_fmt == 2 || combine == 3 || rows < 1 || rows > 4096 || blocks < 1 ||
+              blocks > 128)
             bad = 1;
+          if (fld(c, 0, 10, 1) == 1 && fld(c, 0, 15, 1) == 1) bad = 1;
+          if (fld(c, 1, 31, 1) == 1 && combine == 0) bad = 1;
           if (vec_bad(
               fld(c, 1, 24, 2), fld(c, 13, 0, 32)
             ) || vec_bad(
@@ -521,6 +526,7 @@ package cmd_ref_pkg;
         blocks = int'(fld(c, 1, 16, 8));
         if (fld(c, 0, 8, 1) >= NUM_CORES || fld(c, 0, 9, 2) == 3) bad = 1;
         if (fld(c, 0, 11, 1) == 1 && fld(c, 0, 9, 2) != 0) bad = 1;
+        if (fld(c, 0, 11, 1) == 1 && fld(c, 0, 15, 1) == 1) bad = 1;
         if (rows < 1 || rows > 4096 || blocks < 1 || blocks > 128) bad = 1;
         if (!bad) begin
           e = tensor(
@@ -560,6 +566,7 @@ package cmd_ref_pkg;
         c1      = fld(c, 3, 0, 16);
         c2      = fld(c, 3, 16, 16);
         if (kind == 3 || rows < 1 || rows > BLOCK || c1 == 0 || c2 == 0) bad = 1;
+        if (kind != 2 && fld(c, 0, 10, 2) != 0) bad = 1;
         if (kind == 2 && (src_row >= BLOCK || dst_row >= BLOCK)) bad = 1;
         if (kind == 0 && src_row + rows > BLOCK) bad = 1;
         if (kind != 2 && dst_row + rows > BLOCK) bad = 1;

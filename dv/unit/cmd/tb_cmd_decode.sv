@@ -59,14 +59,89 @@ module tb_cmd_decode;
     cmd_t     cmd;
     bit       first;
     verdict_t verdict;
+    bit       directed;
+    bit       want_malformed;
+    string    name;
   } expect_t;
 
   expect_t     expected   [$];
   int unsigned errors;
   int unsigned checked;
+  int unsigned directed_checked;
+  directed_t   cases            [$];
   int unsigned count_good [9];
   int unsigned count_bad  [9];
   int unsigned count_unsup[9];
+
+  // ==========================================================================
+  // Floating-point fields in the random mix
+  // ==========================================================================
+  // A field counts as legal where the command is well formed with it set,
+  // and as decisive where clearing it alone makes a malformed command well
+  // formed.
+  typedef enum int {
+    FP_MM_OPERAND,
+    FP_MM_OUT,
+    FP_MM_COMB,
+    FP_POST_IN,
+    FP_POST_OUT,
+    FP_POST_COMB,
+    FP_RED_IN,
+    FP_TMU_FMT,
+    NUM_FP_FIELDS
+  } fp_field_e;
+
+  int unsigned fp_legal   [NUM_FP_FIELDS];
+  int unsigned fp_decisive[NUM_FP_FIELDS];
+
+  function automatic void count_fp(cmd_t c, verdict_t v);
+    for (int f = 0; f < NUM_FP_FIELDS; f++) begin
+      cmd_t     cleared;
+      bit       set;
+      verdict_t w;
+      cleared = c;
+      set     = 0;
+      case (fp_field_e'(f))
+        FP_MM_OPERAND: begin
+          set = c[7:0] == 8'h03 && fld(c, 0, 18, 2) != 0;
+          put(cleared, 0, 18, 2, 0);
+        end
+        FP_MM_OUT: begin
+          set = c[7:0] == 8'h03 && fld(c, 0, 15, 2) == 3;
+          put(cleared, 0, 15, 2, 0);
+        end
+        FP_MM_COMB: begin
+          set = c[7:0] == 8'h03 && fld(c, 1, 31, 1) == 1;
+          put(cleared, 1, 31, 1, 0);
+        end
+        FP_POST_IN: begin
+          set = c[7:0] == 8'h04 && fld(c, 0, 15, 1) == 1;
+          put(cleared, 0, 15, 1, 0);
+        end
+        FP_POST_OUT: begin
+          set = c[7:0] == 8'h04 && fld(c, 0, 12, 2) == 3;
+          put(cleared, 0, 12, 2, 0);
+        end
+        FP_POST_COMB: begin
+          set = c[7:0] == 8'h04 && fld(c, 1, 31, 1) == 1;
+          put(cleared, 1, 31, 1, 0);
+        end
+        FP_RED_IN: begin
+          set = c[7:0] == 8'h05 && fld(c, 0, 15, 1) == 1;
+          put(cleared, 0, 15, 1, 0);
+        end
+        default: begin
+          set = c[7:0] == 8'h06 && fld(c, 0, 10, 2) != 0;
+          put(cleared, 0, 10, 2, 0);
+        end
+      endcase
+      if (set) begin
+        w = check(cleared, 0);
+        if (!v.malformed) fp_legal[f]++;
+        else if (!w.malformed) fp_decisive[f]++;
+      end
+    end
+  endfunction
 
   task automatic fail(string what);
     errors++;
@@ -78,30 +153,46 @@ module tb_cmd_decode;
   // ==========================================================================
   initial begin
     int unsigned sent;
-    in_valid  = 1'b0;
-    in_cmd    = '0;
-    in_first  = 1'b0;
-    in_meta   = '0;
-    out_ready = 1'b0;
-    errors    = 0;
-    checked   = 0;
+    int unsigned next_case;
+    in_valid         = 1'b0;
+    in_cmd           = '0;
+    in_first         = 1'b0;
+    in_meta          = '0;
+    out_ready        = 1'b0;
+    errors           = 0;
+    checked          = 0;
+    directed_checked = 0;
+    next_case        = 0;
+    fp_directed(cases);
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
+
+    // Directed cases first, then the random mix
     sent = 0;
-    while (sent < NUM_CMDS) begin
+    while (sent < NUM_CMDS + cases.size()) begin
       @(posedge clk);
       if (in_valid && in_ready) begin
         sent++;
         in_valid <= 1'b0;
       end
-      if ((!in_valid || in_ready) && sent < NUM_CMDS && chance(80)) begin
+      if ((!in_valid || in_ready) && sent < NUM_CMDS + cases.size() && chance(80)) begin
         bit      first;
         cmd_t    c;
         expect_t e;
-        c         = gen_any(first);
+        e.directed = next_case < cases.size();
+        if (e.directed) begin
+          c                = cases[next_case].cmd;
+          first            = 0;
+          e.want_malformed = cases[next_case].malformed;
+          e.name           = cases[next_case].name;
+          next_case++;
+        end else begin
+          c = gen_any(first);
+        end
         e.cmd     = c;
         e.first   = first;
         e.verdict = check(c, first);
+        if (!e.directed) count_fp(c, e.verdict);
         expected.push_back(e);
         in_valid <= 1'b1;
         in_cmd   <= c;
@@ -130,6 +221,17 @@ module tb_cmd_decode;
         op = int'(e.cmd[7:0]);
         if (op > 8) op = 0;
         if (out_cmd !== e.cmd) fail("command changed in the pipeline");
+        if (e.directed) begin
+          if (e.verdict.malformed != e.want_malformed) begin
+            fail($sformatf("%s: reference malformed %0b expected %0b", e.name,
+                           e.verdict.malformed, e.want_malformed));
+          end
+          if (out_malformed !== e.want_malformed) begin
+            fail($sformatf("%s: malformed %0b expected %0b", e.name, out_malformed,
+                           e.want_malformed));
+          end
+          directed_checked++;
+        end
         if (out_first !== e.first) fail("first flag changed");
         if (out_malformed !== e.verdict.malformed) begin
           fail($sformatf(
@@ -159,10 +261,12 @@ module tb_cmd_decode;
                e.cmd
                ));
         end
-        if (e.verdict.malformed) count_bad[op]++;
-        else if (e.verdict.unsupported) count_unsup[op]++;
-        else count_good[op]++;
-        checked++;
+        if (!e.directed) begin
+          if (e.verdict.malformed) count_bad[op]++;
+          else if (e.verdict.unsupported) count_unsup[op]++;
+          else count_good[op]++;
+          checked++;
+        end
       end
     end
   end
@@ -189,8 +293,24 @@ module tb_cmd_decode;
       end
     end
     if (count_good[2] == 0 || count_good[3] == 0) fail("no accepted DMA or TMATMUL");
+    if (directed_checked != cases.size()) begin
+      fail($sformatf("%0d of %0d directed cases checked", directed_checked, cases.size()));
+    end
+    // Every floating-point field legal, and every new check decisive
+    for (int f = 0; f < NUM_FP_FIELDS; f++) begin
+      fp_field_e field;
+      bit        can_fail;
+      field    = fp_field_e'(f);
+      can_fail = !(field inside {FP_MM_OPERAND, FP_MM_OUT, FP_POST_OUT});
+      $display("%s: legal %0d decisive %0d", field.name(), fp_legal[f], fp_decisive[f]);
+      if (fp_legal[f] == 0) fail($sformatf("%s never legal", field.name()));
+      if (can_fail && fp_decisive[f] == 0) begin
+        fail($sformatf("%s never decided a malformed command", field.name()));
+      end
+    end
     if (errors == 0) begin
-      $display("PASS tb_cmd_decode: %0d commands checked", checked);
+      $display("PASS tb_cmd_decode: %0d directed and %0d random commands checked",
+               directed_checked, checked);
       $finish;
     end else begin
       $display("FAIL tb_cmd_decode: %0d errors", errors);
