@@ -46,7 +46,11 @@ from cprmodel.formats import (  # noqa: E402
 
 OUT_MXINT8, OUT_FI32, OUT_NONE = 0, 1, 2
 INIT_ZERO, INIT_CAUSAL, INIT_PSUM = 0, 1, 2
-EXP_MIN_PRODUCT, EXP_MAX_PRODUCT = -256, 254
+# Two operand exponents X + A of -143 to 129 (section 3.6)
+EXP_MIN_PRODUCT, EXP_MAX_PRODUCT = -286, 258
+
+# Product exponents at and around the ends of the range and of FI32
+EDGE_EXPS = [-286, -285, -270, -257, -129, 127, 128, 200, 257, 258]
 
 
 # ----------------------------------------------------------------------------
@@ -256,6 +260,68 @@ def psum_for(rng, b, seq):
     return rand_fi32(rng)
 
 
+# ----------------------------------------------------------------------------
+# Product exponents at the range ends
+# ----------------------------------------------------------------------------
+
+def edge_dots(b):
+    return [1, -1, b.dot_max, b.dot_min]
+
+
+def edge_running():
+    """Running values of both signs at E = -128, small and large E, zero
+    and the mask code."""
+    values = [FI32_ZERO, FI32_MASK, FI32_MAX_POS, FI32_MAX_NEG]
+    for frac in (1, -1, 3 << 20, -(3 << 20), (1 << 23) - 1, -(1 << 23)):
+        values.append(fi32_pack(frac, -128))
+    for exp in (-127, -100, -20, 0, 100, 126, 127):
+        values.append(fi32_pack((1 << 22) + 5, exp))
+        values.append(fi32_pack(-(1 << 23), exp) if exp < 127 else fi32_pack(-(1 << 22) - 5, exp))
+    assert all(v == FI32_MASK or fi32_is_normalized(v) for v in values)
+    return values
+
+
+def edge_cases(b):
+    """Every edge product against every running value."""
+    return [(start, s, e) for start in edge_running() for e in EDGE_EXPS
+            for s in edge_dots(b)]
+
+
+def edge_tiles(rng, b, next_tag):
+    """Preload tiles that add one edge product to each running value, and
+    zero-init tiles whose first and later steps take edge products."""
+    tiles = []
+    cases = edge_cases(b)
+    per_tile = b.block * b.block
+    for first in range(0, len(cases), per_tile):
+        chunk = cases[first:first + per_tile]
+        chunk += [rng.choice(cases) for _ in range(per_tile - len(chunk))]
+        k = rng.choice([1, 2])
+        t = Tile(b.block, b.block, k, rng.choice([OUT_MXINT8, OUT_FI32]), rng.random() < 0.5,
+                 True, next_tag(), init=INIT_PSUM)
+        t.seqs = []
+        t.psum = []
+        for r in range(b.block):
+            row = chunk[r * b.block:(r + 1) * b.block]
+            t.psum.append([start for start, _, _ in row])
+            t.seqs.append([[(s, e)] + [(rng.choice(edge_dots(b)), rng.choice(EDGE_EXPS))
+                                       for _ in range(k - 1)] for _, s, e in row])
+        tiles.append(t)
+
+    products = [(s, e) for e in EDGE_EXPS for s in edge_dots(b)]
+    pairs = [(p, q) for p in products for q in products]
+    rng.shuffle(pairs)
+    for first in range(0, min(len(pairs), 2 * per_tile), per_tile):
+        chunk = pairs[first:first + per_tile]
+        chunk += [rng.choice(pairs) for _ in range(per_tile - len(chunk))]
+        t = Tile(b.block, b.block, 2, rng.choice([OUT_MXINT8, OUT_FI32]), rng.random() < 0.5,
+                 True, next_tag())
+        t.seqs = [[list(pair) for pair in chunk[r * b.block:(r + 1) * b.block]]
+                  for r in range(b.block)]
+        tiles.append(t)
+    return tiles
+
+
 SCENARIOS = [seq_random, seq_gap_large_first, seq_gap_small_first, seq_gap_edge,
              seq_cancel, seq_cancel_partial, seq_mask_edge, seq_max_blocks,
              seq_underflow, seq_tie]
@@ -411,6 +477,8 @@ def make_tiles(rng, b, count):
         fill_tile(rng, b, t, pool)
         tiles.append(t)
 
+    tiles += edge_tiles(rng, b, next_tag)
+
     # Random tiles of a multi-tile command, then single tiles
     while len(tiles) < count:
         rows = b.block if rng.random() < 0.4 else rng.randint(1, b.block)
@@ -447,7 +515,7 @@ def main():
     args = parser.parse_args()
 
     os.makedirs(args.out, exist_ok=True)
-    for block, count in ((32, 60), (8, 110)):
+    for block, count in ((32, 63), (8, 127)):
         rng = random.Random(args.seed * 1000 + block)
         b = Build(block)
         tiles = make_tiles(rng, b, count)
