@@ -19,7 +19,9 @@ module cpr_acc_lane
   // ==========================================================================
   // Widths
   // ==========================================================================
-  localparam int unsigned XEXP_W = 11;
+  // Products span exponents -286 to 258, so after the normalizing shift of
+  // S1 (down to -309) and the carry of S6 every exponent fits this width.
+  localparam int unsigned XEXP_W = DOT_EXP_W;
   localparam int unsigned GUARD_W = 3;
   localparam int unsigned ALIGN_W = FRAC_W + GUARD_W;
   localparam int unsigned SUM_W = ALIGN_W + 2;
