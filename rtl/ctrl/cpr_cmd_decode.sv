@@ -204,8 +204,8 @@ module cpr_cmd_decode
           };
         end else begin
           // A POST without an output has no effect and is malformed
-          field_bad = field_bad || (post.out_fmt == OUT_NONE) ||
-                      (post.in_fi32 && post.in_fp8) || comb_fp8_bad(post.pp) ||
+          field_bad = field_bad || (post.out_fmt == OUT_NONE) || (post.in_fi32 && post.in_fp8) ||
+                      comb_fp8_bad(post.pp.comb_fp8, post.pp.combine) ||
                       (post.pp.combine == combine_e'(2'd3)) || rows_bad(
             SPAN_W'(post.rows)
           ) || blocks_bad(

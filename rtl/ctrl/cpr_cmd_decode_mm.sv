@@ -57,7 +57,7 @@ module cpr_cmd_decode_mm
     // Codes and ranges
     field_bad = (|mm.rsvd0) || core_bad(mm.core) || (mm.nseg_m1 == 2'd3);
     field_bad = field_bad || (mm.init == init_mode_e'(2'd3)) || (mm.func > FUNC_SILU) ||
-        (mm.pp.combine == combine_e'(2'd3)) || comb_fp8_bad(mm.pp);
+        (mm.pp.combine == combine_e'(2'd3)) || comb_fp8_bad(mm.pp.comb_fp8, mm.pp.combine);
     field_bad = field_bad || rows_bad(SPAN_W'(mm.m)) || blocks_bad(SPAN_W'(mm.k));
     field_bad = field_bad || ((mm.init != INIT_ZERO) && (mm.nseg_m1 != 2'd0));
     for (int s = 0; s < MM_SEGS; s++) begin

@@ -145,8 +145,8 @@ package cpr_cmd_decode_pkg;
   endfunction
 
   // comb_fp8 without a combine
-  function automatic logic comb_fp8_bad(pp_ctl_t pp);
-    return pp.comb_fp8 && (pp.combine == COMB_NONE);
+  function automatic logic comb_fp8_bad(logic comb_fp8, combine_e combine);
+    return comb_fp8 && (combine == COMB_NONE);
   endfunction
 
   // Output tile, MXFP8 as MXINT8
