@@ -46,7 +46,7 @@ from cprmodel.formats import (  # noqa: E402
 
 OUT_MXINT8, OUT_FI32, OUT_NONE = 0, 1, 2
 INIT_ZERO, INIT_CAUSAL, INIT_PSUM = 0, 1, 2
-# Two operand exponents X + A of -143 to 129 (section 3.6)
+# Sums of two operand exponents X + A, each from -143 to 129
 EXP_MIN_PRODUCT, EXP_MAX_PRODUCT = -286, 258
 
 # Product exponents at and around the ends of the range and of FI32
