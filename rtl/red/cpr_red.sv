@@ -61,6 +61,7 @@ module cpr_red
   tag_t              tag_r;
   reduce_e           kind_r;
   logic              fi32_r;
+  logic              fp8_r;
   logic              masked_r;
   logic [KBLK_W-1:0] blocks_r;
   gaddr_t            pitch_k_r;
@@ -167,6 +168,7 @@ module cpr_red
       tag_r     <= cmd_in[turn].tag;
       kind_r    <= cmd.kind;
       fi32_r    <= cmd.in_fi32;
+      fp8_r     <= cmd.in_fp8;
       masked_r  <= cmd.in_masked;
       blocks_r  <= KBLK_W'(cmd.blocks);
       pitch_k_r <= gaddr_t'(cmd.in_pitch_k);
@@ -324,6 +326,7 @@ module cpr_red
     .i_rst_n   (i_rst_n),
     .i_kind    (kind_r),
     .i_fi32    (fi32_r),
+    .i_fp8     (fp8_r),
     .i_masked  (masked_r),
     .i_valid   (rd_rsp.valid),
     .i_exp_word(rt_exp),

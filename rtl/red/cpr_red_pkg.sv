@@ -107,6 +107,81 @@ package cpr_red_pkg;
     return (a > b) ? a : b;
   endfunction
 
+  // ==========================================================================
+  // E4M3 maximum
+  // ==========================================================================
+  // The code with its magnitude bits inverted when negative orders as a
+  // signed byte by value, and puts 0xFF on -128 like the MXINT8 mask. The
+  // same inversion turns it back.
+  function automatic logic [ELEM_W-1:0] e4m3_order_code(logic [ELEM_W-1:0] code);
+    return code ^ {1'b0, {(ELEM_W - 1) {code[ELEM_W-1]}}};
+  endfunction
+
+  // An element is its significand (8 to 15) times 2^e. The FI32 rounding
+  // of e4m3_to_fi32 is then worked on the four significand bits: the sign
+  // is applied before the shift, and only a value below 2^-128 is rounded.
+  localparam int unsigned E4M3_TOP_SHIFT = FRAC_W - 1 - E4M3_MANT_W;
+  localparam int unsigned E4M3_DROP_MAX  = E4M3_MANT_W + 1;
+  localparam int unsigned E4M3_BIAS      = 12;
+
+  typedef logic signed [OP_EXP_W:0] e4m3_room_t;
+
+  // Each part of the element takes only some fields of the decode
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic op_exp_t e4m3_exp(logic [ELEM_W-1:0] code, bexp_t x);
+    e4m3_t d;
+    d = e4m3_decode(code);
+    return op_exp_t'(x) + op_exp_t'(d.binade) - op_exp_t'(E4M3_BIAS);
+  endfunction
+
+  function automatic fi32_t e4m3_fi32_at(logic [ELEM_W-1:0] code, op_exp_t e);
+    e4m3_t                                 d;
+    e4m3_room_t                            room;
+    logic [E4M3_MANT_W+E4M3_DROP_MAX-1:0]  ext;
+    logic [E4M3_MANT_W-1:0]                kept;
+    logic                                  round_up;
+    logic signed [E4M3_MANT_W+1:0]         sig;
+    logic [$clog2(E4M3_TOP_SHIFT + 2)-1:0] shift;
+    logic [$clog2(E4M3_DROP_MAX + 1)-1:0]  drop;
+    fi32_t                                 value;
+
+    d    = e4m3_decode(code);
+    room = e4m3_room_t'(e) - e4m3_room_t'(FI32_EXP_MIN);
+    sig  = $signed({2'b00, d.mant});
+
+    if (room < 0) begin
+      // Below 2^-128: rounded to nearest even at exponent -128
+      drop      = (room < -e4m3_room_t'(E4M3_DROP_MAX)) ? $bits(drop)'(E4M3_DROP_MAX) :
+                                                       $bits(drop)'(-room);
+      ext       = {d.mant, {E4M3_DROP_MAX{1'b0}}} >> drop;
+      kept      = ext[E4M3_MANT_W+E4M3_DROP_MAX-1-:E4M3_MANT_W];
+      round_up  = ext[E4M3_DROP_MAX-1] && ((|ext[E4M3_DROP_MAX-2:0]) || kept[0]);
+      sig       = $signed({2'b00, kept + E4M3_MANT_W'(round_up)});
+      shift     = '0;
+      value.exp = FI32_EXP_MIN;
+    end else if (room < e4m3_room_t'(E4M3_TOP_SHIFT)) begin
+      shift     = $bits(shift)'(room);
+      value.exp = FI32_EXP_MIN;
+    end else if (d.negative && d.mant == E4M3_MANT_W'(8) && room > e4m3_room_t'(E4M3_TOP_SHIFT)) begin
+      // -2^22 is written as -2^23 one exponent lower
+      shift     = $bits(shift)'(E4M3_TOP_SHIFT + 1);
+      value.exp = bexp_t'(e - op_exp_t'(E4M3_TOP_SHIFT + 1));
+    end else begin
+      shift     = $bits(shift)'(E4M3_TOP_SHIFT);
+      value.exp = bexp_t'(e - op_exp_t'(E4M3_TOP_SHIFT));
+    end
+
+    if (d.negative) begin
+      sig = -sig;
+    end
+    value.frac = FRAC_W'(sig) <<< shift;
+    if (d.zero || sig == '0) begin
+      return FI32_ZERO;
+    end
+    return value;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -13,6 +13,7 @@ module cpr_red_word
   // Command settings, stable while a command runs
   input reduce_e i_kind,
   input logic    i_fi32,
+  input logic    i_fp8,
   input logic    i_masked,
 
   // Words in read order
@@ -30,47 +31,50 @@ module cpr_red_word
   // ==========================================================================
   // Widths
   // ==========================================================================
-  // Elements are reduced in pairs (S1), groups of four pairs (S2) and the
+  // Elements take their values in S1. A sum adds them in groups of four
+  // (S2) and the rest (S3), a maximum compares groups of eight (S2) and the
   // rest (S3). FI32 lanes are keyed in S1 and compared in pairs after.
-  localparam int unsigned N1     = BLOCK / 2;
-  localparam int unsigned N2     = (N1 + 3) / 4;
-  localparam int unsigned P1_W   = 2 * ELEM_W + 1;
-  localparam int unsigned P2_W   = P1_W + 2;
+  localparam int unsigned N2     = BLOCK / 4;
+  localparam int unsigned M2     = BLOCK / 8;
+  localparam int unsigned N3     = 8;
+  localparam int unsigned M3     = 4;
+  localparam int unsigned P2_W   = 2 * ELEM_W + 2;
   localparam int unsigned K2     = (FI32_PER_WORD + 1) / 2;
   localparam int unsigned K3     = (K2 + 1) / 2;
-  localparam int unsigned S1_W   = (N1 * P1_W > FI32_PER_WORD * KEY_W) ?
-                                   N1 * P1_W : FI32_PER_WORD * KEY_W;
+  localparam int unsigned S1_W   = WORD_W;
   localparam int unsigned S2_W   = (N2 * P2_W > K2 * KEY_W) ? N2 * P2_W : K2 * KEY_W;
 
-  typedef logic signed [P1_W-1:0] p1_t;
   typedef logic signed [P2_W-1:0] p2_t;
   typedef logic signed [SUM_W-1:0] sum_t;
+  // A maximum compares elements and NONE on one bit more than an element
+  typedef logic signed [ELEM_W:0] mx_t;
 
   // An element left out of a maximum
-  localparam p1_t NONE = p1_t'(-2 * (2 ** (ELEM_W - 1)));
+  localparam mx_t NONE = mx_t'(-2 * (2 ** (ELEM_W - 1)));
+  // Largest magnitude on the grid of an MXFP8 block, 1.875 x 2^6
+  localparam int E4M3_GRID_MAX = 120;
 
-  // Balanced trees of four
-  function automatic p2_t sum4(p2_t value[4]);
-    return (value[0] + value[1]) + (value[2] + value[3]);
-  endfunction
-
-  function automatic sum_t sum4_wide(p2_t value[4]);
-    return (sum_t'(value[0]) + sum_t'(value[1])) + (sum_t'(value[2]) + sum_t'(value[3]));
-  endfunction
-
-  function automatic p2_t max4(p2_t value[4]);
-    p2_t low;
-    p2_t high;
-    low  = (value[0] > value[1]) ? value[0] : value[1];
-    high = (value[2] > value[3]) ? value[2] : value[3];
+  // Balanced trees
+  function automatic mx_t max2(mx_t low, mx_t high);
     return (low > high) ? low : high;
+  endfunction
+
+  function automatic mx_t max4(mx_t value[4]);
+    return max2(max2(value[0], value[1]), max2(value[2], value[3]));
+  endfunction
+
+  function automatic sum_t sum8_wide(p2_t value[N3]);
+    return ((sum_t'(value[0]) + sum_t'(value[1])) + (sum_t'(value[2]) + sum_t'(value[3]))) +
+           ((sum_t'(value[4]) + sum_t'(value[5])) + (sum_t'(value[6]) + sum_t'(value[7])));
   endfunction
 
   logic is_max;
   logic is_sq;
+  logic fp8_grid;
 
-  assign is_max = (i_kind == RED_MAX);
-  assign is_sq  = (i_kind == RED_SUMSQ);
+  assign is_max   = (i_kind == RED_MAX);
+  assign is_sq    = (i_kind == RED_SUMSQ);
+  assign fp8_grid = i_fp8 && !is_max;
 
   // ==========================================================================
   // S0: input word, exponents and FI32 shifts
@@ -119,18 +123,46 @@ module cpr_red_word
   end
 
   // ==========================================================================
-  // S1: element values and pairs, or FI32 keys
+  // S1: element values, or FI32 keys
   // ==========================================================================
   // The exponent word of the next tile can arrive in this cycle at the
-  // earliest, so the row's exponent byte is still in the register.
+  // earliest, so the row's exponent byte is still in the register. An
+  // MXFP8 block of a sum is taken onto the integer grid of the array, and
+  // an MXFP8 maximum compares its codes in the order of their values.
   logic [S1_W-1:0] part1;
   logic            v1_r;
   cls_t            cls1_r;
-  bexp_t           exp1_r;
+  op_exp_t         exp1_r;
   logic [S1_W-1:0] part1_r;
 
-  key_t lane_key [FI32_PER_WORD];
-  p1_t  pair     [N1];
+  key_t              lane_key [FI32_PER_WORD];
+  elem_t [BLOCK-1:0] grid_elem;
+  exp_adj_t          grid_adjust;
+  elem_t             elem [BLOCK];
+  bexp_t             row_exp;
+
+  cpr_fp8_grid u_grid (
+    .i_word  (data0_r),
+    .i_masked(i_masked),
+    .o_elem  (grid_elem),
+    .o_adjust(grid_adjust)
+  );
+
+  assign row_exp = exps_r[cls0_r.row*EXP_W+:EXP_W];
+
+  always_comb begin
+    for (int i = 0; i < int'(BLOCK); i++) begin
+      logic [ELEM_W-1:0] code;
+      code = data0_r[i*ELEM_W+:ELEM_W];
+      if (fp8_grid) begin
+        elem[i] = grid_elem[i];
+      end else if (i_fp8) begin
+        elem[i] = elem_t'(e4m3_order_code(code));
+      end else begin
+        elem[i] = elem_t'(code);
+      end
+    end
+  end
 
   always_comb begin
     for (int l = 0; l < int'(FI32_PER_WORD); l++) begin
@@ -150,40 +182,14 @@ module cpr_red_word
   end
 
   always_comb begin
-    for (int j = 0; j < int'(N1); j++) begin
-      p1_t value [2];
-      for (int h = 0; h < 2; h++) begin
-        elem_t m;
-        logic  left_out;
-        m        = data0_r[(2*j+h)*ELEM_W+:ELEM_W];
-        left_out = i_masked && (m == elem_t'(-128));
-        if (is_max) begin
-          value[h] = left_out ? NONE : p1_t'(m);
-        end else if (left_out) begin
-          value[h] = '0;
-        end else if (is_sq) begin
-          value[h] = p1_t'(m) * p1_t'(m);
-        end else begin
-          value[h] = p1_t'(m);
-        end
-      end
-      if (is_max) begin
-        pair[j] = (value[0] > value[1]) ? value[0] : value[1];
-      end else begin
-        pair[j] = value[0] + value[1];
-      end
-    end
-  end
-
-  always_comb begin
     part1 = '0;
     if (i_fi32) begin
       for (int l = 0; l < int'(FI32_PER_WORD); l++) begin
         part1[l*KEY_W+:KEY_W] = lane_key[l];
       end
     end else begin
-      for (int j = 0; j < int'(N1); j++) begin
-        part1[j*P1_W+:P1_W] = pair[j];
+      for (int i = 0; i < int'(BLOCK); i++) begin
+        part1[i*ELEM_W+:ELEM_W] = elem[i];
       end
     end
   end
@@ -198,21 +204,54 @@ module cpr_red_word
 
   always_ff @(posedge i_clk) begin
     cls1_r  <= cls0_r;
-    exp1_r  <= exps_r[cls0_r.row*EXP_W+:EXP_W];
+    exp1_r  <= fp8_grid ? op_exp_t'(row_exp) + op_exp_t'(grid_adjust) : op_exp_t'(row_exp);
     part1_r <= part1;
   end
 
   // ==========================================================================
-  // S2: groups of four
+  // S2: groups of four or eight elements
   // ==========================================================================
+  // A group sum is written as a sum of products, the element times itself
+  // or times one, so that synthesis can take it as one adder tree.
   logic [S2_W-1:0] part2;
   logic            v2_r;
   cls_t            cls2_r;
-  bexp_t           exp2_r;
+  op_exp_t         exp2_r;
   logic [S2_W-1:0] part2_r;
 
   key_t group_key [K2];
-  p2_t  group_val [N2];
+  p2_t  group_sum [N2];
+  mx_t  group_max [M2];
+
+  always_comb begin
+    mx_t   value  [BLOCK];
+    elem_t term [BLOCK];
+    elem_t factor [BLOCK];
+    for (int i = 0; i < int'(BLOCK); i++) begin
+      elem_t m;
+      logic  left_out;
+      // A grid element is at most 120 in magnitude, so a masked MXFP8
+      // element reaches the sums only as the zero that the grid gives it
+      m         = elem_t'(part1_r[i*ELEM_W+:ELEM_W]);
+      left_out  = i_masked && (m == elem_t'(-128));
+      value[i]  = left_out ? NONE : mx_t'(m);
+      term[i]   = left_out ? '0 : m;
+      factor[i] = is_sq ? term[i] : elem_t'(1);
+    end
+    for (int g = 0; g < int'(N2); g++) begin
+      group_sum[g] = '0;
+      for (int q = 0; q < 4; q++) begin
+        group_sum[g] = group_sum[g] + p2_t'(term[4*g+q]) * p2_t'(factor[4*g+q]);
+      end
+    end
+    for (int g = 0; g < int'(M2); g++) begin
+      mx_t best [4];
+      for (int q = 0; q < 4; q++) begin
+        best[q] = max2(value[8*g+2*q], value[8*g+2*q+1]);
+      end
+      group_max[g] = max4(best);
+    end
+  end
 
   always_comb begin
     for (int g = 0; g < int'(K2); g++) begin
@@ -225,16 +264,6 @@ module cpr_red_word
       end
       group_key[g] = key_max(key[0], key[1]);
     end
-    for (int g = 0; g < int'(N2); g++) begin
-      p2_t value [4];
-      for (int q = 0; q < 4; q++) begin
-        value[q] = is_max ? p2_t'(NONE) : '0;
-        if (4 * g + q < int'(N1)) begin
-          value[q] = p2_t'($signed(part1_r[(4*g+q)*P1_W+:P1_W]));
-        end
-      end
-      group_val[g] = is_max ? max4(value) : sum4(value);
-    end
   end
 
   always_comb begin
@@ -243,9 +272,13 @@ module cpr_red_word
       for (int g = 0; g < int'(K2); g++) begin
         part2[g*KEY_W+:KEY_W] = group_key[g];
       end
+    end else if (is_max) begin
+      for (int g = 0; g < int'(M2); g++) begin
+        part2[g*P2_W+:P2_W] = P2_W'(group_max[g]);
+      end
     end else begin
       for (int g = 0; g < int'(N2); g++) begin
-        part2[g*P2_W+:P2_W] = group_val[g];
+        part2[g*P2_W+:P2_W] = group_sum[g];
       end
     end
   end
@@ -267,11 +300,13 @@ module cpr_red_word
   // ==========================================================================
   // S3: the whole word
   // ==========================================================================
-  logic  v3_r;
-  cls_t  cls3_r;
-  bexp_t exp3_r;
-  sum_t  total3_r;
-  key_t  key3_r [K3];
+  // An MXFP8 maximum leaves with the exponent of its significand in place of
+  // the block exponent, which takes that adder off the key path of S4.
+  logic    v3_r;
+  cls_t    cls3_r;
+  op_exp_t exp3_r;
+  sum_t    total3_r;
+  key_t    key3_r [K3];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -282,23 +317,25 @@ module cpr_red_word
   end
 
   always_ff @(posedge i_clk) begin
-    sum_t acc;
-    p2_t  total [4];
+    sum_t              acc;
+    p2_t               total [N3];
+    mx_t               best  [M3];
+    logic [ELEM_W-1:0] code;
     for (int g = 0; g < int'(K3); g++) begin
       key3_r[g] <= (2 * g + 1 < int'(K2)) ?
           key_max(part2_r[2*g*KEY_W+:KEY_W], part2_r[(2*g+1)*KEY_W+:KEY_W]) :
           part2_r[2*g*KEY_W+:KEY_W];
     end
-    for (int g = 0; g < 4; g++) begin
-      if (g < int'(N2)) begin
-        total[g] = p2_t'($signed(part2_r[g*P2_W+:P2_W]));
-      end else begin
-        total[g] = is_max ? p2_t'(NONE) : '0;
-      end
+    for (int g = 0; g < int'(N3); g++) begin
+      total[g] = (g < int'(N2)) ? p2_t'($signed(part2_r[g*P2_W+:P2_W])) : '0;
     end
-    acc = is_max ? sum_t'(max4(total)) : sum4_wide(total);
+    for (int g = 0; g < int'(M3); g++) begin
+      best[g] = (g < int'(M2)) ? mx_t'($signed(part2_r[g*P2_W+:ELEM_W+1])) : NONE;
+    end
+    acc  = is_max ? sum_t'(max4(best)) : sum8_wide(total);
+    code = e4m3_order_code(acc[ELEM_W-1:0]);
     cls3_r   <= cls2_r;
-    exp3_r   <= exp2_r;
+    exp3_r   <= (is_max && i_fp8) ? e4m3_exp(code, bexp_t'(exp2_r)) : exp2_r;
     total3_r <= acc;
   end
 
@@ -324,10 +361,12 @@ module cpr_red_word
 
     if (total3_r == sum_t'(NONE)) begin
       mx_key = KEY_MASK;
+    end else if (i_fp8) begin
+      mx_key = key_of(e4m3_fi32_at(e4m3_order_code(max_elem), exp3_r));
     end else if (total3_r == '0) begin
       mx_key = KEY_ZERO;
     end else begin
-      mx_key = key_of(fi32_normalize(FRAC_W'(max_elem), exp3_r));
+      mx_key = key_of(fi32_normalize(FRAC_W'(max_elem), bexp_t'(exp3_r)));
     end
 
     fi_key = key3_r[0];
@@ -362,8 +401,34 @@ module cpr_red_word
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  logic grid_in_range;
+
+  always_comb begin
+    grid_in_range = (grid_adjust >= -E4M3_ADJUST_OFFSET) && (grid_adjust <= exp_adj_t'(2));
+    for (int i = 0; i < int'(BLOCK); i++) begin
+      if (grid_elem[i] > elem_t'(E4M3_GRID_MAX) || grid_elem[i] < -elem_t'(E4M3_GRID_MAX)) begin
+        grid_in_range = 1'b0;
+      end
+    end
+  end
+
   a_max_elem :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     v3_r && is_max && !i_fi32 |-> total3_r == sum_t'(NONE) || total3_r == sum_t'(max_elem));
+
+  a_max_unmasked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    v3_r && is_max && !i_fi32 && i_masked |-> total3_r != sum_t'(-(2 ** (ELEM_W - 1))));
+
+  a_int_exp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    v3_r && !i_fp8 |-> exp3_r == op_exp_t'(bexp_t'(exp3_r)));
+
+  a_grid_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    v0_r && fp8_grid |-> grid_in_range);
+
+  a_fp8_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) v0_r |-> !(i_fp8 && i_fi32));
 
 endmodule
