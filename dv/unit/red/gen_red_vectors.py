@@ -6,12 +6,15 @@
 
 The results follow the Cupar-NPU Interface Specification, section 5.8, with
 the rounding of section 3.2 taken from the reference model
-(cprmodel.formats.fi32_round). At BLOCK = 32 the commands name core 0 and
-core 1 in turn. Two files are written for each build size
+(cprmodel.formats.fi32_round). MXFP8 results are those of the model's
+REDUCE (cprmodel.red). At BLOCK = 32 the commands name core 0 and core 1 in
+turn. The cases come in two parts, each with its own gbuf image: the MXINT8
+and FI32 part and the MXFP8 part (suffix _fp8), which mixes in a few MXINT8
+and FI32 commands. Two files are written for each part and build size
 (BLOCK of 32 and 8):
 
-  mem_<B>.hex   the gbuf image, one word a line, from address 0
-  cmds_<B>.hex  32-bit words, one a line:
+  mem_<B><suffix>.hex   the gbuf image, one word a line, from address 0
+  cmds_<B><suffix>.hex  32-bit words, one a line:
                   number of commands
                   per command:
                     16 command dwords
@@ -38,7 +41,9 @@ ROOT = os.path.normpath(os.path.join(HERE, "..", "..", ".."))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
 from cprmodel.formats import (  # noqa: E402
-    FI32_MASK, FI32_MAX_NEG, FI32_MAX_POS, fi32_pack, fi32_round, fi32_unpack)
+    E4M3_MASK, FI32_MASK, FI32_MAX_NEG, FI32_MAX_POS, e4m3_units, fi32_pack, fi32_round,
+    fi32_unpack, fp8_grid_block, rne_shift)
+from cprmodel.red import reduce_rows  # noqa: E402
 
 MAX, SUM, SUMSQ = 0, 1, 2
 GBUF_WORDS = {32: 16384, 8: 2048}
@@ -133,6 +138,84 @@ def fi32_value(rng, style):
     return fi32_pack(frac, exp)
 
 
+# MXFP8 block exponents: the edges of exact conversion (3.5) and of the FI32
+# range, and ordinary values
+FP8_EDGE_EXPS = (-128, -120, -119, 127)
+
+
+def pick_fp8_exp(rng):
+    r = rng.random()
+    if r < 0.3:
+        return rng.choice(FP8_EDGE_EXPS)
+    if r < 0.4:
+        return rng.choice([-127, -126, -121, -118, -117, -110, 120, 125, 126])
+    if r < 0.5:
+        return rng.randint(-128, 127)
+    return rng.randint(-6, 6)
+
+
+def fp8_code(rng, binade_field, sign=None):
+    """A code of exponent field binade_field, random mantissa and sign."""
+    if sign is None:
+        sign = rng.getrandbits(1)
+    return (sign << 7) | (binade_field << 3) | rng.randint(0, 7)
+
+
+class CodeDeck:
+    """Every E4M3 code in a shuffled order, drawn in turn and dealt again."""
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.cards = []
+
+    def deal(self):
+        self.cards = list(range(256))
+        self.rng.shuffle(self.cards)
+
+    def draw(self):
+        if not self.cards:
+            self.deal()
+        return self.cards.pop()
+
+
+FP8_EDGE_CODES = (0x00, 0x80, 0x01, 0x81, 0x07, 0x87, 0x08, 0x88, 0x38, 0xB8,
+                  0x7E, 0xFE, 0x7F, 0xFF)
+
+
+def fp8_row(rng, deck, block, style, masked_row):
+    if masked_row:
+        return [E4M3_MASK] * block
+    if style == "fp8_masked" and rng.random() < 0.3:
+        return [E4M3_MASK if rng.random() < 0.25 else deck.draw() for _ in range(block)]
+    r = rng.random()
+    if r < 0.35:
+        return [deck.draw() for _ in range(block)]
+    if r < 0.45:
+        # A few binades: every element exact on the grid
+        top = rng.randint(3, 15)
+        return [fp8_code(rng, rng.randint(top - 3, top)) for _ in range(block)]
+    if r < 0.65:
+        # One large element and small ones, which the grid rounds or drops.
+        # Odd multiples of half a grid step land on ties.
+        top = rng.randint(9, 15)
+        row = [fp8_code(rng, rng.randint(0, top - 4)) if rng.random() < 0.7
+               else rng.choice([0x01, 0x81, 0x02, 0x03, 0x05, 0x83]) for _ in range(block)]
+        row[rng.randrange(block)] = fp8_code(rng, top)
+        ties = [(top - 7, 0), (top - 6, 4), (top - 5, 2), (top - 5, 6), (top - 4, 1)]
+        for field, mant in rng.sample(ties, 2):
+            if field >= 1:
+                row[rng.randrange(block)] = (rng.getrandbits(1) << 7) | (field << 3) | mant
+        return row
+    if r < 0.75:
+        return [rng.choice(FP8_EDGE_CODES) for _ in range(block)]
+    if r < 0.85:
+        # Subnormals and zeros only
+        return [rng.choice([0x00, 0x80]) | rng.randint(0, 7) for _ in range(block)]
+    if r < 0.9:
+        return [rng.choice([0x00, 0x80]) for _ in range(block)]
+    return [rng.randint(0, 255) for _ in range(block)]
+
+
 # ----------------------------------------------------------------------------
 # Reference results (section 5.8)
 # ----------------------------------------------------------------------------
@@ -180,11 +263,67 @@ def row_result(kind, fi32, masked, blocks_of_row):
 
 
 # ----------------------------------------------------------------------------
+# What the MXFP8 cases reach
+# ----------------------------------------------------------------------------
+
+def new_fp8_seen():
+    return {"codes": {}, "exps": {}, "masked_row": set(), "dropped": set(), "rounded": set(),
+            "tie": set()}
+
+
+def note_fp8_case(seen, kind, masked, data):
+    codes = seen["codes"].setdefault((kind, masked), set())
+    exps = seen["exps"].setdefault(kind, set())
+    for blocks in data:
+        if masked and all(c == E4M3_MASK for _, row in blocks for c in row):
+            seen["masked_row"].add(kind)
+        for x, row in blocks:
+            codes.update(row)
+            live = [c for c in row if not (masked and c == E4M3_MASK)]
+            units = [e4m3_units(c) for c in live]
+            if any(units):
+                exps.add(x)
+            if not live:
+                continue
+            ints, adjust = fp8_grid_block(live)
+            step = -9 - adjust
+            for u, n in zip(units, ints):
+                if u and n == 0:
+                    seen["dropped"].add(kind)
+                if n << -step != u if step < 0 else n != u << step:
+                    seen["rounded"].add(kind)
+                if step < 0 and (2 * u) % (1 << -step) == 0 and (u % (1 << -step)) != 0 and \
+                        rne_shift(u, step) != (u >> -step) + 1:
+                    seen["tie"].add(kind)
+
+
+def check_fp8_seen(seen):
+    """Every MXFP8 kind, masked and not, meets the codes and edges it must."""
+    missing = []
+    for kind in (MAX, SUM, SUMSQ):
+        for masked in (0, 1):
+            codes = seen["codes"].get((kind, masked), set())
+            if len(codes) != 256:
+                missing.append(f"kind {kind} masked {masked}: {256 - len(codes)} codes")
+        for x in FP8_EDGE_EXPS:
+            if x not in seen["exps"].get(kind, set()):
+                missing.append(f"kind {kind}: exponent {x}")
+        if kind not in seen["masked_row"]:
+            missing.append(f"kind {kind}: fully masked row")
+        if kind != MAX:
+            for what in ("dropped", "rounded", "tie"):
+                if kind not in seen[what]:
+                    missing.append(f"kind {kind}: no {what} grid element")
+    if missing:
+        sys.exit("gen_red_vectors: the MXFP8 cases miss " + ", ".join(missing))
+
+
+# ----------------------------------------------------------------------------
 # Commands
 # ----------------------------------------------------------------------------
 
 def make_case(img, kind, fi32, masked, rows, blocks, style, layout="plain",
-              flags=0, gap=0, abort_delay=0, core=0):
+              flags=0, gap=0, abort_delay=0, core=0, fp8=False, deck=None, seen=None):
     rng = img.rng
     block = img.block
     groups = (rows + block - 1) // block
@@ -207,8 +346,11 @@ def make_case(img, kind, fi32, masked, rows, blocks, style, layout="plain",
     base = img.take(span + 1)
 
     masked_rows = set()
-    if style in ("masked", "extreme_masked", "fi32_masked"):
+    if style in ("masked", "extreme_masked", "fi32_masked", "fp8_masked"):
         masked_rows = {r for r in range(rows) if rng.random() < 0.15}
+    if style == "fp8_masked":
+        # At least one fully masked row
+        masked_rows.add(rng.randrange(rows))
     data = [[] for _ in range(rows)]
 
     for g in range(groups):
@@ -224,6 +366,17 @@ def make_case(img, kind, fi32, masked, rows, blocks, style, layout="plain",
                     for w in range(4):
                         img.words[at + 4 * r + w] = pack_bytes(
                             values[w * img.lanes:(w + 1) * img.lanes], 32)
+            elif fp8:
+                if g == 0 and k == 0:
+                    deck.deal()
+                exps = [rng.randint(-128, 127) for _ in range(block)]
+                for r in range(rg):
+                    row = g * block + r
+                    codes = fp8_row(rng, deck, block, style, row in masked_rows)
+                    exps[r] = pick_fp8_exp(rng)
+                    data[row].append((exps[r], codes))
+                    img.words[at + 1 + r] = pack_bytes(codes, 8)
+                img.words[at] = pack_bytes(exps, 8)
             else:
                 exps = [rng.randint(-128, 127) for _ in range(block)]
                 for r in range(rg):
@@ -234,7 +387,15 @@ def make_case(img, kind, fi32, masked, rows, blocks, style, layout="plain",
                     img.words[at + 1 + r] = pack_bytes(elems, 8)
                 img.words[at] = pack_bytes(exps, 8)
 
-    results = [row_result(kind, fi32, masked, data[r]) for r in range(rows)]
+    fields = {"kind": kind, "in_fi32": fi32, "in_fp8": int(fp8), "in_masked": masked,
+              "rows": rows, "blocks": blocks, "in_base": base, "in_pitch_k": pitch_k,
+              "in_pitch_g": pitch_g}
+    if fp8:
+        results = reduce_rows(img.words, fields, block)
+        if seen is not None:
+            note_fp8_case(seen, kind, masked, data)
+    else:
+        results = [row_result(kind, fi32, masked, data[r]) for r in range(rows)]
     nwords = (rows + img.lanes - 1) // img.lanes
     out = img.take_out(nwords)
     vector = []
@@ -244,7 +405,7 @@ def make_case(img, kind, fi32, masked, rows, blocks, style, layout="plain",
         vector.append((out + w, lanes))
 
     dw = [0] * 16
-    dw[0] = 0x05 | (core << 8) | (kind << 9) | (fi32 << 11) | (masked << 12)
+    dw[0] = 0x05 | (core << 8) | (kind << 9) | (fi32 << 11) | (masked << 12) | (int(fp8) << 15)
     dw[1] = rows | (blocks << 16)
     dw[2] = base | (pitch_k << 16)
     dw[3] = pitch_g | (out << 16)
@@ -307,12 +468,57 @@ def build_cases(block, seed):
     return img, cases
 
 
-def write_files(out_dir, block, seed):
-    img, cases = build_cases(block, seed)
+def build_fp8_cases(block, seed):
+    rng = random.Random(seed)
+    img = Image(block, rng)
+    deck = CodeDeck(rng)
+    seen = new_fp8_seen()
+    b = block
+    big = block == 32
+    cases = []
+
+    def add(*args, **kw):
+        kw.setdefault("gap", rng.choice([0, 0, 0, 1, 5, 20]))
+        kw.setdefault("core", len(cases) % 2 if big else 0)
+        cases.append(make_case(img, *args, fp8=True, deck=deck, seen=seen, **kw))
+
+    def add_int(*args, **kw):
+        kw.setdefault("gap", 0)
+        kw.setdefault("core", len(cases) % 2 if big else 0)
+        cases.append(make_case(img, *args, **kw))
+
+    # Each kind, masked and not, over enough rows to deal every code
+    rows, blocks = (b + 5, 3) if big else (2 * b + 3, 8)
+    add(MAX, 0, 0, rows, blocks, "fp8")
+    add(MAX, 0, 1, rows, blocks, "fp8_masked", "gaps")
+    add_int(MAX, 1, 0, 3, 2, "fi32")
+    add(SUM, 0, 0, rows, blocks, "fp8")
+    add(SUM, 0, 1, rows, blocks, "fp8_masked", "interleaved")
+    add_int(SUM, 0, 1, b, 2, "masked")
+    add(SUMSQ, 0, 0, rows, blocks, "fp8", "gaps")
+    add(SUMSQ, 0, 1, rows, blocks, "fp8_masked")
+    add_int(SUMSQ, 0, 0, b // 2, 2, "extreme")
+    # Short tiles, a lone row and a long row
+    for kind in (MAX, SUM, SUMSQ):
+        add(kind, 0, rng.randint(0, 1), rng.choice([1, 2, 3, 5]), 6, "fp8_masked")
+    add(SUM, 0, 1, 1, 40 if big else 20, "fp8_masked")
+    # Rate: one full group with no other traffic
+    add(SUM, 0, 0, b, 16 if big else 8, "fp8", flags=2, gap=4)
+    add(MAX, 0, 1, b, 8 if big else 4, "fp8_masked", flags=2, gap=4)
+    # Abort, and back to back after it
+    add(SUMSQ, 0, 1, 2 * b, 6 if big else 4, "fp8_masked", flags=1, gap=3, abort_delay=120)
+    add(MAX, 0, 1, b - 1, 2, "fp8_masked", gap=0)
+    add_int(MAX, 0, 0, b, 2, "rand")
+    add(SUMSQ, 0, 0, b + 2, 2, "fp8", gap=0)
+    check_fp8_seen(seen)
+    return img, cases
+
+
+def write_files(out_dir, block, img, cases, suffix=""):
     print(f"gen_red_vectors: {img.next} input and {img.size - img.out_next} output words "
-          f"of {img.size} at BLOCK = {block}")
+          f"of {img.size} at BLOCK = {block}{suffix}")
     digits = 2 * block
-    with open(os.path.join(out_dir, f"mem_{block}.hex"), "w") as f:
+    with open(os.path.join(out_dir, f"mem_{block}{suffix}.hex"), "w") as f:
         for w in img.words:
             f.write(f"{w:0{digits}x}\n")
     lines = [len(cases)]
@@ -322,7 +528,7 @@ def write_files(out_dir, block, seed):
         for addr, lanes in c["vector"]:
             lines.append(addr)
             lines += lanes
-    with open(os.path.join(out_dir, f"cmds_{block}.hex"), "w") as f:
+    with open(os.path.join(out_dir, f"cmds_{block}{suffix}.hex"), "w") as f:
         for v in lines:
             f.write(f"{v & 0xFFFFFFFF:08x}\n")
     return len(cases)
@@ -335,8 +541,10 @@ def main():
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     for block in (32, 8):
-        count = write_files(args.out, block, args.seed + block)
-        print(f"gen_red_vectors: {count} commands at BLOCK = {block}")
+        count = write_files(args.out, block, *build_cases(block, args.seed + block))
+        count_fp8 = write_files(args.out, block, *build_fp8_cases(block, args.seed + 100 + block),
+                                suffix="_fp8")
+        print(f"gen_red_vectors: {count} and {count_fp8} commands at BLOCK = {block}")
 
 
 if __name__ == "__main__":

@@ -342,12 +342,19 @@ module tb_red;
   // ==========================================================================
   // Main
   // ==========================================================================
+  // Each part has its own gbuf image and command file: the MXINT8 and FI32
+  // part, then the MXFP8 part
+  localparam int PARTS = 2;
+  localparam string PART_SUFFIX [PARTS] = '{"", "_fp8"};
+
   initial begin
     string       dir;
     int          pos;
     int          count;
+    int          total;
     int          aborts;
     int          rate_cases;
+    int          narrow_bad;
     word_t       dump [GBUF_WORDS];
     logic [CMD_W-1:0] raws [$];
     int          flags [$];
@@ -357,7 +364,7 @@ module tb_red;
     cycle        = 0;
     errors       = 0;
     checks       = 0;
-    events       = 0;
+    total        = 0;
     noise_rate   = 0;
     noise_wr_top = 1;
     tag_next     = 0;
@@ -375,150 +382,182 @@ module tb_red;
     tb_wr_req    = '0;
 
     if (!$value$plusargs("case=%s", dir)) $fatal(1, "+case=<directory> is missing");
-    $readmemh($sformatf("%s/mem_%0d.hex", dir, BLOCK), image);
-    for (int a = 0; a < GBUF_WORDS; a++) begin
-      if ($isunknown(image[a])) $fatal(1, "gbuf image word %0d is missing", a);
-      expect_w[a]  = image[a];
-      is_out[a]    = 0;
-      may_keep[a]  = 0;
-      writes_at[a] = 0;
-      owner[a]     = -1;
-    end
-    for (int i = 0; i < CMD_WORDS; i++) cmd_words[i] = 'x;
-    $readmemh($sformatf("%s/cmds_%0d.hex", dir, BLOCK), cmd_words);
 
-    // Commands and expected vector words
-    count        = int'(cmd_words[0]);
-    pos          = 1;
-    noise_wr_top = GBUF_WORDS;
-    for (int n = 0; n < count; n++) begin
-      logic [CMD_W-1:0] raw;
-      int               words;
-      for (int d = 0; d < 16; d++) raw[32*d+:32] = cmd_words[pos+d];
-      pos += 16;
-      raws.push_back(raw);
-      flags.push_back(int'(cmd_words[pos]));
-      delays.push_back(int'(cmd_words[pos+1]));
-      words = int'(cmd_words[pos+2]);
-      pos += 3;
-      for (int w = 0; w < words; w++) begin
-        int a;
-        a = int'(cmd_words[pos]);
-        if ($isunknown(cmd_words[pos+LANES])) $fatal(1, "command file ends early");
-        for (int l = 0; l < LANES; l++) expect_w[a][32*l+:32] = cmd_words[pos+1+l];
-        if (is_out[a]) $fatal(1, "two commands write word %0d", a);
-        is_out[a]   = 1;
-        may_keep[a] = flags[n][0];
-        owner[a]    = n;
-        if (a < noise_wr_top) noise_wr_top = a;
-        pos += 1 + LANES;
+    // The narrow E4M3 conversion of a maximum against the package's own, over
+    // every code and block exponent
+    narrow_bad = 0;
+    for (int code = 0; code < 256; code++) begin
+      for (int x = -128; x < 128; x++) begin
+        if (cpr_red_pkg::e4m3_fi32_at(8'(code), cpr_red_pkg::e4m3_exp(8'(code), bexp_t'(x))) !==
+            e4m3_to_fi32(8'(code), bexp_t'(x))) begin
+          narrow_bad++;
+        end
       end
     end
+    if (narrow_bad != 0) fail($sformatf("%0d E4M3 conversions of a maximum differ", narrow_bad));
 
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
-    for (int a = 0; a < GBUF_WORDS; a++) gb_write(a, image[a]);
-    $display("tb_red: image loaded, %0d commands at BLOCK = %0d", count, BLOCK);
-    noise_rate = 30;
 
-    for (int n = 0; n < count; n++) begin
-      cmd_reduce_t c;
-      int          gap;
-      c   = cmd_reduce_t'(raws[n]);
-      gap = flags[n] >> 16;
-      if (flags[n][2:0] != 0) wait_events($sformatf("before command %0d", n));
-      repeat (gap) @(posedge clk);
+    for (int part = 0; part < PARTS; part++) begin
+      string suffix;
+      int    part_aborts;
+      int    part_rates;
+      suffix      = PART_SUFFIX[part];
+      part_aborts = aborts;
+      part_rates  = rate_cases;
+      $readmemh($sformatf("%s/mem_%0d%s.hex", dir, BLOCK, suffix), image);
+      for (int a = 0; a < GBUF_WORDS; a++) begin
+        if ($isunknown(image[a])) $fatal(1, "gbuf image%s word %0d is missing", suffix, a);
+        expect_w[a]  = image[a];
+        is_out[a]    = 0;
+        may_keep[a]  = 0;
+        writes_at[a] = 0;
+        owner[a]     = -1;
+      end
+      for (int i = 0; i < CMD_WORDS; i++) cmd_words[i] = 'x;
+      $readmemh($sformatf("%s/cmds_%0d%s.hex", dir, BLOCK, suffix), cmd_words);
 
-      if (flags[n][2]) begin
-        // Rate of two commands of different cores given together: the unit
-        // runs them one after the other, so they share one word a cycle
-        longint start;
-        longint took;
-        int     words;
-        cmd_reduce_t d;
-        d = cmd_reduce_t'(raws[n+1]);
-        if (core_of(raws[n]) == core_of(raws[n+1])) $fatal(1, "paired rate case on one core");
-        noise_rate = 0;
-        repeat (4) @(posedge clk);
-        issue(raws[n], n);
-        issue(raws[n+1], n + 1);
-        start = cycle;
-        wait_events($sformatf("paired rate commands %0d and %0d", n, n + 1));
-        took  = cycle - start;
-        words = read_words(c, 0) + read_words(d, 0);
-        $display("tb_red: commands %0d and %0d read %0d words in %0d cycles", n, n + 1, words,
-                 took);
-        if (took > longint'(read_words(c, 1) + read_words(d, 1) + 2 * RATE_SLACK)) begin
-          fail($sformatf("commands %0d and %0d: %0d cycles for %0d words", n, n + 1, took,
-                         words));
+      // Commands and expected vector words
+      raws.delete();
+      flags.delete();
+      delays.delete();
+      events       = 0;
+      count        = int'(cmd_words[0]);
+      pos          = 1;
+      noise_wr_top = GBUF_WORDS;
+      for (int n = 0; n < count; n++) begin
+        logic [CMD_W-1:0] raw;
+        int               words;
+        for (int d = 0; d < 16; d++) raw[32*d+:32] = cmd_words[pos+d];
+        pos += 16;
+        raws.push_back(raw);
+        flags.push_back(int'(cmd_words[pos]));
+        delays.push_back(int'(cmd_words[pos+1]));
+        words = int'(cmd_words[pos+2]);
+        pos += 3;
+        for (int w = 0; w < words; w++) begin
+          int a;
+          a = int'(cmd_words[pos]);
+          if ($isunknown(cmd_words[pos+LANES])) $fatal(1, "command file%s ends early", suffix);
+          for (int l = 0; l < LANES; l++) expect_w[a][32*l+:32] = cmd_words[pos+1+l];
+          if (is_out[a]) $fatal(1, "two commands write word %0d", a);
+          is_out[a]   = 1;
+          may_keep[a] = flags[n][0];
+          owner[a]    = n;
+          if (a < noise_wr_top) noise_wr_top = a;
+          pos += 1 + LANES;
         end
-        rate_cases++;
-        noise_rate = 30;
-        n++;
-      end else if (flags[n][1]) begin
-        // Rate: no other traffic, one word a cycle but for the fixed latencies
-        longint start;
-        longint took;
-        int     words;
-        noise_rate = 0;
-        repeat (4) @(posedge clk);
-        issue_wait(raws[n], n);
-        start = cycle;
-        wait_events($sformatf("rate command %0d", n));
-        took  = cycle - start;
-        words = read_words(c, 0);
-        $display("tb_red: command %0d reads %0d words in %0d cycles", n, words, took);
-        if (took > longint'(read_words(c, 1) + RATE_SLACK)) begin
-          fail($sformatf("command %0d: %0d cycles for %0d words", n, took, words));
+      end
+
+      for (int a = 0; a < GBUF_WORDS; a++) gb_write(a, image[a]);
+      $display("tb_red: image%s loaded, %0d commands at BLOCK = %0d", suffix, count, BLOCK);
+      noise_rate = 30;
+
+      for (int n = 0; n < count; n++) begin
+        cmd_reduce_t c;
+        int          gap;
+        c   = cmd_reduce_t'(raws[n]);
+        gap = flags[n] >> 16;
+        if (flags[n][2:0] != 0) wait_events($sformatf("before command %0d", n));
+        repeat (gap) @(posedge clk);
+
+        if (flags[n][2]) begin
+          // Rate of two commands of different cores given together: the unit
+          // runs them one after the other, so they share one word a cycle
+          longint start;
+          longint took;
+          int     words;
+          cmd_reduce_t d;
+          d = cmd_reduce_t'(raws[n+1]);
+          if (core_of(raws[n]) == core_of(raws[n+1])) $fatal(1, "paired rate case on one core");
+          noise_rate = 0;
+          repeat (4) @(posedge clk);
+          issue(raws[n], n);
+          issue(raws[n+1], n + 1);
+          start = cycle;
+          wait_events($sformatf("paired rate commands %0d and %0d", n, n + 1));
+          took  = cycle - start;
+          words = read_words(c, 0) + read_words(d, 0);
+          $display("tb_red: commands %0d and %0d read %0d words in %0d cycles", n, n + 1, words,
+                   took);
+          if (took > longint'(read_words(c, 1) + read_words(d, 1) + 2 * RATE_SLACK)) begin
+            fail($sformatf("commands %0d and %0d: %0d cycles for %0d words", n, n + 1, took,
+                           words));
+          end
+          rate_cases++;
+          noise_rate = 30;
+          n++;
+        end else if (flags[n][1]) begin
+          // Rate: no other traffic, one word a cycle but for the fixed latencies
+          longint start;
+          longint took;
+          int     words;
+          noise_rate = 0;
+          repeat (4) @(posedge clk);
+          issue_wait(raws[n], n);
+          start = cycle;
+          wait_events($sformatf("rate command %0d", n));
+          took  = cycle - start;
+          words = read_words(c, 0);
+          $display("tb_red: command %0d%s reads %0d words in %0d cycles", n, suffix, words, took);
+          if (took > longint'(read_words(c, 1) + RATE_SLACK)) begin
+            fail($sformatf("command %0d: %0d cycles for %0d words", n, took, words));
+          end
+          rate_cases++;
+          noise_rate = 30;
+        end else if (flags[n][0]) begin
+          issue_wait(raws[n], n);
+          repeat (delays[n]) @(posedge clk);
+          #0;
+          abort = 1'b1;
+          wait_events($sformatf("aborted command %0d", n));
+          @(posedge clk);
+          if (busy != '0) fail("busy after the aborted command's event");
+          #0;
+          abort = 1'b0;
+          aborts++;
+        end else begin
+          issue(raws[n], n);
         end
-        rate_cases++;
-        noise_rate = 30;
-      end else if (flags[n][0]) begin
-        issue_wait(raws[n], n);
-        repeat (delays[n]) @(posedge clk);
-        #0;
-        abort = 1'b1;
-        wait_events($sformatf("aborted command %0d", n));
-        @(posedge clk);
-        if (busy != '0) fail("busy after the aborted command's event");
-        #0;
-        abort = 1'b0;
-        aborts++;
-      end else begin
-        issue(raws[n], n);
       end
-    end
-    wait_events("last command");
-    repeat (20) @(posedge clk);
-    if (busy != '0) fail("busy after the last event");
-    if (events != count) fail($sformatf("%0d events for %0d commands", events, count));
+      wait_events("last command");
+      repeat (20) @(posedge clk);
+      if (busy != '0) fail("busy after the last event");
+      if (events != count) fail($sformatf("%0d events for %0d commands", events, count));
 
-    // Final image
-    noise_rate = 0;
-    repeat (10) @(posedge clk);
-    gb_dump(dump);
-    for (int a = 0; a < GBUF_WORDS; a++) begin
-      if (dump[a] !== expect_w[a] && !(may_keep[a] && dump[a] === image[a])) begin
-        fail($sformatf("final word %0d is %h, expected %h", a, dump[a], expect_w[a]));
+      // Final image. The noise writers stop before the dump, so that the next
+      // part's image is loaded with no old word in flight.
+      noise_rate = 0;
+      repeat (10) @(posedge clk);
+      gb_dump(dump);
+      for (int a = 0; a < GBUF_WORDS; a++) begin
+        if (dump[a] !== expect_w[a] && !(may_keep[a] && dump[a] === image[a])) begin
+          fail($sformatf("final word %0d%s is %h, expected %h", a, suffix, dump[a],
+                         expect_w[a]));
+        end
+        if (is_out[a] && !may_keep[a] && writes_at[a] != 1) begin
+          fail($sformatf("vector word %0d written %0d times", a, writes_at[a]));
+        end
+        if (is_out[a] && may_keep[a] && writes_at[a] > 1) begin
+          fail($sformatf("vector word %0d of an aborted command written %0d times", a,
+                         writes_at[a]));
+        end
       end
-      if (is_out[a] && !may_keep[a] && writes_at[a] != 1) begin
-        fail($sformatf("vector word %0d written %0d times", a, writes_at[a]));
+      if (aborts == part_aborts || rate_cases == part_rates) begin
+        fail($sformatf("the command file%s has no abort or rate case", suffix));
       end
-      if (is_out[a] && may_keep[a] && writes_at[a] > 1) begin
-        fail($sformatf("vector word %0d of an aborted command written %0d times", a,
-                       writes_at[a]));
-      end
+      total += count;
     end
 
-    if (aborts == 0 || rate_cases == 0) fail("the command file has no abort or rate case");
     for (int c = 0; c < NUM_CORES; c++) begin
       if (served[c] == 0) fail($sformatf("no command of core %0d", c));
     end
     if (NUM_CORES > 1 && both_busy == 0) fail("the cores never waited at once");
     if (errors == 0) begin
       $display("PASS tb_red: %0d commands, %0d vector words checked, %0d aborted, %0d cycles with both cores waiting",
-               count, checks, aborts, both_busy);
+               total, checks, aborts, both_busy);
     end else begin
       $display("FAIL tb_red: %0d errors", errors);
     end
