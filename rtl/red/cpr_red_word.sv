@@ -68,6 +68,10 @@ module cpr_red_word
            ((sum_t'(value[4]) + sum_t'(value[5])) + (sum_t'(value[6]) + sum_t'(value[7])));
   endfunction
 
+  if (N2 > N3 || M2 > M3) begin : g_unsupported
+    $error("cpr_red_word: blocks of at most 32 elements");
+  end
+
   logic is_max;
   logic is_sq;
   logic fp8_grid;
