@@ -215,8 +215,8 @@ module cpr_red_word
   // ==========================================================================
   // S2: groups of four or eight elements
   // ==========================================================================
-  // A group sum is written as a sum of products, the element times itself
-  // or times one, so that synthesis can take it as one adder tree.
+  // A group of four squares or elements is one sum, so that synthesis can
+  // take it as one adder tree.
   logic [S2_W-1:0] part2;
   logic            v2_r;
   cls_t            cls2_r;
@@ -228,9 +228,8 @@ module cpr_red_word
   mx_t  group_max [M2];
 
   always_comb begin
-    mx_t   value  [BLOCK];
-    elem_t term [BLOCK];
-    elem_t factor [BLOCK];
+    mx_t   value [BLOCK];
+    elem_t term  [BLOCK];
     for (int i = 0; i < int'(BLOCK); i++) begin
       elem_t m;
       logic  left_out;
@@ -240,12 +239,12 @@ module cpr_red_word
       left_out  = i_masked && (m == elem_t'(-128));
       value[i]  = left_out ? NONE : mx_t'(m);
       term[i]   = left_out ? '0 : m;
-      factor[i] = is_sq ? term[i] : elem_t'(1);
     end
     for (int g = 0; g < int'(N2); g++) begin
       group_sum[g] = '0;
       for (int q = 0; q < 4; q++) begin
-        group_sum[g] = group_sum[g] + p2_t'(term[4*g+q]) * p2_t'(factor[4*g+q]);
+        group_sum[g] = group_sum[g] + (is_sq ? p2_t'(term[4*g+q]) * p2_t'(term[4*g+q]) :
+                                              p2_t'(term[4*g+q]));
       end
     end
     for (int g = 0; g < int'(M2); g++) begin
