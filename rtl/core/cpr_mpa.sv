@@ -140,24 +140,26 @@ module cpr_mpa
   // ==========================================================================
   logic       [FETCH_WORDS-1:0] word_valid;
   word_t      [FETCH_WORDS-1:0] word;
+  exp_adj_t   [FETCH_WORDS-1:0] word_adjust;
   fetch_tag_t [FETCH_WORDS-1:0] word_tag;
   logic       [FETCH_WORDS-1:0] word_pop;
   logic                         fetch_busy;
 
   cpr_mpa_fetch u_fetch (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_step_valid(walk_valid),
-    .i_step      (walk_step),
-    .o_step_ready(walk_ready),
-    .o_rd_req    (o_rd_req),
-    .i_rd_ready  (i_rd_ready),
-    .i_rd_rsp    (i_rd_rsp),
-    .o_word_valid(word_valid),
-    .o_word      (word),
-    .o_word_tag  (word_tag),
-    .i_word_pop  (word_pop),
-    .o_busy      (fetch_busy)
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_step_valid (walk_valid),
+    .i_step       (walk_step),
+    .o_step_ready (walk_ready),
+    .o_rd_req     (o_rd_req),
+    .i_rd_ready   (i_rd_ready),
+    .i_rd_rsp     (i_rd_rsp),
+    .o_word_valid (word_valid),
+    .o_word       (word),
+    .o_word_adjust(word_adjust),
+    .o_word_tag   (word_tag),
+    .i_word_pop   (word_pop),
+    .o_busy       (fetch_busy)
   );
 
   // ==========================================================================
@@ -201,7 +203,7 @@ module cpr_mpa
   logic                                stat_loaded;
   logic                                stat_claim;
   elem_t        [BLOCK-1:0][BLOCK-1:0] stat_elem;
-  bexp_t        [BLOCK-1:0]            stat_exp;
+  op_exp_t      [BLOCK-1:0]            stat_exp;
 
   cpr_mpa_stat u_stat (
     .i_clk       (i_clk),
@@ -209,11 +211,11 @@ module cpr_mpa
     .i_wr_valid  (stat_wr),
     .i_wr_tag    (word_tag),
     .i_wr_data   (word),
+    .i_wr_adjust (word_adjust),
     .o_can_write (stat_can_write),
     .o_loaded    (stat_loaded),
     .i_claim     (stat_claim),
     .i_swap      (stat_swap),
-    .i_swap_fmt  (operand.stat_fmt),
     .i_swap_lanes(operand.lanes),
     .o_elem      (stat_elem),
     .o_exp       (stat_exp)
@@ -222,27 +224,30 @@ module cpr_mpa
   // ==========================================================================
   // Streamed operand
   // ==========================================================================
-  logic  row_valid;
-  word_t row_word;
-  logic  row_pop;
-  logic  exp_valid;
-  word_t exp_word;
-  logic  exp_pop;
+  logic     row_valid;
+  word_t    row_word;
+  exp_adj_t row_adjust;
+  logic     row_pop;
+  logic     exp_valid;
+  word_t    exp_word;
+  logic     exp_pop;
 
   cpr_mpa_stream u_stream (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_wr_valid (strm_wr),
-    .i_wr_tag   (word_tag),
-    .i_wr_data  (word),
-    .o_row_space(row_space),
-    .o_exp_space(exp_space),
-    .o_row_valid(row_valid),
-    .o_row_word (row_word),
-    .i_row_pop  (row_pop),
-    .o_exp_valid(exp_valid),
-    .o_exp_word (exp_word),
-    .i_exp_pop  (exp_pop)
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_wr_valid  (strm_wr),
+    .i_wr_tag    (word_tag),
+    .i_wr_data   (word),
+    .i_wr_adjust (word_adjust),
+    .o_row_space (row_space),
+    .o_exp_space (exp_space),
+    .o_row_valid (row_valid),
+    .o_row_word  (row_word),
+    .o_row_adjust(row_adjust),
+    .i_row_pop   (row_pop),
+    .o_exp_valid (exp_valid),
+    .o_exp_word  (exp_word),
+    .i_exp_pop   (exp_pop)
   );
 
   // ==========================================================================
@@ -264,6 +269,7 @@ module cpr_mpa
     .o_stat_claim (stat_claim),
     .i_row_valid  (row_valid),
     .i_row_word   (row_word),
+    .i_row_adjust (row_adjust),
     .o_row_pop    (row_pop),
     .i_exp_valid  (exp_valid),
     .i_exp_word   (exp_word),

@@ -14,7 +14,7 @@ module cpr_mpa_array
   input mpa_operand_t                        i_operand,
   /* verilator lint_on UNUSEDSIGNAL */
   input elem_t        [BLOCK-1:0][BLOCK-1:0] i_stat_elem,
-  input bexp_t        [BLOCK-1:0]            i_stat_exp,
+  input op_exp_t      [BLOCK-1:0]            i_stat_exp,
 
   output mac_row_t o_row,
   output logic     o_busy
@@ -38,10 +38,10 @@ module cpr_mpa_array
   // ==========================================================================
   // Each copy feeds FANOUT_LANES lanes. The copies are equal, so they carry
   // keep to stop synthesis from joining them back into one register.
-  (* keep *) elem_t [FANOUT_COPIES-1:0][BLOCK-1:0] fan_elem_r;
-  (* keep *) bexp_t [FANOUT_COPIES-1:0]            fan_exp_r;
-  logic  [    LANE_STAGES:0]            side_valid_r;
-  side_t                                side_r       [LANE_STAGES+1];
+  (* keep *) elem_t   [FANOUT_COPIES-1:0][BLOCK-1:0] fan_elem_r;
+  (* keep *) op_exp_t [FANOUT_COPIES-1:0]            fan_exp_r;
+  logic    [    LANE_STAGES:0]                       side_valid_r;
+  side_t                                             side_r       [LANE_STAGES+1];
 
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < FANOUT_COPIES; c++) begin

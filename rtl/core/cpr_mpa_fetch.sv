@@ -19,9 +19,11 @@ module cpr_mpa_fetch
   input  logic       [OPA_PORTS-1:0] i_rd_ready,
   input  gb_rd_rsp_t [OPA_PORTS-1:0] i_rd_rsp,
 
-  // Words in stream order, o_word[1] only behind o_word[0]
+  // Words in stream order, o_word[1] only behind o_word[0]. MXFP8 rows
+  // leave as their integers n with the adjustment A.
   output logic       [FETCH_WORDS-1:0] o_word_valid,
   output word_t      [FETCH_WORDS-1:0] o_word,
+  output exp_adj_t   [FETCH_WORDS-1:0] o_word_adjust,
   output fetch_tag_t [FETCH_WORDS-1:0] o_word_tag,
   input  logic       [FETCH_WORDS-1:0] i_word_pop,
 
@@ -44,8 +46,12 @@ module cpr_mpa_fetch
   tile_word_t                  walk_index_r;
   gaddr_t                      walk_addr_r;
   tile_word_t                  walk_words_r;
+  logic                        walk_fp_r;
+  op_fmt_e                     walk_fmt_r;
   gaddr_t                      next_addr_r;
   tile_word_t                  next_words_r;
+  logic                        next_fp_r;
+  op_fmt_e                     next_fmt_r;
 
   tile_word_t                  remaining;
   logic        [OPA_PORTS-1:0] cand_valid;
@@ -62,9 +68,13 @@ module cpr_mpa_fetch
   assign cand_addr[1]         = walk_addr_r + gaddr_t'(1);
 
   assign cand_tag[0].streamed = walk_streamed_r;
+  assign cand_tag[0].fp       = walk_fp_r;
+  assign cand_tag[0].fmt      = walk_fmt_r;
   assign cand_tag[0].index    = walk_index_r;
   assign cand_tag[0].tile_end = (remaining == tile_word_t'(1));
   assign cand_tag[1].streamed = walk_streamed_r;
+  assign cand_tag[1].fp       = walk_fp_r;
+  assign cand_tag[1].fmt      = walk_fmt_r;
   assign cand_tag[1].index    = walk_index_r + tile_word_t'(1);
   assign cand_tag[1].tile_end = (remaining == tile_word_t'(2));
 
@@ -88,13 +98,19 @@ module cpr_mpa_fetch
       walk_index_r    <= '0;
       walk_addr_r     <= i_step.stat_addr;
       walk_words_r    <= mx_tile_words(i_step.stat_fmt, i_step.stat_rows);
+      walk_fp_r       <= i_step.stat_fp;
+      walk_fmt_r      <= i_step.stat_fmt;
       next_addr_r     <= i_step.strm_addr;
       next_words_r    <= mx_tile_words(i_step.strm_fmt, i_step.strm_rows);
+      next_fp_r       <= i_step.strm_fp;
+      next_fmt_r      <= i_step.strm_fmt;
     end else if (run_done) begin
       walk_streamed_r <= 1'b1;
       walk_index_r    <= '0;
       walk_addr_r     <= next_addr_r;
       walk_words_r    <= next_words_r;
+      walk_fp_r       <= next_fp_r;
+      walk_fmt_r      <= next_fmt_r;
     end else begin
       walk_index_r <= walk_index_r + tile_word_t'(assign_cnt);
       walk_addr_r  <= walk_addr_r + gaddr_t'(assign_cnt);
@@ -166,6 +182,29 @@ module cpr_mpa_fetch
   end
 
   // ==========================================================================
+  // Response register
+  // ==========================================================================
+  // The MXFP8 converter below takes most of a cycle, so each port's data is
+  // registered before it.
+  gb_rd_rsp_t [OPA_PORTS-1:0] rsp_r;
+
+  for (genvar p = 0; p < OPA_PORTS; p++) begin : g_rsp
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        rsp_r[p].valid <= 1'b0;
+      end else begin
+        rsp_r[p].valid <= i_rd_rsp[p].valid;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_rd_rsp[p].valid) begin
+        rsp_r[p].data <= i_rd_rsp[p].data;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Outstanding slots per port
   // ==========================================================================
   // Each port returns in request order, so a list of slot numbers per port
@@ -191,10 +230,52 @@ module cpr_mpa_fetch
         if (port_load[p]) begin
           pend_wr_r[p] <= pend_wr_r[p] + slot_t'(1);
         end
-        if (i_rd_rsp[p].valid) begin
+        if (rsp_r[p].valid) begin
           pend_rd_r[p] <= pend_rd_r[p] + slot_t'(1);
         end
-        pend_cnt_r[p] <= pend_cnt_r[p] + count_t'(port_load[p]) - count_t'(i_rd_rsp[p].valid);
+        pend_cnt_r[p] <= pend_cnt_r[p] + count_t'(port_load[p]) - count_t'(rsp_r[p].valid);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // MXFP8 rows onto their integer grid
+  // ==========================================================================
+  // Both the stationary and the streamed tiles take the converted words. A
+  // TMATMUL operand is never masked.
+  word_t                      data_r     [FETCH_SLOTS];
+  exp_adj_t                   adjust_r   [FETCH_SLOTS];
+  fetch_tag_t                 tag_r      [FETCH_SLOTS];
+
+  slot_t      [OPA_PORTS-1:0] rsp_slot;
+  fetch_tag_t [OPA_PORTS-1:0] rsp_tag;
+  logic       [OPA_PORTS-1:0] rsp_grid;
+  word_t      [OPA_PORTS-1:0] rsp_word;
+  exp_adj_t   [OPA_PORTS-1:0] rsp_adjust;
+
+  for (genvar p = 0; p < OPA_PORTS; p++) begin : g_grid
+    elem_t    [BLOCK-1:0] grid_elem;
+    exp_adj_t             grid_adjust;
+
+    cpr_fp8_grid u_grid (
+      .i_word  (rsp_r[p].data),
+      .i_masked(1'b0),
+      .o_elem  (grid_elem),
+      .o_adjust(grid_adjust)
+    );
+
+    assign rsp_slot[p] = pend_slot_r[p][pend_rd_r[p]];
+    assign rsp_tag[p]  = tag_r[rsp_slot[p]];
+    assign rsp_grid[p] = rsp_tag[p].fp && rsp_tag[p].fmt == FMT_MXINT8 && rsp_tag[p].index != '0;
+    assign rsp_word[p] = rsp_grid[p] ? word_t'(grid_elem) : rsp_r[p].data;
+
+    always_comb begin
+      if (!rsp_tag[p].fp) begin
+        rsp_adjust[p] = '0;
+      end else if (rsp_tag[p].fmt == FMT_MXINT4) begin
+        rsp_adjust[p] = E2M1_ADJUST;
+      end else begin
+        rsp_adjust[p] = grid_adjust;
       end
     end
   end
@@ -202,14 +283,12 @@ module cpr_mpa_fetch
   // ==========================================================================
   // Return buffer
   // ==========================================================================
-  word_t                        data_r     [FETCH_SLOTS];
-  fetch_tag_t                   tag_r      [FETCH_SLOTS];
-  logic       [FETCH_SLOTS-1:0] ready_r;
-  slot_t                        read_ptr_r;
-  slot_t                        read_next;
-  logic       [      POP_W-1:0] pop_cnt;
-  logic       [FETCH_SLOTS-1:0] set_ready;
-  logic       [FETCH_SLOTS-1:0] clr_ready;
+  logic  [FETCH_SLOTS-1:0] ready_r;
+  slot_t                   read_ptr_r;
+  slot_t                   read_next;
+  logic  [      POP_W-1:0] pop_cnt;
+  logic  [FETCH_SLOTS-1:0] set_ready;
+  logic  [FETCH_SLOTS-1:0] clr_ready;
 
   assign read_next = read_ptr_r + slot_t'(1);
   assign pop_cnt   = {1'b0, i_word_pop[0]} + {1'b0, i_word_pop[1]};
@@ -219,18 +298,25 @@ module cpr_mpa_fetch
       if (port_load[p]) begin
         tag_r[port_slot[p]] <= port_tag[p];
       end
-      if (i_rd_rsp[p].valid) begin
-        data_r[pend_slot_r[p][pend_rd_r[p]]] <= i_rd_rsp[p].data;
+      if (rsp_r[p].valid) begin
+        data_r[rsp_slot[p]]   <= rsp_word[p];
+        adjust_r[rsp_slot[p]] <= rsp_adjust[p];
       end
     end
+  end
+
+  // Adjustments travel beside their words
+  always_comb begin
+    o_word_adjust[0] = adjust_r[read_ptr_r];
+    o_word_adjust[1] = adjust_r[read_next];
   end
 
   always_comb begin
     set_ready = '0;
     clr_ready = '0;
     for (int p = 0; p < OPA_PORTS; p++) begin
-      if (i_rd_rsp[p].valid) begin
-        set_ready[pend_slot_r[p][pend_rd_r[p]]] = 1'b1;
+      if (rsp_r[p].valid) begin
+        set_ready[rsp_slot[p]] = 1'b1;
       end
     end
     if (i_word_pop[0]) begin
@@ -306,6 +392,22 @@ module cpr_mpa_fetch
   a_pop_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_word_pop[0] |-> o_word_valid[0]) and (i_word_pop[1] |-> o_word_valid[1]));
+
+  // MXFP8 rows enter as n within -120 to 120 and A within -15 to 2
+  for (genvar p = 0; p < OPA_PORTS; p++) begin : g_assert_grid
+    for (genvar e = 0; e < BLOCK; e++) begin : g_elem
+      a_grid_elem :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        rsp_r[p].valid && rsp_grid[p] |->
+          elem_t'(rsp_word[p][e*ELEM_W+:ELEM_W]) >= -elem_t'(120) &&
+          elem_t'(rsp_word[p][e*ELEM_W+:ELEM_W]) <= elem_t'(120));
+    end
+
+    a_grid_adjust :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rsp_r[p].valid && rsp_grid[p] |->
+        rsp_adjust[p] >= -exp_adj_t'(15) && rsp_adjust[p] <= exp_adj_t'(2));
+  end
 
   a_step_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

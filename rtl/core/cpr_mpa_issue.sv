@@ -23,14 +23,15 @@ module cpr_mpa_issue
   input  logic      i_seq_idle,
 
   // Operands
-  input  logic  i_stat_loaded,
-  output logic  o_stat_claim,
-  input  logic  i_row_valid,
-  input  word_t i_row_word,
-  output logic  o_row_pop,
-  input  logic  i_exp_valid,
-  input  word_t i_exp_word,
-  output logic  o_exp_pop,
+  input  logic     i_stat_loaded,
+  output logic     o_stat_claim,
+  input  logic     i_row_valid,
+  input  word_t    i_row_word,
+  input  exp_adj_t i_row_adjust,
+  output logic     o_row_pop,
+  input  logic     i_exp_valid,
+  input  word_t    i_exp_word,
+  output logic     o_exp_pop,
 
   // Accumulator buffers
   input logic [ACC_BUFS-1:0] i_row_free,
@@ -308,12 +309,16 @@ module cpr_mpa_issue
   // ==========================================================================
   // Operand register
   // ==========================================================================
+  // MXFP8 rows arrive as their integers n, and MXFP4 elements are widened
+  // here as MXINT4 elements are
   elem_t [BLOCK-1:0] row_elem;
 
   always_comb begin
     for (int e = 0; e < BLOCK; e++) begin
+      logic [ELEM4_W-1:0] code;
+      code = i_row_word[int'(row_r[0])*BLOCK*ELEM4_W+e*ELEM4_W+:ELEM4_W];
       if (i_step.strm_fmt == FMT_MXINT4) begin
-        row_elem[e] = elem_t'(elem4_t'(i_row_word[int'(row_r[0])*BLOCK*ELEM4_W+e*ELEM4_W+:ELEM4_W]));
+        row_elem[e] = i_step.strm_fp ? e2m1_units(code) : elem_t'(elem4_t'(code));
       end else begin
         row_elem[e] = elem_t'(i_row_word[e*ELEM_W+:ELEM_W]);
       end
@@ -337,7 +342,6 @@ module cpr_mpa_issue
   always_ff @(posedge i_clk) begin
     if (issue) begin
       operand_r.valid      <= 1'b1;
-      operand_r.stat_fmt   <= i_step.stat_fmt;
       operand_r.lanes      <= i_step.stat_rows;
       operand_r.buf_sel    <= row_buf;
       operand_r.row        <= row_r;
@@ -349,7 +353,8 @@ module cpr_mpa_issue
       if (close_now) begin
         operand_r.desc.last_tile <= 1'b1;
       end
-      operand_r.exp  <= bexp_t'(i_exp_word[int'(row_r)*EXP_W+:EXP_W]);
+      operand_r.exp  <= op_exp_t'(bexp_t'(i_exp_word[int'(row_r)*EXP_W+:EXP_W])) +
+                        op_exp_t'(i_row_adjust);
       operand_r.elem <= row_elem;
     end
   end
@@ -436,5 +441,36 @@ module cpr_mpa_issue
 
   a_wait_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rmw_wait_r < wait_t'(ACC_RMW_LATENCY));
+
+  // Twice an E2M1 element lies within -12 to 12
+  for (genvar e = 0; e < BLOCK; e++) begin : g_fp4
+    a_fp4_elem :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue && i_step.strm_fp && i_step.strm_fmt == FMT_MXINT4 |->
+        row_elem[e] >= -elem_t'(12) && row_elem[e] <= elem_t'(12));
+  end
+
+  a_adjust_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue |-> i_row_adjust >= -exp_adj_t'(15) && i_row_adjust <= exp_adj_t'(2) &&
+              (i_step.strm_fp || i_row_adjust == '0) &&
+              (!i_step.strm_fp || i_step.strm_fmt == FMT_MXINT8 || i_row_adjust == E2M1_ADJUST));
+
+`ifndef SYNTHESIS
+  // Shadow state of the check below, not part of the design
+  logic [3:0] tile_fmt_r;
+
+  always_ff @(posedge i_clk) begin
+    if (issue && tile_start) begin
+      tile_fmt_r <= {i_step.stat_fp, i_step.stat_fmt, i_step.strm_fp, i_step.strm_fmt};
+    end
+  end
+
+  // The K steps of a tile keep the operand formats of its first step
+  a_fmt_in_tile :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue && !tile_start && tile_open_r |->
+      tile_fmt_r == {i_step.stat_fp, i_step.stat_fmt, i_step.strm_fp, i_step.strm_fmt});
+`endif
 
 endmodule

@@ -6,10 +6,10 @@ module cpr_mpa_lane
 (
   input logic i_clk,
 
-  input elem_t [BLOCK-1:0] i_stream,
-  input elem_t [BLOCK-1:0] i_stat,
-  input bexp_t             i_stream_exp,
-  input bexp_t             i_stat_exp,
+  input elem_t   [BLOCK-1:0] i_stream,
+  input elem_t   [BLOCK-1:0] i_stat,
+  input op_exp_t             i_stream_exp,
+  input op_exp_t             i_stat_exp,
 
   output dot_t     o_dot,
   output dot_exp_t o_exp

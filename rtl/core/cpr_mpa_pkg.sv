@@ -37,9 +37,11 @@ package cpr_mpa_pkg;
   // ==========================================================================
   typedef struct packed {
     gaddr_t     stat_addr;
+    logic       stat_fp;
     op_fmt_e    stat_fmt;
     row_cnt_t   stat_rows;
     gaddr_t     strm_addr;
+    logic       strm_fp;
     op_fmt_e    strm_fmt;
     row_cnt_t   strm_rows;
     logic       first;
@@ -61,8 +63,12 @@ package cpr_mpa_pkg;
   // ==========================================================================
   // Fetched word tag
   // ==========================================================================
+  // Row words of the floating-point formats are converted on their way out
+  // of the return buffer
   typedef struct packed {
     logic       streamed;
+    logic       fp;
+    op_fmt_e    fmt;
     logic       tile_end;
     tile_word_t index;
   } fetch_tag_t;
@@ -72,7 +78,6 @@ package cpr_mpa_pkg;
   // ==========================================================================
   typedef struct packed {
     logic              valid;
-    op_fmt_e           stat_fmt;
     row_cnt_t          lanes;
     logic              buf_sel;
     row_idx_t          row;
@@ -81,7 +86,7 @@ package cpr_mpa_pkg;
     logic              close;
     logic              desc_valid;
     tile_desc_t        desc;
-    bexp_t             exp;
+    op_exp_t           exp;
     elem_t [BLOCK-1:0] elem;
   } mpa_operand_t;
 

@@ -82,7 +82,9 @@ module cpr_mpa_seq
   logic       setup_r;
   logic       abort_seen_r;
   tag_t       tag_r;
+  logic       in0_fp_r;
   op_fmt_e    in0_fmt_r;
+  logic       in1_fp_r;
   op_fmt_e    in1_fmt_r;
   out_fmt_e   out_fmt_r;
   logic       masked_r;
@@ -108,7 +110,9 @@ module cpr_mpa_seq
   always_ff @(posedge i_clk) begin
     if (take) begin
       tag_r          <= i_issue.tag;
+      in0_fp_r       <= mm.in0_fp;
       in0_fmt_r      <= mm.in0_fmt;
+      in1_fp_r       <= mm.in1_fp;
       in1_fmt_r      <= mm.in1_fmt;
       out_fmt_r      <= mm.out_fmt;
       masked_r       <= mm.out_masked;
@@ -153,7 +157,9 @@ module cpr_mpa_seq
   seg_cfg_t   seg_cur;
   logic       in0_stat_r;
   logic       rotary_r;
+  logic       stat_fp_r;
   op_fmt_e    stat_fmt_r;
+  logic       strm_fp_r;
   op_fmt_e    strm_fmt_r;
   gaddr_t     stat_base_r;
   gaddr_t     stat_pitch_k_r;
@@ -180,7 +186,9 @@ module cpr_mpa_seq
       in0_stat_r <= seg_cur.in0_stat;
       rotary_r   <= seg_cur.rotary;
       if (seg_cur.in0_stat) begin
+        stat_fp_r        <= in0_fp_r;
         stat_fmt_r       <= in0_fmt_r;
+        strm_fp_r        <= in1_fp_r;
         strm_fmt_r       <= in1_fmt_r;
         stat_base_r      <= in0_base_r;
         stat_pitch_k_r   <= in0_pitch_k_r;
@@ -192,7 +200,9 @@ module cpr_mpa_seq
         stat_tail_r      <= m_tail_r;
         strm_tail_r      <= seg_cur.tail;
       end else begin
+        stat_fp_r        <= in1_fp_r;
         stat_fmt_r       <= in1_fmt_r;
+        strm_fp_r        <= in0_fp_r;
         strm_fmt_r       <= in0_fmt_r;
         stat_base_r      <= seg_cur.in1_base;
         stat_pitch_k_r   <= in1_pitch_k_r;
@@ -218,9 +228,11 @@ module cpr_mpa_seq
 
   typedef struct packed {
     gaddr_t     stat_addr;
+    logic       stat_fp;
     op_fmt_e    stat_fmt;
     row_cnt_t   stat_rows;
     gaddr_t     strm_addr;
+    logic       strm_fp;
     op_fmt_e    strm_fmt;
     row_cnt_t   strm_rows;
     logic       first;
@@ -423,9 +435,11 @@ module cpr_mpa_seq
   always_ff @(posedge i_clk) begin
     if (build) begin
       step_r.stat_addr <= stat_addr_r;
+      step_r.stat_fp   <= stat_fp_r;
       step_r.stat_fmt  <= stat_fmt_r;
       step_r.stat_rows <= stat_rows;
       step_r.strm_addr <= strm_addr_r;
+      step_r.strm_fp   <= strm_fp_r;
       step_r.strm_fmt  <= strm_fmt_r;
       step_r.strm_rows <= strm_rows;
       step_r.first     <= (k_r == '0);
@@ -468,9 +482,11 @@ module cpr_mpa_seq
 
   assign o_step_valid  = step_valid_r;
   assign o_step.stat_addr      = step_r.stat_addr;
+  assign o_step.stat_fp        = step_r.stat_fp;
   assign o_step.stat_fmt       = step_r.stat_fmt;
   assign o_step.stat_rows      = step_r.stat_rows;
   assign o_step.strm_addr      = step_r.strm_addr;
+  assign o_step.strm_fp        = step_r.strm_fp;
   assign o_step.strm_fmt       = step_r.strm_fmt;
   assign o_step.strm_rows      = step_r.strm_rows;
   assign o_step.first          = step_r.first;

@@ -12,13 +12,15 @@ module cpr_mpa_stream
   input  logic       [FETCH_WORDS-1:0] i_wr_valid,
   input  fetch_tag_t [FETCH_WORDS-1:0] i_wr_tag,
   input  word_t      [FETCH_WORDS-1:0] i_wr_data,
+  input  exp_adj_t   [FETCH_WORDS-1:0] i_wr_adjust,
   output logic       [FETCH_WORDS-1:0] o_row_space,
   output logic                         o_exp_space,
 
   // Row words
-  output logic  o_row_valid,
-  output word_t o_row_word,
-  input  logic  i_row_pop,
+  output logic     o_row_valid,
+  output word_t    o_row_word,
+  output exp_adj_t o_row_adjust,
+  input  logic     i_row_pop,
 
   // Exponent words
   output logic  o_exp_valid,
@@ -52,20 +54,23 @@ module cpr_mpa_stream
   // ==========================================================================
   // Row FIFO, two pushes and one pop a cycle
   // ==========================================================================
-  word_t            row_mem_r    [ROW_FIFO_DEPTH];
-  row_ptr_t         row_wr_r;
-  row_ptr_t         row_rd_r;
-  row_count_t       row_cnt_r;
-  push_cnt_t        row_push_cnt;
+  word_t      row_mem_r    [ROW_FIFO_DEPTH];
+  exp_adj_t   row_adjust_r [ROW_FIFO_DEPTH];
+  row_ptr_t   row_wr_r;
+  row_ptr_t   row_rd_r;
+  row_count_t row_cnt_r;
+  push_cnt_t  row_push_cnt;
 
   assign row_push_cnt = {1'b0, is_row[0]} + {1'b0, is_row[1]};
 
   always_ff @(posedge i_clk) begin
     if (is_row[0]) begin
-      row_mem_r[row_wr_r] <= i_wr_data[0];
+      row_mem_r[row_wr_r]    <= i_wr_data[0];
+      row_adjust_r[row_wr_r] <= i_wr_adjust[0];
     end
     if (is_row[1]) begin
-      row_mem_r[row_wr_r+row_ptr_t'(is_row[0])] <= i_wr_data[1];
+      row_mem_r[row_wr_r+row_ptr_t'(is_row[0])]    <= i_wr_data[1];
+      row_adjust_r[row_wr_r+row_ptr_t'(is_row[0])] <= i_wr_adjust[1];
     end
   end
 
@@ -83,6 +88,7 @@ module cpr_mpa_stream
 
   assign o_row_valid    = (row_cnt_r != '0);
   assign o_row_word     = row_mem_r[row_rd_r];
+  assign o_row_adjust   = row_adjust_r[row_rd_r];
   assign o_row_space[0] = (row_cnt_r < row_count_t'(ROW_FIFO_DEPTH));
   assign o_row_space[1] = (row_cnt_r < row_count_t'(ROW_FIFO_DEPTH - 1));
 
