@@ -135,12 +135,37 @@ def tensor_layout(alloc, rows, kblocks, tile_words, rng, k_major):
     return base, pitch_k, pitch_g
 
 
+def random_fp8_block(rng, block):
+    """E4M3 codes under a random largest exponent field, so that the grid
+    of the block varies from the finest to the coarsest, with the odd
+    codes 0x7F, 0xFF and 0x80 now and then."""
+    top = rng.randint(0, 15)
+    codes = []
+    for _ in range(block):
+        pick = rng.random()
+        if pick < 0.04:
+            codes.append(rng.choice([0x7F, 0xFF, 0x80, 0x00]))
+        else:
+            code = (rng.randint(0, top) << 3) | rng.randint(0, 7)
+            codes.append(code | (0x80 if rng.random() < 0.5 else 0))
+    return codes
+
+
 def random_operand(rng, rows, kblocks, fmt, block, exp_range):
-    low, high = (-128, 127) if fmt == tm.MXINT8 else (-8, 7)
-    elems = [[[rng.randint(low, high) for _ in range(block)] for _ in range(kblocks)]
-             for _ in range(rows)]
+    if fmt == tm.MXFP8:
+        elems = [[random_fp8_block(rng, block) for _ in range(kblocks)] for _ in range(rows)]
+    else:
+        low, high = {tm.MXINT8: (-128, 127), tm.MXINT4: (-8, 7), tm.MXFP4: (0, 15)}[fmt]
+        elems = [[[rng.randint(low, high) for _ in range(block)] for _ in range(kblocks)]
+                 for _ in range(rows)]
     exps = [[rng.randint(*exp_range) for _ in range(kblocks)] for _ in range(rows)]
     return elems, exps
+
+
+def format_fields(in0_fmt, in1_fmt):
+    """Width and floating-point fields of the two operand formats."""
+    return dict(in0_fmt=in0_fmt & 1, in0_fp=in0_fmt >> 1, in1_fmt=in1_fmt & 1,
+                in1_fp=in1_fmt >> 1)
 
 
 def output_layout(alloc, rng, streamed, stationary, tile_words):
@@ -304,8 +329,8 @@ def single_command(build, rng, image, alloc, spec):
     if out_groups_j == 1 and rng.random() < 0.5:
         out_pitch_k = 0
 
-    a, ea = random_operand(rng, m, k, in0_fmt, block, exp_range)
-    b, eb = random_operand(rng, n, k, in1_fmt, block, exp_range)
+    a, ea = spec.get("in0_data") or random_operand(rng, m, k, in0_fmt, block, exp_range)
+    b, eb = spec.get("in1_data") or random_operand(rng, n, k, in1_fmt, block, exp_range)
     tm.write_mx_tensor(image, in0[0], in0[1], in0[2], in0_fmt, a, ea, block)
     tm.write_mx_tensor(image, in1[0], in1[1], in1[2], in1_fmt, b, eb, block)
 
@@ -315,7 +340,7 @@ def single_command(build, rng, image, alloc, spec):
             addr = tm.tile_base(out_base, out_pitch_k, out_pitch_g, tile_i, tile_j)
             for w in range(out_tile):
                 image.setdefault(addr + w, rng.getrandbits(8 * block))
-    return dict(in0_fmt=in0_fmt, in1_fmt=in1_fmt, out_fmt=out_fmt,
+    return dict(**format_fields(in0_fmt, in1_fmt), out_fmt=out_fmt,
                 out_masked=spec.get("out_masked", 0), m=m, k=k, in0_base=in0[0],
                 in0_pitch_k=in0[1], in0_pitch_g=in0[2], in1_pitch_k=in1[1],
                 in1_pitch_g=in1[2], out_pitch_k=out_pitch_k, out_pitch_g=out_pitch_g,
@@ -335,7 +360,7 @@ def segments_command(build, rng, image, alloc, spec):
     in0 = tensor_layout(alloc, m, k, tm.mx_tile_words(in0_fmt, block), rng, k_major)
     a, ea = random_operand(rng, m, k, in0_fmt, block, exp_range)
     tm.write_mx_tensor(image, in0[0], in0[1], in0[2], in0_fmt, a, ea, block)
-    values = dict(nseg_m1=len(segs) - 1, in0_fmt=in0_fmt, in1_fmt=in1_fmt,
+    values = dict(nseg_m1=len(segs) - 1, **format_fields(in0_fmt, in1_fmt),
                   out_fmt=out_fmt, out_masked=spec.get("out_masked", 0), m=m, k=k,
                   in0_base=in0[0], in0_pitch_k=in0[1], in0_pitch_g=in0[2])
 
@@ -397,6 +422,8 @@ class Recorder(dict):
 # ----------------------------------------------------------------------------
 
 I8, I4 = tm.MXINT8, tm.MXINT4
+F8, F4 = tm.MXFP8, tm.MXFP4
+FORMAT_NAMES = {I8: "i8", I4: "i4", F8: "f8", F4: "f4"}
 FI32, MX8 = tm.OUT_FI32, tm.OUT_MXINT8
 
 
@@ -575,6 +602,152 @@ def fixed_cases():
     }
 
 
+# ----------------------------------------------------------------------------
+# Floating-point operands
+# ----------------------------------------------------------------------------
+
+def format_pair_cases():
+    """Every IN1 format against one IN0 format, with either operand
+    stationary, on small operands; one case per IN0 format."""
+    cases = {}
+    for seed, fmt0 in zip((201, 202, 203, 204), (I8, I4, F8, F4)):
+        rng = random.Random(seed)
+        cmds = []
+        for fmt1 in (I8, I4, F8, F4):
+            for in0_stat in (0, 1):
+                cmds.append(dict(m=rng.randint(1, 40), n=rng.randint(1, 40),
+                                 k=rng.randint(1, 3), in0_fmt=fmt0, in1_fmt=fmt1,
+                                 in0_stat=in0_stat, out_fmt=rng.choice([FI32, MX8]),
+                                 k_major=rng.random() < 0.7))
+        cases[f"fmt_{FORMAT_NAMES[fmt0]}"] = (FULL, seed, cmds, "")
+    rng = random.Random(205)
+    cmds = [dict(m=rng.randint(1, 20), n=rng.randint(1, 20), k=rng.randint(1, 3),
+                 in0_fmt=fmt0, in1_fmt=fmt1, in0_stat=in0_stat,
+                 out_fmt=rng.choice([FI32, MX8]))
+            for fmt0, fmt1, in0_stat in ((F8, F4, 0), (F4, F8, 1), (F8, F8, 1), (F4, I8, 0),
+                                         (I4, F4, 1))]
+    cases["r8_fmt"] = (REDUCED, 205, cmds, "")
+    return cases
+
+
+def edge_fp8_blocks(block):
+    """MXFP8 blocks of the edge codes and of the example of the
+    specification (section 3.6)."""
+    pad = lambda codes: (codes * block)[:block] if codes else [0] * block
+    return [
+        [0x7E, 0x30] + [0x00] * (block - 2),           # 448 and 0.5: 0.5 enters as 0
+        [0x00, 0x7E] + [0x00] * (block - 2),
+        pad([0x7F, 0xFF, 0x80, 0x01, 0x07, 0x08, 0x7E, 0xFE, 0x38, 0xB8, 0x77, 0x78]),
+        pad(list(range(0x01, 0x08)) + list(range(0x81, 0x88))),   # subnormals only
+        [0x01] + [0x00] * (block - 1),                  # smallest subnormal alone
+        pad([0x00]),
+        pad([0x80]),
+        pad([0x80, 0x00, 0x80]),
+        pad([0xFF]),
+        pad([0x7F, 0x7E]),
+        pad([0x7E, 0x01, 0x81, 0x0F, 0x3F, 0x47, 0x4F]),   # small ones under 448
+        pad([0x08, 0x01, 0x02, 0x03, 0x04, 0x05, 0x06, 0x07, 0x09]),
+    ]
+
+
+EDGE_EXPS = (-128, 127, 0, -128, 127, -3)
+
+
+def edge_operand(fmt, rows, kblocks, block, offset):
+    """Edge blocks of one format, rows and K blocks walking through the
+    list, with exponents from EDGE_EXPS."""
+    if fmt == F8:
+        blocks = edge_fp8_blocks(block)
+    elif fmt == F4:
+        blocks = [[c % 16 for c in range(i, i + block)] for i in range(4)] + [[0] * block,
+                                                                              [8] * block,
+                                                                              [7] * block,
+                                                                              [15] * block]
+    elif fmt == I8:
+        blocks = [[-128] * block, [127] * block, [0] * block,
+                  [(-128 + 37 * i) % 256 - 128 for i in range(block)]]
+    else:
+        blocks = [[-8] * block, [7] * block, [0] * block, [(i % 16) - 8 for i in range(block)]]
+    elems = [[blocks[(offset + r + 3 * k) % len(blocks)] for k in range(kblocks)]
+             for r in range(rows)]
+    exps = [[EDGE_EXPS[(offset + 2 * r + k) % len(EDGE_EXPS)] for k in range(kblocks)]
+            for r in range(rows)]
+    return elems, exps
+
+
+def edge_command(fmt0, fmt1, m, n, k, in0_stat, out_fmt, block):
+    return dict(m=m, n=n, k=k, in0_fmt=fmt0, in1_fmt=fmt1, in0_stat=in0_stat, out_fmt=out_fmt,
+                in0_data=edge_operand(fmt0, m, k, block, 0),
+                in1_data=edge_operand(fmt1, n, k, block, 1))
+
+
+def specification_pair(block, in0_stat):
+    """[448, 0.5, 0, ...] against [0, 448, 0, ...] at X = 0, whose product
+    is 0 (section 3.6), in row 0 of a small command of edge blocks."""
+    cmd = edge_command(F8, F8, 3, 4, 1, in0_stat, FI32, block)
+    blocks = edge_fp8_blocks(block)
+    cmd["in0_data"][0][0] = [blocks[0]]
+    cmd["in0_data"][1][0] = [0]
+    cmd["in1_data"][0][0] = [blocks[1]]
+    cmd["in1_data"][1][0] = [0]
+    return cmd
+
+
+def fp_edge_cases():
+    block = FULL.block
+    return {
+        "fp8_spec_pair": (FULL, 210, [specification_pair(block, 0),
+                                      specification_pair(block, 1)], ""),
+        # Edge codes, zero blocks and the exponents -128 and 127 against each
+        # other and against the integer formats
+        "fp8_edge": (FULL, 211, [edge_command(F8, F8, 12, 12, 3, 0, FI32, block),
+                                 edge_command(F8, F8, 12, 7, 2, 1, MX8, block),
+                                 edge_command(F8, I8, 9, 5, 4, 0, FI32, block),
+                                 edge_command(I8, F8, 6, 12, 2, 1, FI32, block),
+                                 edge_command(F8, I4, 5, 8, 2, 0, MX8, block),
+                                 edge_command(F4, F8, 8, 12, 3, 1, FI32, block),
+                                 edge_command(F8, F4, 12, 8, 2, 0, FI32, block),
+                                 edge_command(F4, I8, 8, 4, 2, 0, FI32, block)], ""),
+    }
+
+
+def fp_rate_cases():
+    return {
+        # Counterparts of rate and rate_k2 with floating-point operands
+        "rate_fp8": (FULL, 220, [dict(m=32, n=64, k=16, in0_fmt=F8, in1_fmt=I4)], FAST_ARGS),
+        "rate_fp4": (FULL, 221, [dict(m=32, n=64, k=16, in0_fmt=I8, in1_fmt=F4)], FAST_ARGS),
+        "rate_k2_fp8": (FULL, 222, [dict(m=32, n=256, k=2, in0_fmt=F8, in1_fmt=I4, out_fmt=MX8),
+                                    dict(m=32, n=256, k=2, in0_fmt=F8, in1_fmt=F8, out_fmt=MX8)],
+                        RATE_K2_ARGS),
+        "rate_k2_fp4": (FULL, 223, [dict(m=32, n=256, k=2, in0_fmt=I8, in1_fmt=F4, out_fmt=MX8),
+                                    dict(m=32, n=256, k=2, in0_fmt=F8, in1_fmt=F4, out_fmt=MX8)],
+                        RATE_K2_ARGS),
+    }
+
+
+def random_fp_cases():
+    """Every operand format mixed with the inits and the segments."""
+    cases = {}
+    formats = (I8, I4, F8, F4)
+    for seed in (231, 232):
+        rng = random.Random(seed)
+        cmds = []
+        for _ in range(3):
+            init = rng.choice([0, 1, 2])
+            spec = dict(
+                m=rng.choice([1, rng.randint(1, 32), rng.randint(1, 70)]),
+                k=rng.randint(1, 4), in0_fmt=rng.choice(formats),
+                in1_fmt=rng.choice(formats), out_fmt=rng.choice([FI32, MX8]),
+                out_masked=rng.randint(0, 1), k_major=rng.random() < 0.7, init=init,
+                query=rng.randint(0, 100), key=rng.randint(0, 100))
+            nseg = 1 if init else rng.randint(1, 3)
+            spec["segs"] = [dict(n=rng.choice([1, rng.randint(1, 32), rng.randint(1, 70)]),
+                                 in0_stat=rng.randint(0, 1)) for _ in range(nseg)]
+            cmds.append(spec)
+        cases[f"rand_fp_s{seed}"] = (FULL, seed, cmds, "")
+    return cases
+
+
 def random_cases():
     cases = {}
     for seed in (101, 102, 103, 104, 105, 106, 107, 108):
@@ -660,6 +833,10 @@ def main():
     opts = parser.parse_args()
     cases = fixed_cases()
     cases.update(random_cases())
+    cases.update(format_pair_cases())
+    cases.update(fp_edge_cases())
+    cases.update(fp_rate_cases())
+    cases.update(random_fp_cases())
     for name, (build, seed, specs, args) in cases.items():
         write_case(opts.out, name, build, seed, specs, args)
         print(f"core_{name}")

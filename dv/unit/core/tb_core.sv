@@ -353,6 +353,82 @@ module tb_core;
     return int'(signed'(w[r*8+:8]));
   endfunction
 
+  // E4M3 code as a multiple of 2^-9, 0x7F as 448 and 0xFF as -448
+  function automatic int e4m3_ninths(int code);
+    int e;
+    int f;
+    int mag;
+    e = (code >> 3) & 15;
+    f = code & 7;
+    if (e == 15 && f == 7) f = 6;
+    mag = (e == 0) ? f : ((8 + f) << (e - 1));
+    return (code & 128) != 0 ? -mag : mag;
+  endfunction
+
+  // Twice an E2M1 element
+  function automatic int e2m1_twice(int code);
+    int mag;
+    case (code & 7)
+      0: mag = 0;
+      1: mag = 1;
+      2: mag = 2;
+      3: mag = 3;
+      4: mag = 4;
+      5: mag = 6;
+      6: mag = 8;
+      default: mag = 12;
+    endcase
+    return (code & 8) != 0 ? -mag : mag;
+  endfunction
+
+  // Magnitude shifted right, rounded to nearest even
+  function automatic int shift_even(int mag, int shift);
+    int kept;
+    int rest;
+    int half;
+    if (shift <= 0) return mag << -shift;
+    if (shift > 20) return 0;
+    kept = mag >> shift;
+    rest = mag - (kept << shift);
+    half = 1 << (shift - 1);
+    if (rest > half || (rest == half && (kept & 1) != 0)) kept++;
+    return kept;
+  endfunction
+
+  // Row r of a tile as the array takes it: the integers and the operand
+  // exponent X + A, after section 3.6 of the specification
+  task automatic operand_row(gaddr_t base, op_fmt_e fmt, bit fp, int r, output int ints[BLOCK],
+                             output int op_exp);
+    int ninths[BLOCK];
+    int top;
+    int bits;
+    int mag;
+    op_exp = tile_exp(base, r);
+    if (!fp) begin
+      for (int e = 0; e < BLOCK; e++) ints[e] = tile_elem(base, fmt, r, e);
+      return;
+    end
+    if (fmt == FMT_MXINT4) begin
+      for (int e = 0; e < BLOCK; e++) ints[e] = e2m1_twice(tile_elem(base, fmt, r, e));
+      op_exp -= 1;
+      return;
+    end
+    top = 0;
+    for (int e = 0; e < BLOCK; e++) begin
+      ninths[e] = e4m3_ninths(tile_elem(base, fmt, r, e) & 255);
+      mag = ninths[e] < 0 ? -ninths[e] : ninths[e];
+      if (mag > top) top = mag;
+    end
+    bits = 0;
+    while ((top >> bits) != 0) bits++;
+    for (int e = 0; e < BLOCK; e++) begin
+      mag = shift_even(ninths[e] < 0 ? -ninths[e] : ninths[e], bits - 7);
+      ints[e] = ninths[e] < 0 ? -mag : mag;
+    end
+    // The largest element scales to 64 to 127, so A = bits - 16
+    if (top != 0) op_exp += bits - 16;
+  endtask
+
   // Causal diagonal of tile (i, j), clamped as the descriptor carries it
   function automatic int tile_diag(cmd_mm_t c, bit in0_stat, int ti, int tj);
     int m0;
@@ -378,6 +454,11 @@ module tb_core;
     int      nl;
     op_fmt_e stat_fmt;
     op_fmt_e strm_fmt;
+    bit      stat_fp;
+    bit      strm_fp;
+    int      s_ints[BLOCK];
+    int      t_ints[BLOCK];
+    int      t_exp;
     gaddr_t  stat_addr;
     gaddr_t  strm_addr;
     gaddr_t  out_addr;
@@ -400,6 +481,8 @@ module tb_core;
     strm_rows = in0_stat ? int'(g.n) : int'(c.m);
     stat_fmt  = in0_stat ? c.in0_fmt : c.in1_fmt;
     strm_fmt  = in0_stat ? c.in1_fmt : c.in0_fmt;
+    stat_fp   = in0_stat ? c.in0_fp : c.in1_fp;
+    strm_fp   = in0_stat ? c.in1_fp : c.in0_fp;
     ni        = (strm_rows + BLOCK - 1) / BLOCK;
     nj        = (stat_rows + BLOCK - 1) / BLOCK;
     nr        = group_rows(strm_rows, cur_i);
@@ -484,14 +567,15 @@ module tb_core;
     end
     cmd_last[cur_cmd] = cycle;
     cmd_rows[cur_cmd]++;
-    s_exp = tile_exp(strm_addr, cur_r);
+    operand_row(strm_addr, strm_fmt, strm_fp, cur_r, s_ints, s_exp);
     for (int l = 0; l < BLOCK; l++) begin
       dot = 0;
       if (l < nl) begin
+        operand_row(stat_addr, stat_fmt, stat_fp, l, t_ints, t_exp);
         for (int e = 0; e < BLOCK; e++) begin
-          dot += tile_elem(strm_addr, strm_fmt, cur_r, e) * tile_elem(stat_addr, stat_fmt, l, e);
+          dot += s_ints[e] * t_ints[e];
         end
-        if (int'(row.exp[l]) != s_exp + tile_exp(stat_addr, l)) begin
+        if (int'(row.exp[l]) != s_exp + t_exp) begin
           bad = 1'b1;
         end
       end
