@@ -52,7 +52,7 @@ VL_LINT     := --lint-only -Wall
 # ============================================================================
 # Known issues: tests that run but may fail, see doc/known_issues.rst
 # ============================================================================
-KNOWN_FAIL  ?= core_rate_k2
+KNOWN_FAIL  ?= core_rate_k2 core_rate_k2_fp8
 
 expect = $(if $(filter $(1),$(KNOWN_FAIL)),xfail,pass)
 

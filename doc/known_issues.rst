@@ -51,6 +51,11 @@ The tests below fail.
        with one-word ports (doc/mutants.rst, section 6). Its MXINT8 x
        MXINT4 command reaches 1.0000, which shows that the drain is hidden
        at K = 2.
+   * - core_rate_k2_fp8 (make test-unit-core)
+     - The MXFP8 counterpart of core_rate_k2, failing for the same reason.
+       An MXFP8 tile takes the words of an MXINT8 tile, so its MXFP8 x
+       MXFP8 command reaches the same 0.9446 MAC rows a cycle and its
+       MXFP8 x MXINT4 command the same 1.0000.
    * - layer_fp_prefill, layer_fp_prompt, layer_fp_decode (make
        layer-top-fp)
      - The floating-point decoder layer of the specification (section 3.7)
@@ -82,6 +87,15 @@ The targets of the specification below are missed.
        minimum input delay of zero passed on commit 9da95a1
        (doc/synthesis.rst, section 6.3). The path report has no margin
        against its run-to-run spread (doc/synthesis.rst, section 4.3).
+   * - 450 MHz for cpr_mpa alone (make synth-unit-cpr_mpa)
+     - Missed since the array takes MXFP8 operands: a worst slack of
+       -166.7 ps, against -8.1 ps on commit efb7b1f. The path runs from the
+       response register of the operand fetch through the MXFP8 converter
+       (cpr_fp8_grid) into the return buffer, and the converter alone
+       takes some 2.1 ns of it. cpr_mpa_fetch synthesized alone meets the
+       clock with +44.7 ps on the same path (make synth-unit-cpr_mpa_fetch).
+       The fix is to split the converter into two stages, the largest
+       binade ahead of the response register and the rounding behind it.
    * - MAC arrays and accumulators at least 55 % of cell area
      - Missed: 44.82 % for cpr_mpa_array, cpr_mpa_stat and cpr_acc
        (87,250.0 um2 of 194,646.1 um2), and 36.41 % for cpr_mpa_array and

@@ -559,6 +559,23 @@ own.
        commands), 73 tests in 11 s of ``make test-model`` on a loaded
        machine. The floating-point decoder layer on the design (``make
        layer-top-fp``) is a known failure.
+   * - MXFP8 and MXFP4 operands of the array (3.4, 3.6, 5.6)
+     - The core testbench drives the matrix core directly, since the
+       decoder does not take the floating-point fields yet. It checks every
+       MAC row against its own conversion of the operands (section 3.6)
+       and the output tiles against the model. ``core_fmt_i8``,
+       ``core_fmt_i4``, ``core_fmt_f8`` and ``core_fmt_f4`` run each IN1
+       format against one IN0 format with either operand stationary, and
+       ``core_r8_fmt`` five pairs on the reduced build. ``core_fp8_edge``
+       runs blocks of the edge codes (0x7F, 0xFF, 0x80, subnormals, 448),
+       zero blocks and exponents of -128 and 127 against each other and
+       against the integer formats, ``core_fp8_spec_pair`` the block pair
+       of section 3.6 whose product is 0, and ``core_rand_fp_s231`` and
+       ``core_rand_fp_s232`` every format with the inits and the segments.
+       ``core_rate_fp8``, ``core_rate_fp4`` and ``core_rate_k2_fp4`` keep
+       the bounds of ``core_rate`` and ``core_rate_k2``, and
+       ``core_rate_k2_fp8`` is a known failure. Each takes 3 s or less of
+       ``make test-unit-core`` on a loaded machine.
    * - Every element code through a copy and the DMA (5.5, 5.9)
      - ``tmu_copy_all_codes`` copies eight rows that hold each byte value
        once, with exponent bytes of -128 and 127, into a tile of random
