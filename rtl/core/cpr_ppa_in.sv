@@ -229,17 +229,26 @@ module cpr_ppa_in
   // Values
   // ==========================================================================
   // An MX element enters as the FI32 fraction m at exponent E, which the
-  // bias adder normalizes. A masked tensor's -128 is the mask code.
+  // bias adder normalizes. An MXFP8 element enters as its significand, at
+  // most 15, already rounded where its exponent falls below -128. The mask
+  // code of a masked tensor is -128 in MXINT8 and 0xFF in MXFP8.
   fi32_t [DRAIN_LANES-1:0] value;
 
   always_comb begin
     for (int l = 0; l < DRAIN_LANES; l++) begin
       elem_t elem;
-      elem = i_in_head[0].word[column(next.beat, l)*ELEM_W+:ELEM_W];
-      if (!i_rec.post) begin
+      // A POST beat is post_beat, which keeps the record's select off the
+      // path of the element decode
+      elem = i_in_head[0].word[column(post_beat, l)*ELEM_W+:ELEM_W];
+      // The MXFP8 decode is the longest path, so its select comes first
+      if (i_rec.post && i_rec.in_fp8 && !(i_rec.in_masked && elem == E4M3_MASK)) begin
+        value[l] = e4m3_value(elem, i_in_head[0].exp);
+      end else if (!i_rec.post) begin
         value[l] = i_drain.value[l];
       end else if (i_rec.in_fi32) begin
         value[l] = i_in_head[l/FI32_PER_WORD].word[(l%FI32_PER_WORD)*FI32_W+:FI32_W];
+      end else if (i_rec.in_fp8) begin
+        value[l] = FI32_MASK;
       end else begin
         if (i_rec.in_masked && elem == -8'sd128) begin
           value[l] = FI32_MASK;
@@ -340,7 +349,8 @@ module cpr_ppa_in
   // Rotary and combine operands
   // ==========================================================================
   // Rotary puts the cos element of each pair in the even lane and the sin
-  // element in the odd lane.
+  // element in the odd lane. An MXFP8 combine element goes on as its code
+  // and is decoded in the lane.
   comb_mode_e              comb_mode;
   elem_t [DRAIN_LANES-1:0] comb_elem;
   bexp_t [   AUX_TABLES-1:0] comb_exp;
@@ -350,9 +360,9 @@ module cpr_ppa_in
     if (i_rec.rotary) begin
       comb_mode = COMB_MODE_ROT;
     end else if (i_rec.combine == COMB_MUL) begin
-      comb_mode = COMB_MODE_MUL;
+      comb_mode = i_rec.comb_fp8 ? COMB_MODE_MUL_FP8 : COMB_MODE_MUL;
     end else if (i_rec.combine == COMB_ADD) begin
-      comb_mode = COMB_MODE_ADD;
+      comb_mode = i_rec.comb_fp8 ? COMB_MODE_ADD_FP8 : COMB_MODE_ADD;
     end
     comb_exp[0] = i_aux_head[0].exp;
     comb_exp[1] = i_aux_head[1].exp;
@@ -409,6 +419,11 @@ module cpr_ppa_in
       i_drain.desc.tag == i_rec.desc.tag && i_drain.desc.rows == i_rec.desc.rows &&
       i_drain.desc.lanes == i_rec.desc.lanes &&
       (i_drain.desc.fmt == OUT_NONE || i_drain.desc.out_addr == i_rec.desc.out_addr));
+
+  // An MXFP8 input beat reads its row word as the MXINT8 input does
+  a_fp8_one_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accept && i_rec.post && i_rec.in_fp8 |-> !i_rec.in_fi32 && o_in_pop == IN_POP_W'(row_end));
 
   a_skip_no_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) skip_busy_r |-> !accept);

@@ -51,8 +51,8 @@ module cpr_ppa_lane
   typedef logic [$clog2(OP_W)-1:0] op_lead_t;
   typedef logic [$clog2(PROD_W)-1:0] prod_lead_t;
 
-  localparam mx_value_t MX_ONE = '{elem: 8'sd1, exp: 8'sd0};
-  localparam mx_value_t MX_ZERO = '{elem: 8'sd0, exp: 8'sd0};
+  localparam mx_value_t MX_ONE = '{elem: 8'sd1, exp: 9'sd0};
+  localparam mx_value_t MX_ZERO = '{elem: 8'sd0, exp: 9'sd0};
 
   // ==========================================================================
   // Bias: v + b or v - b
@@ -154,10 +154,10 @@ module cpr_ppa_lane
     first_b  = MX_ONE;
     second_b = MX_ZERO;
     case (i_comb_mode)
-      COMB_MODE_MUL: begin
+      COMB_MODE_MUL, COMB_MODE_MUL_FP8: begin
         first_b = i_comb_t;
       end
-      COMB_MODE_ADD: begin
+      COMB_MODE_ADD, COMB_MODE_ADD_FP8: begin
         second_b = i_comb_t;
       end
       COMB_MODE_ROT: begin
@@ -187,11 +187,11 @@ module cpr_ppa_lane
   fi32_t      y_hold_r;
   mx_value_t  second_hold_r;
   logic       negate_hold_r;
-  comb_mode_e mode1_r;
+  logic       rot1_r;
   logic       mask1_r;
   fi32_t      mul_a;
   cb_t        mul_b;
-  bexp_t      mul_b_exp;
+  op_exp_t    mul_b_exp;
 
   always_ff @(posedge i_clk) begin
     y_hold_r      <= func_sel_r ? i_func_value : y_value;
@@ -277,7 +277,7 @@ module cpr_ppa_lane
 
   // Addend of a combine add, or the second product of a rotary beat
   mx_value_t  addend_r[4];
-  comb_mode_e mode_r  [4];
+  logic       rot_r   [4];
   logic       mask_r  [4];
   prod_t      add_b;
   xexp_t      add_b_exp;
@@ -285,20 +285,20 @@ module cpr_ppa_lane
 
   always_ff @(posedge i_clk) begin
     addend_r[0] <= second_b;
-    mode_r[0]   <= i_comb_mode;
+    rot_r[0]    <= (i_comb_mode == COMB_MODE_ROT);
     mask_r[0]   <= own_mask;
     for (int s = 1; s < 4; s++) begin
       addend_r[s] <= addend_r[s-1];
-      mode_r[s]   <= mode_r[s-1];
+      rot_r[s]    <= rot_r[s-1];
       mask_r[s]   <= mask_r[s-1];
     end
   end
 
-  assign mode1_r = mode_r[3];
+  assign rot1_r  = rot_r[3];
   assign mask1_r = mask_r[3];
 
   always_comb begin
-    if (mode1_r == COMB_MODE_ROT) begin
+    if (rot1_r) begin
       add_b      = prod2_r;
       add_b_exp  = prod2_exp_r;
       add_b_lead = prod2_lead_r;

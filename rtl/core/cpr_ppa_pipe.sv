@@ -180,16 +180,24 @@ module cpr_ppa_pipe
       take_pair_r <= !rot_valid_r[COMB_AT-1] && (l % 2 == 1) && lane_mode == COMB_MODE_ROT;
     end
 
-    // Combine takes the lane's own element. Rotary takes the pair's cos
-    // (even lane) and sin (odd lane) elements with their exponents.
+    // Combine takes the lane's own element, from its code when it is
+    // MXFP8. Rotary takes the pair's cos (even lane) and sin (odd lane)
+    // elements with their exponents.
     always_comb begin
-      if (lane_mode_r == COMB_MODE_ROT) begin
-        comb_t = '{elem: lane_elem_r[EVEN_L], exp: lane_exp_r[0]};
-        comb_s = '{elem: lane_elem_r[EVEN_L+1], exp: lane_exp_r[1]};
-      end else begin
-        comb_t = '{elem: lane_elem_r[l], exp: lane_exp_r[0]};
-        comb_s = comb_t;
-      end
+      case (lane_mode_r)
+        COMB_MODE_ROT: begin
+          comb_t = '{elem: lane_elem_r[EVEN_L], exp: op_exp_t'(lane_exp_r[0])};
+          comb_s = '{elem: lane_elem_r[EVEN_L+1], exp: op_exp_t'(lane_exp_r[1])};
+        end
+        COMB_MODE_MUL_FP8, COMB_MODE_ADD_FP8: begin
+          comb_t = e4m3_operand(lane_elem_r[l], lane_exp_r[0]);
+          comb_s = comb_t;
+        end
+        default: begin
+          comb_t = '{elem: lane_elem_r[l], exp: op_exp_t'(lane_exp_r[0])};
+          comb_s = comb_t;
+        end
+      endcase
     end
 
     cpr_ppa_lane #(

@@ -79,12 +79,15 @@ package cpr_ppa_pkg;
   // multiplier takes it from a register
   localparam int unsigned FUNC_HOLD = 1;
 
-  // Rotary and combine share one multiplier and adder a lane
-  typedef enum logic [1:0] {
-    COMB_MODE_NONE = 2'd0,
-    COMB_MODE_MUL  = 2'd1,
-    COMB_MODE_ADD  = 2'd2,
-    COMB_MODE_ROT  = 2'd3
+  // Rotary and combine share one multiplier and adder a lane. Bit 2 marks
+  // an MXFP8 combine tensor, whose elements the lanes decode.
+  typedef enum logic [2:0] {
+    COMB_MODE_NONE    = 3'd0,
+    COMB_MODE_MUL     = 3'd1,
+    COMB_MODE_ADD     = 3'd2,
+    COMB_MODE_ROT     = 3'd3,
+    COMB_MODE_MUL_FP8 = 3'd5,
+    COMB_MODE_ADD_FP8 = 3'd6
   } comb_mode_e;
 
   // Place of the function stage: none, ahead of combine, or after rotary
@@ -184,11 +187,13 @@ package cpr_ppa_pkg;
     logic       last;
     tile_desc_t desc;
     logic       in_fi32;
+    logic       in_fp8;
     logic       in_masked;
     logic       negate;
     vec_sel_t   bias;
     vec_sel_t   scale;
     combine_e   combine;
+    logic       comb_fp8;
     logic       rotary;
     func_e      func;
   } tile_rec_t;
@@ -219,10 +224,138 @@ package cpr_ppa_pkg;
     tile_desc_t              desc;
   } beat_ctl_t;
 
+  // Combine or rotary operand elem x 2^exp. An MXFP8 element needs the
+  // wider exponent: up to 14 x 2^132 at X = 127.
   typedef struct packed {
     logic signed [ELEM_W-1:0] elem;
-    bexp_t                    exp;
+    op_exp_t                  exp;
   } mx_value_t;
+
+  // ==========================================================================
+  // MXFP8 elements
+  // ==========================================================================
+  // An E4M3 element times 2^x enters as a signed significand of at most 15
+  // and an exponent, rounded as its FI32 conversion is. Below exponent -128
+  // the significand is shifted right with ties to even, and the stage that
+  // takes the element rounds its own result once more, as the model does.
+  // 0x7F, and 0xFF where it is not the mask code, read as 448.
+  //
+  // The exponent is x - 9 + b, for b the exponent field less one, or 0 for
+  // a subnormal. Only x from -128 to -120 can take it below -128, and only
+  // x from 123 to 127 above 127, so both tests add b to the low four bits
+  // of x. Every shifted significand is formed from the code alone, and the
+  // sum only selects one, because x reaches every lane late.
+  localparam int unsigned E4M3_SHIFT_W = 4;
+  localparam int unsigned E4M3_SUM_W   = E4M3_SHIFT_W + 1;
+  localparam int unsigned E4M3_WIN_W   = 2 * E4M3_MANT_W;
+  // A shift of this or more leaves zero
+  localparam int unsigned E4M3_DOWNS   = E4M3_MANT_W + 1;
+  localparam int unsigned E4M3_UPS     = 6;
+  localparam op_exp_t     E4M3_EXP_MIN = op_exp_t'(FI32_EXP_MIN);
+  localparam op_exp_t     E4M3_STEP    = -9'sd9;
+  localparam bexp_t       E4M3_LOW_X   = -8'sd119;
+  localparam bexp_t       E4M3_HIGH_X  = 8'sd123;
+  // With x below -119, x + 128 + b below 9 falls under -128 by the
+  // difference. With x from 123 on, x - 112 + b above 24 passes 127 by the
+  // difference.
+  localparam int unsigned E4M3_FLOOR   = 9;
+  localparam int unsigned E4M3_CEIL    = 24;
+
+  typedef logic [E4M3_SHIFT_W-1:0] e4m3_shift_t;
+  typedef logic [E4M3_SUM_W-1:0]   e4m3_sum_t;
+  typedef logic [E4M3_MANT_W-1:0]  e4m3_mag_t;
+
+  typedef struct packed {
+    logic        negative;
+    e4m3_mag_t   mag;
+    e4m3_shift_t binade;
+  } e4m3_field_t;
+
+  function automatic e4m3_field_t e4m3_field(logic [ELEM_W-1:0] code);
+    e4m3_field_t f;
+    logic [3:0]  field_e;
+    logic [2:0]  field_f;
+    field_e = code[6:3];
+    field_f = code[2:0];
+    if (field_e == 4'd15 && field_f == 3'd7) begin
+      field_f = 3'd6;
+    end
+    f.negative = code[7];
+    f.mag      = {field_e != '0, field_f};
+    f.binade   = (field_e == '0) ? '0 : field_e - 4'd1;
+    return f;
+  endfunction
+
+  // x + 128 + b, or x - 112 + b, from the low four bits of x
+  function automatic e4m3_sum_t e4m3_depth(e4m3_shift_t x_low, e4m3_shift_t binade);
+    return E4M3_SUM_W'(x_low) + E4M3_SUM_W'(binade);
+  endfunction
+
+  // Significand shifted right by a constant and rounded
+  function automatic e4m3_mag_t e4m3_down(e4m3_mag_t mag, int unsigned shift);
+    logic [E4M3_WIN_W-1:0] window;
+    logic                  round_up;
+    window   = {mag, {E4M3_MANT_W{1'b0}}} >> shift;
+    round_up = window[E4M3_MANT_W-1] &&
+               ((window[E4M3_MANT_W-2:0] != '0) || window[E4M3_MANT_W]);
+    return window[E4M3_WIN_W-1:E4M3_MANT_W] + E4M3_MANT_W'(round_up);
+  endfunction
+
+  function automatic elem_t e4m3_signed(logic negative, e4m3_mag_t mag);
+    return negative ? -$signed(ELEM_W'(mag)) : $signed(ELEM_W'(mag));
+  endfunction
+
+  // Combine operand
+  function automatic mx_value_t e4m3_operand(logic [ELEM_W-1:0] code, bexp_t x);
+    e4m3_field_t f;
+    e4m3_sum_t   depth;
+    elem_t       down[E4M3_DOWNS];
+    mx_value_t   v;
+    f     = e4m3_field(code);
+    depth = e4m3_depth(x[E4M3_SHIFT_W-1:0], f.binade);
+    for (int shift = 0; shift < int'(E4M3_DOWNS); shift++) begin
+      down[shift] = e4m3_signed(f.negative, e4m3_down(f.mag, shift));
+    end
+    v.elem = down[0];
+    v.exp  = op_exp_t'(x) + E4M3_STEP + op_exp_t'({1'b0, f.binade});
+    if (x < E4M3_LOW_X && depth < E4M3_SUM_W'(E4M3_FLOOR)) begin
+      v.exp = E4M3_EXP_MIN;
+      for (int shift = 1; shift < int'(E4M3_DOWNS); shift++) begin
+        if (depth == E4M3_SUM_W'(E4M3_FLOOR - shift)) begin
+          v.elem = down[shift];
+        end
+      end
+      if (depth <= E4M3_SUM_W'(E4M3_FLOOR - E4M3_DOWNS)) begin
+        v.elem = '0;
+      end
+    end
+    return v;
+  endfunction
+
+  // POST input value, not normalized. Above exponent 127 the significand
+  // moves up instead, by at most 5.
+  function automatic fi32_t e4m3_value(logic [ELEM_W-1:0] code, bexp_t x);
+    e4m3_field_t              f;
+    e4m3_sum_t                height;
+    logic signed [FRAC_W-1:0] low_frac;
+    mx_value_t                v;
+    fi32_t                    r;
+    f        = e4m3_field(code);
+    height   = e4m3_depth(x[E4M3_SHIFT_W-1:0], f.binade);
+    low_frac = FRAC_W'(e4m3_signed(f.negative, f.mag));
+    v        = e4m3_operand(code, x);
+    r.exp    = EXP_W'(v.exp);
+    r.frac   = FRAC_W'(v.elem);
+    if (x >= E4M3_HIGH_X && height > E4M3_SUM_W'(E4M3_CEIL)) begin
+      r.exp = FI32_EXP_MAX;
+      for (int shift = 1; shift < int'(E4M3_UPS); shift++) begin
+        if (height == E4M3_SUM_W'(E4M3_CEIL + shift)) begin
+          r.frac = low_frac <<< shift;
+        end
+      end
+    end
+    return r;
+  endfunction
 
   /* verilator lint_on UNUSEDPARAM */
 

@@ -223,6 +223,7 @@ module cpr_ppa_walk
     rec.desc.rows      = tile_rows;
     rec.desc.lanes     = tile_lanes;
     rec.in_fi32        = is_post && post.in_fi32;
+    rec.in_fp8         = is_post && post.in_fp8;
     rec.in_masked      = is_post && post.in_masked;
     rec.negate         = pp.bias_negate;
     rec.bias           = '{mode: pp.bias_mode, by_lane: bias_place.by_lane,
@@ -230,6 +231,7 @@ module cpr_ppa_walk
     rec.scale          = '{mode: pp.scale_mode, by_lane: scale_place.by_lane,
                            offset: scale_place.offset, imm: mm.scale_arg};
     rec.combine        = pp.combine;
+    rec.comb_fp8       = pp.comb_fp8;
     rec.rotary         = rotary;
     rec.func           = is_post ? post.func : mm.func;
 
@@ -343,6 +345,16 @@ module cpr_ppa_walk
   // ==========================================================================
   a_build_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_build |-> o_tile_valid);
+
+  // The decoder rejects both input formats together, and the MXFP8 flag
+  // of the combine tensor without combine or with rotary
+  a_in_one_format :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_build |-> !(o_rec.in_fi32 && o_rec.in_fp8));
+
+  a_comb_fp8_combine :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_build && o_rec.comb_fp8 |-> o_rec.combine != COMB_NONE && !o_rec.rotary);
 
   // Rotary runs only on segments with IN1 stationary
   a_rotary_in1_stat :
