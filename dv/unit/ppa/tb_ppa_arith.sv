@@ -1,11 +1,11 @@
 // ============================================================================
-// tb_ppa_arith.sv  PPA FI32 add and multiply units against model vectors
+// tb_ppa_arith.sv  PPA FI32 and MXFP8 arithmetic against model vectors
 // ============================================================================
 module tb_ppa_arith;
   import cpr_pkg::*;
   import cpr_ppa_pkg::*;
 
-  localparam int unsigned MAX_VECTORS = 20000;
+  localparam int unsigned MAX_VECTORS = 32768;
 
   logic clk = 1'b0;
   always #1 clk = !clk;
@@ -58,24 +58,43 @@ module tb_ppa_arith;
   fi32_t                  b_fi32;
   logic signed [8:0]      mx_elem;
   xexp_t                  mx_exp;
+  mx_value_t              fp8_value;
+  fi32_t                  fp8_in;
   logic                   mul_mask;
   fi32_t                  mul_result;
   fi32_t                  mulmx_result;
 
   always_comb begin
     b_fi32    = b_in;
-    mx_elem   = 9'(signed'(b_in[7:0]));
-    mx_exp    = xexp_t'(signed'(b_in[15:8]));
+    // MXFP8 operand: code in bits 7:0, X in 15:8, masked input in bit 16
+    fp8_value = e4m3_operand(b_in[7:0], bexp_t'(b_in[15:8]));
+    fp8_in    = (b_in[16] && b_in[7:0] == E4M3_MASK) ? FI32_MASK :
+                e4m3_value(b_in[7:0], bexp_t'(b_in[15:8]));
+    if (op_in inside {4'd6, 4'd7}) begin
+      mx_elem = 9'(fp8_value.elem);
+      mx_exp  = xexp_t'(fp8_value.exp);
+    end else begin
+      mx_elem = 9'(signed'(b_in[7:0]));
+      mx_exp  = xexp_t'(signed'(b_in[15:8]));
+    end
     add_a     = (FRAC_W + 1)'(a_in.frac);
     add_a_exp = xexp_t'(a_in.exp);
-    add_mask  = (a_in == FI32_MASK) || (op_in != 4 && b_fi32 == FI32_MASK);
+    add_mask  = (a_in == FI32_MASK) || (!(op_in inside {4'd4, 4'd7}) && b_fi32 == FI32_MASK);
     add_negate = (op_in == 4'd1);
     mul_mask  = (a_in == FI32_MASK) || (op_in == 2 && b_fi32 == FI32_MASK);
     case (op_in)
       4'd1:    begin add_b = (FRAC_W + 1)'(b_fi32.frac);  add_b_exp = xexp_t'(b_fi32.exp); end
-      4'd4:    begin add_b = (FRAC_W + 1)'(mx_elem);     add_b_exp = mx_exp; end
+      4'd4, 4'd7: begin add_b = (FRAC_W + 1)'(mx_elem); add_b_exp = mx_exp; end
       default: begin add_b = (FRAC_W + 1)'(b_fi32.frac);  add_b_exp = xexp_t'(b_fi32.exp); end
     endcase
+    // The input stage: the converted element is the value and a is the bias
+    if (op_in == 4'd5) begin
+      add_a     = (FRAC_W + 1)'(fp8_in.frac);
+      add_a_exp = xexp_t'(fp8_in.exp);
+      add_b     = (FRAC_W + 1)'(a_in.frac);
+      add_b_exp = xexp_t'(a_in.exp);
+      add_mask  = (fp8_in == FI32_MASK) || (a_in == FI32_MASK);
+    end
     add_b_neg = add_negate ? -add_b : add_b;
   end
 
@@ -136,7 +155,7 @@ module tb_ppa_arith;
       @(posedge clk);
       @(negedge clk);
       if (n >= MUL_LAT - 1 && n - (MUL_LAT - 1) < count &&
-          op_v[n-(MUL_LAT-1)] inside {4'd2, 4'd3}) begin
+          op_v[n-(MUL_LAT-1)] inside {4'd2, 4'd3, 4'd6}) begin
         int    j;
         fi32_t got;
         j   = n - (MUL_LAT - 1);
@@ -149,7 +168,7 @@ module tb_ppa_arith;
         end
       end
       if (n >= ADD_LAT - 1 && n - (ADD_LAT - 1) < count &&
-          op_v[n-(ADD_LAT-1)] inside {4'd0, 4'd1, 4'd4}) begin
+          op_v[n-(ADD_LAT-1)] inside {4'd0, 4'd1, 4'd4, 4'd5, 4'd7}) begin
         int j;
         j = n - (ADD_LAT - 1);
         checked++;
