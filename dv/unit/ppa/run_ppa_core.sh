@@ -1,0 +1,81 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run_ppa_core.sh  Build the POST core testbench and run its cases
+# ============================================================================
+# Usage: run_ppa_core.sh [BUILD_DIR] [CASE...]
+# Builds tb_ppa_core on the core's file list, full size and reduced
+# (CPR_REDUCED), and runs each dv/tests/cases/ppa_core_* case on the build
+# its tb.args names. Cases named in KNOWN_FAIL run as known issues. The
+# builds take the Verilator options in COV_FLAGS, coverage counters by
+# default, and each passing case leaves its counts in COV_DAT_DIR.
+set -uo pipefail
+
+repo=$(cd "$(dirname "$0")/../../.." && pwd)
+build=${1:-$repo/build/ppa_core}
+shift || true
+cd "$repo"
+
+# As in run_core.sh, the counters make Verilator report step_ok of
+# cpr_ppa_fetch as circular logic, and that warning alone is waived
+cov_flags=${COV_FLAGS---coverage-line --coverage-user}
+[[ -n $cov_flags ]] && cov_flags+=" -Wno-UNOPTFLAT"
+dat_dir=${COV_DAT_DIR:-$build/coverage}
+
+build_tb() {
+  local name=$1
+  shift
+  # tb_core.sv is on the list too and is left out by the top module
+  verilator --binary --timing --assert -Wall -j "${VL_JOBS:-8}" --Mdir "$build/obj_$name" -o tb \
+    -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 $cov_flags \
+    --top-module tb_ppa_core -f dv/unit/core/core.f dv/unit/ppa/tb_ppa_core.sv "$@" \
+    >"$build/build_$name.log" 2>&1 || {
+    echo "FAIL   build $name, $build/build_$name.log"
+    tail -n 20 "$build/build_$name.log"
+    exit 1
+  }
+}
+
+if [[ $# -gt 0 ]]; then
+  cases=("$@")
+else
+  cases=()
+  for dir in dv/tests/cases/ppa_core_*; do
+    cases+=("$(basename "$dir")")
+  done
+fi
+
+mkdir -p "$build"
+need_full=0
+need_reduced=0
+for name in "${cases[@]}"; do
+  case $(awk '$1 == "build" { print $2 }' "dv/tests/cases/$name/tb.args") in
+    full) need_full=1 ;;
+    reduced) need_reduced=1 ;;
+  esac
+done
+[[ $need_full -eq 1 ]] && build_tb full
+[[ $need_reduced -eq 1 ]] && build_tb reduced +define+CPR_REDUCED
+
+status=0
+for name in "${cases[@]}"; do
+  dir=dv/tests/cases/$name
+  variant=$(awk '$1 == "build" { print $2 }' "$dir/tb.args")
+  args=$(awk '$1 == "args" { $1 = ""; print }' "$dir/tb.args")
+  if [[ -z $variant ]]; then
+    echo "FAIL   $name: no build line in $dir/tb.args"
+    status=1
+    continue
+  fi
+  expect=pass
+  if [[ " ${KNOWN_FAIL:-} " == *" $name "* ]]; then
+    expect=xfail
+  fi
+  coverage=()
+  if [[ -n $cov_flags ]]; then
+    coverage=(--coverage "$dat_dir" "$build/obj_$variant")
+  fi
+  # shellcheck disable=SC2086
+  dv/bin/run_test "${coverage[@]}" "$name" "$build/log/$name.log" "$expect" \
+    "$build/obj_$variant/tb" "+case=$dir" $args || status=1
+done
+exit $status
