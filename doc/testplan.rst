@@ -559,6 +559,24 @@ own.
        commands), 73 tests in 11 s of ``make test-model`` on a loaded
        machine. The floating-point decoder layer on the design (``make
        layer-top-fp``) is a known failure.
+   * - MXFP8 input and combine tensors of the PPA (3.5, 5.6.1, 5.7)
+     - ``make test-unit-ppaarith`` converts every E4M3 code at 35 block
+       exponents (every X from -128 to -116, 120 to 127, and a spread
+       between) and every code of a masked input at four, and runs 3,000
+       random operands through the input conversion, the combine multiply
+       and the combine add, 19,416 vectors in all against ``fp8_to_fi32``
+       of the model, in 1 s. The cases below are written by
+       ``dv/model/gen_fp_pp_cases.py``, and every MXFP8 tensor in them holds
+       each code at the block exponents -128, -120, -119, 0 and 127.
+       ``core_fp8_comb_mul``, ``core_fp8_comb_add`` and ``core_r8_fp8_comb``
+       run TMATMUL with an MXFP8 combine tensor and MXINT8 or FI32 output
+       in the core testbench, and ``core_fp8_rate_k2_comb`` measures 1.0000
+       MAC rows a cycle with it. The ``ppa_core_*`` cases run POST with
+       MXFP8 input, masked and not, and with MXFP8 or MXINT8 combine
+       tensors in ``tb_ppa_core``, a core testbench that takes POST, by
+       ``dv/unit/ppa/run_ppa_core.sh``. ``ppa_core_fp8_rate`` measures
+       16.000 values a cycle through bias and rescale against a bound of
+       15.84. Each case runs in 2 s or less once the testbench is built.
    * - Every element code through a copy and the DMA (5.5, 5.9)
      - ``tmu_copy_all_codes`` copies eight rows that hold each byte value
        once, with exponent bytes of -128 and 127, into a tile of random
