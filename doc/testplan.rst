@@ -577,6 +577,8 @@ own.
        ``dv/unit/ppa/run_ppa_core.sh``. ``ppa_core_fp8_rate`` measures
        16.000 values a cycle through bias and rescale against a bound of
        15.84. Each case runs in 2 s or less once the testbench is built.
+       ``test_fp_pp_cases`` of ``make test-model`` checks that the committed
+       cases are those the writer gives, in 2 s.
    * - Every element code through a copy and the DMA (5.5, 5.9)
      - ``tmu_copy_all_codes`` copies eight rows that hold each byte value
        once, with exponent bytes of -128 and 127, into a tile of random
