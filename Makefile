@@ -163,7 +163,7 @@ RED_CASE      := $(BUILD)/unit/red-cases
 UNIT_DEPS_red := $(RED_CASE)/cmds_32.hex
 UNIT_ARGS_red := +case=$(RED_CASE)
 
-$(RED_CASE)/cmds_32.hex: dv/unit/red/gen_red_vectors.py dv/model/cprmodel/formats.py
+$(RED_CASE)/cmds_32.hex: dv/unit/red/gen_red_vectors.py $(wildcard dv/model/cprmodel/*.py)
 	$(PYTHON) dv/unit/red/gen_red_vectors.py --out $(RED_CASE)
 
 define unit_rules

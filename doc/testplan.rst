@@ -576,7 +576,6 @@ own.
        the bounds of ``core_rate`` and ``core_rate_k2``, and
        ``core_rate_k2_fp8`` is a known failure. Each takes 3 s or less of
        ``make test-unit-core`` on a loaded machine.
-=======
    * - MXFP8 input and combine tensors of the PPA (3.5, 5.6.1, 5.7)
      - ``make test-unit-ppaarith`` converts every E4M3 code at 35 block
        exponents (every X from -128 to -116, 120 to 127, and a spread

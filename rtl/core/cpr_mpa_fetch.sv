@@ -184,11 +184,24 @@ module cpr_mpa_fetch
   // ==========================================================================
   // Response register
   // ==========================================================================
-  // The MXFP8 converter below takes most of a cycle, so each port's data is
-  // registered before it.
-  gb_rd_rsp_t [OPA_PORTS-1:0] rsp_r;
+  // The MXFP8 conversion takes most of a cycle, so it is split around this
+  // register: the largest binade of the word is found ahead of it and the
+  // elements are rounded behind it.
+  gb_rd_rsp_t   [OPA_PORTS-1:0] rsp_r;
+  e4m3_binade_t [OPA_PORTS-1:0] rsp_top_r;
+  logic         [OPA_PORTS-1:0] rsp_live_r;
 
   for (genvar p = 0; p < OPA_PORTS; p++) begin : g_rsp
+    e4m3_binade_t top;
+    logic         live;
+
+    cpr_fp8_top u_top (
+      .i_word  (i_rd_rsp[p].data),
+      .i_masked(1'b0),
+      .o_top   (top),
+      .o_live  (live)
+    );
+
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         rsp_r[p].valid <= 1'b0;
@@ -200,6 +213,8 @@ module cpr_mpa_fetch
     always_ff @(posedge i_clk) begin
       if (i_rd_rsp[p].valid) begin
         rsp_r[p].data <= i_rd_rsp[p].data;
+        rsp_top_r[p]  <= top;
+        rsp_live_r[p] <= live;
       end
     end
   end
@@ -257,9 +272,11 @@ module cpr_mpa_fetch
     elem_t    [BLOCK-1:0] grid_elem;
     exp_adj_t             grid_adjust;
 
-    cpr_fp8_grid u_grid (
+    cpr_fp8_round u_round (
       .i_word  (rsp_r[p].data),
       .i_masked(1'b0),
+      .i_top   (rsp_top_r[p]),
+      .i_live  (rsp_live_r[p]),
       .o_elem  (grid_elem),
       .o_adjust(grid_adjust)
     );
