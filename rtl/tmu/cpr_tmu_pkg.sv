@@ -29,6 +29,8 @@ package cpr_tmu_pkg;
   typedef struct packed {
     tmu_op_e   op;
     tmu_kind_e kind;
+    logic      src_fp8;
+    logic      dst_fp8;
     logic      rd;
     logic      wr;
     gaddr_t    waddr;

@@ -24,19 +24,29 @@ module cpr_tmu_rmw
   // ==========================================================================
   // Constants and types
   // ==========================================================================
-  localparam int unsigned Q_W = 4;
-  localparam int unsigned Q_MAX = ELEM_W;
+  // An index names the largest old element: q for MXINT8, one more than the
+  // binade plus 9 and the top-significand bit for E4M3
+  localparam int unsigned Q_MAX = 18;
+  localparam int unsigned Q_W = $clog2(Q_MAX + 1);
   localparam int unsigned D_W = EXP_W + 2;
   localparam int unsigned RIGHT_MAX = ELEM_W + 1;
   localparam int unsigned LEFT_MAX = ELEM_W - 1;
   localparam int unsigned WIDE_W = 2 * ELEM_W + 1;
 
+  // E4M3 fields and grid
+  localparam int unsigned CODE_W = ELEM_W - 1;
+  localparam int unsigned FIELD_F_W = 3;
+  localparam int unsigned FIELD_E_W = CODE_W - FIELD_F_W;
+  localparam int unsigned DROP_MAX = 6;
+  localparam int unsigned NEW_LEFT = 3;
+  localparam int unsigned NEW_FRAC = 12;
+  localparam int unsigned NEW_SHIFT_MAX = NEW_LEFT + ELEM_W + 2;
+  localparam int unsigned NEW_EXT_W = ELEM_W + NEW_LEFT + NEW_FRAC;
+
   typedef logic [Q_W-1:0] q_t;
   typedef logic [Q_MAX-1:0] thermo_t;
   typedef logic signed [D_W-1:0] dexp_t;
-  // The registered top of a new element fits one bit less, whose top bit
-  // would only copy the sign
-  typedef logic signed [D_W-2:0] dtop_t;
+  typedef logic [CODE_W-1:0] code_t;
 
   // Element after the shift to the block exponent, before rounding
   typedef struct packed {
@@ -48,6 +58,27 @@ module cpr_tmu_rmw
   } part_t;
 
   localparam dexp_t TOP_MIN = -dexp_t'(112);
+  localparam dexp_t X_MIN = -dexp_t'(128);
+  localparam dexp_t X_MAX = dexp_t'(127);
+  // Below this X the FI32 conversion of an E4M3 element rounds, onto the
+  // grid of this X, whose finest step is the FI32 step 2^-128
+  localparam bexp_t X_EXACT = -bexp_t'(119);
+  // Binade plus 9 of the smallest normal E4M3 value
+  localparam dexp_t NORMAL_BINADE = dexp_t'(3);
+  // Index bias: the FI32 exponent plus 16 of m x 2^E is E + q - 8, and the
+  // fit exponent of E4M3 codes at X is X + index - 18
+  localparam dexp_t INT_BIAS = dexp_t'(8);
+  localparam dexp_t FP8_BIAS = dexp_t'(18);
+  // An E4M3 value is its significand 8 to 15 times 2^(X + binade + 9 - 12)
+  localparam dexp_t SIGNIFICAND_BIAS = dexp_t'(12);
+  // Units of a grid are 2^(X - 9)
+  localparam dexp_t UNIT_BIAS = dexp_t'(9);
+  // Largest significand that still fits 448 at X = b - 8, 1.8125 scaled to
+  // eight bits
+  localparam logic [ELEM_W-1:0] FIT_SIGNIFICAND = 8'b1110_1000;
+  // Codes that no conversion writes besides the mask code
+  localparam logic [ELEM_W-1:0] CODE_TOP_ALIAS = 8'h7f;
+  localparam logic [ELEM_W-1:0] CODE_NEGATIVE_ZERO = 8'h80;
 
   // Place of the highest significant bit: the FI32 exponent of m x 2^E,
   // plus 16, is E + q - 8. Zero gives 0, -1 gives 1, -128 and 127 give 8.
@@ -85,6 +116,145 @@ module cpr_tmu_rmw
 
   function automatic elem_t word_elem(word_t word, int unsigned i);
     return word[i*ELEM_W+:ELEM_W];
+  endfunction
+
+  // Index of an E4M3 code: its binade plus 9, one more where the
+  // significand is 1.875, and one more again so that zero is 0
+  function automatic q_t e4m3_q(logic [ELEM_W-1:0] code);
+    /* verilator lint_off UNUSEDSIGNAL */
+    e4m3_t d;
+    /* verilator lint_on UNUSEDSIGNAL */
+    d = e4m3_decode(code);
+    return d.zero ? '0 : q_t'(d.binade) + q_t'(&d.mant) + q_t'(1);
+  endfunction
+
+  // Bit length of a magnitude
+  function automatic dexp_t bit_length(logic [ELEM_W-1:0] a);
+    dexp_t n;
+    n = '0;
+    for (int j = 0; j < ELEM_W; j++) begin
+      if (a[j]) begin
+        n = dexp_t'(j + 1);
+      end
+    end
+    return n;
+  endfunction
+
+  function automatic logic [ELEM_W-1:0] magnitude(elem_t m);
+    return m[ELEM_W-1] ? ELEM_W'(-m) : ELEM_W'(m);
+  endfunction
+
+  // E4M3 magnitude at X moved onto the grid of X + d. A normal result is
+  // exact and a subnormal one leaves its guard and sticky bits, so that the
+  // rounded code is the low bits plus the increment, carry included.
+  function automatic part_t e4m3_to_grid(logic [ELEM_W-1:0] code, dexp_t d);
+    e4m3_t                           dec;
+    dexp_t                           binade;
+    int unsigned                     drop;
+    logic [E4M3_MANT_W+DROP_MAX-1:0] ext;
+    part_t                           p;
+    dec        = e4m3_decode(code);
+    binade     = dexp_t'(dec.binade) - d;
+    p          = '0;
+    p.negative = dec.negative;
+    if (dec.zero) begin
+      p.low = '0;
+    end else if (binade >= NORMAL_BINADE) begin
+      p.low = elem_t'({FIELD_E_W'(binade - dexp_t'(2)), dec.mant[FIELD_F_W-1:0]});
+    end else begin
+      // Six places or more leave only the sticky bit
+      binade   = NORMAL_BINADE - binade;
+      drop     = (binade > dexp_t'(DROP_MAX)) ? DROP_MAX : int'(binade);
+      ext      = {dec.mant, DROP_MAX'(0)} >> drop;
+      p.low    = elem_t'(ext[E4M3_MANT_W+DROP_MAX-1:DROP_MAX]);
+      p.guard  = ext[DROP_MAX-1];
+      p.sticky = |ext[DROP_MAX-2:0];
+    end
+    return p;
+  endfunction
+
+  // FI32 value of an E4M3 element: its code on the grid of max(X, -119)
+  function automatic logic [ELEM_W-1:0] e4m3_exact(logic [ELEM_W-1:0] code, bexp_t x);
+    /* verilator lint_off UNUSEDSIGNAL */
+    part_t p;
+    /* verilator lint_on UNUSEDSIGNAL */
+    p = e4m3_to_grid(code, (x < X_EXACT) ? dexp_t'(X_EXACT) - dexp_t'(x) : '0);
+    return {p.negative, code_t'(p.low) + code_t'(p.guard && (p.sticky || p.low[0]))};
+  endfunction
+
+  // m x 2^E moved to the block exponent, as m x 2^-d
+  function automatic part_t int_part(elem_t m, dexp_t d);
+    logic signed [WIDE_W-1:0]   wide;
+    logic signed [2*ELEM_W-1:0] raised;
+    int unsigned                left;
+    int unsigned                right;
+    part_t                      p;
+
+    // Both directions are formed and the sign of d picks one. A non-zero
+    // element moves up past its redundant sign bits only when the block
+    // exponent is limited to 127.
+    left   = (d < -dexp_t'(LEFT_MAX)) ? LEFT_MAX : int'(-int'(d));
+    right  = (d > dexp_t'(RIGHT_MAX)) ? RIGHT_MAX : int'(d);
+    raised = (2 * ELEM_W)'(m) <<< left;
+    wide   = $signed({m, {(WIDE_W - ELEM_W) {1'b0}}}) >>> right;
+
+    p.negative = m[ELEM_W-1];
+    if (d < 0) begin
+      p.low    = raised[ELEM_W-1:0];
+      p.guard  = 1'b0;
+      p.sticky = 1'b0;
+      p.over   = (d < -dexp_t'(LEFT_MAX)) && (m != '0) ||
+                 !((raised[2*ELEM_W-1:ELEM_W-1] == '0) || (&raised[2*ELEM_W-1:ELEM_W-1]));
+    end else begin
+      p.low    = wide[WIDE_W-1-:ELEM_W];
+      p.guard  = wide[WIDE_W-ELEM_W-1];
+      p.sticky = |wide[WIDE_W-ELEM_W-2:0];
+      p.over   = 1'b0;
+    end
+    return p;
+  endfunction
+
+  // Value m x 2^(X - d) onto the E4M3 grid of X. With u = |m| x 2^t in
+  // units of 2^(X - 9) and s = max(binade of u - 3, 0), the code is 8s
+  // plus u / 2^s rounded, carry included.
+  function automatic part_t fp8_part(elem_t m, dexp_t d);
+    logic [ELEM_W-1:0]    a;
+    dexp_t                t;
+    dexp_t                step;
+    dexp_t                drop;
+    int unsigned          shift;
+    logic [NEW_EXT_W-1:0] ext;
+    part_t                p;
+    a          = magnitude(m);
+    t          = UNIT_BIAS - d;
+    step       = bit_length(a) - dexp_t'(1) + t - NORMAL_BINADE;
+    step       = (step < 0) ? '0 : step;
+    drop       = step - t;
+    drop       = drop + dexp_t'(NEW_LEFT);
+    shift      = (drop > dexp_t'(NEW_SHIFT_MAX)) ? NEW_SHIFT_MAX : int'(drop);
+    ext        = {a, NEW_LEFT'(0), NEW_FRAC'(0)} >> shift;
+    p          = '0;
+    p.negative = m[ELEM_W-1];
+    if (a != '0) begin
+      p.low    = elem_t'({step[FIELD_E_W-1:0], FIELD_F_W'(0)}) +
+                 elem_t'(ext[NEW_FRAC+E4M3_MANT_W-1:NEW_FRAC]);
+      p.guard  = ext[NEW_FRAC-1];
+      p.sticky = |ext[NEW_FRAC-2:0];
+    end
+    return p;
+  endfunction
+
+  function automatic logic fp8_codes_legal(word_t word);
+    logic legal;
+    legal = 1'b1;
+    for (int i = 0; i < BLOCK; i++) begin
+      logic [ELEM_W-1:0] code;
+      code = word[i*ELEM_W+:ELEM_W];
+      if (code == CODE_TOP_ALIAS || code == CODE_NEGATIVE_ZERO || code == E4M3_MASK) begin
+        legal = 1'b0;
+      end
+    end
+    return legal;
   endfunction
 
   // ==========================================================================
@@ -127,26 +297,51 @@ module cpr_tmu_rmw
   end
 
   // ==========================================================================
-  // Stage M: merge and the exponent search over the older elements
+  // Stage M: FI32 conversion and the search over the older elements
   // ==========================================================================
+  // E4M3 elements below X = -119 are first rounded onto the grid of -119,
+  // as their FI32 conversion does, and later rounded again from there.
   logic    x_append;
-  word_t   merged;
+  logic    x_fp8;
+  bexp_t   old_exp;
+  word_t   old_word;
   thermo_t old_thermo;
-  q_t      new_q;
 
   assign x_append = (x_op_r.op == TOP_ROW) && (x_op_r.kind == TMU_APPEND);
-  assign new_q    = elem_q(x_tok_r);
+  assign x_fp8    = x_append && x_op_r.dst_fp8;
+  assign old_exp  = (x_fp8 && x_eold_r < X_EXACT) ? X_EXACT : x_eold_r;
 
   always_comb begin
-    merged     = x_word_r;
+    old_word   = x_word_r;
     old_thermo = '0;
-    if (x_append) begin
-      merged[x_op_r.pos*ELEM_W+:ELEM_W] = x_tok_r;
-    end
     for (int i = 0; i < BLOCK; i++) begin
-      if (!(x_append && x_op_r.pos == tmu_byte_t'(i))) begin
-        old_thermo |= q_thermo(elem_q(word_elem(x_word_r, i)));
+      if (x_fp8) begin
+        old_word[i*ELEM_W+:ELEM_W] = e4m3_exact(word_elem(x_word_r, i), x_eold_r);
       end
+      if (!(x_append && x_op_r.pos == tmu_byte_t'(i))) begin
+        old_thermo |=
+            q_thermo(x_fp8 ? e4m3_q(word_elem(old_word, i)) : elem_q(word_elem(x_word_r, i)));
+      end
+    end
+  end
+
+  // The new element as m x 2^p, m from -128 to 127 or an E4M3 significand
+  // with its sign. A copy takes p as its exponent byte.
+  bexp_t new_exp;
+  e4m3_t new_dec;
+  elem_t new_elem;
+  dexp_t new_place;
+
+  always_comb begin
+    new_exp = (x_esrc_r < X_EXACT) ? X_EXACT : x_esrc_r;
+    new_dec = e4m3_decode(e4m3_exact(x_tok_r, x_esrc_r));
+    if (!x_op_r.src_fp8) begin
+      new_elem  = x_tok_r;
+      new_place = dexp_t'(x_esrc_r);
+    end else begin
+      new_elem  = new_dec.zero ? '0 :
+                  new_dec.negative ? -elem_t'(new_dec.mant) : elem_t'(new_dec.mant);
+      new_place = dexp_t'(new_exp) + dexp_t'(new_dec.binade) - SIGNIFICAND_BIAS;
     end
   end
 
@@ -155,64 +350,88 @@ module cpr_tmu_rmw
   tmu_op_t m_op_r;
   word_t   m_word_r;
   thermo_t m_old_thermo_r;
-  logic    m_new_live_r;
-  dtop_t   m_top_new_r;
-  bexp_t   m_esrc_r;
+  elem_t   m_new_elem_r;
+  dexp_t   m_new_place_r;
   bexp_t   m_eold_r;
 
   always_ff @(posedge i_clk) begin
     m_append_r     <= x_append;
     m_op_r         <= x_op_r;
-    m_word_r       <= merged;
+    m_word_r       <= old_word;
     m_old_thermo_r <= old_thermo;
-    m_new_live_r   <= new_q != '0;
-    m_top_new_r    <= dtop_t'(dexp_t'(x_esrc_r) + dexp_t'(new_q) - dexp_t'(8));
-    m_esrc_r       <= x_esrc_r;
-    m_eold_r       <= x_eold_r;
+    m_new_elem_r   <= new_elem;
+    m_new_place_r  <= new_place;
+    m_eold_r       <= old_exp;
   end
 
   // ==========================================================================
   // Stage E: block exponent and shift amounts
   // ==========================================================================
-  // Every element is an exact value m x 2^E, so its FI32 conversion has the
-  // exponent max(-128, E + q - 24) and the requantized block exponent is the
-  // largest max(-112, E + q - 8) among the non-zero elements. The FI32
-  // rounding of the element m x 2^(E - Eb) is formed from m directly.
+  // Every converted element is an exact value m x 2^E, so the MXINT8 block
+  // exponent is the largest max(-112, E + q - 8) among the non-zero
+  // elements, limited to 127, and the MXFP8 X is the largest fit exponent
+  // limited to -128 and 127. The rounding of m x 2^(E - Eb) is formed from
+  // m directly.
+  logic  m_fp8;
+  logic  new_live;
+  logic [ELEM_W-1:0] new_magnitude;
+  dexp_t new_length;
+  dexp_t top_new;
   q_t    old_q;
   dexp_t top_old;
   dexp_t top;
+  dexp_t top_min;
   bexp_t block_exp;
   dexp_t d_old;
   dexp_t d_new;
   bexp_t exp_byte;
 
+  assign m_fp8 = m_op_r.dst_fp8;
+
+  // The FI32 exponent plus 16 of the new element for MXINT8, its fit
+  // exponent for MXFP8
+  always_comb begin
+    new_live      = m_new_elem_r != '0;
+    new_magnitude = magnitude(m_new_elem_r);
+    new_length    = bit_length(new_magnitude);
+    if (m_fp8) begin
+      top_new = m_new_place_r + new_length - UNIT_BIAS +
+                dexp_t'((new_magnitude << (dexp_t'(ELEM_W) - new_length)) > FIT_SIGNIFICAND);
+    end else begin
+      top_new = m_new_place_r + dexp_t'(elem_q(m_new_elem_r)) - INT_BIAS;
+    end
+  end
+
   always_comb begin
     old_q   = thermo_q(m_old_thermo_r);
-    top_old = dexp_t'(m_eold_r) + dexp_t'(old_q) - dexp_t'(8);
+    top_old = dexp_t'(m_eold_r) + dexp_t'(old_q) - (m_fp8 ? FP8_BIAS : INT_BIAS);
+    top_min = m_fp8 ? X_MIN : TOP_MIN;
     if (old_q == '0) begin
-      top = dexp_t'(m_top_new_r);
-    end else if (!m_new_live_r) begin
+      top = top_new;
+    end else if (!new_live) begin
       top = top_old;
     end else begin
-      top = (top_old > dexp_t'(m_top_new_r)) ? top_old : dexp_t'(m_top_new_r);
+      top = (top_old > top_new) ? top_old : top_new;
     end
-    if (old_q == '0 && !m_new_live_r) begin
+    if (old_q == '0 && !new_live) begin
       block_exp = BLOCK_EXP_EMPTY;
+    end else if (top > X_MAX) begin
+      block_exp = bexp_t'(X_MAX);
     end else begin
-      block_exp = bexp_t'((top < TOP_MIN) ? TOP_MIN : top);
+      block_exp = bexp_t'((top < top_min) ? top_min : top);
     end
 
     d_old = '0;
     d_new = '0;
     if (m_append_r) begin
       d_old = dexp_t'(block_exp) - dexp_t'(m_eold_r);
-      d_new = dexp_t'(block_exp) - dexp_t'(m_esrc_r);
+      d_new = dexp_t'(block_exp) - m_new_place_r;
     end
 
     case (m_op_r.kind)
       TMU_APPEND: exp_byte = block_exp;
       TMU_ZERO:   exp_byte = BLOCK_EXP_EMPTY;
-      default:    exp_byte = m_esrc_r;
+      default:    exp_byte = bexp_t'(m_new_place_r);
     endcase
   end
 
@@ -221,6 +440,7 @@ module cpr_tmu_rmw
   word_t   e_word_r;
   dexp_t   e_d_old_r;
   dexp_t   e_d_new_r;
+  elem_t   e_new_elem_r;
   logic    e_append_r;
   bexp_t   e_exp_byte_r;
 
@@ -229,6 +449,7 @@ module cpr_tmu_rmw
     e_word_r     <= m_word_r;
     e_d_old_r    <= d_old;
     e_d_new_r    <= d_new;
+    e_new_elem_r <= m_new_elem_r;
     e_append_r   <= m_append_r;
     e_exp_byte_r <= exp_byte;
   end
@@ -236,39 +457,22 @@ module cpr_tmu_rmw
   // ==========================================================================
   // Stage H: shift to the block exponent
   // ==========================================================================
-  part_t part[BLOCK];
+  logic  e_fp8;
+  part_t new_part;
+  part_t part     [BLOCK];
+
+  assign e_fp8    = e_append_r && e_op_r.dst_fp8;
+  assign new_part = e_fp8 ? fp8_part(e_new_elem_r, e_d_new_r) :
+                            int_part(e_new_elem_r, e_d_new_r);
 
   always_comb begin
     for (int i = 0; i < BLOCK; i++) begin
-      dexp_t                    d;
-      elem_t                    m;
-      logic signed [WIDE_W-1:0] wide;
-      logic signed [2*ELEM_W-1:0] raised;
-      int unsigned              left;
-      int unsigned              right;
-
-      m = word_elem(e_word_r, i);
-      d = (e_append_r && e_op_r.pos == tmu_byte_t'(i)) ? e_d_new_r : e_d_old_r;
-
-      // Both directions are formed and the sign of d picks one. A non-zero
-      // element never moves up past its redundant sign bits.
-      left   = (d < -dexp_t'(LEFT_MAX)) ? LEFT_MAX : int'(-int'(d));
-      right  = (d > dexp_t'(RIGHT_MAX)) ? RIGHT_MAX : int'(d);
-      raised = (2 * ELEM_W)'(m) <<< left;
-      wide   = $signed({m, {(WIDE_W - ELEM_W) {1'b0}}}) >>> right;
-
-      part[i].negative = m[ELEM_W-1];
-      if (d < 0) begin
-        part[i].low    = raised[ELEM_W-1:0];
-        part[i].guard  = 1'b0;
-        part[i].sticky = 1'b0;
-        part[i].over   = (d < -dexp_t'(LEFT_MAX)) && (m != '0) ||
-                         !((raised[2*ELEM_W-1:ELEM_W-1] == '0) || (&raised[2*ELEM_W-1:ELEM_W-1]));
+      if (e_append_r && e_op_r.pos == tmu_byte_t'(i)) begin
+        part[i] = new_part;
+      end else if (e_fp8) begin
+        part[i] = e4m3_to_grid(word_elem(e_word_r, i), e_d_old_r);
       end else begin
-        part[i].low    = wide[WIDE_W-1-:ELEM_W];
-        part[i].guard  = wide[WIDE_W-ELEM_W-1];
-        part[i].sticky = |wide[WIDE_W-ELEM_W-2:0];
-        part[i].over   = 1'b0;
+        part[i] = int_part(word_elem(e_word_r, i), e_d_old_r);
       end
     end
   end
@@ -278,11 +482,13 @@ module cpr_tmu_rmw
   /* verilator lint_off UNUSEDSIGNAL */
   tmu_op_t h_op_r;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic    h_fp8_r;
   part_t   h_part_r     [BLOCK];
   bexp_t   h_exp_byte_r;
 
   always_ff @(posedge i_clk) begin
     h_op_r       <= e_op_r;
+    h_fp8_r      <= e_fp8;
     h_part_r     <= part;
     h_exp_byte_r <= e_exp_byte_r;
   end
@@ -292,15 +498,20 @@ module cpr_tmu_rmw
   // ==========================================================================
   word_t row_word;
   logic  any_over;
+  logic  fp8_high;
 
   always_comb begin
     any_over = 1'b0;
+    fp8_high = 1'b0;
     for (int i = 0; i < BLOCK; i++) begin
       logic signed [ELEM_W:0] sum;
       elem_t                  elem;
       sum = (ELEM_W + 1)'(h_part_r[i].low) +
             (ELEM_W + 1)'(h_part_r[i].guard && (h_part_r[i].sticky || h_part_r[i].low[0]));
-      if (h_part_r[i].over) begin
+      if (h_fp8_r) begin
+        // A result of zero of either sign is written as 0x00
+        elem = {h_part_r[i].negative && (sum != '0), sum[CODE_W-1:0]};
+      end else if (h_part_r[i].over) begin
         elem = h_part_r[i].negative ? -8'sd128 : 8'sd127;
       end else if (sum > 9'sd127) begin
         elem = 8'sd127;
@@ -311,6 +522,7 @@ module cpr_tmu_rmw
       end
       row_word[i*ELEM_W+:ELEM_W] = elem;
       any_over = any_over || h_part_r[i].over;
+      fp8_high = fp8_high || (h_fp8_r && (sum[ELEM_W:CODE_W] != '0 || &sum[CODE_W-1:0]));
     end
   end
 
@@ -365,10 +577,35 @@ module cpr_tmu_rmw
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     h_valid_r && h_op_r.op == TOP_ROW |-> !$isunknown({row_word, h_exp_byte_r}));
 
-  // An exact element never leaves the range after the shift
+  // An element leaves the MXINT8 range only as an E4M3 token of a block
+  // whose exponent is limited to 127
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    h_valid_r && h_op_r.op == TOP_ROW |-> !any_over);
+    h_valid_r && h_op_r.op == TOP_ROW && any_over |->
+    h_op_r.kind == TMU_APPEND && h_op_r.src_fp8 && !h_op_r.dst_fp8 &&
+    h_exp_byte_r == bexp_t'(X_MAX));
+
+  // No MXFP8 value rounds above 448 x 2^X, so no code needs saturation
+  a_fp8_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    h_valid_r && h_op_r.op == TOP_ROW |-> !fp8_high);
+
+  // A requantized MXFP8 row never holds 0x7F, 0x80 or 0xFF
+  a_fp8_codes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    h_valid_r && h_op_r.op == TOP_ROW && h_fp8_r |-> fp8_codes_legal(row_word));
+
+  // An MXFP8 row is all zero exactly when no value is live, and then its X
+  // is -128
+  a_fp8_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    h_valid_r && h_op_r.op == TOP_ROW && h_fp8_r && row_word == '0 |->
+    h_exp_byte_r == BLOCK_EXP_EMPTY);
+
+  // Formats are set for V append only
+  a_fp8_append_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid && i_op.kind != TMU_APPEND |-> !i_op.src_fp8 && !i_op.dst_fp8);
 
   a_out_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

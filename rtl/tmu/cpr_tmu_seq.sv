@@ -72,6 +72,8 @@ module cpr_tmu_seq
   // every tile of the command lies inside it, so no sum wraps.
   phase_e           phase_r;
   tmu_kind_e        kind_r;
+  logic             src_fp8_r;
+  logic             dst_fp8_r;
   tag_t             tag_r;
   tmu_byte_t        rows_m1_r;
   tmu_byte_t        src_row_r;
@@ -224,6 +226,8 @@ module cpr_tmu_seq
   always_comb begin
     op          = '0;
     op.kind     = kind_r;
+    op.src_fp8  = src_fp8_r;
+    op.dst_fp8  = dst_fp8_r;
     op.tag      = tag_r;
     op.pos      = dst_row_r;
     rd_addr     = rd_ptr_r;
@@ -337,6 +341,8 @@ module cpr_tmu_seq
   always_ff @(posedge i_clk) begin
     if (take) begin
       kind_r        <= i_issue.cmd.kind;
+      src_fp8_r     <= i_issue.cmd.src_fp8;
+      dst_fp8_r     <= i_issue.cmd.dst_fp8;
       tag_r         <= i_issue.tag;
       rows_m1_r     <= tmu_byte_t'(i_issue.cmd.rows - 6'd1);
       src_row_r     <= tmu_byte_t'(i_issue.cmd.src_row);
