@@ -23,6 +23,8 @@ module tb_tmu;
   localparam int NOISE_WR     = GB_WR_PORTS - GB_WR_CORE0;
   // verilog_format: on
 
+  `include "tmu_fp8_rows.svh"
+
   // ==========================================================================
   // Clock, reset and devices
   // ==========================================================================
@@ -420,6 +422,10 @@ module tb_tmu;
     end while (dend >= WORK_WORDS || send >= WORK_WORDS ||
                (kind != TMU_ZERO && sb <= dend && db <= send));
     c = make_cmd(kind, sb, src_row, rows, db, dst_row, c1, c2, s1, s2, d1, d2);
+    if (kind == TMU_APPEND) begin
+      c.src_fp8 = 1'($urandom_range(1, 0));
+      c.dst_fp8 = 1'($urandom_range(1, 0));
+    end
     return c;
   endfunction
 
@@ -508,6 +514,141 @@ module tb_tmu;
                          TILE, 0, 0, 0));
     run_cmds(q, 0, "appends into one tile");
     q.delete();
+  endtask
+
+  // ==========================================================================
+  // MXFP8 V append
+  // ==========================================================================
+  function automatic cmd_tmu_t make_append(bit src_fp8, bit dst_fp8, int src_base, int src_row,
+                                           int rows, int dst_base, int pos);
+    cmd_tmu_t c;
+    c         = make_cmd(TMU_APPEND, src_base, src_row, rows, dst_base, pos, 1, 1, 0, 0, 0, 0);
+    c.src_fp8 = src_fp8;
+    c.dst_fp8 = dst_fp8;
+    return c;
+  endfunction
+
+  // The reference package against the model's rows, then the same rows
+  // through the tensor unit
+  task automatic model_rows();
+    cmd_tmu_t q[$];
+    int       bad;
+    int       src;
+    int       dst;
+    bad = 0;
+    for (int r = 0; r < MODEL_ROWS; r++) begin
+      word_t    mem[];
+      cmd_tmu_t c;
+      word_t    row_expect;
+      int       exp_expect;
+      mem    = new[4];
+      mem[0] = word_t'(MODEL_SRC_EXP[r]);
+      mem[1] = word_t'(MODEL_TOKEN[r]);
+      mem[2] = word_t'(MODEL_OLD_EXP[r]);
+      mem[3] = word_t'(MODEL_OLD[r]);
+      c      = make_append(MODEL_SRC_FP8[r], MODEL_DST_FP8[r], 0, 0, 1, 2, MODEL_POS[r]);
+      apply_move(mem, c, 0, 0, 1);
+      row_expect = (BLOCK == 32) ? word_t'(MODEL_ROW_32[r]) : word_t'(MODEL_ROW_8[r]);
+      exp_expect = (BLOCK == 32) ? int'(MODEL_EXP_32[r]) : int'(MODEL_EXP_8[r]);
+      if (mem[3] !== row_expect || int'(mem[2][7:0]) != exp_expect) begin
+        bad++;
+        fail($sformatf("reference differs from the model on row %0d: %h at %0d, model %h at %0d",
+                       r, mem[3], $signed(mem[2][7:0]), row_expect, $signed(8'(exp_expect))));
+      end
+    end
+    checks++;
+    $display("model rows: %0d rows, %0d differ from the reference", MODEL_ROWS, bad);
+
+    // One tile pair a row, each source of two words and destination of two
+    for (int r = 0; r < MODEL_ROWS; r++) begin
+      src = WORK_WORDS / 2 + 2 * r;
+      dst = 2 * r;
+      gb_write(src, word_t'(MODEL_SRC_EXP[r]));
+      gb_write(src + 1, word_t'(MODEL_TOKEN[r]));
+      gb_write(dst, word_t'(MODEL_OLD_EXP[r]));
+      gb_write(dst + 1, word_t'(MODEL_OLD[r]));
+      q.push_back(make_append(MODEL_SRC_FP8[r], MODEL_DST_FP8[r], src, 0, 1, dst,
+                              MODEL_POS[r]));
+    end
+    run_cmds(q, 0, "model rows");
+  endtask
+
+  // Exponents at the edges of the FI32 conversion of E4M3 and near zero
+  function automatic int edge_exp(int k);
+    int exps[8];
+    exps = '{-128, -120, -119, 127, 0, -3, -125, 5};
+    return exps[k%8];
+  endfunction
+
+  // Tokens: 0x7F, 0xFF, 0x80, zero, 1.8125 and 1.9 x 2^6 as MXINT8, and
+  // random codes
+  function automatic int edge_token(int k);
+    int tokens[8];
+    tokens = '{'h7f, 'hff, 'h80, 0, 116, 122, -116, 'h77};
+    return (k < 8) ? tokens[k] : $urandom_range(255, 0);
+  endfunction
+
+  // Every E4M3 code among the older elements, in all four pairs of formats
+  task automatic directed_fp8();
+    cmd_tmu_t q[$];
+    int       v[];
+    int       src;
+    int       dst;
+    int       tile;
+    v = new[BLOCK];
+
+    tile = 0;
+    for (int code = 0; code < 256; code += BLOCK * BLOCK) begin
+      for (int pair = 0; pair < 4; pair++) begin
+        src = WORK_WORDS / 2 + tile * TILE;
+        dst = tile * TILE;
+        for (int r = 0; r < BLOCK; r++) begin
+          foreach (v[i]) v[i] = (code + r * BLOCK + i) % 256;
+          put_row(dst + 1 + r, edge_exp(r + pair), v, dst, r);
+          foreach (v[i]) v[i] = edge_token((i + r) % BLOCK);
+          put_row(src + 1 + r, edge_exp(r + 3 * pair + 1), v, src, r);
+        end
+        q.push_back(make_append(pair[1], pair[0], src, (tile * 3) % BLOCK, BLOCK, dst,
+                                (tile * 5 + pair) % BLOCK));
+        tile++;
+      end
+    end
+    run_cmds(q, 0, "MXFP8 append over every code");
+    q.delete();
+
+    // Rows whose older elements are all zero, 0x80 among them
+    for (int pair = 0; pair < 4; pair++) begin
+      src = WORK_WORDS / 2 + tile * TILE;
+      dst = tile * TILE;
+      for (int r = 0; r < BLOCK; r++) begin
+        foreach (v[i]) v[i] = (pair[0] && (i + r) % 3 == 0) ? 'h80 : 0;
+        put_row(dst + 1 + r, (r % 2 == 0) ? -128 : edge_exp(r), v, dst, r);
+        foreach (v[i]) v[i] = edge_token(i + r);
+        put_row(src + 1 + r, edge_exp(r + pair), v, src, r);
+      end
+      q.push_back(make_append(pair[1], pair[0], src, pair, BLOCK, dst, (3 * pair) % BLOCK));
+      tile++;
+    end
+    run_cmds(q, 0, "MXFP8 append into empty rows");
+    q.delete();
+
+    // Repeated appends into one tile, each rounding the last result again
+    for (int pair = 0; pair < 4; pair++) begin
+      src = WORK_WORDS / 2 + tile * TILE;
+      dst = tile * TILE;
+      for (int r = 0; r < BLOCK; r++) begin
+        foreach (v[i]) v[i] = $urandom_range(255, 0);
+        put_row(dst + 1 + r, $urandom_range(8, 0) - 4, v, dst, r);
+        foreach (v[i]) v[i] = $urandom_range(255, 0);
+        put_row(src + 1 + r, $urandom_range(8, 0) - 4 + 2 * r, v, src, r);
+      end
+      // A source stride of one word takes each move's exponents from a row
+      q.push_back(make_cmd(TMU_APPEND, src, 0, BLOCK, dst, pair % BLOCK, 4, 1, 1, 0, 0, 0));
+      q[$].src_fp8 = pair[1];
+      q[$].dst_fp8 = pair[0];
+      tile++;
+    end
+    run_cmds(q, 0, "MXFP8 appends into one tile");
   endtask
 
   task automatic directed_copy_zero();
@@ -648,6 +789,8 @@ module tb_tmu;
     gb_check(shadow, "initial image");
 
     directed_append();
+    model_rows();
+    directed_fp8();
     directed_copy_zero();
     rate_check(TMU_COPY, BLOCK, 16);
     rate_check(TMU_COPY, 1, 32);

@@ -13,5 +13,6 @@ rtl/tmu/cpr_tmu_rmw.sv
 rtl/tmu/cpr_tmu.sv
 dv/macro/fakeram7_256x256.sv
 dv/macro/fakeregfile_32x46.sv
++incdir+dv/tests/cases/tmu_fp8_rows
 dv/unit/tmu/tmu_ref_pkg.sv
 dv/unit/tmu/tb_tmu.sv

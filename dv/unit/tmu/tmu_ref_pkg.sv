@@ -115,10 +115,125 @@ package tmu_ref_pkg;
   endfunction
 
   // ==========================================================================
+  // E4M3 elements (Number Formats, 3.4 and 3.5)
+  // ==========================================================================
+  localparam int E4M3_TOP = 448 * 512;
+
+  function automatic int bit_length(longint v);
+    int n;
+    n = 0;
+    while (v != 0) begin
+      v = v >> 1;
+      n++;
+    end
+    return n;
+  endfunction
+
+  // Element value in steps of 2^-9; 0x7F reads as 448 and 0xFF as -448
+  function automatic int e4m3_units(int code);
+    int e;
+    int f;
+    int mag;
+    e = (code >> 3) & 15;
+    f = code & 7;
+    if (e == 0) mag = f;
+    else if (e == 15 && f == 7) mag = E4M3_TOP;
+    else mag = (8 + f) << (e - 1);
+    return ((code & 'h80) != 0) ? -mag : mag;
+  endfunction
+
+  // FI32 rounding of the element times 2^x, not masked
+  function automatic ref_fi32_t fp8_to_fi32(int code, int x);
+    return to_fi32(e4m3_units(code), x - 9);
+  endfunction
+
+  // Code of a grid value given in steps of 2^-9
+  function automatic int e4m3_code(longint units);
+    longint mag;
+    int     n;
+    int     code;
+    mag = (units < 0) ? -units : units;
+    if (mag < 8) begin
+      code = int'(mag);
+    end else begin
+      n    = bit_length(mag);
+      code = ((n - 3) << 3) | int'((mag >> (n - 4)) - 8);
+    end
+    return (units < 0) ? (code | 'h80) : code;
+  endfunction
+
+  // |f| x 2^e rounded once to nearest even onto the E4M3 grid of x, in
+  // steps of 2^(x - 9), saturated to 448 x 2^x
+  function automatic longint e4m3_grid(longint mag, int e, int x);
+    int     binade;
+    int     step;
+    int     sh;
+    longint n;
+    if (mag == 0) return 0;
+    binade = e + bit_length(mag) - 1 - x;
+    step   = (binade < -6) ? -9 : binade - 3;
+    sh     = e - x - step;
+    n      = (sh >= 0) ? (mag <<< sh) : round_shift(mag, -sh);
+    n      = n <<< (step + 9);
+    return (n > E4M3_TOP) ? E4M3_TOP : n;
+  endfunction
+
+  // Requantization of one block to MXFP8, not masked
+  function automatic void requant_fp8(input ref_fi32_t v[], output int codes[], output int x);
+    bit     any;
+    int     best_binade;
+    longint best_sig;
+    codes = new[v.size()];
+    any   = 0;
+    best_binade = 0;
+    best_sig    = 0;
+    // Largest magnitude: binade first, then the significand scaled to 24 bits
+    foreach (v[i]) begin
+      longint mag;
+      int     b;
+      longint sig;
+      if (v[i].f == 0) continue;
+      mag = (v[i].f < 0) ? -longint'(v[i].f) : longint'(v[i].f);
+      b   = v[i].e + bit_length(mag) - 1;
+      sig = mag <<< (24 - bit_length(mag));
+      if (!any || b > best_binade || (b == best_binade && sig > best_sig)) begin
+        best_binade = b;
+        best_sig    = sig;
+      end
+      any = 1;
+    end
+    if (!any) begin
+      x = -128;
+      foreach (v[i]) codes[i] = 0;
+      return;
+    end
+    // 1.8125 is 29/16 of the binade
+    x = (best_sig * 16 <= 29 * (longint'(1) <<< 23)) ? best_binade - 8 : best_binade - 7;
+    if (x < -128) x = -128;
+    if (x > 127) x = 127;
+    foreach (v[i]) begin
+      longint mag;
+      longint g;
+      mag = (v[i].f < 0) ? -longint'(v[i].f) : longint'(v[i].f);
+      g   = e4m3_grid(mag, v[i].e, x);
+      codes[i] = (g == 0) ? 0 : e4m3_code((v[i].f < 0) ? -g : g);
+    end
+  endfunction
+
+  // ==========================================================================
   // Word access
   // ==========================================================================
   function automatic int get_byte(word_t w, int i);
     return int'($signed(w[i*8+:8]));
+  endfunction
+
+  function automatic int get_code(word_t w, int i);
+    return int'(w[i*8+:8]);
+  endfunction
+
+  // FI32 conversion of element i of a row in either format
+  function automatic ref_fi32_t elem_fi32(word_t w, int i, int e, bit fp8);
+    return fp8 ? fp8_to_fi32(get_code(w, i), e) : to_fi32(get_byte(w, i), e);
   endfunction
 
   function automatic word_t with_byte(word_t w, int i, int v);
@@ -169,10 +284,11 @@ package tmu_ref_pkg;
           row   = mem[dst+1+ch];
           e_old = get_byte(mem[dst], ch);
           for (int i = 0; i < BLOCK; i++) begin
-            if (i == dst_row) v[i] = to_fi32(get_byte(token, ch), e_src);
-            else v[i] = to_fi32(get_byte(row, i), e_old);
+            if (i == dst_row) v[i] = elem_fi32(token, ch, e_src, c.src_fp8);
+            else v[i] = elem_fi32(row, i, e_old, c.dst_fp8);
           end
-          requant(v, elems, eb);
+          if (c.dst_fp8) requant_fp8(v, elems, eb);
+          else requant(v, elems, eb);
           for (int i = 0; i < BLOCK; i++) row = with_byte(row, i, elems[i]);
           mem[dst+1+ch] = row;
           mem[dst] = with_byte(mem[dst], ch, eb);
