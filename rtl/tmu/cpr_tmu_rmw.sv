@@ -46,7 +46,16 @@ module cpr_tmu_rmw
   typedef logic [Q_W-1:0] q_t;
   typedef logic [Q_MAX-1:0] thermo_t;
   typedef logic signed [D_W-1:0] dexp_t;
+  // The registered top of a new element fits one bit less, whose top bit
+  // would only copy the sign
+  typedef logic signed [D_W-2:0] dtop_t;
   typedef logic [CODE_W-1:0] code_t;
+  typedef logic [ELEM_W-1:0] magnitude_t;
+  // Moves between E4M3 grids: every code is zero beyond 31 and no larger
+  // move is taken downwards than -17
+  localparam int unsigned GRID_W = 6;
+  typedef logic signed [GRID_W-1:0] grid_shift_t;
+  typedef logic signed [GRID_W:0] grid_binade_t;
 
   // Element after the shift to the block exponent, before rounding
   typedef struct packed {
@@ -60,6 +69,8 @@ module cpr_tmu_rmw
   localparam dexp_t TOP_MIN = -dexp_t'(112);
   localparam dexp_t X_MIN = -dexp_t'(128);
   localparam dexp_t X_MAX = dexp_t'(127);
+  localparam grid_shift_t GRID_MAX = grid_shift_t'(31);
+  localparam grid_shift_t GRID_MIN = -grid_shift_t'(32);
   // Below this X the FI32 conversion of an E4M3 element rounds, onto the
   // grid of this X, whose finest step is the FI32 step 2^-128
   localparam bexp_t X_EXACT = -bexp_t'(119);
@@ -73,6 +84,7 @@ module cpr_tmu_rmw
   localparam dexp_t SIGNIFICAND_BIAS = dexp_t'(12);
   // Units of a grid are 2^(X - 9)
   localparam dexp_t UNIT_BIAS = dexp_t'(9);
+  localparam dexp_t STEP_BIAS = UNIT_BIAS - dexp_t'(1) - NORMAL_BINADE;
   // Largest significand that still fits 448 at X = b - 8, 1.8125 scaled to
   // eight bits
   localparam logic [ELEM_W-1:0] FIT_SIGNIFICAND = 8'b1110_1000;
@@ -118,18 +130,9 @@ module cpr_tmu_rmw
     return word[i*ELEM_W+:ELEM_W];
   endfunction
 
-  // Index of an E4M3 code: its binade plus 9, one more where the
-  // significand is 1.875, and one more again so that zero is 0
-  function automatic q_t e4m3_q(logic [ELEM_W-1:0] code);
-    /* verilator lint_off UNUSEDSIGNAL */
-    e4m3_t d;
-    /* verilator lint_on UNUSEDSIGNAL */
-    d = e4m3_decode(code);
-    return d.zero ? '0 : q_t'(d.binade) + q_t'(&d.mant) + q_t'(1);
-  endfunction
 
   // Bit length of a magnitude
-  function automatic dexp_t bit_length(logic [ELEM_W-1:0] a);
+  function automatic dexp_t bit_length(magnitude_t a);
     dexp_t n;
     n = '0;
     for (int j = 0; j < ELEM_W; j++) begin
@@ -140,31 +143,31 @@ module cpr_tmu_rmw
     return n;
   endfunction
 
-  function automatic logic [ELEM_W-1:0] magnitude(elem_t m);
+  function automatic magnitude_t magnitude(elem_t m);
     return m[ELEM_W-1] ? ELEM_W'(-m) : ELEM_W'(m);
   endfunction
 
   // E4M3 magnitude at X moved onto the grid of X + d. A normal result is
   // exact and a subnormal one leaves its guard and sticky bits, so that the
   // rounded code is the low bits plus the increment, carry included.
-  function automatic part_t e4m3_to_grid(logic [ELEM_W-1:0] code, dexp_t d);
+  function automatic part_t e4m3_to_grid(logic [ELEM_W-1:0] code, grid_shift_t d);
     e4m3_t                           dec;
-    dexp_t                           binade;
+    grid_binade_t                    binade;
     int unsigned                     drop;
     logic [E4M3_MANT_W+DROP_MAX-1:0] ext;
     part_t                           p;
     dec        = e4m3_decode(code);
-    binade     = dexp_t'(dec.binade) - d;
+    binade     = grid_binade_t'(dec.binade) - grid_binade_t'(d);
     p          = '0;
     p.negative = dec.negative;
     if (dec.zero) begin
       p.low = '0;
-    end else if (binade >= NORMAL_BINADE) begin
-      p.low = elem_t'({FIELD_E_W'(binade - dexp_t'(2)), dec.mant[FIELD_F_W-1:0]});
+    end else if (binade >= grid_binade_t'(NORMAL_BINADE)) begin
+      p.low = elem_t'({FIELD_E_W'(binade - grid_binade_t'(2)), dec.mant[FIELD_F_W-1:0]});
     end else begin
       // Six places or more leave only the sticky bit
-      binade   = NORMAL_BINADE - binade;
-      drop     = (binade > dexp_t'(DROP_MAX)) ? DROP_MAX : int'(binade);
+      binade   = grid_binade_t'(NORMAL_BINADE) - binade;
+      drop     = (binade > grid_binade_t'(DROP_MAX)) ? DROP_MAX : int'(binade);
       ext      = {dec.mant, DROP_MAX'(0)} >> drop;
       p.low    = elem_t'(ext[E4M3_MANT_W+DROP_MAX-1:DROP_MAX]);
       p.guard  = ext[DROP_MAX-1];
@@ -173,13 +176,42 @@ module cpr_tmu_rmw
     return p;
   endfunction
 
+  // Move of an E4M3 block at X onto the grid of max(X, -119)
+  function automatic grid_shift_t exact_shift(bexp_t x);
+    return (x < X_EXACT) ? grid_shift_t'(X_EXACT - x) : '0;
+  endfunction
+
   // FI32 value of an E4M3 element: its code on the grid of max(X, -119)
-  function automatic logic [ELEM_W-1:0] e4m3_exact(logic [ELEM_W-1:0] code, bexp_t x);
+  function automatic logic [ELEM_W-1:0] e4m3_exact(logic [ELEM_W-1:0] code, grid_shift_t g);
     /* verilator lint_off UNUSEDSIGNAL */
     part_t p;
     /* verilator lint_on UNUSEDSIGNAL */
-    p = e4m3_to_grid(code, (x < X_EXACT) ? dexp_t'(X_EXACT) - dexp_t'(x) : '0);
+    p = e4m3_to_grid(code, g);
     return {p.negative, code_t'(p.low) + code_t'(p.guard && (p.sticky || p.low[0]))};
+  endfunction
+
+  // Index of the FI32 value of an E4M3 element: the binade plus 9 on the
+  // grid of max(X, -119), one more where the significand is 1.875, and one
+  // more again so that zero is 0. A subnormal count from 0 to 8 of the
+  // finest step has its bit length as index. It is formed beside the
+  // rounding rather than from the rounded code, to keep stage M short.
+  function automatic q_t e4m3_exact_q(logic [ELEM_W-1:0] code, grid_shift_t g);
+    /* verilator lint_off UNUSEDSIGNAL */
+    e4m3_t dec;
+    part_t p;
+    /* verilator lint_on UNUSEDSIGNAL */
+    grid_binade_t binade;
+    code_t        count;
+    dec    = e4m3_decode(code);
+    binade = grid_binade_t'(dec.binade) - grid_binade_t'(g);
+    p      = e4m3_to_grid(code, g);
+    count  = code_t'(p.low) + code_t'(p.guard && (p.sticky || p.low[0]));
+    if (dec.zero) begin
+      return '0;
+    end else if (binade >= grid_binade_t'(NORMAL_BINADE)) begin
+      return q_t'(binade) + q_t'(&dec.mant) + q_t'(1);
+    end
+    return q_t'(bit_length(magnitude_t'(count)));
   endfunction
 
   // m x 2^E moved to the block exponent, as m x 2^-d
@@ -214,27 +246,27 @@ module cpr_tmu_rmw
     return p;
   endfunction
 
-  // Value m x 2^(X - d) onto the E4M3 grid of X. With u = |m| x 2^t in
-  // units of 2^(X - 9) and s = max(binade of u - 3, 0), the code is 8s
-  // plus u / 2^s rounded, carry included.
-  function automatic part_t fp8_part(elem_t m, dexp_t d);
-    logic [ELEM_W-1:0]    a;
-    dexp_t                t;
+  // Value a x 2^(X - d) onto the E4M3 grid of X. With u = a x 2^(9 - d)
+  // in units of 2^(X - 9) and s = max(binade of u - 3, 0), the code is 8s
+  // plus u / 2^s rounded, carry included. Here a is shifted right by
+  // s - 9 + d, taken 3 places early.
+  function automatic part_t fp8_part(magnitude_t a, logic negative, dexp_t d);
+    dexp_t                length;
     dexp_t                step;
     dexp_t                drop;
     int unsigned          shift;
     logic [NEW_EXT_W-1:0] ext;
     part_t                p;
-    a          = magnitude(m);
-    t          = UNIT_BIAS - d;
-    step       = bit_length(a) - dexp_t'(1) + t - NORMAL_BINADE;
+    length     = bit_length(a);
+    step       = length + STEP_BIAS - d;
     step       = (step < 0) ? '0 : step;
-    drop       = step - t;
-    drop       = drop + dexp_t'(NEW_LEFT);
-    shift      = (drop > dexp_t'(NEW_SHIFT_MAX)) ? NEW_SHIFT_MAX : int'(drop);
+    drop       = d - (UNIT_BIAS - dexp_t'(NEW_LEFT));
+    drop       = (drop < length - dexp_t'(1)) ? length - dexp_t'(1) : drop;
+    shift      = (drop > dexp_t'(NEW_SHIFT_MAX)) ? NEW_SHIFT_MAX :
+                 (drop < 0) ? 0 : int'(drop);
     ext        = {a, NEW_LEFT'(0), NEW_FRAC'(0)} >> shift;
     p          = '0;
-    p.negative = m[ELEM_W-1];
+    p.negative = negative;
     if (a != '0) begin
       p.low    = elem_t'({step[FIELD_E_W-1:0], FIELD_F_W'(0)}) +
                  elem_t'(ext[NEW_FRAC+E4M3_MANT_W-1:NEW_FRAC]);
@@ -281,19 +313,31 @@ module cpr_tmu_rmw
   // ==========================================================================
   // Stage X: row word and its bytes
   // ==========================================================================
-  logic    x_valid_r;
-  tmu_op_t x_op_r;
-  word_t   x_word_r;
-  bexp_t   x_esrc_r;
-  bexp_t   x_eold_r;
-  elem_t   x_tok_r;
+  // The moves of E4M3 elements onto the grid of -119 are taken here, off
+  // the exponent search of stage M
+  bexp_t src_exp;
+  bexp_t old_exp_byte;
+
+  assign src_exp      = src_exp_r[i_op.sbyte*EXP_W+:EXP_W];
+  assign old_exp_byte = dst_exp_r[i_op.dbyte*EXP_W+:EXP_W];
+
+  logic        x_valid_r;
+  tmu_op_t     x_op_r;
+  word_t       x_word_r;
+  bexp_t       x_esrc_r;
+  bexp_t       x_eold_r;
+  grid_shift_t x_new_shift_r;
+  grid_shift_t x_old_shift_r;
+  elem_t       x_tok_r;
 
   always_ff @(posedge i_clk) begin
-    x_op_r   <= i_op;
-    x_word_r <= (i_op.op == TOP_ROW && i_op.kind == TMU_ZERO) ? '0 : i_data;
-    x_esrc_r <= src_exp_r[i_op.sbyte*EXP_W+:EXP_W];
-    x_eold_r <= dst_exp_r[i_op.dbyte*EXP_W+:EXP_W];
-    x_tok_r  <= token_r[i_op.dbyte*ELEM_W+:ELEM_W];
+    x_op_r        <= i_op;
+    x_word_r      <= (i_op.op == TOP_ROW && i_op.kind == TMU_ZERO) ? '0 : i_data;
+    x_esrc_r      <= src_exp;
+    x_eold_r      <= old_exp_byte;
+    x_new_shift_r <= exact_shift(src_exp);
+    x_old_shift_r <= exact_shift(old_exp_byte);
+    x_tok_r       <= token_r[i_op.dbyte*ELEM_W+:ELEM_W];
   end
 
   // ==========================================================================
@@ -316,52 +360,90 @@ module cpr_tmu_rmw
     old_thermo = '0;
     for (int i = 0; i < BLOCK; i++) begin
       if (x_fp8) begin
-        old_word[i*ELEM_W+:ELEM_W] = e4m3_exact(word_elem(x_word_r, i), x_eold_r);
+        old_word[i*ELEM_W+:ELEM_W] = e4m3_exact(word_elem(x_word_r, i), x_old_shift_r);
       end
       if (!(x_append && x_op_r.pos == tmu_byte_t'(i))) begin
         old_thermo |=
-            q_thermo(x_fp8 ? e4m3_q(word_elem(old_word, i)) : elem_q(word_elem(x_word_r, i)));
+            q_thermo(x_fp8 ? e4m3_exact_q(word_elem(x_word_r, i), x_old_shift_r) :
+                             elem_q(word_elem(x_word_r, i)));
       end
     end
   end
 
   // The new element as m x 2^p, m from -128 to 127 or an E4M3 significand
-  // with its sign. A copy takes p as its exponent byte.
-  bexp_t new_exp;
-  e4m3_t new_dec;
-  elem_t new_elem;
-  dexp_t new_place;
+  // with its sign. A subnormal E4M3 element, or one that its FI32
+  // conversion rounds, is taken as a count from 0 to 8 of the finest step
+  // of the grid of max(X, -119). A copy takes p as its exponent byte.
+  // Zero needs no flag of its own here
+  /* verilator lint_off UNUSEDSIGNAL */
+  e4m3_t             new_dec;
+  part_t             new_grid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic              new_rounded;
+  logic              new_negative;
+  magnitude_t        new_magnitude;
+  bexp_t             new_exp;
+  dexp_t             new_place;
+  dexp_t             new_length;
+  logic              new_power;
+  dtop_t             top_new;
 
   always_comb begin
-    new_exp = (x_esrc_r < X_EXACT) ? X_EXACT : x_esrc_r;
-    new_dec = e4m3_decode(e4m3_exact(x_tok_r, x_esrc_r));
+    new_dec     = e4m3_decode(x_tok_r);
+    new_exp     = (x_esrc_r < X_EXACT) ? X_EXACT : x_esrc_r;
+    new_grid    = e4m3_to_grid(x_tok_r, x_new_shift_r);
+    new_rounded = grid_binade_t'(new_dec.binade) - grid_binade_t'(x_new_shift_r) <
+                  grid_binade_t'(NORMAL_BINADE);
     if (!x_op_r.src_fp8) begin
-      new_elem  = x_tok_r;
-      new_place = dexp_t'(x_esrc_r);
+      new_negative  = x_tok_r[ELEM_W-1];
+      new_magnitude = magnitude(x_tok_r);
+      new_place     = dexp_t'(x_esrc_r);
     end else begin
-      new_elem  = new_dec.zero ? '0 :
-                  new_dec.negative ? -elem_t'(new_dec.mant) : elem_t'(new_dec.mant);
-      new_place = dexp_t'(new_exp) + dexp_t'(new_dec.binade) - SIGNIFICAND_BIAS;
+      new_negative  = new_grid.negative;
+      new_magnitude = new_rounded ? ELEM_W'(new_grid.low) +
+                                    ELEM_W'(new_grid.guard && (new_grid.sticky || new_grid.low[0])) :
+                                    ELEM_W'(new_dec.mant);
+      new_place     = new_rounded ? dexp_t'(new_exp) - UNIT_BIAS :
+                      dexp_t'(x_esrc_r) + dexp_t'(new_dec.binade) - SIGNIFICAND_BIAS;
+    end
+
+    // The FI32 exponent plus 16 for MXINT8, the fit exponent for MXFP8. A
+    // negative power of two has one significant bit less.
+    new_length = bit_length(new_magnitude);
+    new_power  = (new_magnitude & (new_magnitude - ELEM_W'(1))) == '0;
+    if (x_op_r.dst_fp8) begin
+      top_new = dtop_t'(new_place + new_length - UNIT_BIAS +
+                        dexp_t'((new_magnitude << (dexp_t'(ELEM_W) - new_length)) >
+                                FIT_SIGNIFICAND));
+    end else begin
+      top_new = dtop_t'(new_place + new_length + dexp_t'(1) - dexp_t'(new_negative && new_power) -
+                        INT_BIAS);
     end
   end
 
-  logic    m_valid_r;
-  logic    m_append_r;
-  tmu_op_t m_op_r;
-  word_t   m_word_r;
-  thermo_t m_old_thermo_r;
-  elem_t   m_new_elem_r;
-  dexp_t   m_new_place_r;
-  bexp_t   m_eold_r;
+  logic       m_valid_r;
+  logic       m_append_r;
+  tmu_op_t    m_op_r;
+  word_t      m_word_r;
+  thermo_t    m_old_thermo_r;
+  logic       m_new_live_r;
+  dtop_t      m_top_new_r;
+  logic       m_new_negative_r;
+  magnitude_t m_new_magnitude_r;
+  dexp_t      m_new_place_r;
+  bexp_t      m_eold_r;
 
   always_ff @(posedge i_clk) begin
-    m_append_r     <= x_append;
-    m_op_r         <= x_op_r;
-    m_word_r       <= old_word;
-    m_old_thermo_r <= old_thermo;
-    m_new_elem_r   <= new_elem;
-    m_new_place_r  <= new_place;
-    m_eold_r       <= old_exp;
+    m_append_r        <= x_append;
+    m_op_r            <= x_op_r;
+    m_word_r          <= old_word;
+    m_old_thermo_r    <= old_thermo;
+    m_new_live_r      <= new_magnitude != '0;
+    m_top_new_r       <= top_new;
+    m_new_negative_r  <= new_negative;
+    m_new_magnitude_r <= new_magnitude;
+    m_new_place_r     <= new_place;
+    m_eold_r          <= old_exp;
   end
 
   // ==========================================================================
@@ -373,10 +455,6 @@ module cpr_tmu_rmw
   // limited to -128 and 127. The rounding of m x 2^(E - Eb) is formed from
   // m directly.
   logic  m_fp8;
-  logic  new_live;
-  logic [ELEM_W-1:0] new_magnitude;
-  dexp_t new_length;
-  dexp_t top_new;
   q_t    old_q;
   dexp_t top_old;
   dexp_t top;
@@ -388,32 +466,18 @@ module cpr_tmu_rmw
 
   assign m_fp8 = m_op_r.dst_fp8;
 
-  // The FI32 exponent plus 16 of the new element for MXINT8, its fit
-  // exponent for MXFP8
-  always_comb begin
-    new_live      = m_new_elem_r != '0;
-    new_magnitude = magnitude(m_new_elem_r);
-    new_length    = bit_length(new_magnitude);
-    if (m_fp8) begin
-      top_new = m_new_place_r + new_length - UNIT_BIAS +
-                dexp_t'((new_magnitude << (dexp_t'(ELEM_W) - new_length)) > FIT_SIGNIFICAND);
-    end else begin
-      top_new = m_new_place_r + dexp_t'(elem_q(m_new_elem_r)) - INT_BIAS;
-    end
-  end
-
   always_comb begin
     old_q   = thermo_q(m_old_thermo_r);
     top_old = dexp_t'(m_eold_r) + dexp_t'(old_q) - (m_fp8 ? FP8_BIAS : INT_BIAS);
     top_min = m_fp8 ? X_MIN : TOP_MIN;
     if (old_q == '0) begin
-      top = top_new;
-    end else if (!new_live) begin
+      top = dexp_t'(m_top_new_r);
+    end else if (!m_new_live_r) begin
       top = top_old;
     end else begin
-      top = (top_old > top_new) ? top_old : top_new;
+      top = (top_old > dexp_t'(m_top_new_r)) ? top_old : dexp_t'(m_top_new_r);
     end
-    if (old_q == '0 && !new_live) begin
+    if (old_q == '0 && !m_new_live_r) begin
       block_exp = BLOCK_EXP_EMPTY;
     end else if (top > X_MAX) begin
       block_exp = bexp_t'(X_MAX);
@@ -435,35 +499,40 @@ module cpr_tmu_rmw
     endcase
   end
 
-  logic    e_valid_r;
-  tmu_op_t e_op_r;
-  word_t   e_word_r;
-  dexp_t   e_d_old_r;
-  dexp_t   e_d_new_r;
-  elem_t   e_new_elem_r;
-  logic    e_append_r;
-  bexp_t   e_exp_byte_r;
+  logic        e_valid_r;
+  tmu_op_t     e_op_r;
+  word_t       e_word_r;
+  grid_shift_t e_d_old_r;
+  dexp_t       e_d_new_r;
+  logic        e_new_negative_r;
+  magnitude_t  e_new_magnitude_r;
+  logic        e_append_r;
+  bexp_t       e_exp_byte_r;
 
   always_ff @(posedge i_clk) begin
-    e_op_r       <= m_op_r;
-    e_word_r     <= m_word_r;
-    e_d_old_r    <= d_old;
-    e_d_new_r    <= d_new;
-    e_new_elem_r <= m_new_elem_r;
-    e_append_r   <= m_append_r;
-    e_exp_byte_r <= exp_byte;
+    e_op_r            <= m_op_r;
+    e_word_r          <= m_word_r;
+    e_d_old_r         <= (d_old > dexp_t'(GRID_MAX)) ? GRID_MAX :
+                         (d_old < dexp_t'(GRID_MIN)) ? GRID_MIN : grid_shift_t'(d_old);
+    e_d_new_r         <= d_new;
+    e_new_negative_r  <= m_new_negative_r;
+    e_new_magnitude_r <= m_new_magnitude_r;
+    e_append_r        <= m_append_r;
+    e_exp_byte_r      <= exp_byte;
   end
 
   // ==========================================================================
   // Stage H: shift to the block exponent
   // ==========================================================================
   logic  e_fp8;
+  elem_t new_elem;
   part_t new_part;
   part_t part     [BLOCK];
 
   assign e_fp8    = e_append_r && e_op_r.dst_fp8;
-  assign new_part = e_fp8 ? fp8_part(e_new_elem_r, e_d_new_r) :
-                            int_part(e_new_elem_r, e_d_new_r);
+  assign new_elem = e_new_negative_r ? -elem_t'(e_new_magnitude_r) : elem_t'(e_new_magnitude_r);
+  assign new_part = e_fp8 ? fp8_part(e_new_magnitude_r, e_new_negative_r, e_d_new_r) :
+                            int_part(new_elem, e_d_new_r);
 
   always_comb begin
     for (int i = 0; i < BLOCK; i++) begin
@@ -472,7 +541,7 @@ module cpr_tmu_rmw
       end else if (e_fp8) begin
         part[i] = e4m3_to_grid(word_elem(e_word_r, i), e_d_old_r);
       end else begin
-        part[i] = int_part(word_elem(e_word_r, i), e_d_old_r);
+        part[i] = int_part(word_elem(e_word_r, i), dexp_t'(e_d_old_r));
       end
     end
   end
