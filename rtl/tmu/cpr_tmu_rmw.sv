@@ -24,8 +24,8 @@ module cpr_tmu_rmw
   // ==========================================================================
   // Constants and types
   // ==========================================================================
-  // An index names the largest old element: q for MXINT8, one more than the
-  // binade plus 9 and the top-significand bit for E4M3
+  // An index ranks the older elements: q for MXINT8, and for E4M3 the
+  // binade plus 9, plus one for a significand of 1.875, plus one
   localparam int unsigned Q_MAX = 18;
   localparam int unsigned Q_W = $clog2(Q_MAX + 1);
   localparam int unsigned D_W = EXP_W + 2;
@@ -51,8 +51,8 @@ module cpr_tmu_rmw
   typedef logic signed [D_W-2:0] dtop_t;
   typedef logic [CODE_W-1:0] code_t;
   typedef logic [ELEM_W-1:0] magnitude_t;
-  // Moves between E4M3 grids: every code is zero beyond 31 and no larger
-  // move is taken downwards than -17
+  // A move between E4M3 grids of more than 31 leaves every code zero, and
+  // no non-zero code is moved by less than -17
   localparam int unsigned GRID_W = 6;
   typedef logic signed [GRID_W-1:0] grid_shift_t;
   typedef logic signed [GRID_W:0] grid_binade_t;
@@ -87,10 +87,10 @@ module cpr_tmu_rmw
   localparam dexp_t STEP_BIAS = UNIT_BIAS - dexp_t'(1) - NORMAL_BINADE;
   // Largest significand that still fits 448 at X = b - 8, 1.8125 scaled to
   // eight bits
-  localparam logic [ELEM_W-1:0] FIT_SIGNIFICAND = 8'b1110_1000;
+  localparam logic [ELEM_W-1:0] FIT_SIGNIFICAND = ELEM_W'('b1110_1000);
   // Codes that no conversion writes besides the mask code
-  localparam logic [ELEM_W-1:0] CODE_TOP_ALIAS = 8'h7f;
-  localparam logic [ELEM_W-1:0] CODE_NEGATIVE_ZERO = 8'h80;
+  localparam logic [ELEM_W-1:0] CODE_TOP_ALIAS = ELEM_W'('h7f);
+  localparam logic [ELEM_W-1:0] CODE_NEGATIVE_ZERO = ELEM_W'('h80);
 
   // Place of the highest significant bit: the FI32 exponent of m x 2^E,
   // plus 16, is E + q - 8. Zero gives 0, -1 gives 1, -128 and 127 give 8.
@@ -129,7 +129,6 @@ module cpr_tmu_rmw
   function automatic elem_t word_elem(word_t word, int unsigned i);
     return word[i*ELEM_W+:ELEM_W];
   endfunction
-
 
   // Bit length of a magnitude
   function automatic dexp_t bit_length(magnitude_t a);
@@ -374,36 +373,37 @@ module cpr_tmu_rmw
   // with its sign. A subnormal E4M3 element, or one that its FI32
   // conversion rounds, is taken as a count from 0 to 8 of the finest step
   // of the grid of max(X, -119). A copy takes p as its exponent byte.
-  // Zero needs no flag of its own here
+  // The zero flag and the over bit are not needed here.
   /* verilator lint_off UNUSEDSIGNAL */
   e4m3_t             new_dec;
   part_t             new_grid;
   /* verilator lint_on UNUSEDSIGNAL */
+  code_t             new_count;
   logic              new_rounded;
   logic              new_negative;
   magnitude_t        new_magnitude;
-  bexp_t             new_exp;
+  bexp_t             new_grid_exp;
   dexp_t             new_place;
   dexp_t             new_length;
   logic              new_power;
   dtop_t             top_new;
 
   always_comb begin
-    new_dec     = e4m3_decode(x_tok_r);
-    new_exp     = (x_esrc_r < X_EXACT) ? X_EXACT : x_esrc_r;
-    new_grid    = e4m3_to_grid(x_tok_r, x_new_shift_r);
-    new_rounded = grid_binade_t'(new_dec.binade) - grid_binade_t'(x_new_shift_r) <
-                  grid_binade_t'(NORMAL_BINADE);
+    new_dec      = e4m3_decode(x_tok_r);
+    new_grid_exp = (x_esrc_r < X_EXACT) ? X_EXACT : x_esrc_r;
+    new_grid     = e4m3_to_grid(x_tok_r, x_new_shift_r);
+    new_count    = code_t'(new_grid.low) +
+                   code_t'(new_grid.guard && (new_grid.sticky || new_grid.low[0]));
+    new_rounded  = grid_binade_t'(new_dec.binade) - grid_binade_t'(x_new_shift_r) <
+                   grid_binade_t'(NORMAL_BINADE);
     if (!x_op_r.src_fp8) begin
       new_negative  = x_tok_r[ELEM_W-1];
       new_magnitude = magnitude(x_tok_r);
       new_place     = dexp_t'(x_esrc_r);
     end else begin
       new_negative  = new_grid.negative;
-      new_magnitude = new_rounded ? ELEM_W'(new_grid.low) +
-                                    ELEM_W'(new_grid.guard && (new_grid.sticky || new_grid.low[0])) :
-                                    ELEM_W'(new_dec.mant);
-      new_place     = new_rounded ? dexp_t'(new_exp) - UNIT_BIAS :
+      new_magnitude = new_rounded ? magnitude_t'(new_count) : magnitude_t'(new_dec.mant);
+      new_place     = new_rounded ? dexp_t'(new_grid_exp) - UNIT_BIAS :
                       dexp_t'(x_esrc_r) + dexp_t'(new_dec.binade) - SIGNIFICAND_BIAS;
     end
 
