@@ -567,6 +567,17 @@ own.
        2 s or less (``make top-case-tmu_copy_all_codes``,
        ``sim2-case-tmu_copy_all_codes``, ``red-case-`` and ``sim2-red-``
        of the reduced one).
+   * - MXFP8 V append in the tensor unit (3.3, 3.5, 5.9)
+     - The unit testbench drives the tensor unit directly, because the
+       decoder still rejects the format fields. Its reference package is
+       first checked against 153 single rows appended by the model
+       (``dv/tests/cases/tmu_fp8_rows``, written by
+       ``dv/unit/tmu/gen_fp8_rows.py``). The unit then runs those rows,
+       every E4M3 code among the older elements at X of -128, -120, -119,
+       127 and nearer zero, rows of zeros and 0x80, and repeated appends
+       into one tile, in all four pairs of formats, and its random appends
+       take random formats. ``make test-unit-tmu`` passes in 31 s and
+       ``make test-unit-reduced-tmu`` in 1 s on a loaded machine.
    * - RREADY and BREADY low
      - The specification leaves them to the NPU, so they are not a
        stimulus.
