@@ -74,8 +74,9 @@ module cpr_tmu_rmw
   // Below this X the FI32 conversion of an E4M3 element rounds, onto the
   // grid of this X, whose finest step is the FI32 step 2^-128
   localparam bexp_t X_EXACT = -bexp_t'(119);
-  // Binade plus 9 of the smallest normal E4M3 value
+  // Binade plus 9 of the smallest normal and of the largest E4M3 value
   localparam dexp_t NORMAL_BINADE = dexp_t'(3);
+  localparam int unsigned E4M3_TOP_BINADE = 17;
   // Index bias: the FI32 exponent plus 16 of m x 2^E is E + q - 8, and the
   // fit exponent of E4M3 codes at X is X + index - 18
   localparam dexp_t INT_BIAS = dexp_t'(8);
@@ -286,6 +287,23 @@ module cpr_tmu_rmw
       end
     end
     return legal;
+  endfunction
+
+  // Every older E4M3 element lands at or below the top binade of the grid
+  function automatic logic fp8_old_fits(word_t word, grid_shift_t d, tmu_byte_t pos);
+    logic fits;
+    fits = 1'b1;
+    for (int i = 0; i < BLOCK; i++) begin
+      /* verilator lint_off UNUSEDSIGNAL */
+      e4m3_t dec;
+      /* verilator lint_on UNUSEDSIGNAL */
+      dec = e4m3_decode(word[i*ELEM_W+:ELEM_W]);
+      if (pos != tmu_byte_t'(i) && !dec.zero &&
+          grid_binade_t'(dec.binade) - grid_binade_t'(d) > grid_binade_t'(E4M3_TOP_BINADE)) begin
+        fits = 1'b0;
+      end
+    end
+    return fits;
   endfunction
 
   // ==========================================================================
@@ -658,6 +676,11 @@ module cpr_tmu_rmw
   a_fp8_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     h_valid_r && h_op_r.op == TOP_ROW |-> !fp8_high);
+
+  // X is never below the fit exponent of an older element
+  a_fp8_old_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    e_valid_r && e_fp8 |-> fp8_old_fits(e_word_r, e_d_old_r, e_op_r.pos));
 
   // A requantized MXFP8 row never holds 0x7F, 0x80 or 0xFF
   a_fp8_codes :
