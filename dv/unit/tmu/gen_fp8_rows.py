@@ -47,7 +47,7 @@ def run_row(row, block):
 # Rows
 # ----------------------------------------------------------------------------
 
-def rows_for(rng):
+def rows_for(rng, random_rows):
     rows = []
 
     def add(e_old, old, e_src, token, pos, formats=FORMATS):
@@ -93,7 +93,7 @@ def rows_for(rng):
 
     # Random rows
     exps = (-128, -125, -120, -119, -118, -5, -1, 0, 3, 120, 127)
-    for _ in range(4):
+    for _ in range(random_rows):
         add(rng.choice(exps), [rng.randrange(256) for _ in range(WIDE)], rng.choice(exps),
             rng.randrange(256), rng.randrange(NARROW))
     return rows
@@ -113,9 +113,10 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default=DEFAULT_OUT)
     parser.add_argument("--seed", type=int, default=7)
+    parser.add_argument("--random", type=int, default=4, help="random rows in each format pair")
     args = parser.parse_args()
 
-    rows = rows_for(random.Random(args.seed))
+    rows = rows_for(random.Random(args.seed), args.random)
     wide = [run_row(r, WIDE) for r in rows]
     narrow = [run_row(r, NARROW) for r in rows]
 
