@@ -51,6 +51,12 @@ module cpr_tmu_rmw
   typedef logic signed [D_W-2:0] dtop_t;
   typedef logic [CODE_W-1:0] code_t;
   typedef logic [ELEM_W-1:0] magnitude_t;
+
+  // New element of a V append, sign and magnitude
+  typedef struct packed {
+    logic       negative;
+    magnitude_t magnitude;
+  } token_t;
   // A move between E4M3 grids of more than 31 leaves every code zero, and
   // no non-zero code is moved by less than -17
   localparam int unsigned GRID_W = 6;
@@ -398,8 +404,7 @@ module cpr_tmu_rmw
   /* verilator lint_on UNUSEDSIGNAL */
   code_t             new_count;
   logic              new_rounded;
-  logic              new_negative;
-  magnitude_t        new_magnitude;
+  token_t            new_token;
   bexp_t             new_grid_exp;
   dexp_t             new_place;
   dexp_t             new_length;
@@ -415,53 +420,51 @@ module cpr_tmu_rmw
     new_rounded  = grid_binade_t'(new_dec.binade) - grid_binade_t'(x_new_shift_r) <
                    grid_binade_t'(NORMAL_BINADE);
     if (!x_op_r.src_fp8) begin
-      new_negative  = x_tok_r[ELEM_W-1];
-      new_magnitude = magnitude(x_tok_r);
-      new_place     = dexp_t'(x_esrc_r);
+      new_token.negative  = x_tok_r[ELEM_W-1];
+      new_token.magnitude = magnitude(x_tok_r);
+      new_place           = dexp_t'(x_esrc_r);
     end else begin
-      new_negative  = new_grid.negative;
-      new_magnitude = new_rounded ? magnitude_t'(new_count) : magnitude_t'(new_dec.mant);
-      new_place     = new_rounded ? dexp_t'(new_grid_exp) - UNIT_BIAS :
-                      dexp_t'(x_esrc_r) + dexp_t'(new_dec.binade) - SIGNIFICAND_BIAS;
+      new_token.negative  = new_grid.negative;
+      new_token.magnitude = new_rounded ? magnitude_t'(new_count) : magnitude_t'(new_dec.mant);
+      new_place           = new_rounded ? dexp_t'(new_grid_exp) - UNIT_BIAS :
+                            dexp_t'(x_esrc_r) + dexp_t'(new_dec.binade) - SIGNIFICAND_BIAS;
     end
 
     // The FI32 exponent plus 16 for MXINT8, the fit exponent for MXFP8. A
     // negative power of two has one significant bit less.
-    new_length = bit_length(new_magnitude);
-    new_power  = (new_magnitude & (new_magnitude - ELEM_W'(1))) == '0;
+    new_length = bit_length(new_token.magnitude);
+    new_power  = (new_token.magnitude & (new_token.magnitude - ELEM_W'(1))) == '0;
     if (x_op_r.dst_fp8) begin
       top_new = dtop_t'(new_place + new_length - UNIT_BIAS +
-                        dexp_t'((new_magnitude << (dexp_t'(ELEM_W) - new_length)) >
+                        dexp_t'((new_token.magnitude << (dexp_t'(ELEM_W) - new_length)) >
                                 FIT_SIGNIFICAND));
     end else begin
-      top_new = dtop_t'(new_place + new_length + dexp_t'(1) - dexp_t'(new_negative && new_power) -
-                        INT_BIAS);
+      top_new = dtop_t'(new_place + new_length + dexp_t'(1) -
+                        dexp_t'(new_token.negative && new_power) - INT_BIAS);
     end
   end
 
-  logic       m_valid_r;
-  logic       m_append_r;
-  tmu_op_t    m_op_r;
-  word_t      m_word_r;
-  thermo_t    m_old_thermo_r;
-  logic       m_new_live_r;
-  dtop_t      m_top_new_r;
-  logic       m_new_negative_r;
-  magnitude_t m_new_magnitude_r;
-  dexp_t      m_new_place_r;
-  bexp_t      m_eold_r;
+  logic    m_valid_r;
+  logic    m_append_r;
+  tmu_op_t m_op_r;
+  word_t   m_word_r;
+  thermo_t m_old_thermo_r;
+  logic    m_new_live_r;
+  dtop_t   m_top_new_r;
+  token_t  m_token_r;
+  dexp_t   m_new_place_r;
+  bexp_t   m_eold_r;
 
   always_ff @(posedge i_clk) begin
-    m_append_r        <= x_append;
-    m_op_r            <= x_op_r;
-    m_word_r          <= old_word;
-    m_old_thermo_r    <= old_thermo;
-    m_new_live_r      <= new_magnitude != '0;
-    m_top_new_r       <= top_new;
-    m_new_negative_r  <= new_negative;
-    m_new_magnitude_r <= new_magnitude;
-    m_new_place_r     <= new_place;
-    m_eold_r          <= old_exp;
+    m_append_r     <= x_append;
+    m_op_r         <= x_op_r;
+    m_word_r       <= old_word;
+    m_old_thermo_r <= old_thermo;
+    m_new_live_r   <= new_token.magnitude != '0;
+    m_top_new_r    <= top_new;
+    m_token_r      <= new_token;
+    m_new_place_r  <= new_place;
+    m_eold_r       <= old_exp;
   end
 
   // ==========================================================================
@@ -522,21 +525,19 @@ module cpr_tmu_rmw
   word_t       e_word_r;
   grid_shift_t e_d_old_r;
   dexp_t       e_d_new_r;
-  logic        e_new_negative_r;
-  magnitude_t  e_new_magnitude_r;
+  token_t      e_token_r;
   logic        e_append_r;
   bexp_t       e_exp_byte_r;
 
   always_ff @(posedge i_clk) begin
-    e_op_r            <= m_op_r;
-    e_word_r          <= m_word_r;
-    e_d_old_r         <= (d_old > dexp_t'(GRID_MAX)) ? GRID_MAX :
-                         (d_old < dexp_t'(GRID_MIN)) ? GRID_MIN : grid_shift_t'(d_old);
-    e_d_new_r         <= d_new;
-    e_new_negative_r  <= m_new_negative_r;
-    e_new_magnitude_r <= m_new_magnitude_r;
-    e_append_r        <= m_append_r;
-    e_exp_byte_r      <= exp_byte;
+    e_op_r       <= m_op_r;
+    e_word_r     <= m_word_r;
+    e_d_old_r    <= (d_old > dexp_t'(GRID_MAX)) ? GRID_MAX :
+                    (d_old < dexp_t'(GRID_MIN)) ? GRID_MIN : grid_shift_t'(d_old);
+    e_d_new_r    <= d_new;
+    e_token_r    <= m_token_r;
+    e_append_r   <= m_append_r;
+    e_exp_byte_r <= exp_byte;
   end
 
   // ==========================================================================
@@ -548,8 +549,9 @@ module cpr_tmu_rmw
   part_t part     [BLOCK];
 
   assign e_fp8    = e_append_r && e_op_r.dst_fp8;
-  assign new_elem = e_new_negative_r ? -elem_t'(e_new_magnitude_r) : elem_t'(e_new_magnitude_r);
-  assign new_part = e_fp8 ? fp8_part(e_new_magnitude_r, e_new_negative_r, e_d_new_r) :
+  assign new_elem = e_token_r.negative ? -elem_t'(e_token_r.magnitude) :
+                                         elem_t'(e_token_r.magnitude);
+  assign new_part = e_fp8 ? fp8_part(e_token_r.magnitude, e_token_r.negative, e_d_new_r) :
                             int_part(new_elem, e_d_new_r);
 
   always_comb begin
