@@ -208,16 +208,16 @@ module cpr_tmu_rmw
     /* verilator lint_on UNUSEDSIGNAL */
     grid_binade_t binade;
     code_t        count;
+    q_t           q;
     dec    = e4m3_decode(code);
     binade = grid_binade_t'(dec.binade) - grid_binade_t'(g);
     p      = e4m3_to_grid(code, g);
     count  = code_t'(p.low) + code_t'(p.guard && (p.sticky || p.low[0]));
-    if (dec.zero) begin
-      return '0;
-    end else if (binade >= grid_binade_t'(NORMAL_BINADE)) begin
-      return q_t'(binade) + q_t'(&dec.mant) + q_t'(1);
+    q      = q_t'(bit_length(magnitude_t'(count)));
+    if (binade >= grid_binade_t'(NORMAL_BINADE)) begin
+      q = q_t'(binade) + q_t'(&dec.mant) + q_t'(1);
     end
-    return q_t'(bit_length(magnitude_t'(count)));
+    return dec.zero ? '0 : q;
   endfunction
 
   // m x 2^E moved to the block exponent, as m x 2^-d
@@ -287,10 +287,8 @@ module cpr_tmu_rmw
     legal = 1'b1;
     for (int i = 0; i < BLOCK; i++) begin
       logic [ELEM_W-1:0] code;
-      code = word[i*ELEM_W+:ELEM_W];
-      if (code == CODE_TOP_ALIAS || code == CODE_NEGATIVE_ZERO || code == E4M3_MASK) begin
-        legal = 1'b0;
-      end
+      code  = word[i*ELEM_W+:ELEM_W];
+      legal = legal && code != CODE_TOP_ALIAS && code != CODE_NEGATIVE_ZERO && code != E4M3_MASK;
     end
     return legal;
   endfunction
@@ -303,11 +301,10 @@ module cpr_tmu_rmw
       /* verilator lint_off UNUSEDSIGNAL */
       e4m3_t dec;
       /* verilator lint_on UNUSEDSIGNAL */
-      dec = e4m3_decode(word[i*ELEM_W+:ELEM_W]);
-      if (pos != tmu_byte_t'(i) && !dec.zero &&
-          grid_binade_t'(dec.binade) - grid_binade_t'(d) > grid_binade_t'(E4M3_TOP_BINADE)) begin
-        fits = 1'b0;
-      end
+      dec  = e4m3_decode(word[i*ELEM_W+:ELEM_W]);
+      fits = fits && (pos == tmu_byte_t'(i) || dec.zero ||
+                      grid_binade_t'(dec.binade) - grid_binade_t'(d) <=
+                      grid_binade_t'(E4M3_TOP_BINADE));
     end
     return fits;
   endfunction
