@@ -60,7 +60,7 @@ expect = $(if $(filter $(1),$(KNOWN_FAIL)),xfail,pass)
 # test of the build in OBJ_DIR
 run_cov = $(RUN) $(if $(COV_FLAGS),--coverage $(COV_DAT_DIR) $(abspath $(1)))
 
-.PHONY: all lint elab test test-model lut-mape test-units test-unit-core test-unit-func \
+.PHONY: all lint elab test test-model lut-mape test-units test-unit-core test-unit-func test-unit-ppacore \
         test-top test-top-sim2 test-reduced clean help
 
 all: lint elab test
@@ -195,6 +195,10 @@ test-unit-reduced-$(1): $(BUILD)/unit-reduced/$(1)/V$(UNIT_TOP_$(1)) $(UNIT_DEPS
 endef
 $(foreach u,$(UNITS_RED),$(eval $(call unit_red_rules,$(u))))
 
+# The tensor unit's testbench includes rows written by the model
+$(BUILD)/unit/tmu/V$(UNIT_TOP_tmu) $(BUILD)/unit-reduced/tmu/V$(UNIT_TOP_tmu): \
+  dv/tests/cases/tmu_fp8_rows/tmu_fp8_rows.svh
+
 # The core cases each name their build and plusargs in their tb.args
 test-unit-core:
 	@KNOWN_FAIL="$(KNOWN_FAIL)" VL_JOBS=$(NPROC) COV_FLAGS="$(COV_FLAGS)" COV_DAT_DIR=$(COV_DAT_DIR) \
@@ -205,8 +209,13 @@ test-unit-func:
 	@KNOWN_FAIL="$(KNOWN_FAIL)" VL_JOBS=$(NPROC) COV_FLAGS="$(COV_FLAGS)" COV_DAT_DIR=$(COV_DAT_DIR) \
 	  dv/unit/func/run_func.sh $(abspath $(BUILD))/unit/func
 
+# POST commands on a core, in a testbench of their own
+test-unit-ppacore:
+	@KNOWN_FAIL="$(KNOWN_FAIL)" VL_JOBS=$(NPROC) COV_FLAGS="$(COV_FLAGS)" COV_DAT_DIR=$(COV_DAT_DIR) \
+	  dv/unit/ppa/run_ppa_core.sh $(abspath $(BUILD))/unit/ppacore
+
 test-units: $(foreach u,$(UNITS),test-unit-$(u)) $(foreach u,$(UNITS_RED),test-unit-reduced-$(u)) \
-            test-unit-core test-unit-func
+            test-unit-core test-unit-func test-unit-ppacore
 
 # ----------------------------------------------------------------------------
 # Top level
