@@ -221,7 +221,7 @@ module cpr_ppa
   always_comb begin
     need_writes = '0;
     case (next.desc.fmt)
-      OUT_MXINT8: begin
+      OUT_MXINT8, OUT_MXFP8: begin
         need_writes = push_cnt_t'(next.beat == beat_idx_t'(DRAIN_BEATS - 1)) +
                       push_cnt_t'(next.last);
       end
@@ -404,7 +404,7 @@ module cpr_ppa
   );
 
   // ==========================================================================
-  // Output: MXINT8 requantization
+  // Output: MXINT8 and MXFP8 requantization
   // ==========================================================================
   logic   row_valid;
   gaddr_t row_addr;
@@ -419,7 +419,7 @@ module cpr_ppa
   cpr_ppa_requant u_requant (
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
-    .i_valid    (out_beat.valid && out_beat.desc.fmt == OUT_MXINT8),
+    .i_valid    (out_beat.valid && out_beat.desc.fmt inside {OUT_MXINT8, OUT_MXFP8}),
     .i_beat     (out_beat),
     .o_row_valid(row_valid),
     .o_row_addr (row_addr),
@@ -528,7 +528,7 @@ module cpr_ppa
   tag_event_t                 event_r;
 
   assign beat_end = out_beat.valid && out_beat.last && out_beat.desc.last_tile &&
-                    (out_beat.desc.fmt != OUT_MXINT8);
+                    !(out_beat.desc.fmt inside {OUT_MXINT8, OUT_MXFP8});
 
   always_comb begin
     event_push = 1'b0;
@@ -688,7 +688,7 @@ module cpr_ppa
 
   a_fmt_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_drain.valid |-> i_drain.desc.fmt inside {OUT_MXINT8, OUT_FI32, OUT_NONE});
+    i_drain.valid |-> i_drain.desc.fmt inside {OUT_MXINT8, OUT_MXFP8, OUT_FI32, OUT_NONE});
 
   a_one_push_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(row_valid && fi32_valid));

@@ -1,5 +1,5 @@
 // ============================================================================
-// cpr_ppa_requant.sv  FI32 to MXINT8 row requantizer
+// cpr_ppa_requant.sv  FI32 to MXINT8 and MXFP8 row requantizer
 // ============================================================================
 module cpr_ppa_requant
   import cpr_pkg::*;
@@ -32,16 +32,24 @@ module cpr_ppa_requant
   // Constants and types
   // ==========================================================================
   localparam int unsigned LANES = DRAIN_LANES;
-  localparam int unsigned TREE_IN = LANES / 4;
+  localparam int unsigned TREE_OUT = 2;
+  localparam int unsigned TREE_LEVELS = $clog2(LANES / TREE_OUT);
   localparam int unsigned KEY_W = EXP_W + 1;
   localparam int unsigned SHIFT_W = 5;
   localparam int unsigned EXT_W = 32;
+  localparam int unsigned GAP_W = EXP_W + 2;
   localparam int unsigned LAST_BEAT = DRAIN_BEATS - 1;
   localparam int unsigned BYTES_W = LANES * ELEM_W;
   localparam int unsigned ZERO_W = $clog2(FRAC_W + 1);
   localparam int unsigned ZERO_SEARCH_W = 2 ** ZERO_W;
+  localparam int unsigned LEAD_W = $clog2(FRAC_W);
+  localparam int unsigned LEAD_SEARCH_W = 2 ** LEAD_W;
+  localparam int unsigned MANT_W = E4M3_MANT_W - 1;
+  localparam int unsigned FIELD_W = ELEM_W - 1;
+  localparam int unsigned SCALE_W = FIELD_W - MANT_W + 1;
+  localparam int unsigned STEPS_W = E4M3_MANT_W + 1;
 
-  if (DRAIN_BEATS > 2 || LANES < 4) begin : g_size_check
+  if (DRAIN_BEATS > 2 || LANES < 2 * TREE_OUT) begin : g_size_check
     $error("the requantizer takes rows of one or two beats of at least four lanes");
   end
 
@@ -49,20 +57,35 @@ module cpr_ppa_requant
   typedef logic [SHIFT_W-1:0] shift_t;
   typedef logic [ZERO_W-1:0] zeros_t;
   typedef logic signed [FRAC_W-1:0] frac_t;
+  typedef logic [FRAC_W-1:0] mag_t;
+  typedef logic [LEAD_W-1:0] lead_t;
   typedef logic signed [EXT_W-1:0] ext_t;
+  typedef logic signed [GAP_W-1:0] gap_t;
+  typedef logic [SCALE_W-1:0] scale_t;
   typedef logic [DRAIN_BEAT_W-1:0] beat_idx_t;
   typedef fi32_t [LANES-1:0] beat_values_t;
+
+  // A value with the leading one of its magnitude, as the search finds it
+  typedef struct packed {
+    fi32_t value;
+    lead_t lead;
+  } held_t;
+
+  typedef held_t [LANES-1:0] beat_held_t;
 
   typedef struct packed {
     row_idx_t row;
     logic     tile_last;
     gaddr_t   out_addr;
     logic     masked;
+    logic     fp8;
     tag_t     tag;
     logic     last_tile;
   } row_ctl_t;
 
-  // Rounded element before saturation
+  // Shifted element before rounding. For MXFP8, low holds the element in
+  // steps of its binade and scale the E4M3 exponent field, with every
+  // value of SCALE_SAT or more saturating.
   typedef struct packed {
     logic signed [ELEM_W-1:0] low;
     logic                     fits;
@@ -70,6 +93,7 @@ module cpr_ppa_requant
     logic                     guard;
     logic                     sticky;
     logic                     mask;
+    scale_t                   scale;
   } part_t;
 
   localparam bexp_t EB_OFFSET = 8'sd16;
@@ -77,11 +101,83 @@ module cpr_ppa_requant
   localparam elem_t ELEM_MIN = -8'sd128;
   localparam elem_t ELEM_MIN_MASKED = -8'sd127;
 
-  // Search key: live flag over the offset-binary exponent
-  function automatic key_t value_key(fi32_t value);
-    logic live;
-    live = (value != FI32_MASK) && (value.frac != '0);
-    return {live, ~value.exp[EXP_W-1], value.exp[EXP_W-2:0]};
+  // An MXFP8 key is the binade of a value plus one when its significand is
+  // above SIG_LIMIT (1.8125), offset so that every live key is above zero.
+  // It is the exponent's offset binary plus the bit length of the fraction
+  // plus that one. The block's X is the largest key less FP8_KEY_OFFSET.
+  localparam int E4M3_TOP_BINADE = 8;
+  localparam int E4M3_STEP_EXP = -9;
+  localparam int FP8_KEY_OFFSET = 2 ** (EXP_W - 1) + 1 + E4M3_TOP_BINADE;
+  localparam int FP8_BASE_OFFSET = E4M3_STEP_EXP + MANT_W;
+  localparam logic [MANT_W:0] SIG_LIMIT = 4'b1101;
+  localparam scale_t SCALE_SAT = scale_t'(2 ** (SCALE_W - 1));
+  localparam logic [FIELD_W-1:0] FIELD_MAX = 7'h7e;
+
+  // ==========================================================================
+  // Functions
+  // ==========================================================================
+  // Magnitude of a fraction less one when negative, which saves the
+  // carry chain of a negation
+  function automatic mag_t ones_magnitude(frac_t frac);
+    return mag_t'(frac) ^ {FRAC_W{frac[FRAC_W-1]}};
+  endfunction
+
+  // Position of the leading one by a tree of halves, zero for zero
+  function automatic lead_t lead_one(mag_t mag);
+    logic  [LEAD_SEARCH_W-1:0] found;
+    lead_t                     position[LEAD_SEARCH_W];
+    for (int j = 0; j < LEAD_SEARCH_W; j++) begin
+      found[j]    = (j < FRAC_W) ? mag[j%FRAC_W] : 1'b0;
+      position[j] = '0;
+    end
+    for (int level = 0; level < LEAD_W; level++) begin
+      for (int j = 0; j < (LEAD_SEARCH_W >> (level + 1)); j++) begin
+        position[j] = found[2*j+1] ? (position[2*j+1] | lead_t'(1 << level)) : position[2*j];
+        found[j]    = found[2*j] || found[2*j+1];
+      end
+    end
+    return position[0];
+  endfunction
+
+  function automatic logic live_value(fi32_t value);
+    return (value != FI32_MASK) && (value.frac != '0);
+  endfunction
+
+  // Live flag over the offset-binary exponent, the key of MXINT8
+  function automatic key_t int_key(fi32_t value);
+    return {live_value(value), ~value.exp[EXP_W-1], value.exp[EXP_W-2:0]};
+  endfunction
+
+  // Bit length of the magnitude, plus one when the significand is above
+  // SIG_LIMIT. The search reads a negative fraction as its magnitude less
+  // one, which changes the count only for the five fractions handled apart.
+  function automatic lead_t fp8_bits(frac_t frac, lead_t lead);
+    mag_t               mag;
+    logic  [FRAC_W-2:0] below;
+    logic  [  MANT_W:0] top;
+    logic               negative;
+    logic               above;
+    lead_t              bits;
+    negative = frac[FRAC_W-1];
+    mag      = ones_magnitude(frac);
+    below    = (FRAC_W - 1)'(mag << (lead_t'(FRAC_W - 1) - lead));
+    top      = below[FRAC_W-2-:MANT_W+1];
+    above    = (top > SIG_LIMIT) || (top == SIG_LIMIT && ((|below[FRAC_W-MANT_W-3:0]) || negative));
+    bits     = above ? lead + lead_t'(2) : lead + lead_t'(1);
+
+    // -1, -2, -4, -8 and -15
+    if (negative && (&frac[FRAC_W-1:MANT_W+1])) begin
+      case (frac[MANT_W:0])
+        4'b1111: bits = lead_t'(1);
+        4'b1110: bits = lead_t'(2);
+        4'b1100: bits = lead_t'(3);
+        4'b1000: bits = lead_t'(4);
+        4'b0001: bits = lead_t'(5);
+        default: begin
+        end
+      endcase
+    end
+    return bits;
   endfunction
 
   // Trailing zeros of a fraction by a tree of halves. Zero gives a count
@@ -106,8 +202,8 @@ module cpr_ppa_requant
     return (a > b) ? a : b;
   endfunction
 
-  // Block exponent of a maximum key
-  function automatic bexp_t key_block_exp(key_t key);
+  // Block exponent of an MXINT8 maximum key
+  function automatic bexp_t int_block_exp(key_t key);
     bexp_t                 exp;
     logic signed [EXP_W:0] raised;
     exp    = {~key[EXP_W-1], key[EXP_W-2:0]};
@@ -118,42 +214,55 @@ module cpr_ppa_requant
     return (raised > (EXP_W + 1)'(FI32_EXP_MAX)) ? FI32_EXP_MAX : bexp_t'(raised);
   endfunction
 
+  // X of an MXFP8 maximum key. The empty key gives the lower limit.
+  function automatic bexp_t fp8_block_exp(key_t key);
+    logic signed [KEY_W+1:0] x;
+    x = (KEY_W + 2)'(key) - (KEY_W + 2)'(FP8_KEY_OFFSET);
+    if (x < (KEY_W + 2)'(FI32_EXP_MIN)) begin
+      return FI32_EXP_MIN;
+    end
+    return (x > (KEY_W + 2)'(FI32_EXP_MAX)) ? FI32_EXP_MAX : bexp_t'(x);
+  endfunction
+
   // ==========================================================================
-  // Stage A: first tree levels and value holding
+  // Stage K: search keys and value holding
   // ==========================================================================
-  logic         last_beat_in;
-  key_t         key_in        [  LANES];
-  key_t         pair_max      [LANES/2];
-  key_t         quad_max_r    [TREE_IN];
-  logic         a_valid_r;
-  logic         a_last_beat_r;
-  row_ctl_t     a_ctl_r;
-  logic         a_parity_r;
-  logic         parity_r;
-  beat_values_t last_values_r;
+  logic       last_beat_in;
+  logic       fp8_in;
+  beat_held_t held_in;
+  key_t       key_r         [LANES];
+  lead_t      bits_r        [LANES];
+  logic       k_valid_r;
+  logic       k_last_beat_r;
+  row_ctl_t   k_ctl_r;
+  logic       k_parity_r;
+  logic       parity_r;
+  beat_held_t last_values_r;
 
   assign last_beat_in = (i_beat.beat == beat_idx_t'(LAST_BEAT));
+  assign fp8_in       = (i_beat.desc.fmt == OUT_MXFP8);
 
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
-      key_in[i] = value_key(i_beat.value[i]);
-    end
-    for (int i = 0; i < LANES / 2; i++) begin
-      pair_max[i] = key_max(key_in[2*i], key_in[2*i+1]);
+      held_in[i].value = i_beat.value[i];
+      held_in[i].lead  = lead_one(ones_magnitude(i_beat.value[i].frac));
     end
   end
 
+  // The addition of an MXFP8 key waits for stage A
   always_ff @(posedge i_clk) begin
-    for (int i = 0; i < TREE_IN; i++) begin
-      quad_max_r[i] <= key_max(pair_max[2*i], pair_max[2*i+1]);
+    for (int i = 0; i < LANES; i++) begin
+      key_r[i]  <= int_key(i_beat.value[i]);
+      bits_r[i] <= fp8_in ? fp8_bits(i_beat.value[i].frac, held_in[i].lead) : '0;
     end
-    a_last_beat_r <= last_beat_in;
-    a_parity_r <= parity_r;
-    a_ctl_r <= '{
+    k_last_beat_r <= last_beat_in;
+    k_parity_r <= parity_r;
+    k_ctl_r <= '{
         row: i_beat.row,
         tile_last: i_beat.last,
         out_addr: i_beat.desc.out_addr,
         masked: i_beat.desc.masked,
+        fp8: fp8_in,
         tag: i_beat.desc.tag,
         last_tile: i_beat.desc.last_tile
     };
@@ -161,16 +270,16 @@ module cpr_ppa_requant
 
   always_ff @(posedge i_clk) begin
     if (i_valid && last_beat_in) begin
-      last_values_r <= i_beat.value;
+      last_values_r <= held_in;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      a_valid_r <= 1'b0;
+      k_valid_r <= 1'b0;
       parity_r  <= 1'b0;
     end else begin
-      a_valid_r <= i_valid;
+      k_valid_r <= i_valid;
       if (i_valid && last_beat_in) begin
         parity_r <= !parity_r;
       end
@@ -178,13 +287,56 @@ module cpr_ppa_requant
   end
 
   // ==========================================================================
+  // Stage A: search tree down to two keys
+  // ==========================================================================
+  key_t     level_key     [   LANES];
+  key_t     half_max_r    [TREE_OUT];
+  logic     a_valid_r;
+  logic     a_last_beat_r;
+  row_ctl_t a_ctl_r;
+  logic     a_parity_r;
+
+  always_comb begin
+    for (int i = 0; i < LANES; i++) begin
+      level_key[i] = key_r[i];
+      if (k_ctl_r.fp8) begin
+        level_key[i] = !key_r[i][KEY_W-1] ? '0 : {1'b0, key_r[i][KEY_W-2:0]} + key_t'(bits_r[i]);
+      end
+    end
+    for (int level = 0; level < TREE_LEVELS; level++) begin
+      for (int i = 0; i < (LANES >> (level + 1)); i++) begin
+        level_key[i] = key_max(level_key[2*i], level_key[2*i+1]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < TREE_OUT; i++) begin
+      half_max_r[i] <= level_key[i];
+    end
+    a_last_beat_r <= k_last_beat_r;
+    a_parity_r    <= k_parity_r;
+    a_ctl_r       <= k_ctl_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      a_valid_r <= 1'b0;
+    end else begin
+      a_valid_r <= k_valid_r;
+    end
+  end
+
+  // ==========================================================================
   // Stage B: tree root and block exponent
   // ==========================================================================
   key_t     beat_key;
-  bexp_t    beat_exp;
-  bexp_t    row_exp;
-  bexp_t    first_exp_r;
+  key_t     row_key;
+  bexp_t    int_exp;
+  bexp_t    fp8_exp;
+  key_t     first_key_r;
   bexp_t    block_exp_r;
+  gap_t     shift_base_r;
   logic     b_valid_r;
   row_ctl_t b_ctl_r;
   // Read by the two-beat build only
@@ -193,25 +345,27 @@ module cpr_ppa_requant
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    beat_key = quad_max_r[0];
-    for (int i = 1; i < TREE_IN; i++) begin
-      beat_key = key_max(beat_key, quad_max_r[i]);
+    beat_key = half_max_r[0];
+    for (int i = 1; i < TREE_OUT; i++) begin
+      beat_key = key_max(beat_key, half_max_r[i]);
     end
-    beat_exp = key_block_exp(beat_key);
-    row_exp  = beat_exp;
-    if (DRAIN_BEATS > 1 && first_exp_r > beat_exp) begin
-      row_exp = first_exp_r;
+    row_key = beat_key;
+    if (DRAIN_BEATS > 1) begin
+      row_key = key_max(first_key_r, beat_key);
     end
+    int_exp = int_block_exp(row_key);
+    fp8_exp = fp8_block_exp(row_key);
   end
 
   always_ff @(posedge i_clk) begin
     if (a_valid_r && !a_last_beat_r) begin
-      first_exp_r <= beat_exp;
+      first_key_r <= beat_key;
     end
     if (a_valid_r && a_last_beat_r) begin
-      block_exp_r <= row_exp;
-      b_ctl_r     <= a_ctl_r;
-      b_parity_r  <= a_parity_r;
+      block_exp_r  <= a_ctl_r.fp8 ? fp8_exp : int_exp;
+      shift_base_r <= a_ctl_r.fp8 ? gap_t'(fp8_exp) + gap_t'(FP8_BASE_OFFSET) : gap_t'(int_exp);
+      b_ctl_r      <= a_ctl_r;
+      b_parity_r   <= a_parity_r;
     end
   end
 
@@ -226,31 +380,37 @@ module cpr_ppa_requant
   // ==========================================================================
   // Value holding until the row maximum is known
   // ==========================================================================
-  // The last beat of a row is shifted two cycles after it arrives and the
-  // first beat one cycle later, so a row word leaves four cycles after its
-  // last beat (three in a one-beat build). Beats of a row may arrive with
+  // The last beat of a row is shifted three cycles after it arrives and the
+  // first beat one cycle later, so a row word leaves five cycles after its
+  // last beat (four in a one-beat build). Beats of a row may arrive with
   // gaps, since only the last one starts the schedule. The beat to be
   // shifted is loaded into a register of its own one cycle ahead, so that
-  // stage S starts from flops and not from a wide select.
+  // stage S starts from flops and not from a wide select. Each value is
+  // held with the leading one that stage K found for it.
+  beat_held_t   load_values;
   beat_values_t s_values_r;
+  lead_t        s_lead_r      [LANES];
   logic         first_valid_r;
 
   if (DRAIN_BEATS > 1) begin : g_two_beats
-    beat_values_t first_values_r[2];
+    beat_held_t first_values_r[2];
 
     // Two rows can be in flight, so the first beats alternate between two
     // holding registers
     always_ff @(posedge i_clk) begin
       if (i_valid && !last_beat_in) begin
-        first_values_r[parity_r] <= i_beat.value;
+        first_values_r[parity_r] <= held_in;
       end
     end
 
+    assign load_values = (a_valid_r && a_last_beat_r) ? last_values_r : first_values_r[b_parity_r];
+
     always_ff @(posedge i_clk) begin
-      if (a_valid_r && a_last_beat_r) begin
-        s_values_r <= last_values_r;
-      end else if (b_valid_r) begin
-        s_values_r <= first_values_r[b_parity_r];
+      if ((a_valid_r && a_last_beat_r) || b_valid_r) begin
+        for (int i = 0; i < LANES; i++) begin
+          s_values_r[i] <= load_values[i].value;
+          s_lead_r[i]   <= load_values[i].lead;
+        end
       end
     end
 
@@ -268,8 +428,18 @@ module cpr_ppa_requant
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(a_valid_r && a_last_beat_r && b_valid_r));
   end else begin : g_one_beat
+    // A beat can come every cycle, so it waits one cycle more in a second
+    // register while its key is searched
+    beat_held_t wait_values_r;
+
+    assign load_values = wait_values_r;
+
     always_ff @(posedge i_clk) begin
-      s_values_r <= last_values_r;
+      wait_values_r <= last_values_r;
+      for (int i = 0; i < LANES; i++) begin
+        s_values_r[i] <= load_values[i].value;
+        s_lead_r[i]   <= load_values[i].lead;
+      end
     end
 
     assign first_valid_r = 1'b0;
@@ -278,6 +448,12 @@ module cpr_ppa_requant
   // ==========================================================================
   // Stage S: shift to the block exponent
   // ==========================================================================
+  // MXINT8 shifts each fraction by Eb - E. MXFP8 keeps four significant
+  // bits of a normal result and shifts a subnormal one to steps of
+  // 2^(X - 9), three places short, so that its taps sit three bits lower
+  // and a tiny fraction is never shifted left. The leading one of a
+  // negative power of two is found one place low, which gives 16 in the
+  // binade below and so the same code.
   logic     s_valid;
   logic     s_first;
   part_t    part      [LANES];
@@ -296,24 +472,44 @@ module cpr_ppa_requant
 
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
-      logic signed [    EXP_W:0] gap;
+      gap_t                      gap;
+      gap_t                      lead;
+      gap_t                      above;
+      logic                      normal;
       shift_t                    shift;
       logic signed [2*EXT_W-1:0] wide;
+      zeros_t                    zeros;
 
-      gap = (EXP_W + 1)'(block_exp_r) - (EXP_W + 1)'(s_values_r[i].exp);
-      shift = gap[EXP_W] ? '0 : (gap > (EXP_W + 1)'(2 ** SHIFT_W - 1)) ? '1 : shift_t'(gap);
+      gap    = shift_base_r - gap_t'(s_values_r[i].exp);
+      lead   = gap_t'(s_lead_r[i]);
+      above  = lead - gap;
+      normal = b_ctl_r.fp8 && (gap <= lead);
+      if (normal) begin
+        shift = shift_t'(lead);
+      end else begin
+        shift = gap[GAP_W-1] ? '0 : (gap > gap_t'(2 ** SHIFT_W - 1)) ? '1 : shift_t'(gap);
+      end
       wide = {ext_t'(s_values_r[i].frac), {EXT_W{1'b0}}};
       wide = wide >>> shift;
+      zeros = trail_zeros(s_values_r[i].frac);
 
       // Integer part and guard bit. The bits below the guard are found
       // from the trailing zeros, in parallel with the shift.
-      part[i].low = wide[EXT_W+:ELEM_W];
-      part[i].fits = (wide[2*EXT_W-1:EXT_W+ELEM_W-1] == '0) || (&wide[2*EXT_W-1:EXT_W+ELEM_W-1]);
       part[i].negative = s_values_r[i].frac[FRAC_W-1];
-      part[i].guard = wide[EXT_W-1];
-      part[i].sticky = (ZERO_W + 1)'(trail_zeros(s_values_r[i].frac)) + (ZERO_W + 1)'(2) <=
-          (ZERO_W + 1)'(shift);
       part[i].mask = (s_values_r[i] == FI32_MASK);
+      if (b_ctl_r.fp8) begin
+        part[i].low = wide[EXT_W-MANT_W+:ELEM_W];
+        part[i].fits = 1'b1;
+        part[i].guard = wide[EXT_W-MANT_W-1];
+        part[i].sticky = (ZERO_W + 1)'(zeros) + (ZERO_W + 1)'(MANT_W + 2) <= (ZERO_W + 1)'(shift);
+        part[i].scale = !normal ? '0 : (above >= gap_t'(SCALE_SAT)) ? SCALE_SAT : scale_t'(above);
+      end else begin
+        part[i].low = wide[EXT_W+:ELEM_W];
+        part[i].fits = (wide[2*EXT_W-1:EXT_W+ELEM_W-1] == '0) || (&wide[2*EXT_W-1:EXT_W+ELEM_W-1]);
+        part[i].guard = wide[EXT_W-1];
+        part[i].sticky = (ZERO_W + 1)'(zeros) + (ZERO_W + 1)'(2) <= (ZERO_W + 1)'(shift);
+        part[i].scale = '0;
+      end
     end
   end
 
@@ -336,14 +532,19 @@ module cpr_ppa_requant
   // Stage R: round, saturate and assemble the row word
   // ==========================================================================
   logic  [BYTES_W-1:0] beat_bytes;
+  logic  [  LANES-1:0] fp8_bad;
+  logic  [  LANES-1:0] fp8_saturated;
   logic                row_done;
   word_t               row_word;
 
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
-      logic signed [ELEM_W:0] sum;
-      elem_t                  low_limit;
-      elem_t                  elem;
+      logic signed [   ELEM_W:0] sum;
+      elem_t                     low_limit;
+      elem_t                     elem;
+      logic        [STEPS_W-1:0] steps;
+      logic        [ ELEM_W-1:0] field;
+      logic        [ ELEM_W-1:0] code;
 
       low_limit = r_ctl_r.masked ? ELEM_MIN_MASKED : ELEM_MIN;
       sum = (ELEM_W + 1)'(part_r[i].low) +
@@ -359,7 +560,24 @@ module cpr_ppa_requant
       end else begin
         elem = elem_t'(sum);
       end
-      beat_bytes[i*ELEM_W+:ELEM_W] = elem;
+
+      // A rounded step count of 16 carries into the next binade by the
+      // addition, as the E4M3 code is monotonic in the magnitude
+      steps = STEPS_W'(part_r[i].negative ? -sum : sum);
+      field = {part_r[i].scale, {MANT_W{1'b0}}} + ELEM_W'(steps);
+      fp8_saturated[i] = !part_r[i].mask && (steps != '0) && (field > ELEM_W'(FIELD_MAX));
+      if (part_r[i].mask) begin
+        code = E4M3_MASK;
+      end else if (steps == '0) begin
+        code = '0;
+      end else if (fp8_saturated[i]) begin
+        code = {part_r[i].negative, FIELD_MAX};
+      end else begin
+        code = {part_r[i].negative, field[FIELD_W-1:0]};
+      end
+      fp8_bad[i] = (code == 8'h7f) || (code == 8'h80) || ((code == E4M3_MASK) != part_r[i].mask);
+
+      beat_bytes[i*ELEM_W+:ELEM_W] = r_ctl_r.fp8 ? code : elem;
     end
   end
 
@@ -408,7 +626,7 @@ module cpr_ppa_requant
   assign o_tag       = r_ctl_r.tag;
   assign o_last_tile = r_ctl_r.last_tile;
 
-  assign o_busy      = a_valid_r || b_valid_r || first_valid_r || r_valid_r;
+  assign o_busy      = k_valid_r || a_valid_r || b_valid_r || first_valid_r || r_valid_r;
 
   // ==========================================================================
   // Assertions
@@ -423,5 +641,15 @@ module cpr_ppa_requant
   assert property (@(posedge i_clk) disable iff (!i_rst_n) row_done |-> !$isunknown(
       {row_word, o_row_addr, r_exp_r}
   ));
+
+  // MXFP8 writes neither 0x7F nor 0x80, and 0xFF exactly for the mask code
+  a_fp8_codes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    r_valid_r && r_ctl_r.fp8 |-> fp8_bad == '0);
+
+  // X is chosen so that the block maximum fits, unless X is limited to 127
+  a_fp8_saturation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    r_valid_r && r_ctl_r.fp8 && (fp8_saturated != '0) |-> r_exp_r == FI32_EXP_MAX);
 
 endmodule
