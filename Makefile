@@ -120,7 +120,7 @@ lut-mape:
 # ----------------------------------------------------------------------------
 # Unit testbenches
 # ----------------------------------------------------------------------------
-UNITS       := csr gbuf ram fifo dma cmd cmddec acc tmu ppaarith lut red
+UNITS       := csr gbuf ram fifo dma cmd cmddec acc tmu ppaarith requant lut red
 UNIT_TOP_csr  := tb_csr
 UNIT_TOP_gbuf := tb_gbuf
 UNIT_TOP_ram  := tb_ram
@@ -132,6 +132,7 @@ UNIT_TOP_acc  := tb_acc
 UNIT_TOP_core := tb_core
 UNIT_TOP_tmu  := tb_tmu
 UNIT_TOP_ppaarith := tb_ppa_arith
+UNIT_TOP_requant := tb_ppa_requant
 UNIT_TOP_lut  := tb_lut
 UNIT_TOP_red  := tb_red
 UNIT_F_csr    := dv/unit/csr/csr.f
@@ -145,6 +146,7 @@ UNIT_F_acc    := dv/unit/acc/acc.f
 UNIT_F_core   := dv/unit/core/core.f
 UNIT_F_tmu    := dv/unit/tmu/tmu.f
 UNIT_F_ppaarith := dv/unit/ppa/arith.f
+UNIT_F_requant := dv/unit/ppa/requant.f
 UNIT_F_lut    := dv/unit/lut/lut.f
 UNIT_F_red    := dv/unit/red/red.f
 UNIT_EXTRA_csr := $(CURDIR)/dv/unit/csr/csr_header.c -CFLAGS -I$(CURDIR)/include
@@ -166,6 +168,14 @@ UNIT_ARGS_red := +case=$(RED_CASE)
 $(RED_CASE)/cmds_32.hex: dv/unit/red/gen_red_vectors.py dv/model/cprmodel/formats.py
 	$(PYTHON) dv/unit/red/gen_red_vectors.py --out $(RED_CASE)
 
+# Both build sizes' rows are written together
+REQUANT_CASE      := $(BUILD)/unit/requant-cases
+UNIT_DEPS_requant := $(REQUANT_CASE)/rows_32.hex
+UNIT_ARGS_requant := +case=$(REQUANT_CASE)
+
+$(REQUANT_CASE)/rows_32.hex: dv/unit/ppa/gen_requant_vectors.py dv/model/cprmodel/formats.py
+	$(PYTHON) dv/unit/ppa/gen_requant_vectors.py --out $(REQUANT_CASE)
+
 define unit_rules
 $(BUILD)/unit/$(1)/V$(UNIT_TOP_$(1)): $$(wildcard rtl/*/*.sv $$(dir $(UNIT_F_$(1)))*) $(UNIT_F_$(1))
 	@mkdir -p $$(@D)
@@ -180,7 +190,7 @@ endef
 $(foreach u,$(UNITS),$(eval $(call unit_rules,$(u))))
 
 # Reduced builds of the units whose logic changes with the build size
-UNITS_RED   := gbuf dma cmd cmddec acc tmu lut red
+UNITS_RED   := gbuf dma cmd cmddec acc tmu requant lut red
 
 define unit_red_rules
 $(BUILD)/unit-reduced/$(1)/V$(UNIT_TOP_$(1)): $$(wildcard rtl/*/*.sv $$(dir $(UNIT_F_$(1)))*) $(UNIT_F_$(1))
