@@ -559,6 +559,23 @@ own.
        commands), 73 tests in 11 s of ``make test-model`` on a loaded
        machine. The floating-point decoder layer on the design (``make
        layer-top-fp``) is a known failure.
+   * - MXFP8 output of the PPA (3.5, 5.6.1)
+     - ``test-unit-requant`` and ``test-unit-reduced-requant`` drive 1,844
+       rows of FI32 values into the requantizer of each build, every row
+       once as MXFP8 and once as MXINT8 with out_masked at random, and
+       compare each row word and exponent word with ``requant_fp8_block``
+       and ``requant_block`` of the model
+       (``dv/unit/ppa/gen_requant_vectors.py``).
+       The rows hold zeros, mask codes, fractions that are not normalized,
+       every exponent of the block maximum, the four maxima of the table in
+       3.5, values on and beside the ties of the grid, subnormal results and
+       blocks whose X is limited to -128 or 127. Each run takes 1 s. The
+       seven ``core_fp8out_*`` cases of ``test-unit-core``
+       (``dv/model/gen_fp_out_cases.py``) run TMATMUL with MXFP8 output
+       through a core in both orientations, with the causal mask, bias,
+       rescale, combine, the partial-sum init, a change of output format and
+       the reduced build, in 0 to 2 s each. ``core_fp8out_rate_k2`` measures
+       1.00 rows a cycle, the rate of MXINT8 output.
    * - Every element code through a copy and the DMA (5.5, 5.9)
      - ``tmu_copy_all_codes`` copies eight rows that hold each byte value
        once, with exponent bytes of -128 and 127, into a tile of random
