@@ -74,6 +74,11 @@ module cpr_ppa_requant
   typedef held_t [LANES-1:0] beat_held_t;
 
   typedef struct packed {
+    lead_t length;
+    logic  above;
+  } bits_t;
+
+  typedef struct packed {
     row_idx_t row;
     logic     tile_last;
     gaddr_t   out_addr;
@@ -148,31 +153,31 @@ module cpr_ppa_requant
     return {live_value(value), ~value.exp[EXP_W-1], value.exp[EXP_W-2:0]};
   endfunction
 
-  // Bit length of the magnitude, plus one when the significand is above
+  // Bit length of the magnitude, and whether the significand is above
   // SIG_LIMIT. The search reads a negative fraction as its magnitude less
-  // one, which changes the count only for the five fractions handled apart.
-  function automatic lead_t fp8_bits(frac_t frac, lead_t lead);
+  // one, which changes them only for the five fractions handled apart.
+  function automatic bits_t fp8_bits(frac_t frac, lead_t lead);
     mag_t               mag;
     logic  [FRAC_W-2:0] below;
     logic  [  MANT_W:0] top;
     logic               negative;
     logic               above;
-    lead_t              bits;
+    bits_t              bits;
     negative = frac[FRAC_W-1];
     mag      = ones_magnitude(frac);
     below    = (FRAC_W - 1)'(mag << (lead_t'(FRAC_W - 1) - lead));
     top      = below[FRAC_W-2-:MANT_W+1];
     above    = (top > SIG_LIMIT) || (top == SIG_LIMIT && ((|below[FRAC_W-MANT_W-3:0]) || negative));
-    bits     = above ? lead + lead_t'(2) : lead + lead_t'(1);
+    bits     = '{length: lead + lead_t'(1), above: above};
 
     // -1, -2, -4, -8 and -15
     if (negative && (&frac[FRAC_W-1:MANT_W+1])) begin
       case (frac[MANT_W:0])
-        4'b1111: bits = lead_t'(1);
-        4'b1110: bits = lead_t'(2);
-        4'b1100: bits = lead_t'(3);
-        4'b1000: bits = lead_t'(4);
-        4'b0001: bits = lead_t'(5);
+        4'b1111: bits = '{length: lead_t'(1), above: 1'b0};
+        4'b1110: bits = '{length: lead_t'(2), above: 1'b0};
+        4'b1100: bits = '{length: lead_t'(3), above: 1'b0};
+        4'b1000: bits = '{length: lead_t'(4), above: 1'b0};
+        4'b0001: bits = '{length: lead_t'(4), above: 1'b1};
         default: begin
         end
       endcase
@@ -231,7 +236,7 @@ module cpr_ppa_requant
   logic       fp8_in;
   beat_held_t held_in;
   key_t       key_r         [LANES];
-  lead_t      bits_r        [LANES];
+  bits_t      bits_r        [LANES];
   logic       k_valid_r;
   logic       k_last_beat_r;
   row_ctl_t   k_ctl_r;
@@ -300,7 +305,8 @@ module cpr_ppa_requant
     for (int i = 0; i < LANES; i++) begin
       level_key[i] = key_r[i];
       if (k_ctl_r.fp8) begin
-        level_key[i] = !key_r[i][KEY_W-1] ? '0 : {1'b0, key_r[i][KEY_W-2:0]} + key_t'(bits_r[i]);
+        level_key[i] = !key_r[i][KEY_W-1] ? '0 :
+            {1'b0, key_r[i][KEY_W-2:0]} + key_t'(bits_r[i].length) + key_t'(bits_r[i].above);
       end
     end
     for (int level = 0; level < TREE_LEVELS; level++) begin
@@ -362,10 +368,11 @@ module cpr_ppa_requant
       first_key_r <= beat_key;
     end
     if (a_valid_r && a_last_beat_r) begin
-      block_exp_r  <= a_ctl_r.fp8 ? fp8_exp : int_exp;
-      shift_base_r <= a_ctl_r.fp8 ? gap_t'(fp8_exp) + gap_t'(FP8_BASE_OFFSET) : gap_t'(int_exp);
-      b_ctl_r      <= a_ctl_r;
-      b_parity_r   <= a_parity_r;
+      block_exp_r <= a_ctl_r.fp8 ? fp8_exp : int_exp;
+      shift_base_r <= a_ctl_r.fp8 ? gap_t'(fp8_exp) + gap_t'(FP8_BASE_OFFSET) :
+          gap_t'(int_exp) + gap_t'(MANT_W);
+      b_ctl_r <= a_ctl_r;
+      b_parity_r <= a_parity_r;
     end
   end
 
@@ -450,10 +457,11 @@ module cpr_ppa_requant
   // ==========================================================================
   // MXINT8 shifts each fraction by Eb - E. MXFP8 keeps four significant
   // bits of a normal result and shifts a subnormal one to steps of
-  // 2^(X - 9), three places short, so that its taps sit three bits lower
-  // and a tiny fraction is never shifted left. The leading one of a
-  // negative power of two is found one place low, which gives 16 in the
-  // binade below and so the same code.
+  // 2^(X - 9). Both shift three places further and take the integer part
+  // three bits lower, so that a tiny MXFP8 fraction is never shifted left.
+  // An MXINT8 shift of 29 or more leaves zero, as the limit of 31 does. The
+  // leading one of a negative power of two is found one place low, which
+  // gives 16 in the binade below and so the same code.
   logic     s_valid;
   logic     s_first;
   part_t    part      [LANES];
@@ -495,21 +503,14 @@ module cpr_ppa_requant
 
       // Integer part and guard bit. The bits below the guard are found
       // from the trailing zeros, in parallel with the shift.
+      part[i].low = wide[EXT_W-MANT_W+:ELEM_W];
+      part[i].fits = (wide[2*EXT_W-1:EXT_W-MANT_W+ELEM_W-1] == '0) ||
+          (&wide[2*EXT_W-1:EXT_W-MANT_W+ELEM_W-1]);
       part[i].negative = s_values_r[i].frac[FRAC_W-1];
+      part[i].guard = wide[EXT_W-MANT_W-1];
+      part[i].sticky = (ZERO_W + 1)'(zeros) + (ZERO_W + 1)'(MANT_W + 2) <= (ZERO_W + 1)'(shift);
       part[i].mask = (s_values_r[i] == FI32_MASK);
-      if (b_ctl_r.fp8) begin
-        part[i].low = wide[EXT_W-MANT_W+:ELEM_W];
-        part[i].fits = 1'b1;
-        part[i].guard = wide[EXT_W-MANT_W-1];
-        part[i].sticky = (ZERO_W + 1)'(zeros) + (ZERO_W + 1)'(MANT_W + 2) <= (ZERO_W + 1)'(shift);
-        part[i].scale = !normal ? '0 : (above >= gap_t'(SCALE_SAT)) ? SCALE_SAT : scale_t'(above);
-      end else begin
-        part[i].low = wide[EXT_W+:ELEM_W];
-        part[i].fits = (wide[2*EXT_W-1:EXT_W+ELEM_W-1] == '0) || (&wide[2*EXT_W-1:EXT_W+ELEM_W-1]);
-        part[i].guard = wide[EXT_W-1];
-        part[i].sticky = (ZERO_W + 1)'(zeros) + (ZERO_W + 1)'(2) <= (ZERO_W + 1)'(shift);
-        part[i].scale = '0;
-      end
+      part[i].scale = !normal ? '0 : (above >= gap_t'(SCALE_SAT)) ? SCALE_SAT : scale_t'(above);
     end
   end
 
