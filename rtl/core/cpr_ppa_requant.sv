@@ -59,7 +59,6 @@ module cpr_ppa_requant
   typedef logic signed [FRAC_W-1:0] frac_t;
   typedef logic [FRAC_W-1:0] mag_t;
   typedef logic [LEAD_W-1:0] lead_t;
-  typedef logic signed [EXT_W-1:0] ext_t;
   typedef logic signed [GAP_W-1:0] gap_t;
   typedef logic [SCALE_W-1:0] scale_t;
   typedef logic [DRAIN_BEAT_W-1:0] beat_idx_t;
@@ -457,8 +456,9 @@ module cpr_ppa_requant
   // ==========================================================================
   // MXINT8 shifts each fraction by Eb - E. MXFP8 keeps four significant
   // bits of a normal result and shifts a subnormal one to steps of
-  // 2^(X - 9). Both shift three places further and take the integer part
-  // three bits lower, so that a tiny MXFP8 fraction is never shifted left.
+  // 2^(X - 9). Both start from the fraction three places up and shift
+  // three places further, so that a tiny MXFP8 fraction is never shifted
+  // left.
   // An MXINT8 shift of 29 or more leaves zero, as the limit of 31 does. The
   // leading one of a negative power of two is found one place low, which
   // gives 16 in the binade below and so the same code.
@@ -497,17 +497,16 @@ module cpr_ppa_requant
       end else begin
         shift = gap[GAP_W-1] ? '0 : (gap > gap_t'(2 ** SHIFT_W - 1)) ? '1 : shift_t'(gap);
       end
-      wide = {ext_t'(s_values_r[i].frac), {EXT_W{1'b0}}};
+      wide = {(EXT_W - MANT_W)'(s_values_r[i].frac), {(EXT_W + MANT_W) {1'b0}}};
       wide = wide >>> shift;
       zeros = trail_zeros(s_values_r[i].frac);
 
       // Integer part and guard bit. The bits below the guard are found
       // from the trailing zeros, in parallel with the shift.
-      part[i].low = wide[EXT_W-MANT_W+:ELEM_W];
-      part[i].fits = (wide[2*EXT_W-1:EXT_W-MANT_W+ELEM_W-1] == '0) ||
-          (&wide[2*EXT_W-1:EXT_W-MANT_W+ELEM_W-1]);
+      part[i].low = wide[EXT_W+:ELEM_W];
+      part[i].fits = (wide[2*EXT_W-1:EXT_W+ELEM_W-1] == '0) || (&wide[2*EXT_W-1:EXT_W+ELEM_W-1]);
       part[i].negative = s_values_r[i].frac[FRAC_W-1];
-      part[i].guard = wide[EXT_W-MANT_W-1];
+      part[i].guard = wide[EXT_W-1];
       part[i].sticky = (ZERO_W + 1)'(zeros) + (ZERO_W + 1)'(MANT_W + 2) <= (ZERO_W + 1)'(shift);
       part[i].mask = (s_values_r[i] == FI32_MASK);
       part[i].scale = !normal ? '0 : (above >= gap_t'(SCALE_SAT)) ? SCALE_SAT : scale_t'(above);
