@@ -48,8 +48,7 @@ def pack(frac, exp):
 def scaled(significand_16ths, binade, rng):
     """FI32 word of (significand / 16) x 2^binade, signed at random."""
     frac = significand_16ths << 18
-    value = pack(-frac if rng.random() < 0.5 else frac, binade - 22)
-    return value
+    return pack(-frac if rng.random() < 0.5 else frac, binade - 22)
 
 
 def random_value(rng, exp_low=-128, exp_high=127):
