@@ -253,11 +253,12 @@ module cpr_ppa_requant
     end
   end
 
-  // The addition of an MXFP8 key waits for stage A
+  // The addition of an MXFP8 key waits for stage A, and MXINT8 ignores the
+  // bit lengths
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < LANES; i++) begin
       key_r[i]  <= int_key(i_beat.value[i]);
-      bits_r[i] <= fp8_in ? fp8_bits(i_beat.value[i].frac, held_in[i].lead) : '0;
+      bits_r[i] <= fp8_bits(i_beat.value[i].frac, held_in[i].lead);
     end
     k_last_beat_r <= last_beat_in;
     k_parity_r <= parity_r;
