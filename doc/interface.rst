@@ -458,9 +458,7 @@ listed for a class is reserved and must be zero. A field outside its stated
 range, a non-zero reserved field, or an unknown opcode makes the command
 malformed. A malformed command aborts its job (section 7). Engines that are
 not built yet reject their commands as unsupported, which also aborts the
-job. The floating-point formats of 3.4 are not built yet. The present
-design takes their fields for reserved fields, so a command that sets one
-is malformed. The opcodes are listed below.
+job. The opcodes are listed below.
 
 .. table:: Opcodes
 
@@ -754,8 +752,8 @@ with combine 0, a pitch below the tile size it holds, any tile of an operand,
 the output, the partial sum, a vector or a post-processing tensor reaching
 beyond the gbuf, init 1 or 2 with more than one segment, rotary on a segment
 with IN0 stationary or with init other than 0, and rotary together with
-combine. Every TMATMUL feature of the integer formats is built, so no
-well-formed TMATMUL on them is unsupported.
+combine. Every TMATMUL feature is built for every operand and output
+format, so no well-formed TMATMUL is unsupported.
 
 5.6.1 Post-Processing Stages
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
