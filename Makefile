@@ -297,6 +297,7 @@ SIM2_MODES  := mm_i8i8_in1stat--reset_mid mm_i8i4_in0stat--quiesce_reset \
                cnt_cores--backpressure cnt_tmu--backpressure $(PP_MODES)
 SIM2_MODES  += $(INTERLEAVE_MODES)
 SIM2_MODES  += $(BOTH_CORES_MODES)
+SIM2_MODES  += $(FP_SIM2_MODES)
 SIM2_RANDOM := mm_partial tmu_rand_s3
 
 
