@@ -10,7 +10,7 @@ FP_CASES      := fp_mm_pairs_a fp_mm_pairs_b fp_mm_fp8_out fp_mm_corners fp_post
                  fp_reduce_corners fp_softmax_causal fp_v_append fp_store_all_codes \
                  fp_rand_s1 fp_rand_s2 fp_rand_s3 fp_err_axi_then_clean
 FP_MODES      := fp_rand_s1--backpressure fp_rand_s2--backpressure fp_rand_s3--backpressure \
-                 fp_err_axi_then_clean--backpressure fp_mm_pairs_a--reset_mid
+                 fp_mm_pairs_a--reset_mid
 FP_SIM2_MODES := fp_rand_s2--backpressure fp_err_axi_then_clean--backpressure \
                  fp_mm_pairs_a--reset_mid
 FP_RED        := fp_reduced_pairs fp_reduced_misc
