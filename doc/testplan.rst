@@ -608,8 +608,9 @@ watchdog expires. The times were taken with three runs at once.
      - Time, second simulator
    * - ``fp_mm_pairs_a``, ``fp_mm_pairs_b``
      - TMATMUL of the 16 pairs of MXINT8, MXINT4, MXFP8 and MXFP4, eight
-       each, at M = 40, N = 12 and K = 2, IN0 stationary for half of the
-       pairs, MXINT8 (some masked) or FI32 output, both cores
+       each, at M = 40, N = 13 and K = 2, IN0 stationary for half of the
+       pairs, MXINT8 (some masked) or FI32 output, both cores. The odd N
+       leaves the high half of the last MXFP4 and MXINT4 word empty.
      - 20 s, 15 s
      - 6 s, 6 s
    * - ``fp_mm_pairs_a--reset_mid``
@@ -619,7 +620,8 @@ watchdog expires. The times were taken with three runs at once.
    * - ``fp_mm_fp8_out``
      - MXFP8 output: plain, at operand exponents 110 to 127, causal
        (masked and not) with six rows without a key, bias and rescale,
-       partial sum, and combine with an MXFP8 tensor
+       partial sum, rotary on MXFP8 by MXFP4, and combine with an MXFP8
+       tensor
      - 17 s
      - 8 s
    * - ``fp_mm_corners``
@@ -678,7 +680,7 @@ watchdog expires. The times were taken with three runs at once.
      - 470 s
      - 26 s, 23 s
    * - ``reduced-fp_reduced_pairs``
-     - The 16 pairs with the other stationary operand, at M = 12, N = 10
+     - The 16 pairs with the other stationary operand, at M = 12, N = 11
        and K = 2
      - 3 s
      - 1 s

@@ -144,7 +144,7 @@ class FpCase(RedCase):
 
     def matmul(self, m, n, k, fmt0, fmt1, in0_stat=0, out_fmt=OUT_MXINT8, out_masked=0,
                operands=None, exps=(-8, 8), init=0, init_a=0, init_b=0, partial_mask=0.0,
-               comb_fp8=0, **pp):
+               comb_fp8=0, rotary=0, **pp):
         """One-segment TMATMUL over fresh operands of any format pair."""
         block = self.block
         a, ea = operands[0] if operands else operand(self.rng, m, k, fmt0, block, exps)
@@ -160,6 +160,9 @@ class FpCase(RedCase):
                       seg0_in0_stat=in0_stat, seg0_in1_base=in1_base, seg0_out_base=out_base)
         values.update(format_fields("in0", fmt0))
         values.update(format_fields("in1", fmt1))
+        if rotary:
+            cos, sin, table_pitch = self.rotary_tables(init_a, m, n)
+            values.update(seg0_rotary=1, aux_a=cos, aux_b=sin, init_b=table_pitch)
         if init == 2:
             stored = fi32_grid(self.rng, streamed, stationary, (-14, 4), partial_mask)
             base, ipk, ipg = self.fi32_tiles(stored)
@@ -269,7 +272,7 @@ def format_pairs(pairs, flip, m, n, k, per_job=8):
 
 
 def fp8_outputs(case):
-    """MXFP8 output: plain, masked causal, bias and rescale, combine."""
+    """MXFP8 output: plain, masked causal, bias and rescale, rotary, combine."""
     return [case.matmul(40, 12, 2, MXFP8, MXFP4, out_fmt=OUT_MXFP8),
             case.matmul(12, 40, 2, MXINT8, MXFP8, in0_stat=1, out_fmt=OUT_MXFP8,
                         exps=(110, 127)),
@@ -282,6 +285,8 @@ def fp8_outputs(case):
             case.matmul(12, 40, 2, MXFP4, MXFP8, in0_stat=1, out_fmt=OUT_MXFP8, bias_mode=3,
                         bias_negate=1, scale_mode=3),
             case.matmul(33, 12, 2, MXFP8, MXFP4, out_fmt=OUT_MXFP8, init=2, partial_mask=0.05),
+            case.matmul(40, 12, 2, MXFP8, MXFP4, out_fmt=OUT_MXFP8, rotary=1, init_a=30,
+                        bias_mode=1, scale_mode=3),
             case.matmul(40, 12, 2, MXFP8, MXFP8, out_fmt=OUT_MXFP8, combine=2, comb_fp8=1),
             case.matmul(12, 40, 2, MXFP8, MXFP8, in0_stat=1, out_fmt=OUT_MXINT8, combine=1,
                         comb_fp8=1, core=1)]
@@ -655,8 +660,8 @@ def reduced_misc(case):
 
 
 CASES = {
-    "fp_mm_pairs_a": case_of("fp_mm_pairs_a", 601, format_pairs(PAIRS[:8], 0, 40, 12, 2)),
-    "fp_mm_pairs_b": case_of("fp_mm_pairs_b", 602, format_pairs(PAIRS[8:], 0, 40, 12, 2)),
+    "fp_mm_pairs_a": case_of("fp_mm_pairs_a", 601, format_pairs(PAIRS[:8], 0, 40, 13, 2)),
+    "fp_mm_pairs_b": case_of("fp_mm_pairs_b", 602, format_pairs(PAIRS[8:], 0, 40, 13, 2)),
     "fp_mm_fp8_out": case_of("fp_mm_fp8_out", 603, fp8_outputs),
     "fp_mm_corners": case_of("fp_mm_corners", 604, mm_corners),
     "fp_post_corners": case_of("fp_post_corners", 605, post_corners),
@@ -668,7 +673,7 @@ CASES = {
     "fp_rand_s2": case_of("fp_rand_s2", 612, lambda case: random_commands(case, 6)),
     "fp_rand_s3": case_of("fp_rand_s3", 613, lambda case: random_commands(case, 6)),
     "fp_err_axi_then_clean": err_axi_then_clean,
-    "fp_reduced_pairs": case_of("fp_reduced_pairs", 621, format_pairs(PAIRS, 1, 12, 10, 2),
+    "fp_reduced_pairs": case_of("fp_reduced_pairs", 621, format_pairs(PAIRS, 1, 12, 11, 2),
                                 block=8),
     "fp_reduced_misc": case_of("fp_reduced_misc", 622, reduced_misc, block=8),
 }
