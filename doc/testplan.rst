@@ -596,7 +596,8 @@ of one run on the present design, which aborts the job at the first
 command that sets a floating-point field (error cause 3), so they are
 shorter than a run to the end. ``fp_err_axi_then_clean`` expects the
 load error alone, so there it waits for its second job until the
-watchdog expires. The times were taken with three runs at once.
+watchdog expires. The times were taken with three runs at once on a
+shared machine, and the same run was seen to vary by a factor of two.
 
 .. list-table:: Floating-point cases
    :header-rows: 1
@@ -611,8 +612,8 @@ watchdog expires. The times were taken with three runs at once.
        each, at M = 40, N = 13 and K = 2, IN0 stationary for half of the
        pairs, MXINT8 (some masked) or FI32 output, both cores. The odd N
        leaves the high half of the last MXFP4 and MXINT4 word empty.
-     - 20 s, 15 s
-     - 6 s, 6 s
+     - 35 s, 33 s
+     - 7 s, 5 s
    * - ``fp_mm_pairs_a--reset_mid``
      - The first of them with a reset in mid-traffic
      - 42 s
@@ -622,8 +623,8 @@ watchdog expires. The times were taken with three runs at once.
        (masked and not) with six rows without a key, bias and rescale,
        partial sum, rotary on MXFP8 by MXFP4, and combine with an MXFP8
        tensor
-     - 17 s
-     - 8 s
+     - 20 s
+     - 7 s
    * - ``fp_mm_corners``
      - All-zero and zero-filled blocks, blocks of 448 at X = 127 and
        -128 against each other, against MXINT8 blocks of -128 and 127 at
@@ -682,8 +683,8 @@ watchdog expires. The times were taken with three runs at once.
    * - ``reduced-fp_reduced_pairs``
      - The 16 pairs with the other stationary operand, at M = 12, N = 11
        and K = 2
-     - 3 s
-     - 1 s
+     - 5 s
+     - 4 s
    * - ``reduced-fp_reduced_misc``
      - Causal MXFP8 output, POST and REDUCE corners, the block maxima and
        V append in the reduced build
