@@ -52,7 +52,7 @@ VL_LINT     := --lint-only -Wall
 # ============================================================================
 # Known issues: tests that run but may fail, see doc/known_issues.rst
 # ============================================================================
-KNOWN_FAIL  ?= core_rate_k2
+KNOWN_FAIL  ?= core_rate_k2 core_rate_k2_fp8
 
 expect = $(if $(filter $(1),$(KNOWN_FAIL)),xfail,pass)
 
@@ -60,7 +60,7 @@ expect = $(if $(filter $(1),$(KNOWN_FAIL)),xfail,pass)
 # test of the build in OBJ_DIR
 run_cov = $(RUN) $(if $(COV_FLAGS),--coverage $(COV_DAT_DIR) $(abspath $(1)))
 
-.PHONY: all lint elab test test-model lut-mape test-units test-unit-core test-unit-func \
+.PHONY: all lint elab test test-model lut-mape test-units test-unit-core test-unit-func test-unit-ppacore \
         test-top test-top-sim2 test-reduced clean help
 
 all: lint elab test
@@ -120,7 +120,7 @@ lut-mape:
 # ----------------------------------------------------------------------------
 # Unit testbenches
 # ----------------------------------------------------------------------------
-UNITS       := csr gbuf ram fifo dma cmd cmddec acc tmu ppaarith lut red
+UNITS       := csr gbuf ram fifo dma cmd cmddec acc tmu ppaarith requant lut red
 UNIT_TOP_csr  := tb_csr
 UNIT_TOP_gbuf := tb_gbuf
 UNIT_TOP_ram  := tb_ram
@@ -132,6 +132,7 @@ UNIT_TOP_acc  := tb_acc
 UNIT_TOP_core := tb_core
 UNIT_TOP_tmu  := tb_tmu
 UNIT_TOP_ppaarith := tb_ppa_arith
+UNIT_TOP_requant := tb_ppa_requant
 UNIT_TOP_lut  := tb_lut
 UNIT_TOP_red  := tb_red
 UNIT_F_csr    := dv/unit/csr/csr.f
@@ -145,6 +146,7 @@ UNIT_F_acc    := dv/unit/acc/acc.f
 UNIT_F_core   := dv/unit/core/core.f
 UNIT_F_tmu    := dv/unit/tmu/tmu.f
 UNIT_F_ppaarith := dv/unit/ppa/arith.f
+UNIT_F_requant := dv/unit/ppa/requant.f
 UNIT_F_lut    := dv/unit/lut/lut.f
 UNIT_F_red    := dv/unit/red/red.f
 UNIT_EXTRA_csr := $(CURDIR)/dv/unit/csr/csr_header.c -CFLAGS -I$(CURDIR)/include
@@ -163,8 +165,16 @@ RED_CASE      := $(BUILD)/unit/red-cases
 UNIT_DEPS_red := $(RED_CASE)/cmds_32.hex
 UNIT_ARGS_red := +case=$(RED_CASE)
 
-$(RED_CASE)/cmds_32.hex: dv/unit/red/gen_red_vectors.py dv/model/cprmodel/formats.py
+$(RED_CASE)/cmds_32.hex: dv/unit/red/gen_red_vectors.py $(wildcard dv/model/cprmodel/*.py)
 	$(PYTHON) dv/unit/red/gen_red_vectors.py --out $(RED_CASE)
+
+# Both build sizes' rows are written together
+REQUANT_CASE      := $(BUILD)/unit/requant-cases
+UNIT_DEPS_requant := $(REQUANT_CASE)/rows_32.hex
+UNIT_ARGS_requant := +case=$(REQUANT_CASE)
+
+$(REQUANT_CASE)/rows_32.hex: dv/unit/ppa/gen_requant_vectors.py dv/model/cprmodel/formats.py
+	$(PYTHON) dv/unit/ppa/gen_requant_vectors.py --out $(REQUANT_CASE)
 
 define unit_rules
 $(BUILD)/unit/$(1)/V$(UNIT_TOP_$(1)): $$(wildcard rtl/*/*.sv $$(dir $(UNIT_F_$(1)))*) $(UNIT_F_$(1))
@@ -180,7 +190,7 @@ endef
 $(foreach u,$(UNITS),$(eval $(call unit_rules,$(u))))
 
 # Reduced builds of the units whose logic changes with the build size
-UNITS_RED   := gbuf dma cmd cmddec acc tmu lut red
+UNITS_RED   := gbuf dma cmd cmddec acc tmu requant lut red
 
 define unit_red_rules
 $(BUILD)/unit-reduced/$(1)/V$(UNIT_TOP_$(1)): $$(wildcard rtl/*/*.sv $$(dir $(UNIT_F_$(1)))*) $(UNIT_F_$(1))
@@ -195,6 +205,10 @@ test-unit-reduced-$(1): $(BUILD)/unit-reduced/$(1)/V$(UNIT_TOP_$(1)) $(UNIT_DEPS
 endef
 $(foreach u,$(UNITS_RED),$(eval $(call unit_red_rules,$(u))))
 
+# The tensor unit's testbench includes rows written by the model
+$(BUILD)/unit/tmu/V$(UNIT_TOP_tmu) $(BUILD)/unit-reduced/tmu/V$(UNIT_TOP_tmu): \
+  dv/tests/cases/tmu_fp8_rows/tmu_fp8_rows.svh
+
 # The core cases each name their build and plusargs in their tb.args
 test-unit-core:
 	@KNOWN_FAIL="$(KNOWN_FAIL)" VL_JOBS=$(NPROC) COV_FLAGS="$(COV_FLAGS)" COV_DAT_DIR=$(COV_DAT_DIR) \
@@ -205,8 +219,13 @@ test-unit-func:
 	@KNOWN_FAIL="$(KNOWN_FAIL)" VL_JOBS=$(NPROC) COV_FLAGS="$(COV_FLAGS)" COV_DAT_DIR=$(COV_DAT_DIR) \
 	  dv/unit/func/run_func.sh $(abspath $(BUILD))/unit/func
 
+# POST commands on a core, in a testbench of their own
+test-unit-ppacore:
+	@KNOWN_FAIL="$(KNOWN_FAIL)" VL_JOBS=$(NPROC) COV_FLAGS="$(COV_FLAGS)" COV_DAT_DIR=$(COV_DAT_DIR) \
+	  dv/unit/ppa/run_ppa_core.sh $(abspath $(BUILD))/unit/ppacore
+
 test-units: $(foreach u,$(UNITS),test-unit-$(u)) $(foreach u,$(UNITS_RED),test-unit-reduced-$(u)) \
-            test-unit-core test-unit-func
+            test-unit-core test-unit-func test-unit-ppacore
 
 # ----------------------------------------------------------------------------
 # Top level

@@ -559,6 +559,60 @@ own.
        commands), 73 tests in 11 s of ``make test-model`` on a loaded
        machine. The floating-point decoder layer on the design (``make
        layer-top-fp``) is a known failure.
+   * - MXFP8 and MXFP4 operands of the array (3.4, 3.6, 5.6)
+     - The core testbench drives the matrix core directly, since the
+       decoder does not take the floating-point fields yet. It checks every
+       MAC row against its own conversion of the operands (section 3.6)
+       and the output tiles against the model. ``core_fmt_i8``,
+       ``core_fmt_i4``, ``core_fmt_f8`` and ``core_fmt_f4`` run each IN1
+       format against one IN0 format with either operand stationary, and
+       ``core_r8_fmt`` five pairs on the reduced build. ``core_fp8_edge``
+       runs blocks of the edge codes (0x7F, 0xFF, 0x80, subnormals, 448),
+       zero blocks and exponents of -128 and 127 against each other and
+       against the integer formats, ``core_fp8_spec_pair`` the block pair
+       of section 3.6 whose product is 0, and ``core_rand_fp_s231`` and
+       ``core_rand_fp_s232`` every format with the inits and the segments.
+       ``core_rate_fp8``, ``core_rate_fp4`` and ``core_rate_k2_fp4`` keep
+       the bounds of ``core_rate`` and ``core_rate_k2``, and
+       ``core_rate_k2_fp8`` is a known failure. Each takes 3 s or less of
+       ``make test-unit-core`` on a loaded machine.
+   * - MXFP8 input and combine tensors of the PPA (3.5, 5.6.1, 5.7)
+     - ``make test-unit-ppaarith`` converts every E4M3 code at 35 block
+       exponents (every X from -128 to -116, 120 to 127, and a spread
+       between) and every code of a masked input at four, and runs 3,000
+       random operands through the input conversion, the combine multiply
+       and the combine add, 19,416 vectors in all against ``fp8_to_fi32``
+       of the model, in 1 s. The cases below are written by
+       ``dv/model/gen_fp_pp_cases.py``, and every MXFP8 tensor in them holds
+       each code at the block exponents -128, -120, -119, 0 and 127.
+       ``core_fp8_comb_mul``, ``core_fp8_comb_add`` and ``core_r8_fp8_comb``
+       run TMATMUL with an MXFP8 combine tensor and MXINT8 or FI32 output
+       in the core testbench, and ``core_fp8_rate_k2_comb`` measures 1.0000
+       MAC rows a cycle with it. The ``ppa_core_*`` cases run POST with
+       MXFP8 input, masked and not, and with MXFP8 or MXINT8 combine
+       tensors in ``tb_ppa_core``, a core testbench that takes POST, by
+       ``dv/unit/ppa/run_ppa_core.sh``. ``ppa_core_fp8_rate`` measures
+       16.000 values a cycle through bias and rescale against a bound of
+       15.84. Each case runs in 2 s or less once the testbench is built.
+       ``test_fp_pp_cases`` of ``make test-model`` checks that the committed
+       cases are those the writer gives, in 2 s.
+   * - MXFP8 output of the PPA (3.5, 5.6.1)
+     - ``test-unit-requant`` and ``test-unit-reduced-requant`` drive 1,844
+       rows of FI32 values into the requantizer of each build, every row
+       once as MXFP8 and once as MXINT8 with out_masked at random, and
+       compare each row word and exponent word with ``requant_fp8_block``
+       and ``requant_block`` of the model
+       (``dv/unit/ppa/gen_requant_vectors.py``).
+       The rows hold zeros, mask codes, fractions that are not normalized,
+       every exponent of the block maximum, the four maxima of the table in
+       3.5, values on and beside the ties of the grid, subnormal results and
+       blocks whose X is limited to -128 or 127. Each run takes 1 s. The
+       seven ``core_fp8out_*`` cases of ``test-unit-core``
+       (``dv/model/gen_fp_out_cases.py``) run TMATMUL with MXFP8 output
+       through a core in both orientations, with the causal mask, bias,
+       rescale, combine, the partial-sum init, a change of output format and
+       the reduced build, in 0 to 2 s each. ``core_fp8out_rate_k2`` measures
+       1.00 rows a cycle, the rate of MXINT8 output.
    * - Every element code through a copy and the DMA (5.5, 5.9)
      - ``tmu_copy_all_codes`` copies eight rows that hold each byte value
        once, with exponent bytes of -128 and 127, into a tile of random
@@ -567,6 +621,17 @@ own.
        2 s or less (``make top-case-tmu_copy_all_codes``,
        ``sim2-case-tmu_copy_all_codes``, ``red-case-`` and ``sim2-red-``
        of the reduced one).
+   * - MXFP8 V append in the tensor unit (3.3, 3.5, 5.9)
+     - The unit testbench drives the tensor unit directly, because the
+       decoder still rejects the format fields. Its reference package is
+       first checked against 153 single rows appended by the model
+       (``dv/tests/cases/tmu_fp8_rows``, written by
+       ``dv/unit/tmu/gen_fp8_rows.py``). The unit then runs those rows,
+       every E4M3 code among the older elements at X of -128, -120, -119,
+       127 and nearer zero, rows of zeros and 0x80, and repeated appends
+       into one tile, in all four pairs of formats, and its random appends
+       take random formats. ``make test-unit-tmu`` passes in 31 s and
+       ``make test-unit-reduced-tmu`` in 1 s on a loaded machine.
    * - MXFP8 and MXFP4 at the top level (3.4 to 3.6, 5.6 to 5.9)
      - The ``fp_*`` cases of ``dv/model/gen_fp_cases.py``, listed in the
        table of floating-point cases below, run in both simulators and the
