@@ -639,8 +639,8 @@ own.
        what they are written for: all 32 pairs of operand format and
        stationary operand, the review block pair, the table of block maxima
        of 3.5, every E4M3 code in the stored tile, the rows without a key
-       in the softmax chain and a raised exponent in each V append. They
-       fail on the present design (Known Issues, section 2).
+       in the softmax chain and a raised exponent in each V append. Every
+       one of them passes.
    * - RREADY and BREADY low
      - The specification leaves them to the NPU, so they are not a
        stimulus.
@@ -656,12 +656,8 @@ own.
        pass in both simulators (3.975 and 4.001 values a cycle per PPA,
        7.965 for the engine, 0.988 words a cycle for the reduction unit).
 
-The floating-point cases are listed below. The times are the wall time
-of one run on the present design, which aborts the job at the first
-command that sets a floating-point field (error cause 3), so they are
-shorter than a run to the end. ``fp_err_axi_then_clean`` expects the
-load error alone, so there it waits for its second job until the
-watchdog expires. The times were taken with three runs at once on a
+The floating-point cases are listed below with the wall time of one
+passing run. The times were taken with two or three runs at once on a
 shared machine, and the same run was seen to vary by a factor of two.
 
 .. list-table:: Floating-point cases
@@ -677,84 +673,84 @@ shared machine, and the same run was seen to vary by a factor of two.
        each, at M = 40, N = 13 and K = 2, IN0 stationary for half of the
        pairs, MXINT8 (some masked) or FI32 output, both cores. The odd N
        leaves the high half of the last MXFP4 and MXINT4 word empty.
-     - 35 s, 33 s
-     - 7 s, 5 s
-   * - ``fp_mm_pairs_a--reset_mid``
-     - The first of them with a reset in mid-traffic
-     - 42 s
-     - 12 s
+     - 28 s, 28 s
+     - 14 s, 17 s
    * - ``fp_mm_fp8_out``
      - MXFP8 output: plain, at operand exponents 110 to 127, causal
        (masked and not) with six rows without a key, bias and rescale,
        partial sum, rotary on MXFP8 by MXFP4, and combine with an MXFP8
        tensor
-     - 20 s
-     - 7 s
+     - 37 s
+     - 11 s
    * - ``fp_mm_corners``
      - All-zero and zero-filled blocks, blocks of 448 at X = 127 and
        -128 against each other, against MXINT8 blocks of -128 and 127 at
        both exponent limits and against MXFP4, subnormals, the codes 0x7F,
        0xFF and 0x80, and the block pair [448, 0.5, 0, ...] against
        [0, 448, 0, ...] at X = 0
-     - 9 s
-     - 7 s
+     - 15 s
+     - 3 s
+   * - ``fp_mm_corners--reset_mid``
+     - The same with a reset in mid-traffic
+     - 92 s
+     - 8 s
    * - ``fp_post_corners``
      - POST of MXFP8 input, masked and not, at X = -128, -125, -120,
        -119, 126 and 127 with the special codes and a fully masked row,
        to MXINT8, FI32 and MXFP8, FI32 input with the block maxima 1.75,
        1.8125, 1.9 and 1.99 times 2^b at eleven binades to MXFP8, MXINT8
        input to MXFP8, and MXFP8 combine tensors
-     - 13 s
-     - 10 s
+     - 36 s
+     - 5 s
    * - ``fp_reduce_corners``
      - REDUCE maximum, sum and sum of squares of MXFP8 input, masked and
        not, with the same rows, a fully masked row, and blocks at X from
        120 to 127 and from -128 to -122
-     - 7 s
-     - 7 s
+     - 18 s
+     - 2 s
    * - ``fp_softmax_causal``
      - Causal TMATMUL of MXFP8 queries and keys to MXFP8 scores, REDUCE
        maximum, POST exp to MXINT8 and REDUCE sum, for a head from the
        first token and a head with three queries before its first key
-     - 7 s
-     - 10 s
+     - 30 s
+     - 3 s
    * - ``fp_v_append``
      - V append with each pair of src_fp8 and dst_fp8, a token that
        raises block exponents, a zero-filled destination tile and old
        elements of 0x7F, 0x80 and 0xFF
-     - 5 s
-     - 6 s
+     - 14 s
+     - 2 s
    * - ``fp_store_all_codes``
      - An MXFP8 tile with each code once, read by a TMATMUL and stored
        whole at an odd address and in 27-byte pieces with strobes
-     - 2 s
-     - 3 s
+     - 5 s
+     - 1 s
    * - ``fp_rand_s1``, ``fp_rand_s2``, ``fp_rand_s3``
      - Six random TMATMUL and POST commands each over every format, with
        inits, bias, rescale and combine
-     - 12 s, 18 s, 16 s
-     - 9 s each
+     - 25 s, 23 s, 26 s
+     - 2 s, 2 s, 4 s
    * - ``fp_rand_s1--backpressure`` to ``fp_rand_s3--backpressure``
      - The same in backpressure mode, the second simulator running
        ``fp_rand_s2`` alone
-     - 42 s, 50 s, 49 s
-     - 9 s
+     - 41 s, 45 s, 45 s
+     - 4 s
    * - ``fp_err_axi_then_clean``
      - SLVERR in the middle of the load of an MXFP4 weight tensor, then a
        clean job of MXFP8 by MXFP4 with MXFP8 and FI32 output. The
        backpressure mode runs in the second simulator only.
-     - 470 s
-     - 26 s, 23 s
+     - 13 s
+     - 1 s, 2 s
    * - ``reduced-fp_reduced_pairs``
      - The 16 pairs with the other stationary operand, at M = 12, N = 11
        and K = 2
-     - 5 s
-     - 4 s
+     - 11 s
+     - 8 s
    * - ``reduced-fp_reduced_misc``
      - Causal MXFP8 output, POST and REDUCE corners, the block maxima and
        V append in the reduced build
+     - 3 s
      - 2 s
-     - 1 s
 
 4 Results
 =========

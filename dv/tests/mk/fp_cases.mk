@@ -10,9 +10,9 @@ FP_CASES      := fp_mm_pairs_a fp_mm_pairs_b fp_mm_fp8_out fp_mm_corners fp_post
                  fp_reduce_corners fp_softmax_causal fp_v_append fp_store_all_codes \
                  fp_rand_s1 fp_rand_s2 fp_rand_s3 fp_err_axi_then_clean
 FP_MODES      := fp_rand_s1--backpressure fp_rand_s2--backpressure fp_rand_s3--backpressure \
-                 fp_mm_pairs_a--reset_mid
+                 fp_mm_corners--reset_mid
 FP_SIM2_MODES := fp_rand_s2--backpressure fp_err_axi_then_clean--backpressure \
-                 fp_mm_pairs_a--reset_mid
+                 fp_mm_corners--reset_mid
 FP_RED        := fp_reduced_pairs fp_reduced_misc
 
 TOP_CASES     += $(FP_CASES)
@@ -20,9 +20,8 @@ TOP_MODES     += $(FP_MODES)
 RED_CASES     += $(FP_RED)
 
 # Cases that fail on the current design, in every run of them, see
-# doc/known_issues.rst. The decoder still takes the floating-point fields
-# for reserved fields, so each case aborts as malformed.
-FP_XFAIL      := $(FP_CASES) $(FP_RED)
+# doc/known_issues.rst
+FP_XFAIL      :=
 fp_failing     = $(filter $(addsuffix --%,$(FP_XFAIL)) $(FP_XFAIL),$(1))
 KNOWN_FAIL    += $(addprefix top-,$(call fp_failing,$(FP_CASES) $(FP_MODES))) \
                  $(addprefix sim2-,$(call fp_failing,$(FP_CASES) $(FP_SIM2_MODES))) \
