@@ -83,8 +83,8 @@ module cpr_red_word
   // ==========================================================================
   // S0: input word, exponents and FI32 shifts
   // ==========================================================================
-  // The normalizing shift of each FI32 lane is found here, so that S1 only
-  // shifts and keys.
+  // The normalizing shift of each FI32 lane and the largest binade of an
+  // MXFP8 block are found here, so that S1 only shifts and rounds.
   typedef logic [ADD_LEAD_W-1:0] shift_t;
 
   function automatic shift_t norm_shift(fi32_t value);
@@ -102,6 +102,18 @@ module cpr_red_word
   shift_t                   shift0_r [FI32_PER_WORD];
   logic [FI32_PER_WORD-1:0] mask0_r;
   logic [FI32_PER_WORD-1:0] zero0_r;
+  e4m3_binade_t             top0_r;
+  logic                     live0_r;
+
+  e4m3_binade_t             top;
+  logic                     live;
+
+  cpr_fp8_top u_top (
+    .i_word  (i_data),
+    .i_masked(i_masked),
+    .o_top   (top),
+    .o_live  (live)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -114,6 +126,8 @@ module cpr_red_word
   always_ff @(posedge i_clk) begin
     cls0_r  <= i_cls;
     data0_r <= i_data;
+    top0_r  <= top;
+    live0_r <= live;
     if (i_valid && i_exp_word) begin
       exps_r <= i_data;
     end
@@ -145,9 +159,11 @@ module cpr_red_word
   elem_t             elem [BLOCK];
   bexp_t             row_exp;
 
-  cpr_fp8_grid u_grid (
+  cpr_fp8_round u_round (
     .i_word  (data0_r),
     .i_masked(i_masked),
+    .i_top   (top0_r),
+    .i_live  (live0_r),
     .o_elem  (grid_elem),
     .o_adjust(grid_adjust)
   );
