@@ -17,7 +17,6 @@ rtl/common/cpr_ram_1r1w.sv
 rtl/common/cpr_ram_sp.sv
 rtl/common/cpr_fp8_top.sv
 rtl/common/cpr_fp8_round.sv
-rtl/common/cpr_fp8_grid.sv
 rtl/core/cpr_acc_load.sv
 rtl/core/cpr_acc_port.sv
 rtl/core/cpr_acc.sv

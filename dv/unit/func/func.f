@@ -9,7 +9,6 @@ rtl/common/cpr_fifo.sv
 rtl/common/cpr_ram_1r1w.sv
 rtl/common/cpr_fp8_top.sv
 rtl/common/cpr_fp8_round.sv
-rtl/common/cpr_fp8_grid.sv
 dv/macro/fakeregfile_32x46.sv
 rtl/core/cpr_mpa_seq.sv
 rtl/core/cpr_mpa_fetch.sv

@@ -10,7 +10,6 @@ rtl/common/cpr_fifo.sv
 rtl/common/cpr_ram_sp.sv
 rtl/common/cpr_fp8_top.sv
 rtl/common/cpr_fp8_round.sv
-rtl/common/cpr_fp8_grid.sv
 rtl/common/cpr_ram_1r1w.sv
 rtl/mem/cpr_gbuf_age.sv
 rtl/mem/cpr_gbuf_arb.sv
