@@ -45,6 +45,7 @@ module cpr_ppa_requant
   localparam int unsigned LEAD_W = $clog2(FRAC_W);
   localparam int unsigned LEAD_SEARCH_W = 2 ** LEAD_W;
   localparam int unsigned MANT_W = E4M3_MANT_W - 1;
+  localparam int unsigned WINDOW_W = MANT_W + 1;
   localparam int unsigned FIELD_W = ELEM_W - 1;
   localparam int unsigned SCALE_W = FIELD_W - MANT_W + 1;
   localparam int unsigned STEPS_W = E4M3_MANT_W + 1;
@@ -71,6 +72,11 @@ module cpr_ppa_requant
   } held_t;
 
   typedef held_t [LANES-1:0] beat_held_t;
+
+  typedef struct packed {
+    lead_t lead;
+    logic  above;
+  } search_t;
 
   typedef struct packed {
     lead_t length;
@@ -126,21 +132,53 @@ module cpr_ppa_requant
     return mag_t'(frac) ^ {FRAC_W{frac[FRAC_W-1]}};
   endfunction
 
-  // Position of the leading one by a tree of halves, zero for zero
-  function automatic lead_t lead_one(mag_t mag);
-    logic  [LEAD_SEARCH_W-1:0] found;
-    lead_t                     position[LEAD_SEARCH_W];
+  // Leading one of a magnitude by a tree of halves, zero for zero, with
+  // the significand test of the position found. Every position tests its
+  // own window of bits below it, and the tree selects the test along with
+  // the position, which keeps a shift by the leading one off this path.
+  function automatic search_t lead_search(mag_t mag, logic negative);
+    mag_t                        under;
+    logic  [FRAC_W+WINDOW_W-1:0] window_bits;
+    logic  [  FRAC_W+WINDOW_W:0] rest_bits;
+    logic  [       WINDOW_W-1:0] top;
+    logic  [  LEAD_SEARCH_W-1:0] found;
+    logic  [  LEAD_SEARCH_W-1:0] above;
+    lead_t                       position    [LEAD_SEARCH_W];
+
+    // OR of the bits at and below each position
+    under = mag;
+    for (int level = 0; level < LEAD_W; level++) begin
+      for (int j = 0; j < FRAC_W; j++) begin
+        if (((j >> level) & 1) == 1) begin
+          under[j] = under[j] | under[((j>>(level+1))<<(level+1))+(1<<level)-1];
+        end
+      end
+    end
+
+    // The four bits below position j are at window_bits[j+:WINDOW_W], and
+    // the OR of the bits under them is at rest_bits[j]
+    window_bits = {mag, WINDOW_W'(0)};
+    rest_bits   = {under, (WINDOW_W + 1)'(0)};
+    found       = '0;
+    above       = '0;
     for (int j = 0; j < LEAD_SEARCH_W; j++) begin
-      found[j]    = (j < FRAC_W) ? mag[j%FRAC_W] : 1'b0;
       position[j] = '0;
     end
+    for (int j = 0; j < FRAC_W; j++) begin
+      top      = window_bits[j+:WINDOW_W];
+      found[j] = mag[j];
+      above[j] = (top > SIG_LIMIT) || (top == SIG_LIMIT && (rest_bits[j] || negative));
+    end
+
+    // Search
     for (int level = 0; level < LEAD_W; level++) begin
       for (int j = 0; j < (LEAD_SEARCH_W >> (level + 1)); j++) begin
         position[j] = found[2*j+1] ? (position[2*j+1] | lead_t'(1 << level)) : position[2*j];
+        above[j]    = found[2*j+1] ? above[2*j+1] : above[2*j];
         found[j]    = found[2*j] || found[2*j+1];
       end
     end
-    return position[0];
+    return '{lead: position[0], above: above[0]};
   endfunction
 
   function automatic logic live_value(fi32_t value);
@@ -155,19 +193,11 @@ module cpr_ppa_requant
   // Bit length of the magnitude, and whether the significand is above
   // SIG_LIMIT. The search reads a negative fraction as its magnitude less
   // one, which changes them only for the five fractions handled apart.
-  function automatic bits_t fp8_bits(frac_t frac, lead_t lead);
-    mag_t               mag;
-    logic  [FRAC_W-2:0] below;
-    logic  [  MANT_W:0] top;
-    logic               negative;
-    logic               above;
-    bits_t              bits;
+  function automatic bits_t fp8_bits(frac_t frac, search_t search);
+    logic  negative;
+    bits_t bits;
     negative = frac[FRAC_W-1];
-    mag      = ones_magnitude(frac);
-    below    = (FRAC_W - 1)'(mag << (lead_t'(FRAC_W - 1) - lead));
-    top      = below[FRAC_W-2-:MANT_W+1];
-    above    = (top > SIG_LIMIT) || (top == SIG_LIMIT && ((|below[FRAC_W-MANT_W-3:0]) || negative));
-    bits     = '{length: lead + lead_t'(1), above: above};
+    bits     = '{length: search.lead + lead_t'(1), above: search.above};
 
     // -1, -2, -4, -8 and -15
     if (negative && (&frac[FRAC_W-1:MANT_W+1])) begin
@@ -234,6 +264,7 @@ module cpr_ppa_requant
   logic       last_beat_in;
   logic       fp8_in;
   beat_held_t held_in;
+  search_t    search_in     [LANES];
   key_t       key_r         [LANES];
   bits_t      bits_r        [LANES];
   logic       k_valid_r;
@@ -248,8 +279,10 @@ module cpr_ppa_requant
 
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
+      search_in[i] =
+          lead_search(ones_magnitude(i_beat.value[i].frac), i_beat.value[i].frac[FRAC_W-1]);
       held_in[i].value = i_beat.value[i];
-      held_in[i].lead  = lead_one(ones_magnitude(i_beat.value[i].frac));
+      held_in[i].lead = search_in[i].lead;
     end
   end
 
@@ -258,7 +291,7 @@ module cpr_ppa_requant
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < LANES; i++) begin
       key_r[i]  <= int_key(i_beat.value[i]);
-      bits_r[i] <= fp8_bits(i_beat.value[i].frac, held_in[i].lead);
+      bits_r[i] <= fp8_bits(i_beat.value[i].frac, search_in[i]);
     end
     k_last_beat_r <= last_beat_in;
     k_parity_r <= parity_r;
