@@ -701,10 +701,10 @@ that cover each row, whose figures are in the README, section 5.
 
 The MXFP8 and MXFP4 elements change the architecture, so the plan for them
 was reviewed before the specification was written, by working cases through
-it. The findings are below. The formats are specified (sections 3.4 to 3.7
-of the interface specification) and modelled, but not yet built in the
-RTL, so the last column names the model tests and the runs on the design
-that exist so far, and doc/known_issues.rst lists what is still open.
+it. The findings are below, with the model tests and the runs on the
+design that cover each. The formats are specified in sections 3.4 to 3.7
+of the interface specification and built in every engine that reads or
+writes a block tensor.
 
 .. list-table:: Floating-point review
    :header-rows: 1
@@ -730,7 +730,10 @@ that exist so far, and doc/known_issues.rst lists what is still open.
        recommended activation format.
      - Model tests test_fp_formats (grid rounding of every E4M3 code at
        each binade of the block maximum, with the bound) and test_fp_engines
-       (this block pair gives 0). Not yet run on the design.
+       (this block pair gives 0). On the design, the core case
+       core_fp8_spec_pair (make test-unit-core) and the top-level case
+       fp_mm_corners in both simulators (make test) run the pair and give
+       0.
    * - F2
      - IN0 MXFP8 at X = 127 holding -448 against IN1 MXINT8 at 127. Read as
        an MXINT8 requantization the converted exponent 129 does not fit,
@@ -745,7 +748,11 @@ that exist so far, and doc/known_issues.rst lists what is still open.
      - Model tests test_tmatmul_exponent_extremes and
        test_reduce_sum_of_squares_at_the_exponent_limits (blocks at
        X = 127 and X = -128 in the new formats, against each other and
-       against MXINT8). Not yet run on the design.
+       against MXINT8). On the design, core_fp8_edge (make
+       test-unit-core), the accumulator vectors at product exponents from
+       -286 to 258 (make test-unit-acc), the MXFP8 REDUCE commands at
+       X = -128 and 127 (make test-unit-red) and the top-level cases
+       fp_mm_corners and fp_reduce_corners in both simulators.
    * - F3
      - A PPA block whose maximum is 1.9 x 2^b, written with X = b - 8,
        saturates to 448 (7.9 % low), and so does every maximum whose
@@ -758,7 +765,10 @@ that exist so far, and doc/known_issues.rst lists what is still open.
        the cosine target (section 3.7).
      - Model tests test_fp_formats (maxima of 1.75, 1.8125, 1.9 and 1.99
        times a power of two). make layer-cosine on both configurations.
-       Not yet run on the design.
+       On the design, the requantizer testbench (make test-unit-requant,
+       the four maxima at every binade), the V append rows of make
+       test-unit-tmu, and the top-level case fp_post_corners (the four
+       maxima at 11 binades through POST) in both simulators.
    * - F4
      - A TMATMUL with the causal init and MXFP8 output, or an FI32 POST
        input holding mask codes, wrote each masked score as -448 x 2^X, and
@@ -768,7 +778,11 @@ that exist so far, and doc/known_issues.rst lists what is still open.
      - MXFP8 has a mask code, 0xFF. A mask code is always written as 0xFF
        and reads as the mask where the input is marked as masked.
      - Model tests test_fp_engines (causal scores written as 0xFF, a
-       masked MXFP8 POST input). Not yet run on the design.
+       masked MXFP8 POST input). On the design, core_fp8out_causal (make
+       test-unit-core), the masked POST cases of make test-unit-ppacore
+       and the top-level case fp_softmax_causal (the first causal token and
+       queries that see no key, through REDUCE max, exp and REDUCE sum) in
+       both simulators.
    * - F5
      - A host MXFP8 tensor holding 0x7F or negative zero, moved by a TMU
        copy and stored by the DMA, makes the NPU write a code that no
@@ -779,4 +793,6 @@ that exist so far, and doc/known_issues.rst lists what is still open.
        and stores carry every code unchanged (section 3.4).
      - Top-level cases tmu_copy_all_codes and tmu_reduced_copy_all_codes
        (every byte code through a DMA load, a TMU copy and a DMA store,
-       compared word for word, both simulators, make test).
+       compared word for word) and fp_store_all_codes (the codes read by a
+       TMATMUL and stored unaligned with strobes), in both simulators
+       (make test).
