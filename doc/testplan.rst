@@ -551,14 +551,38 @@ own.
        every cell of each function at w of 0, 1, 2, the middle and 2^W - 1,
        in both simulators.
    * - MXFP8 and MXFP4 elements (3.4 to 3.7)
-     - In the model alone, because the design does not take them yet:
-       ``test_fp_formats`` (every E4M3 and E2M1 code, the grid rounding at
-       every binade of the block maximum, requantization), ``test_fp_engines``
-       (every format pair of TMATMUL, MXFP8 output, POST, REDUCE, V append,
-       the review cases) and ``test_layer_fp`` (the floating-point layer's
-       commands), 73 tests in 11 s of ``make test-model`` on a loaded
-       machine. The floating-point decoder layer on the design (``make
-       layer-top-fp``) is a known failure.
+     - In the model: ``test_fp_formats`` (every E4M3 and E2M1 code, the
+       grid rounding at every binade of the block maximum, requantization),
+       ``test_fp_engines`` (every format pair of TMATMUL, MXFP8 output,
+       POST, REDUCE, V append, the review cases) and ``test_layer_fp`` (the
+       floating-point layer's commands), 73 tests in 11 s of ``make
+       test-model`` on a loaded machine. On the design, the units' rows
+       below and the top-level cases of section 3.
+   * - Floating-point command fields (5.6 to 5.9)
+     - ``test-unit-cmddec`` and ``test-unit-reduced-cmddec`` run 53
+       directed commands first, each with the verdict written from the
+       command tables: every new field legal, each new check (comb_fp8
+       without a combine, in_fi32 with in_fp8 for POST and REDUCE, the
+       formats of a TMU copy or zero fill) alone making a command
+       malformed, the table load's exemption, and the pitch and gbuf-reach
+       edges of MXFP4 and MXFP8 operands and MXFP8 output. The random mix
+       fails unless every new field is seen legal and every new check alone
+       decides at least one malformed command. About 2 s each.
+   * - Product exponents of the floating-point formats (3.2, 3.6)
+     - ``test-unit-acc`` drives product exponents from -286 to 258, and
+       tiles of every exponent of -286, -285, -270, -257, -129, 127, 128,
+       200, 257 and 258 with S of 1, -1 and the largest and smallest dot
+       product against 24 running values (both signs at E = -128, small
+       and large E, zero, saturation and the mask code), each as a first
+       and as a later K step, against ``acc_step`` of the model. 7 s, and
+       2 s reduced.
+   * - MXFP8 REDUCE (3.5, 3.6, 5.8)
+     - ``test-unit-red`` and ``test-unit-reduced-red`` run 19 MXFP8 REDUCE
+       commands per build size as a second part with its own gbuf image:
+       each kind masked and not, every E4M3 code, X of -128, -120, -119 and
+       127, fully masked rows, grid drops and ties, and a rate case for sum
+       and max. The expected values come from the model's REDUCE. 13 s and
+       2 s.
    * - MXFP8 and MXFP4 operands of the array (3.4, 3.6, 5.6)
      - The core testbench drives the matrix core directly, since the
        decoder does not take the floating-point fields yet. It checks every
