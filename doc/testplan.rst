@@ -584,8 +584,7 @@ own.
        and max. The expected values come from the model's REDUCE. 13 s and
        2 s.
    * - MXFP8 and MXFP4 operands of the array (3.4, 3.6, 5.6)
-     - The core testbench drives the matrix core directly, since the
-       decoder does not take the floating-point fields yet. It checks every
+     - The core testbench drives the matrix core directly. It checks every
        MAC row against its own conversion of the operands (section 3.6)
        and the output tiles against the model. ``core_fmt_i8``,
        ``core_fmt_i4``, ``core_fmt_f8`` and ``core_fmt_f4`` run each IN1
