@@ -405,6 +405,40 @@ def segments_command(build, rng, image, alloc, spec):
     return values
 
 
+def operand_tensors(values):
+    """(base, pitch_k, pitch_g, rows, format) of IN0 and of the IN1 of each
+    segment of one command."""
+    in0_fmt = tm.operand_format(values["in0_fp"], values["in0_fmt"])
+    in1_fmt = tm.operand_format(values["in1_fp"], values["in1_fmt"])
+    tensors = [(values["in0_base"], values["in0_pitch_k"], values["in0_pitch_g"], values["m"],
+                in0_fmt)]
+    for s in range(values.get("nseg_m1", 0) + 1):
+        tensors.append((values[f"seg{s}_in1_base"], values["in1_pitch_k"], values["in1_pitch_g"],
+                        values[f"seg{s}_n"], in1_fmt))
+    return tensors
+
+
+def pad_operands(image, values, block, rng):
+    """Random non-zero nibbles in the unused high half of the last word of
+    every four-bit tile of odd R, and random exponent bytes for the missing
+    rows of every partial tile."""
+    half = 4 * block
+    for base, pitch_k, pitch_g, rows, fmt in operand_tensors(values):
+        for g in range(tm.groups(rows, block)):
+            valid = tm.group_rows(rows, g, block)
+            for k in range(values["k"]):
+                addr = tm.tile_base(base, pitch_k, pitch_g, g, k)
+                if fmt not in tm.WIDE_FORMATS and valid % 2:
+                    last = addr + tm.mx_tile_words(fmt, valid) - 1
+                    if image[last] >> half:
+                        raise ValueError(f"tile at {addr:04x} already has a high half")
+                    nibbles = sum(rng.randint(1, 15) << (4 * i) for i in range(block))
+                    image[last] |= nibbles << half
+                for r in range(valid, block):
+                    exps = image[addr] & ~(0xFF << (8 * r))
+                    image[addr] = exps | (rng.getrandbits(8) << (8 * r))
+
+
 class Recorder(dict):
     """A word image that keeps the addresses written into it."""
 
@@ -783,20 +817,38 @@ def random_cases():
     return cases
 
 
+def padded_cases():
+    """Four-bit operands of odd row counts, with either operand stationary,
+    whose unused nibbles, missing exponent bytes and free gbuf words hold
+    random data."""
+    return {
+        "fmt_pad4": (FULL, 241, [
+            dict(m=13, n=31, k=2, in0_fmt=I4, in1_fmt=I4),
+            dict(m=45, n=13, k=3, in0_fmt=F4, in1_fmt=F4, out_fmt=MX8),
+            dict(m=13, n=31, k=2, in0_fmt=F4, in1_fmt=I4, in0_stat=1),
+            dict(m=13, n=45, k=1, in0_fmt=I4, in1_fmt=F4, in0_stat=1, out_fmt=MX8,
+                 k_major=False),
+            dict(m=31, n=13, k=2, in0_fmt=F8, in1_fmt=F4, out_fmt=MX8),
+            dict(m=13, n=7, k=2, in0_fmt=F4, in1_fmt=I8, in0_stat=1),
+            dict(m=19, k=2, in0_fmt=I4, in1_fmt=F4,
+                 segs=[dict(n=31, in0_stat=0), dict(n=9, in0_stat=1)])], ""),
+        "r8_fmt_pad4": (REDUCED, 242, [
+            dict(m=13, n=7, k=2, in0_fmt=I4, in1_fmt=F4),
+            dict(m=5, n=13, k=3, in0_fmt=F4, in1_fmt=I4, in0_stat=1, out_fmt=MX8),
+            dict(m=11, k=2, in0_fmt=F4, in1_fmt=F4,
+                 segs=[dict(n=3, in0_stat=1), dict(n=15, in0_stat=0)])], ""),
+    }
+
+
 # ----------------------------------------------------------------------------
 # Output
 # ----------------------------------------------------------------------------
 
-def write_case(out_dir, name, build, seed, specs, args):
-    rng = random.Random(seed)
-    image = {}
-    alloc = Allocator(build, rng, start=rng.randrange(0, 64))
-    cmds = [make_command(build, rng, image, alloc, spec) for spec in specs]
-    initial = dict(image)
-
+def model_outputs(name, build, cmds, image):
+    """Runs the commands on the image; returns the words they write."""
     expect = {}
     image = Recorder(image)
-    for values in ([] if "abort_cycle" in args else cmds):
+    for values in cmds:
         decoded = cm.decode(encode_tmatmul(values).to_bytes(64, "little"), build.block)
         if decoded.status != cm.OK:
             raise ValueError(f"case {name}: command is {decoded.status}: {decoded.reason}")
@@ -804,6 +856,32 @@ def write_case(out_dir, name, build, seed, specs, args):
         pm.tmatmul_command(image, decoded.fields, build.block)
         for addr in image.written:
             expect[addr] = image[addr]
+    return expect, image
+
+
+def write_case(out_dir, name, build, seed, specs, args, padded=False):
+    rng = random.Random(seed)
+    image = {}
+    alloc = Allocator(build, rng, start=rng.randrange(0, 64))
+    cmds = [make_command(build, rng, image, alloc, spec) for spec in specs]
+    modelled = [] if "abort_cycle" in args else cmds
+
+    # Padding and free words filled
+    if padded:
+        plain, _ = model_outputs(name, build, modelled, dict(image))
+        for values in cmds:
+            pad_operands(image, values, build.block, rng)
+        for addr in range(build.gbuf_words):
+            image.setdefault(addr, rng.getrandbits(8 * build.block))
+    initial = dict(image)
+
+    expect, final = model_outputs(name, build, modelled, image)
+    if padded:
+        # The padding is not part of any tensor, so the model must not see it
+        if expect != plain:
+            raise ValueError(f"case {name}: the model reads the padding")
+        # Every word is checked, so that a stray write shows as well
+        expect = dict(final)
 
     digits = build.word_digits()
     case_dir = out_dir / f"core_{name}"
@@ -839,6 +917,9 @@ def main():
     cases.update(random_fp_cases())
     for name, (build, seed, specs, args) in cases.items():
         write_case(opts.out, name, build, seed, specs, args)
+        print(f"core_{name}")
+    for name, (build, seed, specs, args) in padded_cases().items():
+        write_case(opts.out, name, build, seed, specs, args, padded=True)
         print(f"core_{name}")
 
 
