@@ -576,6 +576,21 @@ own.
        the bounds of ``core_rate`` and ``core_rate_k2``, and
        ``core_rate_k2_fp8`` is a known failure. Each takes 3 s or less of
        ``make test-unit-core`` on a loaded machine.
+   * - Padding of partial four-bit tiles (4.1)
+     - ``core_fmt_pad4`` runs MXINT4 and MXFP4 operands of odd row counts
+       against each other and against MXINT8 and MXFP8, IN1 stationary at
+       N of 13 and 31, IN0 stationary at M of 13, the streamed operand of
+       13, 31 or 45 rows, and one command of two segments.
+       ``core_r8_fmt_pad4`` does the same on the reduced build. The unused
+       high half of the last word of every four-bit tile of an odd row
+       count holds random non-zero nibbles, the exponent bytes of missing
+       rows are random, and so is every gbuf word that no tile uses. Every
+       gbuf word is in the expected file, so a write outside the output
+       tiles fails the case as well. The writer stops if the model's output
+       changes with the padding. The two cases take 2 s and under 1 s in
+       ``dv/unit/core/run_core.sh`` once the testbench is built.
+       ``fp_pad4`` holds the same padding in system memory and is listed
+       in the table of floating-point cases below.
    * - MXFP8 input and combine tensors of the PPA (3.5, 5.6.1, 5.7)
      - ``make test-unit-ppaarith`` converts every E4M3 code at 35 block
        exponents (every X from -128 to -116, 120 to 127, and a spread
@@ -741,6 +756,14 @@ shared machine, and the same run was seen to vary by a factor of two.
        backpressure mode runs in the second simulator only.
      - 13 s
      - 1 s, 2 s
+   * - ``fp_pad4``
+     - Six TMATMUL commands with MXINT4 or MXFP4 operands of 7 to 45
+       rows, IN0 stationary at M = 13 and IN1 stationary at N = 13 and 31,
+       on both cores. The high half of the last word of each four-bit
+       tile of an odd row count holds random non-zero nibbles, and the
+       exponent bytes of missing rows are random.
+     - 14 s
+     - 4 s
    * - ``reduced-fp_reduced_pairs``
      - The 16 pairs with the other stationary operand, at M = 12, N = 11
        and K = 2
