@@ -87,7 +87,7 @@ def test_committed_cases_are_the_writers_output(tmp_path):
     names = sorted(p.name for p in tmp_path.iterdir())
     committed = sorted(p.name for p in COMMITTED.iterdir() if (p / "case.cfg").exists()
                        and (p / "case.cfg").read_text().startswith(HEADER))
-    assert names == committed and len(names) == 15
+    assert names == committed and len(names) == 16
     for name in names:
         for file in ("case.cfg", "mem.hex", "expect.hex"):
             assert (tmp_path / name / file).read_text() == \
