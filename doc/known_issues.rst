@@ -23,15 +23,13 @@ error cause 4 (section 7 of the specification). The decoder's unsupported
 path is kept for commands that a build does not carry, and no test can reach
 it. The later features of the requirements (8-bit and 4-bit floating-point
 elements, 2:4 structured weight sparsity, KV compression on append, a paged
-KV cache and partial-sum exchange between NPUs) are not part of this
+KV cache and partial-sum exchange between NPUs) were not part of the first
 release.
 
-The MXFP8 and MXFP4 elements are specified (sections 3.4 to 3.7 of the
-interface specification) and built in the reference model, with its tests,
-but not in the RTL. The design takes their fields for reserved fields and
-reports a command that sets one as malformed, where the specification makes
-it well-formed. The floating-point decoder layer therefore fails on the
-design (section 2).
+The MXFP8 and MXFP4 elements of the later features are built in every
+engine that reads or writes a block tensor (sections 3.4 to 3.7 of the
+interface specification), and the floating-point decoder layer runs
+bit-exact on the design. The other later features are not built.
 
 2 Failing Tests
 ===============
@@ -56,14 +54,6 @@ The tests below fail.
        An MXFP8 tile takes the words of an MXINT8 tile, so its MXFP8 x
        MXFP8 command reaches the same 0.9446 MAC rows a cycle and its
        MXFP8 x MXINT4 command the same 1.0000.
-   * - layer_fp_prefill, layer_fp_prompt, layer_fp_decode (make
-       layer-top-fp)
-     - The floating-point decoder layer of the specification (section 3.7)
-       uses the MXFP8 and MXFP4 fields, which the design does not take
-       yet, so these runs fail until it does. layer_fp_decode was run: the
-       design aborts the job at command 18, the first that sets a
-       floating-point field, with error cause 3 (malformed). The other two
-       were not run.
 
 3 Targets Missed
 ================
@@ -338,6 +328,38 @@ The weaknesses below are open.
        the reduced build), so a faulty length that brings the sum to 256 or
        more wraps and passes the assertion. The lengths the DMA issues are
        below 16 by design.
+   * - Decoder checks against the model
+     - A probe of 40,106 random commands found three old differences
+       between the decoder and the model's checks, none on the
+       floating-point fields. With a combine and out_fmt none, the decoder
+       takes a combine tensor whose pitches are below the tile that the
+       model and section 4.2 require. The decoder rejects a bias or rescale
+       vector argument with bits 31:16 set, which the model takes and the
+       specification does not settle. The decoder has no check that the
+       rotary tables' pitch init_b holds a full tile, which the model
+       checks. Only the first is a fault against the specification.
+   * - Padding of MXFP4 operands in the case writer
+     - The case writer's garbage fill (dv/model/gen_cases.py,
+       place_operand) fills the unused high half of an odd MXINT4 tile's
+       last word but leaves that of an MXFP4 tile at zero. The padding of
+       both is covered by core_fmt_pad4, core_r8_fmt_pad4 and fp_pad4
+       instead.
+   * - Words outside the expected list of a core case
+     - The core testbench compares only the words that a case lists, so a
+       write to another word goes unnoticed except in core_fmt_pad4 and
+       core_r8_fmt_pad4, which list the whole gbuf.
+   * - Floating-point cases not in CI
+     - The CI cases run no batched segments with floating-point operands
+       and no function other than exp on an MXFP8 input. The decoder layer
+       runs both (make layer-top-fp, outside CI).
+   * - MXFP8 saturation in V append
+     - The tensor unit does not build the saturation of an MXFP8 result to
+       448 x 2^X, because no merged block can exceed 448 x 2^127. An
+       assertion (cpr_tmu_rmw) checks that no MXFP8 result needs it.
+   * - Requantizer latency
+     - The requantizer's search keys take a stage of their own, so every
+       output row, MXINT8 included, leaves the PPA one cycle later than in
+       the first release. The rates are unchanged (make test-unit-core).
    * - Mutant rows M15 and M52
      - Both invert the same line of cpr_acc.sv, so the table holds 60
        distinct mutants in its 61 rows. M52 was drawn when the number in

@@ -47,8 +47,7 @@ perf: perf-mac perf-bus
 # layer_ffn the FFN and its residual with the gate taken without
 # SiLU, both without REDUCE or a function, and layer_ffn_silu the FFN with
 # SiLU but without REDUCE. layer_fp_prefill, layer_fp_prompt and
-# layer_fp_decode are the same three runs in the fp configuration, and they
-# are known to fail until the design takes the floating-point fields. The
+# layer_fp_decode are the same three runs in the fp configuration. The
 # top-level runs take from minutes to tens of minutes and are not in the CI
 # lists.
 LAYER_DIR     := $(BUILD)/layer-cases
@@ -56,7 +55,6 @@ LAYER_CASES   := layer_qkv layer_qkv_token layer_norm_qkv layer_norm_qkv_token l
                  layer_ffn_silu layer_prefill layer_prompt layer_decode
 LAYER_FP      := layer_fp_prefill layer_fp_prompt layer_fp_decode
 LAYER_CONFIGS ?= int fp
-KNOWN_FAIL    += $(LAYER_FP)
 LAYER_DEPS    := dv/model/gen_layer.py dv/model/layer_ref.py dv/model/layer_onnx.py \
                  dv/model/gen_cases.py dv/model/tables/cpr_tables.hex \
                  $(wildcard dv/model/cprmodel/*.py)
