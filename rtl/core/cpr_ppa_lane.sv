@@ -313,7 +313,8 @@ module cpr_ppa_lane
   // Rotary and combine sum
   // ==========================================================================
   cpr_ppa_fi32_add #(
-    .OP_W(PROD_W)
+    .OP_W       (PROD_W),
+    .GAP_DECODED(1'b1)
   ) u_comb (
     .i_clk   (i_clk),
     .i_a     (prod3_r),
