@@ -21,9 +21,10 @@
     EV_DMA_STORE, EV_DMA_UNALIGNED,
     EV_MM_INT4, EV_MM_FI32_OUT, EV_MM_IN0_STAT, EV_MM_CAUSAL, EV_MM_PARTIAL,
     EV_MM_SEGMENTS, EV_MM_FUNCTION, EV_MM_BIAS_SCALE, EV_MM_ROTARY, EV_MM_COMBINE,
-    EV_POST, EV_POST_FI32_IN, EV_TABLE_LOAD,
-    EV_REDUCE_MAX, EV_REDUCE_SUM, EV_REDUCE_SUMSQ,
-    EV_TMU_COPY, EV_TMU_ZERO, EV_TMU_APPEND,
+    EV_MM_FP8, EV_MM_FP4, EV_MM_FP8_OUT, EV_MM_COMBINE_FP8,
+    EV_POST, EV_POST_FI32_IN, EV_POST_FP8_IN, EV_TABLE_LOAD,
+    EV_REDUCE_MAX, EV_REDUCE_SUM, EV_REDUCE_SUMSQ, EV_REDUCE_FP8_IN,
+    EV_TMU_COPY, EV_TMU_ZERO, EV_TMU_APPEND, EV_TMU_APPEND_FP8,
     EV_WAIT,
     EV_RING_WRAP, EV_TWO_RINGS,
     EV_SB_RAW, EV_SB_WAR, EV_SB_WAW, EV_CORES_PARALLEL,
@@ -140,14 +141,19 @@
         cov_dma_store[ring].push_back(store);
       end
       OP_TMATMUL: begin
-        if (dw0[13] || dw0[14]) ev[EV_MM_INT4] = 1'b1;
+        // Operand formats by (fp, fmt) pair: MXINT4 (0, 1), MXFP8 (1, 0), MXFP4 (1, 1)
+        if ((dw0[13] && !dw0[18]) || (dw0[14] && !dw0[19])) ev[EV_MM_INT4] = 1'b1;
+        if ((dw0[18] && !dw0[13]) || (dw0[19] && !dw0[14])) ev[EV_MM_FP8] = 1'b1;
+        if ((dw0[18] && dw0[13]) || (dw0[19] && dw0[14])) ev[EV_MM_FP4] = 1'b1;
         if (dw0[16:15] == 2'd1) ev[EV_MM_FI32_OUT] = 1'b1;
+        if (dw0[16:15] == 2'd3) ev[EV_MM_FP8_OUT] = 1'b1;
         if (dw0[12:11] == 2'd1) ev[EV_MM_CAUSAL] = 1'b1;
         if (dw0[12:11] == 2'd2) ev[EV_MM_PARTIAL] = 1'b1;
         if (dw0[10:9] != 2'd0) ev[EV_MM_SEGMENTS] = 1'b1;
         if (dw1[15:13] != 3'd0) ev[EV_MM_FUNCTION] = 1'b1;
         if (dw1[25:24] != 2'd0 && dw1[28:27] != 2'd0) ev[EV_MM_BIAS_SCALE] = 1'b1;
         if (dw1[30:29] != 2'd0) ev[EV_MM_COMBINE] = 1'b1;
+        if (dw1[30:29] != 2'd0 && dw1[31]) ev[EV_MM_COMBINE_FP8] = 1'b1;
         for (int s = 0; s <= int'(dw0[10:9]) && s < 3; s++) begin
           if (cmd[32 * (7 + 2 * s) + 13]) ev[EV_MM_IN0_STAT] = 1'b1;
           if (cmd[32 * (7 + 2 * s) + 14]) ev[EV_MM_ROTARY] = 1'b1;
@@ -159,6 +165,7 @@
         else begin
           ev[EV_POST] = 1'b1;
           if (dw0[10]) ev[EV_POST_FI32_IN] = 1'b1;
+          if (dw0[15]) ev[EV_POST_FP8_IN] = 1'b1;
           cov_cores[ring][dw0[8]] = 1'b1;
         end
       end
@@ -166,12 +173,14 @@
         if (dw0[10:9] == 2'd0) ev[EV_REDUCE_MAX] = 1'b1;
         if (dw0[10:9] == 2'd1) ev[EV_REDUCE_SUM] = 1'b1;
         if (dw0[10:9] == 2'd2) ev[EV_REDUCE_SUMSQ] = 1'b1;
+        if (dw0[15]) ev[EV_REDUCE_FP8_IN] = 1'b1;
         cov_cores[ring][dw0[8]] = 1'b1;
       end
       OP_TMU: begin
         if (dw0[9:8] == 2'd0) ev[EV_TMU_COPY] = 1'b1;
         if (dw0[9:8] == 2'd1) ev[EV_TMU_ZERO] = 1'b1;
         if (dw0[9:8] == 2'd2) ev[EV_TMU_APPEND] = 1'b1;
+        if (dw0[9:8] == 2'd2 && (dw0[10] || dw0[11])) ev[EV_TMU_APPEND_FP8] = 1'b1;
       end
       default: ;
     endcase
@@ -337,15 +346,22 @@
   c_mm_bias_scale:    cover property (@(posedge i_clk) fetch_event[EV_MM_BIAS_SCALE]);
   c_mm_rotary:        cover property (@(posedge i_clk) fetch_event[EV_MM_ROTARY]);
   c_mm_combine:       cover property (@(posedge i_clk) fetch_event[EV_MM_COMBINE]);
+  c_mm_fp8:           cover property (@(posedge i_clk) fetch_event[EV_MM_FP8]);
+  c_mm_fp4:           cover property (@(posedge i_clk) fetch_event[EV_MM_FP4]);
+  c_mm_fp8_out:       cover property (@(posedge i_clk) fetch_event[EV_MM_FP8_OUT]);
+  c_mm_combine_fp8:   cover property (@(posedge i_clk) fetch_event[EV_MM_COMBINE_FP8]);
   c_post:             cover property (@(posedge i_clk) fetch_event[EV_POST]);
   c_post_fi32_in:     cover property (@(posedge i_clk) fetch_event[EV_POST_FI32_IN]);
+  c_post_fp8_in:      cover property (@(posedge i_clk) fetch_event[EV_POST_FP8_IN]);
   c_table_load:       cover property (@(posedge i_clk) fetch_event[EV_TABLE_LOAD]);
   c_reduce_max:       cover property (@(posedge i_clk) fetch_event[EV_REDUCE_MAX]);
   c_reduce_sum:       cover property (@(posedge i_clk) fetch_event[EV_REDUCE_SUM]);
   c_reduce_sumsq:     cover property (@(posedge i_clk) fetch_event[EV_REDUCE_SUMSQ]);
+  c_reduce_fp8_in:    cover property (@(posedge i_clk) fetch_event[EV_REDUCE_FP8_IN]);
   c_tmu_copy:         cover property (@(posedge i_clk) fetch_event[EV_TMU_COPY]);
   c_tmu_zero:         cover property (@(posedge i_clk) fetch_event[EV_TMU_ZERO]);
   c_tmu_append:       cover property (@(posedge i_clk) fetch_event[EV_TMU_APPEND]);
+  c_tmu_append_fp8:   cover property (@(posedge i_clk) fetch_event[EV_TMU_APPEND_FP8]);
   c_sync_wait:        cover property (@(posedge i_clk) fetch_event[EV_WAIT]);
 
   // Rings, jobs and ordering between commands
