@@ -208,6 +208,21 @@ also checks the memory that it writes.
      - Combine (5.6.1)
      - ``pp_combine``, ``pp_rand_s1``, ``pp_rand_s3``,
        ``pp_rand_s4`` and 7 more
+   * - ``c_mm_fp8``
+     - TMATMUL with an MXFP8 operand (3.6, 5.6)
+     - ``fp_mm_pairs_a``, ``fp_mm_pairs_b``, ``fp_mm_fp8_out``,
+       ``fp_mm_corners`` and 10 more
+   * - ``c_mm_fp4``
+     - TMATMUL with an MXFP4 operand (3.6, 5.6)
+     - ``fp_mm_pairs_a``, ``fp_mm_pairs_b``, ``fp_mm_fp8_out``,
+       ``fp_mm_corners`` and 7 more
+   * - ``c_mm_fp8_out``
+     - TMATMUL with MXFP8 output (3.5, 5.6)
+     - ``fp_mm_fp8_out``, ``fp_mm_corners``, ``fp_softmax_causal``,
+       ``fp_rand_s2`` and 6 more
+   * - ``c_mm_combine_fp8``
+     - TMATMUL combine with an MXFP8 tensor (5.6.1)
+     - ``fp_mm_fp8_out``, ``fp_rand_s2``, ``fp_rand_s2--backpressure``
    * - ``c_post``
      - POST without a table load (5.7)
      - ``fn_exp``, ``fn_silu``, ``fn_recip``, ``fn_rsqrt`` and 26
@@ -216,6 +231,10 @@ also checks the memory that it writes.
      - POST with FI32 input (5.7)
      - ``fn_exp``, ``fn_silu``, ``fn_recip``, ``fn_rsqrt`` and 15
        more
+   * - ``c_post_fp8_in``
+     - POST with MXFP8 input (5.7)
+     - ``fp_post_corners``, ``fp_softmax_causal``, ``fp_rand_s1``,
+       ``fp_rand_s2`` and 5 more
    * - ``c_table_load``
      - Function table load (5.7, 5.10.5)
      - ``fn_exp``, ``fn_silu``, ``fn_recip``, ``fn_rsqrt`` and 9
@@ -232,6 +251,10 @@ also checks the memory that it writes.
      - REDUCE of kind sum of squares (5.8)
      - ``rmsnorm_512``, ``rmsnorm_row``, ``reduce_sumsq``,
        ``reduce_groups`` and 7 more
+   * - ``c_reduce_fp8_in``
+     - REDUCE of MXFP8 input (5.8)
+     - ``fp_reduce_corners``, ``fp_softmax_causal``,
+       ``reduced-fp_reduced_misc``
    * - ``c_tmu_copy``
      - TMU copy (5.9)
      - ``sb_tmu``, ``cnt_tmu``, ``sb_decode``, ``tmu_abort`` and 29
@@ -244,6 +267,9 @@ also checks the memory that it writes.
      - TMU V append (5.9)
      - ``sb_tmu``, ``sb_decode``, ``tmu_decode``, ``tmu_rand_s1``
        and 14 more
+   * - ``c_tmu_append_fp8``
+     - V append with an MXFP8 source or destination (5.9)
+     - ``fp_v_append``, ``reduced-fp_reduced_misc``
    * - ``c_sync_wait``
      - WAIT (5.4)
      - ``sync_apb``, ``sync_pair``, ``sync_abort``,
