@@ -77,6 +77,12 @@ def rows_for(rng, random_rows):
     add(-120, [0x05] * WIDE, -115, 64, 2, [(0, 1)])
     add(-120, [0x05, 0x85, 0x06, 0x07, 0x03, 0x0D, 0x8B, 0x01] * 4, -110, 0x40, 7, [(1, 1)])
     add(-128, [0x30 + i for i in range(WIDE)], -117, 0x7E, 4, [(0, 1), (1, 1)])
+    # The older maximum in the lowest normal binade, with significands of
+    # 1.875 and 1.75, where the significand decides X
+    for top in (0x0F, 0x0E, 0x8F):
+        older = [top] + [0x03, 0x01, 0x00] * 10 + [0x02]
+        add(0, older, 0, 0x01, 5, [(0, 1), (1, 1)])
+        add(-122, older, -122, 0x01, 5, [(1, 1)])
 
     # Every E4M3 code among the older elements
     for first in range(0, 256, WIDE):
