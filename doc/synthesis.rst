@@ -11,9 +11,12 @@ ASAP7 RVT standard cells at the slow corner (SS NLDM) for one 450 MHz clock
 (2,220 ps). The memory macros ``fakeram7_256x256`` and ``fakeregfile_32x46``
 are black boxes with their own Liberty timing. The reduced build
 (``CPR_REDUCED``: one 8x8 core, two banks) is laid out whole, and the
-full-size units are laid out one by one. Every figure of this document was
-measured on commit a818a86, the commit that the README names, by the make
-target that its table names, except where a commit is named beside it.
+full-size units are laid out one by one. The figures of sections 3, 4.1,
+4.2 and 5 and the layouts of the units that the floating-point formats
+changed were measured on commit 71edf1a, the commit that the README names,
+by the make target that each table names. The other figures were measured on
+commit a818a86, whose RTL of those parts is the same, or on the commit named
+beside them.
 
 1 Running Synthesis
 ===================
@@ -124,29 +127,30 @@ sequencer, the fetch engine, the stream buffers and the issue logic.
    ===============================  ==============  ======  ===========  ============  ========
    Instance                         Module          Places  Cells (um2)  Macros (um2)  Share
    ===============================  ==============  ======  ===========  ============  ========
-   u_cmd                            cpr_cmd         1           6,187.8         989.0    3.18 %
-   u_csr                            cpr_csr         1           1,013.8           0.0    0.52 %
-   u_dma                            cpr_dma         1           7,583.3           0.0    3.90 %
-   u_gbuf                           cpr_gbuf        1           7,555.1     176,120.5    3.88 %
-   g_core[*].u_core                 cpr_core        2         158,604.2      10,219.2   81.48 %
-   g_core[*].u_core.u_mpa           cpr_mpa         2          82,044.7           0.0   42.15 %
-   g_core[*].u_core.u_mpa.u_array   cpr_mpa_array   2          51,949.6           0.0   26.69 %
-   g_core[*].u_core.u_mpa.u_stat    cpr_mpa_stat    2          16,369.9           0.0    8.41 %
-   g_core[*].u_core.u_mpa.u_seq     cpr_mpa_seq     2             863.0           0.0    0.44 %
-   g_core[*].u_core.u_mpa.u_fetch   cpr_mpa_fetch   2           4,574.3           0.0    2.35 %
-   g_core[*].u_core.u_mpa.u_stream  cpr_mpa_stream  2           4,744.5           0.0    2.44 %
-   g_core[*].u_core.u_mpa.u_issue   cpr_mpa_issue   2           1,121.6           0.0    0.58 %
-   g_core[*].u_core.u_acc           cpr_acc         2          18,930.5       7,582.0    9.73 %
-   g_core[*].u_core.u_ppa           cpr_ppa         2          56,917.7       2,637.2   29.24 %
-   u_red                            cpr_red         1           2,435.2          82.4    1.25 %
-   u_lut                            cpr_lut         1           7,086.7           0.0    3.64 %
-   u_tmu                            cpr_tmu         1           3,788.3           0.0    1.95 %
-   Top-level logic                  cpr_npu         1             390.8           0.0    0.20 %
-   Total                                                      194,646.1     187,411.1  100.00 %
+   u_cmd                            cpr_cmd         1           6,214.9         989.0    3.02 %
+   u_csr                            cpr_csr         1           1,012.7           0.0    0.49 %
+   u_dma                            cpr_dma         1           7,584.3           0.0    3.68 %
+   u_gbuf                           cpr_gbuf        1           7,545.9     176,120.5    3.67 %
+   g_core[*].u_core                 cpr_core        2         168,766.2      10,219.2   81.98 %
+   g_core[*].u_core.u_mpa           cpr_mpa         2          89,557.3           0.0   43.50 %
+   g_core[*].u_core.u_mpa.u_array   cpr_mpa_array   2          56,908.0           0.0   27.64 %
+   g_core[*].u_core.u_mpa.u_stat    cpr_mpa_stat    2          16,595.4           0.0    8.06 %
+   g_core[*].u_core.u_mpa.u_seq     cpr_mpa_seq     2             876.1           0.0    0.43 %
+   g_core[*].u_core.u_mpa.u_fetch   cpr_mpa_fetch   2           6,771.5           0.0    3.29 %
+   g_core[*].u_core.u_mpa.u_stream  cpr_mpa_stream  2           4,798.6           0.0    2.33 %
+   g_core[*].u_core.u_mpa.u_issue   cpr_mpa_issue   2           1,231.6           0.0    0.60 %
+   g_core[*].u_core.u_acc           cpr_acc         2          18,974.5       7,582.0    9.22 %
+   g_core[*].u_core.u_ppa           cpr_ppa         2          59,516.0       2,637.2   28.91 %
+   u_red                            cpr_red         1           2,767.8          82.4    1.34 %
+   u_lut                            cpr_lut         1           7,085.4           0.0    3.44 %
+   u_tmu                            cpr_tmu         1           4,462.2           0.0    2.17 %
+   Top-level logic                  cpr_npu         1             422.0           0.0    0.21 %
+   Total                                                      205,862.3     187,411.1  100.00 %
    ===============================  ==============  ======  ===========  ============  ========
 
-The design has 1,333,236 cells, of which 262,265 are flip-flops, and 201
-macros.
+The design has 1,463,887 cells, of which 266,081 are flip-flops, and 201
+macros. The floating-point formats added 11,216.2 um2 (5.8 %) to the
+194,646.1 um2 of commit a818a86. Section 3.4 gives where.
 
 3.2 Area Shares
 ---------------
@@ -166,14 +170,14 @@ prints are given below.
    ===========================================  ============  =======  ==============  ======
    Counted units                                Cells (um2)   Share    Specification   Result
    ===========================================  ============  =======  ==============  ======
-   cpr_mpa_array, cpr_mpa_stat and cpr_acc      87,250.0      44.82 %  at least 55 %   missed
-   cpr_mpa_array and cpr_acc (narrow)           70,880.1      36.41 %  at least 55 %   missed
-   cpr_lut and cpr_red                          9,522.0       4.89 %   at most 6 %     met
+   cpr_mpa_array, cpr_mpa_stat and cpr_acc      92,477.9      44.92 %  at least 55 %   missed
+   cpr_mpa_array and cpr_acc (narrow)           75,882.5      36.86 %  at least 55 %   missed
+   cpr_lut and cpr_red                          9,853.2       4.79 %   at most 6 %     met
    ===========================================  ============  =======  ==============  ======
 
 For the 55 % share at the present area of the counted units, the rest of
-the design would have to come to 71,386 um2, against 107,396 um2 now. The
-post-processing arrays of the two cores (56,917.7 um2) are the largest part
+the design would have to come to 75,664 um2, against 113,384 um2 now. The
+post-processing arrays of the two cores (59,516.0 um2) are the largest part
 of the rest.
 
 3.3 Composition of the Larger Units
@@ -204,6 +208,43 @@ unit, with nine stages of flops. The reduction unit serves both cores at one
 gbuf word a cycle, with its 32 row contexts in one 32 x 46 register-file
 macro.
 
+3.4 Floating-Point Formats
+--------------------------
+
+The MXFP8 and MXFP4 elements add converters to five units. An MXFP8 block
+enters the array and the REDUCE sums through two stages, the search for the
+largest binade of the word (``cpr_fp8_top``) and the rounding of each element
+onto the grid of that binade (``cpr_fp8_round``), with a register between
+them. Each core's operand fetch has one pair on each of its two read ports,
+shared by the stationary and streamed operands, and the reduction unit has
+one pair. An MXFP4 element is widened by a table beside the MXINT4 sign
+extension. The table below gives the converters alone and the growth of the
+units that hold them, against commit a818a86.
+
+.. table:: Floating-point converters and unit growth
+
+   ==============================  ==============================  ===========
+   Module or unit                  Content                         Area (um2)
+   ==============================  ==============================  ===========
+   ``cpr_fp8_top``                 Largest binade of 32 elements         101.0
+   ``cpr_fp8_round``               32 elements onto the grid             281.5
+   Converter pairs, all            Four in the cores, one in the       1,912.5
+                                   reduction unit
+   ``cpr_mpa_fetch``, each         Converters, response register,     +1,098.7
+                                   adjustments in the return buffer
+   ``cpr_ppa_in``, each            MXFP8 input conversion               +280.2
+   ``cpr_ppa_requant``, each       MXFP8 requantization, key stage      +637.1
+   ``cpr_red_word``                Converter pair, MXFP8 maximum        +336.1
+   ``cpr_tmu_rmw``                 MXFP8 V append                       +590.4
+   ==============================  ==============================  ===========
+
+The converter rows come from ``make synth-unit-cpr_fp8_top`` and ``make
+synth-unit-cpr_fp8_round``, and the unit rows from the module areas in
+``cells.rpt`` of ``make synth`` on both commits. The rest of the growth is
+spread over the stationary tile and streamed rows (the adjustment of each
+row), the PPA lanes (the MXFP8 combine element), the multiply arrays (the
+9-bit operand exponents) and the decoder.
+
 4 Timing
 ========
 
@@ -222,15 +263,20 @@ below.
    ==================================  ==============  ======
    Figure                              Value           Result
    ==================================  ==============  ======
-   Worst slack, layout estimate        +30 ps          met
-   Worst slack, path report            +17.2 ps        met
+   Worst slack, layout estimate        -54.6 ps        missed
+   Worst slack, path report            +24.4 ps        met
    Total negative slack, path report   0.0 ps
    Failing endpoints, path report      0
    ==================================  ==============  ======
 
-The latest path of the layout estimate runs from the pass copy of the
-accumulator loader (``pass_copy_r``) to the ``gap_r`` stage of an
-accumulator lane.
+The latest paths of the layout estimate run from the gbuf's read data
+registers (``rsp_data_r``) to the PPA read port of a core
+(``i_ppa_rd_rsp``), where the estimate of the core leaves them about 223 ps.
+The estimate does not name the path inside the core that sets this budget,
+and no path from those registers is near the limit in the path report. The
+worst path of the path report runs into the ``norm_max_r`` stage of an
+accumulator lane. The commit before the floating-point formats had +30 ps in
+the layout estimate, on a path inside the accumulator.
 
 4.2 Register Boundaries
 -----------------------
@@ -265,7 +311,18 @@ clock.
                            the slope product is formed as two halves of t, and
                            four bits of the first sum are added a stage later.
    ``cpr_red_word``        A word maximum is a single element, so only its low
-                           byte is normalized.
+                           byte is normalized. The largest binade of an MXFP8
+                           word is found ahead of the word register and the
+                           elements are rounded behind it.
+   ``cpr_mpa_fetch``       The largest binade of an MXFP8 row is found ahead
+                           of the response register and the elements are
+                           rounded behind it.
+   ``cpr_ppa_requant``     The MXFP8 search key tests the significand against
+                           1.8125 at every bit position beside the leading-one
+                           search, instead of after a normalizing shift.
+   ``cpr_ppa_fi32_add``    In the combine adder of a PPA lane, the alignment
+                           gap is registered decoded, as a multiple of eight
+                           and a remainder, one hot each.
    ======================  ===================================================
 
 4.3 Run-to-Run Spread
@@ -319,8 +376,8 @@ write data).
 The netlist of ``make synth`` holds no latch, and the run found no
 combinational loop, no net with several drivers, no undriven net and no open
 input. The synthesis checked each of its steps from the RTL as read to the
-netlist (this is no equivalence proof). 1,947 register bits were found
-constant and removed. 10,596 nets are over the slew limit and 64 over the
+netlist (this is no equivalence proof). 1,948 register bits were found
+constant and removed. 9,614 nets are over the slew limit and 66 over the
 capacitance limit of the pins they drive, the worst inside the RAM wrapper
 of an accumulator buffer (``u_acc/g_buf[*].u_ram``), where one net drives
 the macros of a buffer. Layout repair buffers them.

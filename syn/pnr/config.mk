@@ -73,3 +73,10 @@ export PLACE_DENSITY     = $(or $(DENSITY_$(UNIT)),$(DENSITY_default))
 SETUP_MARGIN_cpr_npu     = 80
 
 export SETUP_SLACK_MARGIN = $(or $(SETUP_MARGIN_$(UNIT)),0)
+
+# Detailed routing of cpr_ppa took the last picoseconds off the hold slack
+# of a rescale product stage at the fast corner (-1.5 ps), so hold repair
+# there aims at a margin as well.
+HOLD_MARGIN_cpr_ppa      = 10
+
+export HOLD_SLACK_MARGIN = $(or $(HOLD_MARGIN_$(UNIT)),0)
