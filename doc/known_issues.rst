@@ -67,9 +67,8 @@ The targets of the specification below are missed.
    * - Target
      - State
    * - 450 MHz at the ASAP7 slow corner, unit layouts
-     - make synth meets 2,220 ps with +17.2 ps in its path report and
-       +30 ps in its layout estimate, and nine of the ten full-size units
-       meet it in layout at both corners (make pnr-UNIT). cpr_gbuf, whose
+     - Nine of the ten full-size units meet 2,220 ps in layout at both
+       corners (make pnr-UNIT). cpr_gbuf, whose
        RTL is unchanged since the release, does not route with the minimum
        input delay of 32 ps that the unit constraints now take: the router
        left 122 violations over the bank macros, and a second run with
@@ -77,22 +76,25 @@ The targets of the specification below are missed.
        minimum input delay of zero passed on commit 9da95a1
        (doc/synthesis.rst, section 6.3). The path report has no margin
        against its run-to-run spread (doc/synthesis.rst, section 4.3).
-   * - 450 MHz for cpr_mpa alone (make synth-unit-cpr_mpa)
-     - Missed since the array takes MXFP8 operands: a worst slack of
-       -166.7 ps, against -8.1 ps on commit efb7b1f. The path runs from the
-       response register of the operand fetch through the MXFP8 converter
-       (cpr_fp8_grid) into the return buffer, and the converter alone
-       takes some 2.1 ns of it. cpr_mpa_fetch synthesized alone meets the
-       clock with +44.7 ps on the same path (make synth-unit-cpr_mpa_fetch).
-       The fix is to split the converter into two stages, the largest
-       binade ahead of the response register and the rounding behind it.
+   * - 450 MHz in the layout estimate of make synth
+     - Missed by 54.6 ps since the floating-point formats (commit
+       71edf1a): the estimate gives the gbuf read data into a core's PPA
+       read port (i_ppa_rd_rsp) about 223 ps, from the core's side, and
+       does not name the path inside the core that sets that budget. The
+       path report of the same run meets the clock with +24.4 ps, and no
+       path from the gbuf's read data registers is near the limit there.
+       The commit before the formats had +30 ps in the estimate. Two
+       rounds of timing changes were made for the formats (the split MXFP8
+       converter in the operand fetch, then the requantizer's key, the
+       reduction unit's converter and the combine adder's gap); the
+       estimate's port budget was found after the second.
    * - MAC arrays and accumulators at least 55 % of cell area
-     - Missed: 44.82 % for cpr_mpa_array, cpr_mpa_stat and cpr_acc
-       (87,250.0 um2 of 194,646.1 um2), and 36.41 % for cpr_mpa_array and
+     - Missed: 44.92 % for cpr_mpa_array, cpr_mpa_stat and cpr_acc
+       (92,477.9 um2 of 205,862.3 um2), and 36.86 % for cpr_mpa_array and
        cpr_acc alone (make synth). For 55 % at the present area of the
        counted units the rest of the design would have to come to
-       71,386 um2, against 107,396 um2 now. The post-processing arrays of
-       the two cores hold 56,917.7 um2 of it, because each of their 32
+       75,664 um2, against 113,384 um2 now. The post-processing arrays of
+       the two cores hold 59,516.0 um2 of it, because each of their 32
        lanes keeps a 24 x 24 rescale multiplier, a 24 x 9 multiplier, two
        FI32 adders and three rounding units to round where the
        specification rounds. Rounding fewer times would change the
