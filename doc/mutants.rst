@@ -174,10 +174,16 @@ Seed     Commit      Units and files                                       Rows
 7        c32725d     red (reduction unit)                                  3
 8        9adc31c     lut (table engine), func (PPA function stage)         6
 9 to 11  (none)      red                                                   3
+12       86e4140     the lines of the floating-point formats: dec           14
+                     (decoder), core (MPA and the MXFP8 converters), ppa
+                     (the requantizer), red, tmu
 =======  ==========  ====================================================  ====
 
 Draws marked (none) were made on the work tree of the time, whose commit
-was not recorded, so they cannot be repeated exactly.
+was not recorded, so they cannot be repeated exactly. Draw 12 took only the
+lines added or changed since commit 25379be, the last commit before the
+floating-point formats (``--since``). Its rows were numbered from M69 on,
+after the ids of rows that had left the table, and are otherwise as drawn.
 
 The command of each draw has the form below, with one ``--unit`` argument per
 unit: the unit's name, its default target and its files, a file followed by
@@ -188,9 +194,29 @@ unit: the unit's name, its default target and its files, a file followed by
    dv/mutants/draw_mutants.py --rev c4cb6e2 --seed 6 --count 4 --status ci --append \
      --unit tmu test-unit-tmu rtl/tmu/cpr_tmu*.sv
 
-The table holds 61 rows, 57 of status ``ci`` and four ``equivalent``. The ids missing from it belong to
-rows that left it: M05, M19 and M61 because their lines are gone, and M16,
-M20, M63 and M68 because their copies did not build (a plain zero given to
+Draw 12 was made with the command below.
+
+.. code-block:: sh
+
+   dv/mutants/draw_mutants.py --rev 86e4140 --seed 12 --count 14 --since 25379be \
+     --status ci --append \
+     --unit dec test-unit-cmddec rtl/ctrl/cpr_cmd_decode.sv rtl/ctrl/cpr_cmd_decode_mm.sv \
+       rtl/ctrl/cpr_cmd_decode_pkg.sv \
+     --unit core test-unit-core-fmt_f8 rtl/core/cpr_mpa.sv rtl/core/cpr_mpa_array.sv \
+       rtl/core/cpr_mpa_fetch.sv rtl/core/cpr_mpa_issue.sv rtl/core/cpr_mpa_lane.sv \
+       rtl/core/cpr_mpa_seq.sv rtl/core/cpr_mpa_stat.sv rtl/core/cpr_mpa_stream.sv \
+       rtl/common/cpr_fp8_top.sv rtl/common/cpr_fp8_round.sv \
+     --unit ppa test-unit-ppacore rtl/core/cpr_ppa_in.sv rtl/core/cpr_ppa_walk.sv \
+       rtl/core/cpr_ppa_pipe.sv rtl/core/cpr_ppa_lane.sv rtl/core/cpr_ppa.sv \
+       rtl/core/cpr_ppa_requant.sv=test-unit-requant \
+     --unit red test-unit-red rtl/red/cpr_red.sv rtl/red/cpr_red_word.sv rtl/red/cpr_red_ctx.sv \
+     --unit tmu test-unit-tmu rtl/tmu/cpr_tmu_rmw.sv rtl/tmu/cpr_tmu_seq.sv rtl/tmu/cpr_tmu.sv
+
+The table holds 73 rows, 67 of status ``ci``, four ``equivalent`` and two
+``waived``. The ids missing from it belong to rows that left it: M05, M19,
+M35, M61 and M67 because their lines are gone (M35 and M67 with the
+floating-point formats), and M16, M20, M63 and M68 because their copies did
+not build (a plain zero given to
 an enumerated type, or an input or parameter left unused under a testbench
 built with every warning fatal).
 
