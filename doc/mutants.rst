@@ -174,7 +174,7 @@ Seed     Commit      Units and files                                       Rows
 7        c32725d     red (reduction unit)                                  3
 8        9adc31c     lut (table engine), func (PPA function stage)         6
 9 to 11  (none)      red                                                   3
-12       86e4140     the lines of the floating-point formats: dec           14
+12       908ec5a     the lines of the floating-point formats: dec           14
                      (decoder), core (MPA and the MXFP8 converters), ppa
                      (the requantizer), red, tmu
 =======  ==========  ====================================================  ====
@@ -198,7 +198,7 @@ Draw 12 was made with the command below.
 
 .. code-block:: sh
 
-   dv/mutants/draw_mutants.py --rev 86e4140 --seed 12 --count 14 --since 25379be \
+   dv/mutants/draw_mutants.py --rev 908ec5a --seed 12 --count 14 --since 25379be \
      --status ci --append \
      --unit dec test-unit-cmddec rtl/ctrl/cpr_cmd_decode.sv rtl/ctrl/cpr_cmd_decode_mm.sv \
        rtl/ctrl/cpr_cmd_decode_pkg.sv \
