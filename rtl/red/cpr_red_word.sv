@@ -439,9 +439,11 @@ module cpr_red_word
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     v3_r && is_max && !i_fi32 && i_masked |-> total3_r != sum_t'(-(2 ** (ELEM_W - 1))));
 
+  // An MXINT8 row's exponent fits eight bits. An FI32 tile has no exponent
+  // word, so the field is stale there.
   a_int_exp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    v3_r && !i_fp8 |-> exp3_r == op_exp_t'(bexp_t'(exp3_r)));
+    v3_r && !i_fp8 && !i_fi32 |-> exp3_r == op_exp_t'(bexp_t'(exp3_r)));
 
   a_grid_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
