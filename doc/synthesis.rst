@@ -448,6 +448,9 @@ The flow settings are listed in the table below.
    SETUP_SLACK_MARGIN  80 ps       reduced top level only, because detailed
                                    routing took back up to 76 ps of the
                                    setup slack that repair had left
+   HOLD_SLACK_MARGIN   10 ps       cpr_ppa only, because detailed routing
+                                   took the last 1.5 ps of hold slack at BC
+                                   that repair had left
    CORNER              WC          libraries of the single-corner steps
    CORNERS             WC BC       timing and repair
    NUM_CORES           3           ``PNR_CORES``
@@ -537,15 +540,15 @@ buffers included, and hold buffers are those that hold repair added.
    Unit      Target           Cells    Macros  Die (um)     Hold buffers  Unrouted  DRC  Wall time    Result
    ========  ===============  =======  ======  ===========  ============  ========  ===  ===========  ======
    cpr_csr   pnr-cpr_csr        8,120       0  48.6x48.6             371         0    0  1 min 3 s    pass
-   cpr_red   pnr-cpr_red       21,173       1  74.7x74.7           2,125         0    0  2 min 10 s   pass
-   cpr_tmu   pnr-cpr_tmu       31,254       0  92.0x92.0           2,329         0    0  1 min 14 s   pass
+   cpr_red   pnr-cpr_red       24,915       1  80.5x80.5           1,521         0    0  1 min 23 s   pass
+   cpr_tmu   pnr-cpr_tmu       38,467       0  99.8x99.8           2,743         0    0  1 min 45 s   pass
    cpr_dma   pnr-cpr_dma       63,669       0  129.6x129.6         6,737         0    0  1 min 34 s   pass
-   cpr_cmd   pnr-cpr_cmd       66,930      12  139.0x139.0         5,657         0    0  3 min 34 s   pass
-   cpr_acc   pnr-cpr_acc       98,053      46  174.7x174.7        21,306         0    0  6 min 17 s   pass
+   cpr_cmd   pnr-cpr_cmd       71,895      12  139.0x139.0        10,697         0    0  2 min 6 s    pass
+   cpr_acc   pnr-cpr_acc       95,111      46  174.0x174.0        19,357         0    0  2 min 47 s   pass
    cpr_lut   pnr-cpr_lut       59,468       0  123.2x123.2         4,212         0    0  3 min 11 s   pass
-   cpr_ppa   pnr-cpr_ppa      263,960      16  249.6x249.6        50,484         0    0  14 min 43 s  pass
+   cpr_ppa   pnr-cpr_ppa      284,723      16  254.8x254.8        56,235         0    0  12 min 1 s   pass
    cpr_gbuf  pnr-cpr_gbuf           -      64  -                       -         -  122  -            fail
-   cpr_mpa   pnr-cpr_mpa      323,279       0  298.4x298.4        11,404         0    0  12 min 14 s  pass
+   cpr_mpa   pnr-cpr_mpa      339,750       0  302.7x302.7        14,814         0    0  10 min 23 s  pass
    ========  ===============  =======  ======  ===========  ============  ========  ===  ===========  ======
 
 The worst setup and hold slack of each unit that finished, after extraction
@@ -557,28 +560,38 @@ of the routed wires, is given in ps in the table below.
    Unit      WC setup  WC hold  BC setup  BC hold
    ========  ========  =======  ========  =======
    cpr_csr      702.1     31.9    1205.5     16.1
-   cpr_red      579.4     47.9     770.1     20.7
-   cpr_tmu      664.8     46.2     823.0     19.1
+   cpr_red      570.2     48.3     784.0     21.0
+   cpr_tmu      481.8     45.5     812.4     19.4
    cpr_dma      396.5     50.5     649.2     18.2
-   cpr_cmd       68.3     23.3     526.0     11.9
-   cpr_acc       56.2     32.1     884.5     11.3
+   cpr_cmd       19.6     21.2     499.4     18.9
+   cpr_acc       74.0     32.4     881.9      9.7
    cpr_lut      490.4     43.5     736.6     15.1
-   cpr_ppa       18.7     15.6     506.0     11.8
+   cpr_ppa       90.1     29.3     535.6      9.9
    cpr_gbuf         -        -         -        -
-   cpr_mpa       68.5     42.4     567.7     15.2
+   cpr_mpa       41.5     45.9     586.8     18.4
    ========  ========  =======  ========  =======
 
 Nine units have every net routed, no router DRC violation and no negative
-slack at either corner. The tightest is cpr_ppa, with 18.7 ps of setup
-slack at WC. cpr_gbuf, whose RTL is that of the release, does not route
-with the minimum input delay of 32 ps. The router left 122 violations, most
-of them over the bank macros, and extraction found 92 nets touching another
-net's metal. A second run with halos of 4 um round the macros, a setting
-that was not kept, stopped in global routing with 432 gcell edges short of
-tracks. Its last layout that passed (every net routed, no DRC violation,
-+28.5 ps of setup slack at WC) had the minimum input delay of zero and was
-made on commit 9da95a1. The units ran one to three at a time at three
-threads each, beside the other runs, which sets their wall times.
+slack at either corner. The layouts of the six units whose RTL the
+floating-point formats changed (cpr_mpa, cpr_acc, cpr_ppa, cpr_red, cpr_tmu
+and cpr_cmd) were made again for them: cpr_ppa on commit 71edf1a, and the
+other five on commit e033cd3, whose RTL of those units is that of 71edf1a
+except that the FI32 adder of cpr_red's contexts had not yet gained the
+decoded-gap option, which it leaves off. The other four rows are those of
+commit a818a86. The tightest is cpr_cmd, with 19.6 ps of setup slack at
+WC. The first layout of cpr_ppa after the formats ended with a hold slack of
+-1.5 ps at BC on a rescale product stage, and passed again with a hold
+repair margin of 10 ps for that unit (``HOLD_MARGIN_cpr_ppa`` in
+``syn/pnr/config.mk``). cpr_gbuf, whose RTL is that of the release, does not
+route with the minimum input delay of 32 ps. The router left 122
+violations, most of them over the bank macros, and extraction found 92 nets
+touching another net's metal. A second run with halos of 4 um round the
+macros, a setting that was not kept, stopped in global routing with 432
+gcell edges short of tracks. Its last layout that passed (every net routed,
+no DRC violation, +28.5 ps of setup slack at WC) had the minimum input delay
+of zero and was made on commit 9da95a1. The units ran one to three at a time
+at two or three threads each, beside the other runs, which sets their wall
+times.
 
 7 Gate-Level Simulation and Equivalence
 =======================================
