@@ -88,6 +88,15 @@ The targets of the specification below are missed.
        converter in the operand fetch, then the requantizer's key, the
        reduction unit's converter and the combine adder's gap); the
        estimate's port budget was found after the second.
+   * - Layout of the reduced top level (make pnr)
+     - Not run since the floating-point formats. make pnr starts from the
+       module hierarchy that make equivalence-reduced proves, and that run
+       proved 96 of its 98 modules on commit 71edf1a: the proofs of
+       cpr_ppa_requant and cpr_tmu_rmw, whose logic the formats enlarged,
+       ended undecided after 1,063 s and 1,325 s, with the note that no
+       relation between their registers was found. The last layout of the
+       reduced top level passed on commit a818a86 (doc/synthesis.rst,
+       section 6.2).
    * - MAC arrays and accumulators at least 55 % of cell area
      - Missed: 44.92 % for cpr_mpa_array, cpr_mpa_stat and cpr_acc
        (92,477.9 um2 of 205,862.3 um2), and 36.86 % for cpr_mpa_array and
