@@ -14,8 +14,12 @@ are black boxes with their own Liberty timing. The reduced build
 full-size units are laid out one by one. The figures of sections 3, 4.1,
 4.2 and 5 and the layouts of the units that the floating-point formats
 changed were measured on commit 71edf1a, the commit that the README names,
-by the make target that each table names. The other figures were measured on
-commit a818a86, whose RTL of those parts is the same, or on the commit named
+by the make target that each table names. The layout of the reduced top
+level (section 6.2), the gate-level runs (section 7.1) and the equivalence
+figures of section 7.2 are those of commit a818a86, before the
+floating-point formats, and were not measured again, except the run of
+``make equivalence-reduced`` that section 7.2 gives for commit 71edf1a.
+The remaining figures are those of commit a818a86 or of the commit named
 beside them.
 
 1 Running Synthesis
@@ -744,3 +748,12 @@ for each set of parameters, and the times are the sums of the proofs, two
 at a time, without synthesis, while other runs shared the machine.
 ``make equivalence-reduced`` took 485 s of wall time with synthesis, and its
 longest proof was that of ``cpr_ppa_tload`` (324 s of the 1,800 s budget).
+These figures are those of commit a818a86.
+
+On commit 71edf1a, with the floating-point formats, ``make
+equivalence-reduced`` proved 96 of its 98 modules equal and failed. The
+proofs of ``cpr_ppa_requant`` (7,515 cells) and ``cpr_tmu_rmw`` (5,439
+cells), whose logic the formats enlarged, ended undecided after 1,063 s and
+1,325 s with the note that no relation between their registers was found.
+The reduced top level was therefore not laid out again, and the routed
+runs were not made (doc/known_issues.rst).
