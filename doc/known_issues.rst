@@ -110,11 +110,10 @@ The targets of the specification below are missed.
        specification's arithmetic.
    * - CI time aim of half an hour
      - Missed. .ci/run passed on a clean clone with an empty HOME in
-       45 min 29 s on an otherwise idle machine of 8 cores (commit 28317c3,
-       whose changes after a818a86 are documents only), and in 53 min 16 s
-       on a818a86 while layouts and synthesis shared the machine. It holds
-       487 passing tests with coverage counters, the coverage summary, make
-       formal (82 s) and make mutants (57 rows in 1,110 s).
+       49 min 18 s on commit 6b9c82e while layouts and synthesis shared the
+       machine of 8 cores. It holds 570 passing tests with coverage
+       counters, the coverage summary, make formal (50 s) and make mutants
+       (67 rows in 1,023 s).
 
 4 Checks Not Run
 ================

@@ -236,8 +236,14 @@ names the fastest target that was seen to kill it.
 =========
 
 The table below was printed by ``run_mutants.py --rst`` from the outcomes of
-``make mutants`` in ``.ci/run`` on commit a818a86, and gives the target
-that ran each row. ``make mutants`` killed 57 of the 57 ``ci`` rows. The
+``make mutants`` in ``.ci/run`` on commit 6b9c82e, and gives the target
+that ran each row. ``make mutants`` killed 67 of the 67 ``ci`` rows in
+1,023 s. The two ``waived`` rows are not run: M71 and M74 of draw 12
+survived the targets that were tried (test-unit-requant for M71;
+test-unit-core-fmt_f8, rand_fp_s231, rand_s101, in1s_8x4_fi32 and fmt_pad4
+for M74), and the note of each row gives the reason. M81 survived its first
+run and was killed once the V append rows gained older maxima in the
+lowest normal binade. The
 ``equivalent`` rows are proved by ``make mutants-equiv`` (section 5) and are
 not run by ``make mutants``. Their outcome is that of ``make mutants-equiv``
 on commit 9da95a1, because their modules have not changed since.
@@ -248,16 +254,16 @@ on commit 9da95a1, because their modules have not changed since.
    Id   Unit     Line                        Class     Operator          Target                          Status      Outcome
    ===  =======  ==========================  ========  ================  ==============================  ==========  =======
    M01  csr      ``cpr_csr.sv:262``          datapath  stuck-at          ``test-unit-csr``               ci          killed
-   M02  core     ``cpr_mpa_stream.sv:107``   control   drop-not          ``test-unit-core-r8_in0s_8x8``  ci          killed
-   M03  core     ``cpr_mpa_fetch.sv:129``    control   stuck-at          ``test-unit-core-r8_in0s_8x8``  ci          killed
-   M04  core     ``cpr_mpa_stat.sv:62``      control   invert-condition  ``test-unit-core-r8_in0s_8x8``  ci          killed
+   M02  core     ``cpr_mpa_stream.sv:113``   control   drop-not          ``test-unit-core-r8_in0s_8x8``  ci          killed
+   M03  core     ``cpr_mpa_fetch.sv:145``    control   stuck-at          ``test-unit-core-r8_in0s_8x8``  ci          killed
+   M04  core     ``cpr_mpa_stat.sv:106``     control   invert-condition  ``test-unit-core-r8_in0s_8x8``  ci          killed
    M06  csr      ``cpr_csr.sv:212``          datapath  stuck-at          ``test-unit-csr``               ci          killed
-   M07  core     ``cpr_mpa.sv:188``          datapath  bit-index         ``test-unit-core-rate_k2_i8``   ci          killed
+   M07  core     ``cpr_mpa.sv:190``          datapath  bit-index         ``test-unit-core-rate_k2_i8``   ci          killed
    M08  gbuf     ``cpr_gbuf.sv:254``         control   invert-condition  ``test-unit-gbuf``              ci          killed
-   M09  core     ``cpr_mpa_fetch.sv:261``    datapath  stuck-at          ``test-unit-core-r8_in0s_8x8``  ci          killed
+   M09  core     ``cpr_mpa_fetch.sv:364``    datapath  stuck-at          ``test-unit-core-r8_in0s_8x8``  ci          killed
    M10  common   ``cpr_ram_sp.sv:105``       datapath  stuck-at          ``test-unit-ram``               ci          killed
    M11  acc      ``cpr_ppa.sv:535``          datapath  stuck-at          ``test-unit-acc``               ci          killed
-   M12  cmd      ``cpr_cmd_issue.sv:363``    datapath  off-by-one        ``test-unit-cmd``               equivalent  proven
+   M12  cmd      ``cpr_cmd_issue.sv:363``    datapath  off-by-one        ``test-unit-cmd``               equivalent  proven 
    M13  cmd      ``cpr_cmd_issue.sv:99``     datapath  stuck-at          ``test-unit-cmd``               ci          killed
    M14  cmd      ``cpr_cmd_decode.sv:73``    control   invert-condition  ``test-unit-cmddec``            ci          killed
    M15  acc      ``cpr_acc.sv:292``          control   invert-condition  ``test-unit-acc``               ci          killed
@@ -266,20 +272,19 @@ on commit 9da95a1, because their modules have not changed since.
    M21  cmd      ``cpr_cmd_buf.sv:69``       control   stuck-at          ``test-unit-cmd``               ci          killed
    M22  cmd      ``cpr_cmd_fetch.sv:368``    control   stuck-at          ``test-unit-cmd``               ci          killed
    M23  cmd      ``cpr_cmd_queues.sv:65``    control   stuck-at          ``test-unit-cmd``               ci          killed
-   M24  acc      ``cpr_acc_lane.sv:97``      datapath  stuck-at          ``test-unit-acc``               ci          killed
-   M25  dma      ``cpr_dma_track.sv:81``     datapath  stuck-at          ``test-unit-dma``               equivalent  proven
+   M24  acc      ``cpr_acc_lane.sv:99``      datapath  stuck-at          ``test-unit-acc``               ci          killed
+   M25  dma      ``cpr_dma_track.sv:81``     datapath  stuck-at          ``test-unit-dma``               equivalent  proven 
    M26  dma      ``cpr_dma_split.sv:86``     datapath  swap-add-sub      ``test-unit-dma``               ci          killed
    M27  dma      ``cpr_dma_rd.sv:476``       datapath  stuck-at          ``test-unit-dma``               ci          killed
    M28  dma      ``cpr_dma_rd.sv:460``       datapath  stuck-at          ``test-unit-dma``               ci          killed
-   M29  dma      ``cpr_dma_rows.sv:95``      control   stuck-at          ``test-unit-dma``               equivalent  proven
+   M29  dma      ``cpr_dma_rows.sv:95``      control   stuck-at          ``test-unit-dma``               equivalent  proven 
    M30  dma      ``cpr_dma.sv:441``          control   drop-not          ``test-unit-dma``               ci          killed
    M31  dma      ``cpr_dma_st.sv:83``        control   drop-term         ``test-unit-dma``               ci          killed
    M32  dma      ``cpr_dma.sv:400``          control   stuck-at          ``test-unit-dma``               ci          killed
-   M33  acc      ``cpr_acc_lane.sv:160``     datapath  stuck-at          ``test-unit-acc``               ci          killed
-   M34  tmu      ``cpr_tmu_rmw.sv:232``      control   stuck-at          ``test-unit-tmu``               ci          killed
-   M35  tmu      ``cpr_tmu_rmw.sv:258``      datapath  stuck-at          ``test-unit-tmu``               ci          killed
-   M36  tmu      ``cpr_tmu_rmw.sv:350``      control   stuck-at          ``test-unit-tmu``               ci          killed
-   M37  tmu      ``cpr_tmu_rmw.sv:287``      datapath  stuck-at          ``test-unit-tmu``               ci          killed
+   M33  acc      ``cpr_acc_lane.sv:162``     datapath  stuck-at          ``test-unit-acc``               ci          killed
+   M34  tmu      ``cpr_tmu_rmw.sv:536``      control   stuck-at          ``test-unit-tmu``               ci          killed
+   M36  tmu      ``cpr_tmu_rmw.sv:648``      control   stuck-at          ``test-unit-tmu``               ci          killed
+   M37  tmu      ``cpr_tmu_rmw.sv:579``      datapath  stuck-at          ``test-unit-tmu``               ci          killed
    M38  sb       ``cpr_cmd_sb.sv:68``        datapath  drop-not          ``test-unit-cmd``               ci          killed
    M39  sb       ``cpr_cmd_sb.sv:101``       datapath  stuck-at          ``test-unit-cmd``               ci          killed
    M40  sb       ``cpr_cmd_sb.sv:112``       control   invert-condition  ``test-unit-cmd``               ci          killed
@@ -289,25 +294,38 @@ on commit 9da95a1, because their modules have not changed since.
    M44  sync     ``cpr_cmd_sync.sv:119``     datapath  stuck-at          ``test-unit-cmd``               ci          killed
    M45  sync     ``cpr_cmd_sync.sv:104``     datapath  stuck-at          ``test-unit-cmd``               ci          killed
    M46  ppa      ``cpr_ppa_in.sv:187``       control   off-by-one        ``test-unit-acc``               ci          killed
-   M47  ppa      ``cpr_ppa_wrq.sv:113``      datapath  drop-term         ``test-unit-acc``               equivalent  proven
+   M47  ppa      ``cpr_ppa_wrq.sv:113``      datapath  drop-term         ``test-unit-acc``               equivalent  proven 
    M48  ppa      ``cpr_ppa_in.sv:190``       control   stuck-at          ``test-unit-core-abort_m1``     ci          killed
-   M49  ppa      ``cpr_ppa_requant.sv:313``  datapath  stuck-at          ``test-unit-acc``               ci          killed
-   M50  accinit  ``cpr_acc_lane.sv:289``     datapath  swap-add-sub      ``test-unit-acc``               ci          killed
+   M49  ppa      ``cpr_ppa_requant.sv:543``  datapath  stuck-at          ``test-unit-acc``               ci          killed
+   M50  accinit  ``cpr_acc_lane.sv:291``     datapath  swap-add-sub      ``test-unit-acc``               ci          killed
    M51  accinit  ``cpr_acc.sv:359``          control   bit-index         ``test-unit-acc``               ci          killed
    M52  accinit  ``cpr_acc.sv:292``          control   invert-condition  ``test-unit-acc``               ci          killed
    M53  accinit  ``cpr_acc.sv:142``          datapath  stuck-at          ``test-unit-acc``               ci          killed
-   M54  red      ``cpr_red.sv:382``          control   invert-condition  ``test-unit-red``               ci          killed
-   M55  red      ``cpr_red_word.sv:107``     datapath  stuck-at          ``test-unit-red``               ci          killed
-   M56  red      ``cpr_red_word.sv:278``     datapath  off-by-one        ``test-unit-red``               ci          killed
+   M54  red      ``cpr_red.sv:385``          control   invert-condition  ``test-unit-red``               ci          killed
+   M55  red      ``cpr_red_word.sv:127``     datapath  stuck-at          ``test-unit-red``               ci          killed
+   M56  red      ``cpr_red_word.sv:332``     datapath  off-by-one        ``test-unit-red``               ci          killed
    M57  lut      ``cpr_lut_round.sv:84``     datapath  swap-add-sub      ``test-unit-lut``               ci          killed
    M58  lut      ``cpr_lut_lane.sv:443``     datapath  stuck-at          ``test-unit-lut``               ci          killed
    M59  lut      ``cpr_lut_lane.sv:338``     control   bit-index         ``test-unit-lut``               ci          killed
    M60  lut      ``cpr_lut_lane.sv:386``     control   bit-index         ``test-unit-lut``               ci          killed
    M62  func     ``cpr_ppa_tload.sv:88``     datapath  stuck-at          ``test-unit-func``              ci          killed
    M64  func     ``cpr_ppa_tload.sv:72``     control   off-by-one        ``test-unit-func``              ci          killed
-   M65  red      ``cpr_red_word.sv:341``     datapath  stuck-at          ``test-unit-red``               ci          killed
+   M65  red      ``cpr_red_word.sv:399``     datapath  stuck-at          ``test-unit-red``               ci          killed
    M66  red      ``cpr_red_ctx.sv:139``      datapath  stuck-at          ``test-unit-red``               ci          killed
-   M67  red      ``cpr_red_word.sv:158``     datapath  stuck-at          ``test-unit-red``               ci          killed
+   M69  tmu      ``cpr_tmu_rmw.sv:417``      datapath  swap-add-sub      ``test-unit-tmu``               ci          killed
+   M70  ppa      ``cpr_ppa_requant.sv:205``  datapath  off-by-one        ``test-unit-requant``           ci          killed
+   M71  ppa      ``cpr_ppa_requant.sv:663``  control   swap-and-or       ``test-unit-requant``           waived      not run
+   M72  ppa      ``cpr_ppa_requant.sv:608``  datapath  stuck-at          ``test-unit-requant``           ci          killed
+   M73  ppa      ``cpr_ppa_requant.sv:404``  datapath  stuck-at          ``test-unit-requant``           ci          killed
+   M74  core     ``cpr_mpa_stat.sv:144``     control   swap-lt-le        ``test-unit-core-fmt_f8``       waived      not run
+   M75  red      ``cpr_red_word.sv:79``      datapath  swap-eq-ne        ``test-unit-red``               ci          killed
+   M76  tmu      ``cpr_tmu_rmw.sv:269``      datapath  swap-add-sub      ``test-unit-tmu``               ci          killed
+   M77  core     ``cpr_mpa_fetch.sv:327``    datapath  stuck-at          ``test-unit-core-fmt_f8``       ci          killed
+   M78  core     ``cpr_mpa_fetch.sv:207``    control   off-by-one        ``test-unit-core-fmt_f8``       ci          killed
+   M79  core     ``cpr_mpa_stream.sv:72``    control   bit-index         ``test-unit-core-fmt_f8``       ci          killed
+   M80  tmu      ``cpr_tmu_rmw.sv:597``      control   invert-condition  ``test-unit-tmu``               ci          killed
+   M81  tmu      ``cpr_tmu_rmw.sv:217``      control   swap-lt-le        ``test-unit-tmu``               ci          killed
+   M82  tmu      ``cpr_tmu_rmw.sv:169``      control   invert-condition  ``test-unit-tmu``               ci          killed
    ===  =======  ==========================  ========  ================  ==============================  ==========  =======
 
 5 Rows Proven Equivalent
