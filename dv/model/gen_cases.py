@@ -13,7 +13,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from cprmodel.commands import (decode, dma_sys_addr, encode_dma, encode_fence, encode_job,  # noqa: E402
                                encode_tmatmul, set_bits)
 from cprmodel.npu import Npu  # noqa: E402
-from cprmodel.tmatmul import (MXINT4, MXINT8, OUT_FI32, OUT_MXINT8,  # noqa: E402
+from cprmodel.tmatmul import (MXFP4, MXINT4, MXINT8, OUT_FI32, OUT_MXINT8,  # noqa: E402
                               TmatmulFields, ceil_div, fi32_tile_words, group_rows,
                               groups, mx_tile, mx_tile_words)
 
@@ -132,7 +132,7 @@ class Case:
                 if garbage and nr < block:
                     self.fill_random(addr, tile_bytes)
                     self.put_bytes(addr, data[:nr])
-                    valid = len(data) - (block // 2 if fmt == MXINT4 and nr % 2 else 0)
+                    valid = len(data) - (block // 2 if fmt in (MXINT4, MXFP4) and nr % 2 else 0)
                     self.put_bytes(addr + block, data[block:valid])
                 else:
                     self.put_bytes(addr, data)
