@@ -673,6 +673,10 @@ def err_axi_then_clean(out_dir):
     # Each load is one row on one ID and the two loads of a job share a gbuf
     # region, so they never have read data out together
     case.cfg_lines.append("interleave_none")
+    return finish_with_header(case, out_dir)
+
+
+def finish_with_header(case, out_dir):
     result = case.finish(out_dir, {0: RING0})
     for name in ("case.cfg", "mem.hex", "expect.hex"):
         path = out_dir / case.name / name
@@ -680,6 +684,24 @@ def err_axi_then_clean(out_dir):
         lines[0] = HEADER
         path.write_text("\n".join(lines))
     return result
+
+
+# ----------------------------------------------------------------------------
+# Partial MXFP4 tiles loaded with random bytes in their unused parts
+# ----------------------------------------------------------------------------
+
+def mm_partial(out_dir):
+    """MXFP4 operands of odd row counts, whose partial tiles hold random bytes
+    in system memory wherever the tile has no row."""
+    case = Case("fp_mm_partial", 32, 615)
+    jobs = [(45, 37, 2, MXFP4, MXFP4, [(OUT_MXFP8, 0, 0), (OUT_FI32, 1, 0)], 0, 0),
+            (13, 45, 3, MXFP8, MXFP4, [(OUT_MXINT8, 1, 0), (OUT_MXFP8, 0, 0)], 1, 4096)]
+    for m, n, k, fmt0, fmt1, outputs, core, gbuf_start in jobs:
+        operands = (operand(case.rng, m, k, fmt0, 32), operand(case.rng, n, k, fmt1, 32))
+        case.matmul_job(m, n, k, fmt0, fmt1, outputs, operands=operands,
+                        styles=("tiles", "groups"), offsets=(5, 19, 13), garbage=True, pad=3,
+                        gbuf_start=gbuf_start, core=core)
+    return finish_with_header(case, out_dir)
 
 
 # ----------------------------------------------------------------------------
@@ -714,6 +736,7 @@ CASES = {
     "fp_rand_s3": case_of("fp_rand_s3", 613, lambda case: random_commands(case, 6)),
     "fp_err_axi_then_clean": err_axi_then_clean,
     "fp_pad4": case_of("fp_pad4", 614, pad4),
+    "fp_mm_partial": mm_partial,
     "fp_reduced_pairs": case_of("fp_reduced_pairs", 621, format_pairs(PAIRS, 1, 12, 11, 2),
                                 block=8),
     "fp_reduced_misc": case_of("fp_reduced_misc", 622, reduced_misc, block=8),

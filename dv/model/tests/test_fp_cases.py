@@ -87,11 +87,45 @@ def test_committed_cases_are_the_writers_output(tmp_path):
     names = sorted(p.name for p in tmp_path.iterdir())
     committed = sorted(p.name for p in COMMITTED.iterdir() if (p / "case.cfg").exists()
                        and (p / "case.cfg").read_text().startswith(HEADER))
-    assert names == committed and len(names) == 16
+    assert names == committed and len(names) == 17
     for name in names:
         for file in ("case.cfg", "mem.hex", "expect.hex"):
             assert (tmp_path / name / file).read_text() == \
                 (COMMITTED / name / file).read_text(), f"{name}/{file}"
+
+
+def hex_bytes(path):
+    image = {}
+    for line in path.read_text().splitlines()[1:]:
+        addr, data = (int(part, 16) for part in line.split()[:2])
+        for b in range(32):
+            image[addr + b] = (data >> (8 * b)) & 0xFF
+    return image
+
+
+def test_partial_tile_fill_leaves_the_result(tmp_path, monkeypatch):
+    """fp_mm_partial written again with each fill byte drawn but left zero.
+    Every byte differs only where neither image is written by the NPU."""
+    import gen_cases
+    import gen_fp_cases
+
+    def zero_fill(case, addr, size):
+        for _ in range(size):
+            case.rng.randrange(1, 256)
+        case.put_bytes(addr, bytes(size))
+
+    gen_fp_cases.CASES["fp_mm_partial"](tmp_path / "filled")
+    monkeypatch.setattr(gen_cases.Case, "fill_random", zero_fill)
+    gen_fp_cases.CASES["fp_mm_partial"](tmp_path / "zero")
+
+    filled, zero = tmp_path / "filled" / "fp_mm_partial", tmp_path / "zero" / "fp_mm_partial"
+    mem_f, exp_f = hex_bytes(filled / "mem.hex"), hex_bytes(filled / "expect.hex")
+    mem_z, exp_z = hex_bytes(zero / "mem.hex"), hex_bytes(zero / "expect.hex")
+    assert any(mem_f.get(a, 0) != mem_z.get(a, 0) for a in mem_f)
+    assert any(exp_f[a] != mem_f.get(a, 0) for a in exp_f)
+    for a in set(exp_f) | set(exp_z):
+        kept = exp_f.get(a, 0) == mem_f.get(a, 0) and exp_z.get(a, 0) == mem_z.get(a, 0)
+        assert exp_f.get(a, 0) == exp_z.get(a, 0) or kept, f"{a:#x}"
 
 
 # ----------------------------------------------------------------------------
