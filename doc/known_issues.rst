@@ -348,12 +348,6 @@ The weaknesses below are open.
        specification does not settle. The decoder has no check that the
        rotary tables' pitch init_b holds a full tile, which the model
        checks. Only the first is a fault against the specification.
-   * - Padding of MXFP4 operands in the case writer
-     - The case writer's garbage fill (dv/model/gen_cases.py,
-       place_operand) fills the unused high half of an odd MXINT4 tile's
-       last word but leaves that of an MXFP4 tile at zero. The padding of
-       both is covered by core_fmt_pad4, core_r8_fmt_pad4 and fp_pad4
-       instead.
    * - Words outside the expected list of a core case
      - The core testbench compares only the words that a case lists, so a
        write to another word goes unnoticed except in core_fmt_pad4 and

@@ -638,8 +638,10 @@ own.
        tiles fails the case as well. The writer stops if the model's output
        changes with the padding. The two cases take 2 s and under 1 s in
        ``dv/unit/core/run_core.sh`` once the testbench is built.
-       ``fp_pad4`` holds the same padding in system memory and is listed
-       in the table of floating-point cases below.
+       ``fp_pad4`` holds the same padding in system memory, and
+       ``fp_mm_partial`` loads MXFP4 operands of odd row counts whose
+       partial tiles hold random bytes wherever they have no row. Both are
+       listed in the table of floating-point cases below.
    * - MXFP8 input and combine tensors of the PPA (3.5, 5.6.1, 5.7)
      - ``make test-unit-ppaarith`` converts every E4M3 code at 35 block
        exponents (every X from -128 to -116, 120 to 127, and a spread
@@ -703,8 +705,10 @@ own.
        what they are written for: all 32 pairs of operand format and
        stationary operand, the review block pair, the table of block maxima
        of 3.5, every E4M3 code in the stored tile, the rows without a key
-       in the softmax chain and a raised exponent in each V append. Every
-       one of them passes.
+       in the softmax chain and a raised exponent in each V append.
+       ``test_partial_tile_fill_leaves_the_result`` writes ``fp_mm_partial``
+       again with its random fill left zero and checks that every byte the
+       NPU writes is the same. Every one of them passes.
    * - RREADY and BREADY low
      - The specification leaves them to the NPU, so they are not a
        stimulus.
@@ -813,6 +817,15 @@ shared machine, and the same run was seen to vary by a factor of two.
        exponent bytes of missing rows are random.
      - 14 s
      - 4 s
+   * - ``fp_mm_partial``
+     - Two jobs, MXFP4 by MXFP4 at M = 45, N = 37, K = 2 and MXFP8 by
+       MXFP4 at M = 13, N = 45, K = 3, with both stationary operands,
+       MXINT8, MXFP8 and FI32 output, on both cores. The operands are loaded
+       tile by tile and in groups at odd system addresses, and every partial
+       tile holds random bytes in its missing rows, their exponent bytes and
+       the high half of the last word of an odd MXFP4 tile.
+     - 7 s
+     - 2 s
    * - ``reduced-fp_reduced_pairs``
      - The 16 pairs with the other stationary operand, at M = 12, N = 11
        and K = 2
