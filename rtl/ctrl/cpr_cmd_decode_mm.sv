@@ -79,7 +79,9 @@ module cpr_cmd_decode_mm
         field_bad = field_bad || rows_bad(seg_n[s]) || mm.seg[s].rsvd_a ||
           (mm.seg[s].rsvd_b != '0) ||
           pitch_bad(seg_n[s], SPAN_W'(mm.k), mm.in1_pitch_g, mm.in1_pitch_k, op_tile(mm.in1_fmt));
-        if (mm.out_fmt != OUT_NONE) begin
+        // The combine tensor takes the output pitches, so they are checked
+        // without an output too. An FI32 output tile holds the MXINT8 one.
+        if ((mm.out_fmt != OUT_NONE) || (mm.pp.combine != COMB_NONE)) begin
           field_bad = field_bad || pitch_bad(
             seg_streamed[s],
             groups_m1(
