@@ -215,13 +215,11 @@ package cmd_ref_pkg;
     return e;
   endfunction
 
-  // Combine tensor on an output grid; its pitches are those of the output,
-  // so only its reach is checked here
+  // Combine tensor of MXINT8 tiles on an output grid. Its pitches are those
+  // of the output but are checked here too, since a TMATMUL may have no output.
   function automatic extent_t combine_tensor(longint base, int rows, int kcount, longint pitch_g,
                                              longint pitch_k);
-    extent_t e;
-    e = tensor(base, rows, kcount, pitch_g, pitch_k, 0);
-    return span_of(e.lo, e.hi);
+    return tensor(base, rows, kcount, pitch_g, pitch_k, 0);
   endfunction
 
   function automatic bit vec_bad(longint mode, longint arg);
