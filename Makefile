@@ -168,6 +168,14 @@ UNIT_ARGS_red := +case=$(RED_CASE)
 $(RED_CASE)/cmds_32.hex: dv/unit/red/gen_red_vectors.py $(wildcard dv/model/cprmodel/*.py)
 	$(PYTHON) dv/unit/red/gen_red_vectors.py --out $(RED_CASE)
 
+# Both build sizes' decoder cases are written together
+CMDDEC_CASE      := $(BUILD)/unit/cmddec-cases
+UNIT_DEPS_cmddec := $(CMDDEC_CASE)/cases_32.hex
+UNIT_ARGS_cmddec := +case=$(CMDDEC_CASE)
+
+$(CMDDEC_CASE)/cases_32.hex: dv/unit/cmd/gen_cmd_cases.py $(wildcard dv/model/cprmodel/*.py)
+	$(PYTHON) dv/unit/cmd/gen_cmd_cases.py --out $(CMDDEC_CASE)
+
 # Both build sizes' rows are written together
 REQUANT_CASE      := $(BUILD)/unit/requant-cases
 UNIT_DEPS_requant := $(REQUANT_CASE)/rows_32.hex

@@ -233,11 +233,16 @@ package cmd_gen_pkg;
   // Directed floating-point cases
   // ==========================================================================
   // Each case carries the verdict that the command tables give it, so that
-  // the reference checks are tested along with the decoder.
+  // the reference checks are tested along with the decoder. Cases read from
+  // the model's file also carry its region sets.
   typedef struct {
-    cmd_t  cmd;
-    bit    malformed;
-    string name;
+    cmd_t        cmd;
+    bit          malformed;
+    string       name;
+    bit          from_model;
+    bit          unsupported;
+    region_set_t rd;
+    region_set_t wr;
   } directed_t;
 
   localparam int unsigned MX8_TILE = BLOCK + 1;
@@ -322,9 +327,13 @@ package cmd_gen_pkg;
   function automatic void add_case(ref directed_t cases[$], input cmd_t c, input bit malformed,
                                    input string name);
     directed_t d;
-    d.cmd       = c;
-    d.malformed = malformed;
-    d.name      = name;
+    d.cmd         = c;
+    d.malformed   = malformed;
+    d.name        = name;
+    d.from_model  = 0;
+    d.unsupported = 0;
+    d.rd          = '0;
+    d.wr          = '0;
     cases.push_back(d);
   endfunction
 

@@ -11,6 +11,8 @@ module tb_cmd_decode;
   localparam int unsigned NUM_CMDS = 20000;
   localparam int unsigned META_W = 16;
   localparam int unsigned WATCHDOG = 40 * NUM_CMDS;
+  localparam int unsigned MODEL_CASES_MAX = 64;
+  localparam int unsigned MODEL_CASE_WORDS = 21;
 
   logic                     clk = 1'b0;
   logic                     rst_n = 1'b0;
@@ -62,12 +64,15 @@ module tb_cmd_decode;
     bit       directed;
     bit       want_malformed;
     string    name;
+    bit       from_model;
+    directed_t model;
   } expect_t;
 
   expect_t     expected   [$];
   int unsigned errors;
   int unsigned checked;
   int unsigned directed_checked;
+  int unsigned model_checked;
   directed_t   cases            [$];
   int unsigned count_good [9];
   int unsigned count_bad  [9];
@@ -143,6 +148,57 @@ module tb_cmd_decode;
     end
   endfunction
 
+  // ==========================================================================
+  // Cases with the model's verdicts
+  // ==========================================================================
+  // The files are written by dv/unit/cmd/gen_cmd_cases.py into the directory
+  // that +case names.
+  logic [31:0] model_words[2 + MODEL_CASES_MAX * MODEL_CASE_WORDS];
+
+  task automatic load_model_cases(ref directed_t cases[$]);
+    string dir;
+    string line;
+    int    fd;
+    int    count;
+    int    at;
+    if (!$value$plusargs("case=%s", dir)) $fatal(1, "+case=<directory> is missing");
+    foreach (model_words[i]) model_words[i] = '0;
+    $readmemh($sformatf("%s/cases_%0d.hex", dir, BLOCK), model_words);
+    count = int'(model_words[0]);
+    if (count == 0 || count > MODEL_CASES_MAX) begin
+      $fatal(1, "no readable case count in %s/cases_%0d.hex", dir, BLOCK);
+    end
+    fd = $fopen($sformatf("%s/cases_%0d.txt", dir, BLOCK), "r");
+    if (fd == 0) $fatal(1, "%s/cases_%0d.txt is missing", dir, BLOCK);
+
+    at = 1;
+    for (int n = 0; n < count; n++) begin
+      directed_t d;
+      cmd_t      c;
+      int        index;
+      string     name;
+      c = '0;
+      for (int dw = 0; dw < 16; dw++) put(c, dw, 0, 32, model_words[at+dw]);
+      if (model_words[at+16] > 2) $fatal(1, "model case %0d has status %0d", n, model_words[at+16]);
+      d.cmd         = c;
+      d.malformed   = model_words[at+16] == 1;
+      d.unsupported = model_words[at+16] == 2;
+      d.rd          = {model_words[at+18][0], model_words[at+17]};
+      d.wr          = {model_words[at+20][0], model_words[at+19]};
+      d.from_model  = 1;
+      if ($fgets(line, fd) == 0 || $sscanf(line, "%d %s", index, name) != 2 || index != n) begin
+        $fatal(1, "case list does not match the model file at case %0d", n);
+      end
+      d.name = {"model ", name};
+      cases.push_back(d);
+      at += MODEL_CASE_WORDS;
+    end
+    $fclose(fd);
+
+    // The count is repeated after the last case, so a file cut short fails
+    if (model_words[at] !== 32'(count)) $fatal(1, "%s/cases_%0d.hex is cut short", dir, BLOCK);
+  endtask
+
   task automatic fail(string what);
     errors++;
     if (errors < 20) $display("ERROR %0t: %s", $time, what);
@@ -162,8 +218,10 @@ module tb_cmd_decode;
     errors           = 0;
     checked          = 0;
     directed_checked = 0;
+    model_checked    = 0;
     next_case        = 0;
     fp_directed(cases);
+    load_model_cases(cases);
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
 
@@ -185,6 +243,8 @@ module tb_cmd_decode;
           first            = 0;
           e.want_malformed = cases[next_case].malformed;
           e.name           = cases[next_case].name;
+          e.from_model     = cases[next_case].from_model;
+          e.model          = cases[next_case];
           next_case++;
         end else begin
           c = gen_any(first);
@@ -229,6 +289,17 @@ module tb_cmd_decode;
           if (out_malformed !== e.want_malformed) begin
             fail($sformatf("%s: malformed %0b expected %0b", e.name, out_malformed,
                            e.want_malformed));
+          end
+          if (e.from_model) begin
+            if (out_unsupported !== e.model.unsupported) begin
+              fail($sformatf("%s: unsupported %0b expected %0b", e.name, out_unsupported,
+                             e.model.unsupported));
+            end
+            if (!e.want_malformed && (out_rd !== e.model.rd || out_wr !== e.model.wr)) begin
+              fail($sformatf("%s: regions rd %h wr %h expected rd %h wr %h", e.name, out_rd,
+                             out_wr, e.model.rd, e.model.wr));
+            end
+            model_checked++;
           end
           directed_checked++;
         end
@@ -309,8 +380,8 @@ module tb_cmd_decode;
       end
     end
     if (errors == 0) begin
-      $display("PASS tb_cmd_decode: %0d directed and %0d random commands checked",
-               directed_checked, checked);
+      $display("PASS tb_cmd_decode: %0d directed (%0d from the model) and %0d random %s",
+               directed_checked, model_checked, checked, "commands checked");
       $finish;
     end else begin
       $display("FAIL tb_cmd_decode: %0d errors", errors);

@@ -1,0 +1,135 @@
+#!/usr/bin/env python3
+# ============================================================================
+# gen_cmd_cases.py  Decoder cases with the model's verdicts
+# ============================================================================
+"""Writes TMATMUL commands for the decoder testbench, each with the verdict
+and region sets of the reference model (cprmodel.commands.decode).
+
+The cases cover the pitch rule of the combine tensor (Interface
+Specification, sections 4.2 and 5.6), which takes the output pitches whether
+or not the command writes an output. Two files are written for each build
+size (BLOCK of 32 and 8):
+
+  cases_<B>.hex  32-bit words, one a line:
+                   number of cases
+                   per case:
+                     16 command dwords
+                     status: 0 well formed, 1 malformed, 2 unsupported
+                     read regions bits 31:0, then bit 32 (table engine)
+                     write regions bits 31:0, then bit 32
+                   number of cases again
+  cases_<B>.txt  one line a case: index, name, status and the model's reason
+"""
+
+import argparse
+import os
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.normpath(os.path.join(HERE, "..", "..", ".."))
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+
+from cprmodel.commands import (  # noqa: E402
+    MALFORMED, OK, UNSUPPORTED, Build, decode, encode_tmatmul, get_bits)
+from cprmodel.tmatmul import OUT_FI32, OUT_MXINT8, OUT_NONE  # noqa: E402
+
+STATUS_CODE = {OK: 0, MALFORMED: 1, UNSUPPORTED: 2}
+COMB_MULTIPLY, COMB_ADD = 1, 2
+
+
+# ----------------------------------------------------------------------------
+# Cases
+# ----------------------------------------------------------------------------
+
+def base_fields(block):
+    """Two streamed and two stationary row groups, K of one block, a
+    multiply combine and no output, every pitch at the MXINT8 tile."""
+    gbuf = Build(block).gbuf_words
+    tile = block + 1
+    return dict(m=2 * block, k=1, out_fmt=OUT_NONE, combine=COMB_MULTIPLY,
+                in0_base=0, in0_pitch_k=tile, in0_pitch_g=tile,
+                in1_pitch_k=tile, in1_pitch_g=tile,
+                out_pitch_k=tile, out_pitch_g=2 * tile,
+                seg0_n=2 * block, seg0_in1_base=4 * tile, seg0_out_base=gbuf // 4,
+                aux_a=gbuf // 2)
+
+
+def build_cases(block):
+    tile = block + 1
+    fi32_tile = 4 * block
+    cases = []
+
+    def add(name, **changes):
+        fields = base_fields(block)
+        fields.update(changes)
+        cases.append((name, encode_tmatmul(**fields)))
+
+    # No output: the combine tensor alone uses the output pitches
+    add("combine_out_none")
+    add("combine_out_none_pitch_k_short", out_pitch_k=tile - 1)
+    add("combine_out_none_pitch_g_short", out_pitch_g=tile - 1)
+    add("combine_out_none_comb_fp8_pitch_k_short", combine=COMB_ADD, comb_fp8=1,
+        out_pitch_k=tile - 1)
+
+    # IN0 stationary: pitch_k holds a tile of the streamed rows only
+    add("combine_out_none_in0_stat", combine=COMB_ADD, seg0_n=3, seg0_in0_stat=1,
+        out_pitch_k=4, out_pitch_g=0)
+    add("combine_out_none_in0_stat_pitch_k_short", combine=COMB_ADD, seg0_n=3,
+        seg0_in0_stat=1, out_pitch_k=3, out_pitch_g=0)
+
+    # Pitches that no tensor uses
+    add("no_combine_out_none_zero_pitches", combine=0, out_pitch_k=0, out_pitch_g=0)
+    add("combine_out_none_one_tile_zero_pitches", m=block, seg0_n=block, out_pitch_k=0,
+        out_pitch_g=0)
+
+    # A second segment that alone uses pitch_k
+    second = dict(m=block, nseg_m1=1, seg0_n=block, seg1_n=2 * block,
+                  seg1_in1_base=8 * tile, seg1_out_base=Build(block).gbuf_words // 4 + 4 * tile,
+                  out_pitch_g=0)
+    add("combine_out_none_second_segment", out_pitch_k=tile, **second)
+    add("combine_out_none_second_segment_pitch_k_short", out_pitch_k=tile - 1, **second)
+
+    # With an output, its own tile sets the pitches
+    add("combine_out_mxint8", out_fmt=OUT_MXINT8)
+    add("combine_out_fi32", out_fmt=OUT_FI32, out_pitch_k=fi32_tile, out_pitch_g=2 * fi32_tile)
+    add("combine_out_fi32_pitch_k_mxint8_tile", out_fmt=OUT_FI32, out_pitch_g=2 * fi32_tile)
+    return cases
+
+
+# ----------------------------------------------------------------------------
+# Output
+# ----------------------------------------------------------------------------
+
+def write_files(out, block):
+    words = []
+    lines = []
+    cases = build_cases(block)
+    for index, (name, cmd) in enumerate(cases):
+        result = decode(cmd, block)
+        words += [get_bits(cmd, dword, 0, 32) for dword in range(16)]
+        words += [STATUS_CODE[result.status],
+                  result.reads & 0xFFFFFFFF, result.reads >> 32,
+                  result.writes & 0xFFFFFFFF, result.writes >> 32]
+        lines.append(f"{index} {name} {result.status} {result.reason}".rstrip())
+    with open(os.path.join(out, f"cases_{block}.hex"), "w") as f:
+        f.write(f"{len(cases):08x}\n")
+        f.writelines(f"{w:08x}\n" for w in words)
+        f.write(f"{len(cases):08x}\n")
+    with open(os.path.join(out, f"cases_{block}.txt"), "w") as f:
+        f.writelines(line + "\n" for line in lines)
+    return cases, lines
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    for block in (32, 8):
+        cases, lines = write_files(args.out, block)
+        malformed = sum(line.split()[2] == MALFORMED for line in lines)
+        print(f"gen_cmd_cases: {len(cases)} cases at BLOCK = {block}, {malformed} malformed")
+
+
+if __name__ == "__main__":
+    main()
