@@ -594,6 +594,18 @@ own.
        edges of MXFP4 and MXFP8 operands and MXFP8 output. The random mix
        fails unless every new field is seen legal and every new check alone
        decides at least one malformed command. About 2 s each.
+   * - Combine tensor pitches (4.2, 5.6)
+     - After the directed commands, ``test-unit-cmddec`` and
+       ``test-unit-reduced-cmddec`` run 13 TMATMUL commands of each build
+       size, written by ``dv/unit/cmd/gen_cmd_cases.py`` with the verdict
+       and region sets of the model's decoder. They hold the combine
+       tensor's pitch_k and pitch_g at and below the MXINT8 tile with
+       out_fmt none, with IN0 stationary, on a second segment and with
+       comb_fp8, pitches that no tensor uses, and MXINT8 and FI32 outputs.
+       Six are malformed. Five of them were taken as well formed by the
+       decoder before it checked the output pitches without an output.
+       The reference checks of the testbench hold the same rule, so the
+       random mix checks it too. The runs take 2 s and 1 s.
    * - Product exponents of the floating-point formats (3.2, 3.6)
      - ``test-unit-acc`` drives product exponents from -286 to 258, and
        tiles of every exponent of -286, -285, -270, -257, -129, 127, 128,
