@@ -30,6 +30,12 @@ set macros     {fakeram7_256x256 fakeregfile_32x46}
 set threads    2
 set start_ms   [clock milliseconds]
 
+# Modules whose equal registers stay apart
+# The requantizer's shift base has two top bits that are equal once loaded
+# but have no reset. Joined, they lose power-up states that the RTL shows at
+# its row word, so the claim from reset cannot hold. It adds one flop.
+set kept_register_tops {cpr_ppa_requant}
+
 if {![info exists env(FLOW_HOME)]} {
   puts stderr "FLOW_HOME is not set"
   exit 2
@@ -118,6 +124,9 @@ read_rtl {*}$rtl_options $macro_file {*}$sources
 # ============================================================================
 # Settings and synthesis
 # ============================================================================
+if {$top in $kept_register_tops} {
+  set_keep_registers
+}
 set_keep_hierarchy -all -across
 set_memory_limit 8192
 set_design_rules -no_loops -same_polarity
