@@ -31,10 +31,11 @@ set threads    2
 set start_ms   [clock milliseconds]
 
 # Modules whose equal registers stay apart
-# The requantizer's shift base has two top bits that are equal once loaded
-# but have no reset. Joined, they lose power-up states that the RTL shows at
-# its row word, so the claim from reset cannot hold. It adds one flop.
-set kept_register_tops {cpr_ppa_requant}
+# The requantizer's shift base and the V append's shift and place registers
+# hold bits that are equal once loaded but have no reset. Joined, they lose
+# power-up states that the RTL shows at its outputs, so the claim from reset
+# cannot hold. Keeping them adds one flop and five flops.
+set kept_register_tops {cpr_ppa_requant cpr_tmu_rmw}
 
 if {![info exists env(FLOW_HOME)]} {
   puts stderr "FLOW_HOME is not set"
