@@ -71,6 +71,11 @@ module cpr_cmd_decode_mm
     field_bad = field_bad || ((any_rotary || (mm.pp.combine != COMB_NONE)) &&
                               addr_bad(mm.aux_a)) || (any_rotary && addr_bad(mm.aux_b));
 
+    // Rotary tables, init_b their pitch_g once rows init_a to init_a + m - 1
+    // cross a row group
+    field_bad = field_bad || (any_rotary && (mm.init_b < SPAN_W'(BLOCK + 1)) &&
+                              (SPAN_W'(BLOCK_W'(mm.init_a)) + SPAN_W'(mm.m) > SPAN_W'(BLOCK)));
+
     // Pitches and segments
     field_bad = field_bad ||
       pitch_bad(SPAN_W'(mm.m), SPAN_W'(mm.k), mm.in0_pitch_g, mm.in0_pitch_k, op_tile(mm.in0_fmt));
