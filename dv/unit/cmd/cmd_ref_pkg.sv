@@ -414,10 +414,14 @@ package cmd_ref_pkg;
               bad |= e.bad;
               v.rd |= e.set;
             end
-            // cos and sin tables, counted from their bases
+            // cos and sin tables, counted from their bases. Their pitch_g
+            // init_b holds a full tile when the rows cross a row group.
             if (rotary) begin
+              longint first_group;
               longint last_group;
-              last_group = (fld(c, 6, 0, 16) + m - 1) / BLOCK;
+              first_group = fld(c, 6, 0, 16) / BLOCK;
+              last_group  = (fld(c, 6, 0, 16) + m - 1) / BLOCK;
+              if (last_group > first_group && fld(c, 6, 16, 16) < BLOCK + 1) bad = 1;
               for (int t = 0; t < 2; t++) begin
                 longint base;
                 base = fld(c, 15, 16 * t, 16);
