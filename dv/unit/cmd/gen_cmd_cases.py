@@ -5,10 +5,12 @@
 """Writes TMATMUL commands for the decoder testbench, each with the verdict
 and region sets of the reference model (cprmodel.commands.decode).
 
-The cases cover the pitch rule of the combine tensor (Interface
-Specification, sections 4.2 and 5.6), which takes the output pitches whether
-or not the command writes an output. Two files are written for each build
-size (BLOCK of 32 and 8):
+The cases cover two pitch rules of the Interface Specification (sections
+4.2 and 5.6). The combine tensor takes the output pitches whether or not the
+command writes an output. The rotary cos and sin tables take init_b as their
+pitch_g, which must hold a full MXINT8 tile once the rows init_a to
+init_a + m - 1 cross a row group. Two files are written for each build size
+(BLOCK of 32 and 8):
 
   cases_<B>.hex  32-bit words, one a line:
                    number of cases
@@ -93,6 +95,26 @@ def build_cases(block):
     add("combine_out_mxint8", out_fmt=OUT_MXINT8)
     add("combine_out_fi32", out_fmt=OUT_FI32, out_pitch_k=fi32_tile, out_pitch_g=2 * fi32_tile)
     add("combine_out_fi32_pitch_k_mxint8_tile", out_fmt=OUT_FI32, out_pitch_g=2 * fi32_tile)
+
+    # Rotary tables with init_b as their pitch_g
+    gbuf = Build(block).gbuf_words
+    rotary = dict(combine=0, out_fmt=OUT_MXINT8, seg0_rotary=1, aux_a=gbuf // 2,
+                  aux_b=gbuf // 2 + gbuf // 8)
+    add("rotary_pitch_g_tile", init_b=tile, **rotary)
+    add("rotary_pitch_g_short", init_b=tile - 1, **rotary)
+    add("rotary_offset_pitch_g_tile", m=block, init_a=block // 2, init_b=tile, **rotary)
+    add("rotary_offset_pitch_g_short", m=block, init_a=block // 2, init_b=tile - 1, **rotary)
+    add("rotary_last_row_pitch_g_short", m=2, init_a=2 * block - 1, init_b=1, **rotary)
+
+    # Rows in one group leave init_b unused
+    add("rotary_one_group_pitch_g_zero", m=block, init_a=block, init_b=0, **rotary)
+    add("rotary_one_row_pitch_g_short", m=1, init_a=2 * block - 1, init_b=1, **rotary)
+
+    # IN1 stationary over two segments, the second one rotary
+    two = dict(rotary, seg0_rotary=0, seg1_rotary=1, nseg_m1=1, seg1_n=block,
+               seg1_in1_base=8 * tile, seg1_out_base=gbuf // 4 + 4 * tile)
+    add("rotary_second_segment_pitch_g_tile", init_b=tile, **two)
+    add("rotary_second_segment_pitch_g_short", init_b=tile - 1, **two)
     return cases
 
 
