@@ -339,13 +339,11 @@ The weaknesses below are open.
        more wraps and passes the assertion. The lengths the DMA issues are
        below 16 by design.
    * - Decoder checks against the model
-     - A probe of 40,106 random commands found two old differences
-       between the decoder and the model's checks that remain, neither on
-       the floating-point fields. The decoder rejects a bias or rescale
-       vector argument with bits 31:16 set, which the model takes and the
-       specification does not settle. The decoder has no check that the
-       rotary tables' pitch init_b holds a full tile, which the model
-       checks.
+     - A probe of 40,106 random commands found one old difference
+       between the decoder and the model's checks that remains, not on the
+       floating-point fields. The decoder rejects a bias or rescale vector
+       argument with bits 31:16 set, which the model takes and the
+       specification does not settle.
    * - Words outside the expected list of a core case
      - The core testbench compares only the words that a case lists, so a
        write to another word goes unnoticed except in core_fmt_pad4 and

@@ -597,15 +597,26 @@ own.
    * - Combine tensor pitches (4.2, 5.6)
      - After the directed commands, ``test-unit-cmddec`` and
        ``test-unit-reduced-cmddec`` run 13 TMATMUL commands of each build
-       size, written by ``dv/unit/cmd/gen_cmd_cases.py`` with the verdict
-       and region sets of the model's decoder. They hold the combine
-       tensor's pitch_k and pitch_g at and below the MXINT8 tile with
-       out_fmt none, with IN0 stationary, on a second segment and with
-       comb_fp8, pitches that no tensor uses, and MXINT8 and FI32 outputs.
-       Six are malformed. Five of them were taken as well formed by the
-       decoder before it checked the output pitches without an output.
-       The reference checks of the testbench hold the same rule, so the
-       random mix checks it too. The runs take 2 s and 1 s.
+       size on the combine tensor, written by
+       ``dv/unit/cmd/gen_cmd_cases.py`` with the verdict and region sets of
+       the model's decoder. They hold the combine tensor's pitch_k and
+       pitch_g at and below the MXINT8 tile with out_fmt none, with IN0
+       stationary, on a second segment and with comb_fp8, pitches that no
+       tensor uses, and MXINT8 and FI32 outputs. Six are malformed. Five of
+       them were taken as well formed by the decoder before it checked the
+       output pitches without an output. The reference checks of the
+       testbench hold the same rule, so the random mix checks it too.
+   * - Rotary table pitch (4.2, 5.6)
+     - The same runs take 9 more TMATMUL commands of each build size from
+       ``dv/unit/cmd/gen_cmd_cases.py``, with the model's verdict and region
+       sets, on the pitch init_b of the rotary cos and sin tables. Rows
+       init_a to init_a + m - 1 that cross a row group, from init_a 0,
+       BLOCK / 2 and 2 x BLOCK - 1 and on a second segment with IN1
+       stationary, take init_b at the MXINT8 tile or below it. Rows in one
+       group take init_b of 0 and 1, which is not used. Four are malformed,
+       and all four were taken as well formed by the decoder before it
+       checked the rotary pitch. The reference checks of the testbench hold
+       the same rule. Each run, with the cases of both rows, takes 2 s.
    * - Product exponents of the floating-point formats (3.2, 3.6)
      - ``test-unit-acc`` drives product exponents from -286 to 258, and
        tiles of every exponent of -286, -285, -270, -257, -129, 127, 128,
