@@ -31,10 +31,11 @@ set threads    2
 set start_ms   [clock milliseconds]
 
 # Modules whose equal registers stay apart
-# The requantizer's shift base and the V append's shift and place registers
-# hold bits that are equal once loaded but have no reset. Joined, they lose
-# power-up states that the RTL shows at its outputs, so the claim from reset
-# cannot hold. Keeping them adds one flop and five flops.
+# The requantizer's shift base and the V append's place register have bits
+# that equal a neighbour once loaded, and the V append's shift registers have
+# bits that are zero once loaded. None has a reset. Joined or taken for
+# constants, they lose power-up states that the RTL shows at its outputs, so
+# the claim from reset cannot hold. Keeping them adds one and five flops.
 set kept_register_tops {cpr_ppa_requant cpr_tmu_rmw}
 
 if {![info exists env(FLOW_HOME)]} {
