@@ -60,7 +60,7 @@ expect = $(if $(filter $(1),$(KNOWN_FAIL)),xfail,pass)
 # test of the build in OBJ_DIR
 run_cov = $(RUN) $(if $(COV_FLAGS),--coverage $(COV_DAT_DIR) $(abspath $(1)))
 
-.PHONY: all lint elab test test-model lut-mape test-units test-unit-core test-unit-func test-unit-ppacore \
+.PHONY: all lint elab test test-model lut-mape probe-cmddec test-units test-unit-core test-unit-func test-unit-ppacore \
         test-top test-top-sim2 test-reduced clean help
 
 all: lint elab test
@@ -73,6 +73,7 @@ help:
 	@echo "make model  protocol models (outside CI)"
 	@echo "make lut-mape  function-table error against float64"
 	@echo "make interleave-sweep  interleaved read cases over more seeds (outside CI)"
+	@echo "make probe-cmddec  random decoder commands against the model (outside CI)"
 	@echo "make formal  proofs of the FIFO, scoreboard, sync and gbuf blocks"
 	@echo "make synth  full-size synthesis and timing (outside CI)"
 	@echo "make synth-unit-MODULE  one module alone, area and timing (outside CI)"
@@ -175,6 +176,25 @@ UNIT_ARGS_cmddec := +case=$(CMDDEC_CASE)
 
 $(CMDDEC_CASE)/cases_32.hex: dv/unit/cmd/gen_cmd_cases.py $(wildcard dv/model/cprmodel/*.py)
 	$(PYTHON) dv/unit/cmd/gen_cmd_cases.py --out $(CMDDEC_CASE)
+
+# Random decoder probe against the model, both build sizes (outside CI)
+CMDDEC_PROBE       := $(BUILD)/unit/cmddec-probe
+CMDDEC_PROBE_COUNT ?= 4000
+CMDDEC_PROBE_SEED  ?= 1
+
+probe-cmddec: $(BUILD)/unit/cmddec/V$(UNIT_TOP_cmddec) $(BUILD)/unit-reduced/cmddec/V$(UNIT_TOP_cmddec)
+	$(PYTHON) dv/unit/cmd/probe_cmd_cases.py --out $(CMDDEC_PROBE) --count $(CMDDEC_PROBE_COUNT) \
+	  --seed $(CMDDEC_PROBE_SEED)
+	set -o pipefail; for size in 32 8; do \
+	  dir=unit; [ $$size = 8 ] && dir=unit-reduced; \
+	  $(BUILD)/$$dir/cmddec/V$(UNIT_TOP_cmddec) +verilator+seed+1 +case=$(CMDDEC_PROBE) \
+	    +verdicts=$(CMDDEC_PROBE)/verdicts_$$size.txt \
+	    +verilator+coverage+file+$(CMDDEC_PROBE)/coverage_$$size.dat \
+	    > $(CMDDEC_PROBE)/run_$$size.log 2>&1 || { tail -20 $(CMDDEC_PROBE)/run_$$size.log; exit 1; }; \
+	  grep -h "^PASS" $(CMDDEC_PROBE)/run_$$size.log; \
+	done
+	set -o pipefail; $(PYTHON) dv/unit/cmd/probe_cmd_cases.py --out $(CMDDEC_PROBE) --compare \
+	  | tee $(CMDDEC_PROBE)/report.txt
 
 # Both build sizes' rows are written together
 REQUANT_CASE      := $(BUILD)/unit/requant-cases
