@@ -617,6 +617,22 @@ own.
        and all four were taken as well formed by the decoder before it
        checked the rotary pitch. The reference checks of the testbench hold
        the same rule. Each run, with the cases of both rows, takes 2 s.
+   * - Decoder checks against the model (4.2, 5, 6.3)
+     - ``make probe-cmddec``, outside CI, writes random commands of every
+       opcode with ``dv/unit/cmd/probe_cmd_cases.py`` (4,000 of each class,
+       12,000 TMATMUL and 8,000 POST, 48,000 for each build size) with the
+       verdict and region sets of the model's decoder, and runs them
+       through the binaries of ``test-unit-cmddec`` and
+       ``test-unit-reduced-cmddec``. Each command starts well formed with
+       its tensors laid out in the gbuf, and up to three fields are then
+       moved to the edge of a check: a range to the last gbuf word or one
+       past it, a pitch to a tile size or one below, counts at their
+       limits, reserved codes and bits, the format fields, unused
+       segments, rotary, combine, table loads and TMU ranges that meet.
+       The testbench writes the decoder's verdicts, and the script sorts
+       every difference by the check that differs and fails on one that
+       doc/known_issues.rst does not list (section 5). It took 43 s with the
+       rebuild of both testbenches.
    * - Product exponents of the floating-point formats (3.2, 3.6)
      - ``test-unit-acc`` drives product exponents from -286 to 258, and
        tiles of every exponent of -286, -285, -270, -257, -129, 127, 128,
