@@ -352,8 +352,7 @@ def rotary_ranges(v, n, m, block):
     if last > first:
         require(v["init_b"] >= block + 1, "rotary pitch_g below the tile size")
     span = last * v["init_b"] + (groups(n, block) - 1) * (block + 1) + block
-    start = first * v["init_b"]
-    return [(v["aux_a"] + start, v["aux_a"] + span), (v["aux_b"] + start, v["aux_b"] + span)]
+    return [(v["aux_a"], v["aux_a"] + span), (v["aux_b"], v["aux_b"] + span)]
 
 
 def check_tmatmul(v, build):

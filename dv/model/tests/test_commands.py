@@ -223,3 +223,26 @@ def test_region_sets():
     assert table.writes == 1 << TABLE_REGION
     assert table.reads == 1 << 1
     assert decode(encode_fence()).reads == decode(encode_fence()).writes == 0
+
+
+def test_rotary_regions_from_table_bases():
+    # Rows 101 to 164 are in groups 3 to 5, and the last tile (5, 1) ends at
+    # base + 5 x 33 + 33 + 32. The range still starts at each table's base.
+    full = decode(encode_tmatmul(base_tmatmul(m=64, n=64, k=1, in0_pitch_g=33, in1_pitch_g=33),
+                                 seg0_rotary=1, init_a=101, init_b=33, aux_a=5100, aux_b=8132))
+    assert full.status == OK
+    assert full.read_ranges[-2:] == [(5100, 5330), (8132, 8362)]
+    assert full.reads == sum(1 << r for r in (0, 9, 10, 15, 16))
+    assert full.writes == (1 << 1) | (1 << 2)
+
+    # Reduced build: rows 13 to 32 in groups 1 to 4, last tile (4, 1) at
+    # base + 4 x 10 + 9, and regions of 64 words
+    small = encode_tmatmul(base_tmatmul(m=20, n=12, k=1, in0_pitch_k=9, in0_pitch_g=9,
+                                        in1_base=100, in1_pitch_k=9, in1_pitch_g=9,
+                                        out_pitch_k=9, out_pitch_g=18),
+                           seg0_rotary=1, init_a=13, init_b=10, aux_a=315, aux_b=700)
+    reduced = decode(small, 8)
+    assert reduced.status == OK
+    assert reduced.read_ranges[-2:] == [(315, 372), (700, 757)]
+    assert reduced.reads == sum(1 << r for r in (0, 1, 4, 5, 10, 11))
+    assert reduced.writes == (1 << 15) | (1 << 16)
