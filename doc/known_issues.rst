@@ -340,7 +340,7 @@ The weaknesses below are open.
        below 16 by design.
    * - Decoder checks against the model
      - make probe-cmddec ran 48,000 random commands of each build size
-       through the decoder against the model's decode() and found three
+       through the decoder against the model's decode() and found two
        differences. The decoder rejects a bias or rescale vector argument
        with bits 31:16 set, which the model takes and the specification
        does not settle. A DMA row of more than 65,536 - BLOCK bytes gets a
@@ -351,12 +351,7 @@ The weaknesses below are open.
        decoder only region 0, and with gbuf_addr 0 the decoder rejects a
        command that the model takes. The result fits a row word count of
        ceil(row_bytes / BLOCK) taken as zero, as if row_bytes + BLOCK - 1
-       were cut to 16 bits. The last difference is in the model. It takes
-       the cos and sin regions of rotary from the tile of the first
-       position (init_a / BLOCK x init_b past the base), where section 6.3
-       of the specification and the decoder take them from the tables'
-       bases. With init_a 101, init_b 33 and the sin table at 8,132 the
-       decoder reads region 15 as well, and the model does not.
+       were cut to 16 bits.
    * - Words outside the expected list of a core case
      - The core testbench compares only the words that a case lists, so a
        write to another word goes unnoticed except in core_fmt_pad4 and

@@ -27,7 +27,7 @@ sys.path.insert(0, HERE)
 from cprmodel.commands import (  # noqa: E402
     CHECKS, CLASS_NAMES, FIELDS, MALFORMED, OK, OP_DMA, OP_FENCE, OP_JOB, OP_POST,
     OP_REDUCE, OP_SYNC, OP_TMATMUL, OP_TMU, UNSUPPORTED, Build, Reject, decode, get_bits,
-    region_bits, set_bits)
+    set_bits)
 from gen_cmd_cases import STATUS_CODE  # noqa: E402
 
 SIZES = (32, 8)
@@ -578,26 +578,10 @@ def dma_long_row(cmd, block, seen):
     return cmd[0] == OP_DMA and get_bits(cmd, 4, 0, 16) + block - 1 >= 1 << 16
 
 
-def rotary_from_base(cmd, block, seen):
-    """The model's regions with the cos and sin ranges taken from their bases."""
-    if cmd[0] != OP_TMATMUL or seen[0]:
-        return False
-    v = read_fields(cmd)
-    nseg = v["nseg_m1"] + 1
-    if not any(v[f"seg{s}_rotary"] for s in range(min(nseg, 3))):
-        return False
-    result = decode(cmd, block)
-    start = v["init_a"] // block * v["init_b"]
-    extra = region_bits([(v["aux_a"], v["aux_a"] + start), (v["aux_b"], v["aux_b"] + start)],
-                        Build(block))
-    return seen[2:] == (result.reads | extra, result.writes)
-
-
 # Differences listed in doc/known_issues.rst, section 5
 KNOWN = {
     "bias or rescale vector argument with bits 31:16 set": vector_arg_high,
     "DMA row_bytes above 65,536 - BLOCK": dma_long_row,
-    "rotary cos and sin regions from the table bases (specification, 6.3)": rotary_from_base,
 }
 
 
