@@ -368,6 +368,20 @@ The weaknesses below are open.
      - The requantizer's search keys take a stage of their own, so every
        output row, MXINT8 included, leaves the PPA one cycle later than in
        the first release. The rates are unchanged (make test-unit-core).
+   * - Register bits that repeat another bit
+     - The requantizer's shift base (cpr_ppa_requant, shift_base_r) holds a
+       top bit that equals the bit below it once loaded, and the V append
+       (cpr_tmu_rmw) has one such bit in m_new_place_r and four bits of
+       x_new_shift_r and x_old_shift_r that are zero once loaded. None has
+       a reset. make synth joins or drops them, so they cost no area, but
+       before their first load the RTL can hold them apart, and the
+       module proofs of make equivalence-reduced then fail. The synthesis
+       of those proofs keeps the registers of these two modules, so the
+       proved and laid-out reduced top level carries six more flops than
+       it needs (tools/README.rst). Narrowing the registers in the RTL
+       was tried: the proofs passed without the setting, but the path
+       report of make synth then missed by 91.8 ps on the V append's
+       m_top_new_r, so the change was not taken.
    * - Mutant rows M15 and M52
      - Both invert the same line of cpr_acc.sv, so the table holds 60
        distinct mutants in its 61 rows. M52 was drawn when the number in
