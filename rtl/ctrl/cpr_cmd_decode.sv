@@ -137,7 +137,7 @@ module cpr_cmd_decode
     table_wr      = 1'b0;
     in_tile       = TILE_MX8;
 
-    dma_row_words = (dma.row_bytes + SPAN_W'(WORD_BYTES - 1)) >> WORD_OFS_W;
+    dma_row_words = (dma.row_bytes >> WORD_OFS_W) + SPAN_W'(|dma.row_bytes[WORD_OFS_W-1:0]);
     tmu_rows      = SPAN_W'(tmu.rows);
 
     case (i_cmd[7:0])
