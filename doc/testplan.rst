@@ -616,7 +616,22 @@ own.
        group take init_b of 0 and 1, which is not used. Four are malformed,
        and all four were taken as well formed by the decoder before it
        checked the rotary pitch. The reference checks of the testbench hold
-       the same rule. Each run, with the cases of both rows, takes 2 s.
+       the same rule.
+   * - DMA rows near 64 KiB (5.5)
+     - The same runs take 18 more DMA commands of each build size from
+       ``dv/unit/cmd/gen_cmd_cases.py``, with the model's verdict and region
+       sets, as loads and as stores. Their rows are long enough that
+       row_bytes + BLOCK - 1 needs a seventeenth bit, or just short of it.
+       Rows of 65,535 and 65,534 bytes start at gbuf_addr 0, a row of
+       65,534 bytes is repeated 21 times with no stride from gbuf_addr 456,
+       and a row of 65,535 bytes starts at the last gbuf word and one word
+       too late to fit (gbuf_addr 14,337 at BLOCK 32). Rows of
+       65,536 - BLOCK and 65,537 - BLOCK bytes end at the last gbuf word and
+       one word past it. No such row fits the gbuf at BLOCK 8, so there all
+       18 are malformed and the end cases start at words 0 and 1. At BLOCK
+       32 eight are malformed. On the earlier decoder, whose row word count
+       lost the carry out of 16 bits, 14 of them failed at BLOCK 32 and 6 at
+       BLOCK 8. With the cases of the three rows the runs take 2 s and 1 s.
    * - Decoder checks against the model (4.2, 5, 6.3)
      - ``make probe-cmddec``, outside CI, writes random commands of every
        opcode with ``dv/unit/cmd/probe_cmd_cases.py`` (4,000 of each class,

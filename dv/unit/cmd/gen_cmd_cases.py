@@ -2,15 +2,16 @@
 # ============================================================================
 # gen_cmd_cases.py  Decoder cases with the model's verdicts
 # ============================================================================
-"""Writes TMATMUL commands for the decoder testbench, each with the verdict
-and region sets of the reference model (cprmodel.commands.decode).
+"""Writes TMATMUL and DMA commands for the decoder testbench, each with the
+verdict and region sets of the reference model (cprmodel.commands.decode).
 
-The cases cover two pitch rules of the Interface Specification (sections
-4.2 and 5.6). The combine tensor takes the output pitches whether or not the
-command writes an output. The rotary cos and sin tables take init_b as their
-pitch_g, which must hold a full MXINT8 tile once the rows init_a to
-init_a + m - 1 cross a row group. Two files are written for each build size
-(BLOCK of 32 and 8):
+The TMATMUL cases cover two pitch rules of the Interface Specification
+(sections 4.2 and 5.6). The combine tensor takes the output pitches whether
+or not the command writes an output. The rotary cos and sin tables take
+init_b as their pitch_g, which must hold a full MXINT8 tile once the rows
+init_a to init_a + m - 1 cross a row group. The DMA cases take rows of more
+than 65,536 - BLOCK bytes, whose word count needs a seventeenth bit. Two
+files are written for each build size (BLOCK of 32 and 8):
 
   cases_<B>.hex  32-bit words, one a line:
                    number of cases
@@ -32,7 +33,7 @@ ROOT = os.path.normpath(os.path.join(HERE, "..", "..", ".."))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
 from cprmodel.commands import (  # noqa: E402
-    MALFORMED, OK, UNSUPPORTED, Build, decode, encode_tmatmul, get_bits)
+    MALFORMED, OK, UNSUPPORTED, Build, decode, encode_dma, encode_tmatmul, get_bits)
 from cprmodel.tmatmul import OUT_FI32, OUT_MXINT8, OUT_NONE  # noqa: E402
 
 STATUS_CODE = {OK: 0, MALFORMED: 1, UNSUPPORTED: 2}
@@ -115,6 +116,27 @@ def build_cases(block):
                seg1_in1_base=8 * tile, seg1_out_base=gbuf // 4 + 4 * tile)
     add("rotary_second_segment_pitch_g_tile", init_b=tile, **two)
     add("rotary_second_segment_pitch_g_short", init_b=tile - 1, **two)
+
+    # DMA rows whose word count needs a seventeenth bit
+    for direction, store in (("load", 0), ("store", 1)):
+        def dma(name, gbuf_addr, row_bytes, count1=1):
+            cases.append((f"dma_{direction}_{name}",
+                          encode_dma(store, 0, gbuf_addr, row_bytes, count1=count1)))
+
+        dma("row_65535_at_zero", 0, 65535)
+        dma("row_65534_at_zero", 0, 65534)
+        dma("row_65534_21_rows_no_stride", 456, 65534, count1=21)
+        dma("row_65535_last_word", gbuf - 1, 65535)
+        dma("row_65535_one_past_end", max(gbuf - 65536 // block + 1, 0), 65535)
+
+        # The longest row that fits 16 bits and the shortest that does not,
+        # each ending at the last gbuf word and one past it. No such row
+        # fits the gbuf of BLOCK 8, so there they start at word 0 and 1.
+        for row_bytes in (65536 - block, 65536 - block + 1):
+            words = -(-row_bytes // block)
+            end = max(gbuf - words, 0)
+            dma(f"row_{row_bytes}_at_end", end, row_bytes)
+            dma(f"row_{row_bytes}_past_end", end + 1, row_bytes)
     return cases
 
 
