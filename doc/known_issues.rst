@@ -340,18 +340,13 @@ The weaknesses below are open.
        below 16 by design.
    * - Decoder checks against the model
      - make probe-cmddec ran 48,000 random commands of each build size
-       through the decoder against the model's decode() and found two
-       differences. The decoder rejects a bias or rescale vector argument
-       with bits 31:16 set, which the model takes and the specification
-       does not settle. A DMA row of more than 65,536 - BLOCK bytes gets a
-       wrong gbuf reach in the decoder. With row_bytes of 65,535, gbuf_addr
-       14,337 and one row the model finds the last word at 16,384 and
-       rejects the command, and the decoder takes it. With gbuf_addr 456,
-       21 rows and no stride the model writes regions 0 to 4 and the
-       decoder only region 0, and with gbuf_addr 0 the decoder rejects a
-       command that the model takes. The result fits a row word count of
-       ceil(row_bytes / BLOCK) taken as zero, as if row_bytes + BLOCK - 1
-       were cut to 16 bits.
+       through the decoder against the model's decode(), and one
+       difference remains: the decoder rejects a bias or rescale vector
+       argument with bits 31:16 set, which the model takes and the
+       specification does not settle. The probe's earlier finds, a DMA
+       row of more than 65,536 - BLOCK bytes whose word count wrapped in
+       the decoder, and rotary table regions that the model took from the
+       first position's tile instead of the tables' bases, were fixed.
    * - Words outside the expected list of a core case
      - The core testbench compares only the words that a case lists, so a
        write to another word goes unnoticed except in core_fmt_pad4 and

@@ -572,16 +572,9 @@ def vector_arg_high(cmd, block, seen):
             or scale_mode in (1, 2) and get_bits(cmd, 14, 16, 16) != 0)
 
 
-def dma_long_row(cmd, block, seen):
-    """DMA row of more than 65,536 - BLOCK bytes, whose row_bytes + BLOCK - 1
-    does not fit 16 bits."""
-    return cmd[0] == OP_DMA and get_bits(cmd, 4, 0, 16) + block - 1 >= 1 << 16
-
-
 # Differences listed in doc/known_issues.rst, section 5
 KNOWN = {
     "bias or rescale vector argument with bits 31:16 set": vector_arg_high,
-    "DMA row_bytes above 65,536 - BLOCK": dma_long_row,
 }
 
 
