@@ -343,10 +343,7 @@ The weaknesses below are open.
        through the decoder against the model's decode(), and one
        difference remains: the decoder rejects a bias or rescale vector
        argument with bits 31:16 set, which the model takes and the
-       specification does not settle. The probe's earlier finds, a DMA
-       row of more than 65,536 - BLOCK bytes whose word count wrapped in
-       the decoder, and rotary table regions that the model took from the
-       first position's tile instead of the tables' bases, were fixed.
+       specification does not settle.
    * - Words outside the expected list of a core case
      - The core testbench compares only the words that a case lists, so a
        write to another word goes unnoticed except in core_fmt_pad4 and
