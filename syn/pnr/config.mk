@@ -71,6 +71,9 @@ export PLACE_DENSITY     = $(or $(DENSITY_$(UNIT)),$(DENSITY_default))
 # Detailed routing of the top level took 76 ps off the worst setup slack
 # that repair after global routing had left, so repair aims at a margin.
 SETUP_MARGIN_cpr_npu     = 80
+# cpr_cmd ended 5.8 ps short at WC on a path from the ring configuration
+# input into the command fetch, with no repair margin
+SETUP_MARGIN_cpr_cmd     = 30
 
 export SETUP_SLACK_MARGIN = $(or $(SETUP_MARGIN_$(UNIT)),0)
 
