@@ -11,16 +11,14 @@ ASAP7 RVT standard cells at the slow corner (SS NLDM) for one 450 MHz clock
 (2,220 ps). The memory macros ``fakeram7_256x256`` and ``fakeregfile_32x46``
 are black boxes with their own Liberty timing. The reduced build
 (``CPR_REDUCED``: one 8x8 core, two banks) is laid out whole, and the
-full-size units are laid out one by one. The figures of sections 3, 4.1,
-4.2 and 5 and the layouts of the units that the floating-point formats
-changed were measured on commit 71edf1a, the commit that the README names,
-by the make target that each table names. The layout of the reduced top
-level (section 6.2), the gate-level runs (section 7.1) and the equivalence
-figures of section 7.2 are those of commit a818a86, before the
-floating-point formats, and were not measured again, except the run of
-``make equivalence-reduced`` that section 7.2 gives for commit 71edf1a.
-The remaining figures are those of commit a818a86 or of the commit named
-beside them.
+full-size units are laid out one by one. The figures of sections 3.1,
+3.2, 4.1 and 5, the layout of the reduced top level (section 6.2), the
+gate-level runs (section 7.1) and the equivalence runs (section 7.2) were
+measured on commit 52841fc, the commit that the README names, by the make
+target that each table names. Section 6.3 names the commit of each unit
+layout. Sections 3.4 and 4.4 are those of commit 71edf1a, the first with
+the floating-point formats, and were not measured again. The remaining
+figures are those of commit a818a86 or of the commit named beside them.
 
 1 Running Synthesis
 ===================
@@ -131,10 +129,10 @@ sequencer, the fetch engine, the stream buffers and the issue logic.
    ===============================  ==============  ======  ===========  ============  ========
    Instance                         Module          Places  Cells (um2)  Macros (um2)  Share
    ===============================  ==============  ======  ===========  ============  ========
-   u_cmd                            cpr_cmd         1           6,214.9         989.0    3.02 %
-   u_csr                            cpr_csr         1           1,012.7           0.0    0.49 %
-   u_dma                            cpr_dma         1           7,584.3           0.0    3.68 %
-   u_gbuf                           cpr_gbuf        1           7,545.9     176,120.5    3.67 %
+   u_cmd                            cpr_cmd         1           6,211.3         989.0    3.02 %
+   u_csr                            cpr_csr         1           1,017.2           0.0    0.49 %
+   u_dma                            cpr_dma         1           7,565.9           0.0    3.68 %
+   u_gbuf                           cpr_gbuf        1           7,558.9     176,120.5    3.67 %
    g_core[*].u_core                 cpr_core        2         168,766.2      10,219.2   81.98 %
    g_core[*].u_core.u_mpa           cpr_mpa         2          89,557.3           0.0   43.50 %
    g_core[*].u_core.u_mpa.u_array   cpr_mpa_array   2          56,908.0           0.0   27.64 %
@@ -145,16 +143,16 @@ sequencer, the fetch engine, the stream buffers and the issue logic.
    g_core[*].u_core.u_mpa.u_issue   cpr_mpa_issue   2           1,231.6           0.0    0.60 %
    g_core[*].u_core.u_acc           cpr_acc         2          18,974.5       7,582.0    9.22 %
    g_core[*].u_core.u_ppa           cpr_ppa         2          59,516.0       2,637.2   28.91 %
-   u_red                            cpr_red         1           2,767.8          82.4    1.34 %
-   u_lut                            cpr_lut         1           7,085.4           0.0    3.44 %
-   u_tmu                            cpr_tmu         1           4,462.2           0.0    2.17 %
-   Top-level logic                  cpr_npu         1             422.0           0.0    0.21 %
-   Total                                                      205,862.3     187,411.1  100.00 %
+   u_red                            cpr_red         1           2,763.7          82.4    1.34 %
+   u_lut                            cpr_lut         1           7,084.5           0.0    3.44 %
+   u_tmu                            cpr_tmu         1           4,467.3           0.0    2.17 %
+   Top-level logic                  cpr_npu         1             420.1           0.0    0.20 %
+   Total                                                      205,855.8     187,411.1  100.00 %
    ===============================  ==============  ======  ===========  ============  ========
 
-The design has 1,463,887 cells, of which 266,081 are flip-flops, and 201
-macros. The floating-point formats added 11,216.2 um2 (5.8 %) to the
-194,646.1 um2 of commit a818a86. Section 3.4 gives where.
+The design has 1,463,330 cells, of which 266,082 are flip-flops, and 201
+macros. On commit 71edf1a the floating-point formats had added 11,216.2 um2
+(5.8 %) to the 194,646.1 um2 of commit a818a86. Section 3.4 gives where.
 
 3.2 Area Shares
 ---------------
@@ -176,11 +174,11 @@ prints are given below.
    ===========================================  ============  =======  ==============  ======
    cpr_mpa_array, cpr_mpa_stat and cpr_acc      92,477.9      44.92 %  at least 55 %   missed
    cpr_mpa_array and cpr_acc (narrow)           75,882.5      36.86 %  at least 55 %   missed
-   cpr_lut and cpr_red                          9,853.2       4.79 %   at most 6 %     met
+   cpr_lut and cpr_red                          9,848.2       4.78 %   at most 6 %     met
    ===========================================  ============  =======  ==============  ======
 
 For the 55 % share at the present area of the counted units, the rest of
-the design would have to come to 75,664 um2, against 113,384 um2 now. The
+the design would have to come to 75,664 um2, against 113,378 um2 now. The
 post-processing arrays of the two cores (59,516.0 um2) are the largest part
 of the rest.
 
@@ -235,7 +233,7 @@ units that hold them, against commit a818a86.
    Converter pairs, all            Four in the cores, one in the       1,912.5
                                    reduction unit
    ``cpr_mpa_fetch``, each         Converters, response register,     +1,098.7
-                                   adjustments in the return buffer
+                                   return buffer adjustments
    ``cpr_ppa_in``, each            MXFP8 input conversion               +280.2
    ``cpr_ppa_requant``, each       MXFP8 requantization, key stage      +637.1
    ``cpr_red_word``                Converter pair, MXFP8 maximum        +336.1
@@ -267,20 +265,36 @@ below.
    ==================================  ==============  ======
    Figure                              Value           Result
    ==================================  ==============  ======
-   Worst slack, layout estimate        -54.6 ps        missed
-   Worst slack, path report            +24.4 ps        met
-   Total negative slack, path report   0.0 ps
-   Failing endpoints, path report      0
+   Worst slack, layout estimate        +39 ps          met
+   Worst port path, layout estimate    -58.6 ps        see below
+   Worst slack, path report            -207.3 ps       missed
+   Total negative slack, path report   -2,523.0 ps
+   Failing endpoints, path report      25
    ==================================  ==============  ======
 
-The latest paths of the layout estimate run from the gbuf's read data
-registers (``rsp_data_r``) to the PPA read port of a core
-(``i_ppa_rd_rsp``), where the estimate of the core leaves them about 223 ps.
-The estimate does not name the path inside the core that sets this budget,
-and no path from those registers is near the limit in the path report. The
-worst path of the path report runs into the ``norm_max_r`` stage of an
-accumulator lane. The commit before the floating-point formats had +30 ps in
-the layout estimate, on a path inside the accumulator.
+The first row is the slack that the run's summary gives for the layout
+estimate, from a timing of the whole design with the estimate's wires. The
+second is the latest path in the estimate's report (``estimate.rpt``), where
+each module is built alone against port budgets: the gbuf's read data
+registers (``rsp_data_r``) reach the PPA read port of a core
+(``i_ppa_rd_rsp``) about 58 ps after the time that the core's estimate leaves
+them. The timing of the whole meets the clock across that border. The
+earlier figure of -54.6 ps on commit 71edf1a was this port path; the summary
+of that run gave the clock met with 135 ps to spare.
+
+The path report misses the clock by 207.3 ps at 25 endpoints. 24 of them are
+the stage-5 value registers (``value5_r``) of the table engine's lanes,
+reached from a curve select register (``curve_sel4_r``) that synthesis
+shares among the lanes, through a net with a fan-out of 126 that the path
+report leaves without buffers, and one is the top register of a new element in the tensor unit's V
+append (``m_top_new_r`` of ``cpr_tmu_rmw``, -60.1 ps). The RTL of neither
+unit changed in the commits that moved them. On commit 71edf1a the same
+target gave +24.4 ps, and on commit 25ccc0e, whose RTL differs from 52841fc
+only in the decoder's DMA row count, -14.4 ps at one endpoint of the table
+engine (section 4.3). Both units meet the clock in layout with the same
+RTL, ``cpr_lut`` with +490.4 ps and ``cpr_tmu`` with +481.8 ps of setup
+slack at WC (section 6.3), and the reduced top level with +351.0 ps
+(section 6.2).
 
 4.2 Register Boundaries
 -----------------------
@@ -381,7 +395,7 @@ The netlist of ``make synth`` holds no latch, and the run found no
 combinational loop, no net with several drivers, no undriven net and no open
 input. The synthesis checked each of its steps from the RTL as read to the
 netlist (this is no equivalence proof). 1,948 register bits were found
-constant and removed. 9,614 nets are over the slew limit and 66 over the
+constant and removed. 9,850 nets are over the slew limit and 68 over the
 capacitance limit of the pins they drive, the worst inside the RAM wrapper
 of an accumulator buffer (``u_acc/g_buf[*].u_ram``), where one net drives
 the macros of a buffer. Layout repair buffers them.
@@ -449,9 +463,11 @@ The flow settings are listed in the table below.
    CORE_ASPECT_RATIO   1
    CORE_MARGIN         2 um
    MACRO_PLACE_HALO    2 um, 2 um  designs with macros
-   SETUP_SLACK_MARGIN  80 ps       reduced top level only, because detailed
+   SETUP_SLACK_MARGIN  80 ps       reduced top level, because detailed
                                    routing took back up to 76 ps of the
                                    setup slack that repair had left
+   SETUP_SLACK_MARGIN  30 ps       cpr_cmd, which ended 5.8 ps short at WC
+                                   without it
    HOLD_SLACK_MARGIN   10 ps       cpr_ppa only, because detailed routing
                                    took the last 1.5 ps of hold slack at BC
                                    that repair had left
@@ -503,29 +519,29 @@ instances, without fill, tap and end cells.
    ============================  =================
    Figure                        Value
    ============================  =================
-   Die                           386.7 x 386.7 um
-   Logic cells                   375,348
+   Die                           390.9 x 390.9 um
+   Logic cells                   392,910
    Macros                        21
-   Cell area                     51,766 um2
+   Cell area                     53,527 um2
    Macro area                    23,672 um2
    Utilization of the core       51.6 %
-   Hold buffers inserted         8,644
-   Signal nets                   399,973
+   Hold buffers inserted         10,507
+   Signal nets                   418,090
    Unrouted nets                 0
    Router DRC violations         0
-   WC setup, worst / total       +352.2 / 0.0 ps
-   WC hold, worst / total        +43.9 / 0.0 ps
-   BC setup, worst / total       +791.5 / 0.0 ps
-   BC hold, worst / total        +15.0 / 0.0 ps
-   Wall time                     13 min 3 s
+   WC setup, worst / total       +351.0 / 0.0 ps
+   WC hold, worst / total        +48.6 / 0.0 ps
+   BC setup, worst / total       +662.8 / 0.0 ps
+   BC hold, worst / total        +9.3 / 0.0 ps
+   Wall time                     4 min 34 s
    Result                        pass
    ============================  =================
 
 The run has every net routed, no router DRC violation and no negative setup
 or hold slack at either corner, so the reduced top level passes the
-sign-off checks of ``make pnr``. It ran at three threads while other runs
+sign-off checks of ``make pnr``. It ran at five threads while other runs
 shared the machine. The hold buffers are those of the repairs after the
-clock tree (5,526) and after global routing (3,118). The layout starts from
+clock tree and after global routing. The layout starts from
 the proved module hierarchy, whose
 modules are synthesized alone, so no logic is shared or moved across their
 boundaries. The macro area is that of the LEF outlines, larger than
@@ -547,7 +563,7 @@ buffers included, and hold buffers are those that hold repair added.
    cpr_red   pnr-cpr_red       24,915       1  80.5x80.5           1,521         0    0  1 min 23 s   pass
    cpr_tmu   pnr-cpr_tmu       38,467       0  99.8x99.8           2,743         0    0  1 min 45 s   pass
    cpr_dma   pnr-cpr_dma       63,669       0  129.6x129.6         6,737         0    0  1 min 34 s   pass
-   cpr_cmd   pnr-cpr_cmd       71,895      12  139.0x139.0        10,697         0    0  2 min 6 s    pass
+   cpr_cmd   pnr-cpr_cmd       66,458      12  139.2x139.2         8,745         0    0  1 min 48 s   pass
    cpr_acc   pnr-cpr_acc       95,111      46  174.0x174.0        19,357         0    0  2 min 47 s   pass
    cpr_lut   pnr-cpr_lut       59,468       0  123.2x123.2         4,212         0    0  3 min 11 s   pass
    cpr_ppa   pnr-cpr_ppa      284,723      16  254.8x254.8        56,235         0    0  12 min 1 s   pass
@@ -567,7 +583,7 @@ of the routed wires, is given in ps in the table below.
    cpr_red      570.2     48.3     784.0     21.0
    cpr_tmu      481.8     45.5     812.4     19.4
    cpr_dma      396.5     50.5     649.2     18.2
-   cpr_cmd       19.6     21.2     499.4     18.9
+   cpr_cmd      113.0     16.1     514.1     20.1
    cpr_acc       74.0     32.4     881.9      9.7
    cpr_lut      490.4     43.5     736.6     15.1
    cpr_ppa       90.1     29.3     535.6      9.9
@@ -581,9 +597,15 @@ floating-point formats changed (cpr_mpa, cpr_acc, cpr_ppa, cpr_red, cpr_tmu
 and cpr_cmd) were made again for them: cpr_ppa on commit 71edf1a, and the
 other five on commit e033cd3, whose RTL of those units is that of 71edf1a
 except that the FI32 adder of cpr_red's contexts had not yet gained the
-decoded-gap option, which it leaves off. The other four rows are those of
-commit a818a86. The tightest is cpr_cmd, with 19.6 ps of setup slack at
-WC. The first layout of cpr_ppa after the formats ended with a hold slack of
+decoded-gap option, which it leaves off. cpr_cmd, whose decoder checks
+changed after that, was laid out again on commit 9829117, whose RTL is that
+of 52841fc: on commit 52841fc without a repair margin it ended with -5.8 ps
+of setup slack at WC, on a path from the ring configuration input into the
+command fetch, and it passed with the setup repair margin of 30 ps
+(``SETUP_MARGIN_cpr_cmd`` in ``syn/pnr/config.mk``). cpr_lut and cpr_tmu
+were laid out again on commit 52841fc and gave the same figures as before.
+The other rows are those of commit a818a86. The tightest is cpr_mpa, with
+41.5 ps of setup slack at WC. The first layout of cpr_ppa after the formats ended with a hold slack of
 -1.5 ps at BC on a rescale product stage, and passed again with a hold
 repair margin of 10 ps for that unit (``HOLD_MARGIN_cpr_ppa`` in
 ``syn/pnr/config.mk``). cpr_gbuf, whose RTL is that of the release, does not
@@ -652,25 +674,27 @@ release, when they come from the flip-flops. The results are given below.
    reduced_mm_in0stat             696  pass       pass
    reduced_reduce               1,218  pass       pass
    reduced_fn                   2,586  pass       pass
-   pp_reduced                   3,204  pass       pass
-   init_reduced                 1,920  pass       pass
+   pp_reduced                   3,210  pass       pass
+   init_reduced                 1,926  pass       pass
    tmu_reduced_heads            2,016  pass       pass
    tmu_reduced_concat             552  pass       pass
    tmu_reduced_copy_all_codes     432  pass       pass
    tmu_reduced_zero_fill          462  pass       pass
    tmu_reduced_k_append           408  pass       pass
    tmu_reduced_v_append           528  pass       pass
-   tmu_reduced_decode             810  pass       pass
+   tmu_reduced_decode             816  pass       pass
    tmu_reduced_rand             1,374  pass       pass
+   fp_reduced_pairs             7,650  pass       pass
+   fp_reduced_misc              2,724  pass       pass
    ==========================  ======  =========  ============
 
-The synthesized netlist has 333,447 cells, of which 70,833 are flip-flops,
-and 21 macros (make synth-reduced), and the routed netlist 375,348 logic
+The synthesized netlist has 346,467 cells, of which 72,045 are flip-flops,
+and 21 macros (make synth-reduced), and the routed netlist 392,910 logic
 cells (section 6.2). Every control output was known on every cycle out of
-reset in all 28 runs. ``o_idle_ack``, which reset does not gate, was unknown
+reset in all 32 runs. ``o_idle_ack``, which reset does not gate, was unknown
 before the first clock edge in every run, which shows that the netlists
-started from unknown values. ``make gls`` took 54 s and ``make gls-routed``
-26 s at two jobs.
+started from unknown values. ``make gls`` took 55 s and ``make gls-routed``
+34 s at two jobs.
 
 7.2 Equivalence
 ---------------
@@ -732,28 +756,32 @@ proved hierarchy. The results are given below.
    ===================================  =======  ========  =========  ===============
    Proof                                Modules  Cells     Result     Proof time (s)
    ===================================  =======  ========  =========  ===============
-   cpr_fifo                                   1       524  equal                    2
-   cpr_csr                                    1     7,259  equal                    7
-   cpr_red                                    7    18,127  equal                   38
-   cpr_lut                                    4    13,171  equal                   36
-   Reduced top level                         96   223,756  equal                  719
-   Routed against synthesized (layout)        1   375,348  equal                   13
-   Layout input against hierarchy            96   223,756  same hash                 -
+   cpr_fifo                                   1       524  equal                    1
+   cpr_csr                                    1     7,259  equal                    3
+   cpr_red                                    9    22,362  equal                   22
+   cpr_lut                                    4    13,171  equal                   14
+   Reduced top level                         98   235,621  equal                  347
+   Routed against synthesized (layout)        1   392,910  equal                    9
+   Layout input against hierarchy            98   235,621  same hash                 -
    ===================================  =======  ========  =========  ===============
 
 The last two rows are the two steps of ``make equivalence-routed``
 (``equivalence-routed-layout`` and ``equivalence-routed-synth``).
 The cells are the sum over the module netlists, each module counted once
-for each set of parameters, and the times are the sums of the proofs, two
-at a time, without synthesis, while other runs shared the machine.
-``make equivalence-reduced`` took 485 s of wall time with synthesis, and its
-longest proof was that of ``cpr_ppa_tload`` (324 s of the 1,800 s budget).
-These figures are those of commit a818a86.
+for each set of parameters, and the times are the sums of the proofs,
+three at a time, without synthesis, while other runs shared the machine.
+``make equivalence-reduced`` took 189 s of wall time with synthesis, and its
+longest proof was that of ``cpr_ppa_tload`` (143 s of the 1,800 s budget).
 
-On commit 71edf1a, with the floating-point formats, ``make
-equivalence-reduced`` proved 96 of its 98 modules equal and failed. The
-proofs of ``cpr_ppa_requant`` (7,515 cells) and ``cpr_tmu_rmw`` (5,439
-cells), whose logic the formats enlarged, ended undecided after 1,063 s and
-1,325 s with the note that no relation between their registers was found.
-The reduced top level was therefore not laid out again, and the routed
-runs were not made (doc/known_issues.rst).
+On commit 71edf1a the proofs of ``cpr_ppa_requant`` and ``cpr_tmu_rmw``
+ended undecided after 1,063 s and 1,325 s, with the note that no relation
+between their registers was found. Both modules hold register bits without
+a reset that copy a neighbouring bit or are zero once loaded (the
+requantizer's shift base, the V append's place and shift registers).
+Synthesis joins such a bit to its neighbour or takes it for a constant, but
+before its first load the RTL may hold it apart and shows that at its
+outputs, so the claim from reset does not hold for such a netlist. The
+synthesis of these two modules for their proofs therefore keeps every
+register (tools/README.rst), which adds one flop to the requantizer and
+five to the V append in the proved and laid-out hierarchy. ``make synth``
+still joins them, since its netlist is not proved.
