@@ -235,7 +235,7 @@ units that hold them, against commit a818a86.
    ``cpr_mpa_fetch``, each         Converters, response register,     +1,098.7
                                    return buffer adjustments
    ``cpr_ppa_in``, each            MXFP8 input conversion               +280.2
-   ``cpr_ppa_requant``, each       MXFP8 requantization, key stage      +637.1
+   ``cpr_ppa_requant``, each       MXFP8 requantizer, key stage         +637.1
    ``cpr_red_word``                Converter pair, MXFP8 maximum        +336.1
    ``cpr_tmu_rmw``                 MXFP8 V append                       +590.4
    ==============================  ==============================  ===========
