@@ -240,7 +240,7 @@ offset inside the error-log or ring block reaches them.
 =========
 
 The figures below were measured by ``make test`` and ``make
-coverage-check`` in ``.ci/run`` on commit 6b9c82e. Each cell gives the
+coverage-check`` in ``.ci/run`` on commit faf04c0. Each cell gives the
 percentage and, in parentheses, covered points over points after the
 exclusions, with every test merged and with the unit's own testbench alone.
 
@@ -266,8 +266,8 @@ exclusions, with every test merged and with the unit's own testbench alone.
    Total  78     98.8 (1130/1144)  99.1 (1705/1721)
    =====  =====  ================  ================  ===================  =====================  ======================================================
 
-Both totals meet the specification's 90 %. The summary named 353 tests and
-merged 351. ``core_rate_k2`` and ``core_rate_k2_fp8``, known issues, failed
+Both totals meet the specification's 90 %. The summary named 354 tests and
+merged 352. ``core_rate_k2`` and ``core_rate_k2_fp8``, known issues, failed
 as expected and their counts are not merged. All 72 cover points of the
 testbenches and all 72 of the test plan were reached. ``cpr_cmd_queues``
 holds only instances and continuous assignments without conditions, so it

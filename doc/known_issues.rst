@@ -108,10 +108,10 @@ The targets of the specification below are missed.
        specification's arithmetic.
    * - CI time aim of half an hour
      - Missed. .ci/run passed on a clean clone with an empty HOME in
-       49 min 18 s on commit 6b9c82e while layouts and synthesis shared the
-       machine of 8 cores. It holds 570 passing tests with coverage
-       counters, the coverage summary, make formal (50 s) and make mutants
-       (67 rows in 1,023 s).
+       45 min 9 s on commit faf04c0, alone on the machine of 8 cores. It
+       holds lint, elab, 560 passing tests of make test with coverage
+       counters, the coverage summary, make formal (66 s) and make mutants
+       (67 rows in 1,221 s).
 
 4 Checks Not Run
 ================
