@@ -477,7 +477,9 @@ module cpr_lut_lane
   lut_special_e             special4_r;
   logic                     pass4_r;
   logic signed [FRAC_W-1:0] factor4_r;
-  logic [SEL_W-1:0]         curve_sel4_r;
+  // Each lane keeps its own curve select. The lanes hold the same function,
+  // and one joined register drove the stage-5 products of all eight.
+  (* keep *) logic [SEL_W-1:0] curve_sel4_r;
 
   always_comb begin
     line_low  = $signed(entry3_r.slope) * $signed({1'b0, t3_r[PART_T_W-1:0]});
