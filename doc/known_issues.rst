@@ -77,30 +77,30 @@ The targets of the specification below are missed.
        (doc/synthesis.rst, section 6.3). The path report has no margin
        against its run-to-run spread (doc/synthesis.rst, section 4.3).
    * - 450 MHz in the path report of make synth
-     - Missed by 207.3 ps at 25 endpoints on commit 52841fc: the stage-5
-       value registers of the table engine's lanes, reached through a
-       curve select register that synthesis shares among the lanes and a
-       net of fan-out 126 that the path report leaves without buffers, and
-       the top register of a new element in the V append (-60.1 ps). The
-       RTL of cpr_lut and cpr_tmu did not change in the commits that moved
-       these paths: the same target gave +24.4 ps on commit 71edf1a and
-       -14.4 ps on commit 25ccc0e, the spread of doc/synthesis.rst, section
-       4.3. Both units meet the clock in layout with the same RTL, with
-       +490.4 ps and +481.8 ps at WC (make pnr-UNIT), and so does the
-       reduced top level (make pnr, +351.0 ps). The layout estimate of the
-       same run meets the clock with 39 ps to spare; its report still
-       lists the gbuf read data into a core's PPA read port at -58.6 ps
-       against the budget that the core's estimate leaves (-54.6 ps on
-       commit 71edf1a), which the timing of the whole meets. Two rounds of
-       timing changes were made for the floating-point formats (the split
-       MXFP8 converter in the operand fetch, then the requantizer's key,
-       the reduction unit's converter and the combine adder's gap).
+     - Missed by 27.1 ps at 7 endpoints on commit 2e11581: the shift
+       amount of the rounding unit of one table engine lane, and the top
+       register of a new element in the V append (-23.9 ps). The path
+       report times the netlist before repair, and both units meet the
+       clock in layout with the same RTL (make pnr-UNIT, +496.5 ps and
+       +481.8 ps at WC), as does the reduced top level (make pnr). The
+       figure moves with unrelated RTL changes (doc/synthesis.rst, section
+       4.3): +24.4 ps on commit 71edf1a, -14.4 ps on commit 25ccc0e and
+       -207.3 ps on commit 52841fc, where the lanes of the table engine
+       shared one curve select register; each lane now keeps its own. The
+       layout estimate of the same run meets the clock with 140 ps to
+       spare; its report lists the gbuf read data into a core's PPA read
+       port at -51.0 ps against the budget that the core's estimate
+       leaves, which the timing of the whole meets. Two rounds of timing
+       changes were made for the floating-point formats (the split MXFP8
+       converter in the operand fetch, then the requantizer's key, the
+       reduction unit's converter and the combine adder's gap), and the
+       curve select registers after them.
    * - MAC arrays and accumulators at least 55 % of cell area
-     - Missed: 44.92 % for cpr_mpa_array, cpr_mpa_stat and cpr_acc
-       (92,477.9 um2 of 205,855.8 um2), and 36.86 % for cpr_mpa_array and
+     - Missed: 44.91 % for cpr_mpa_array, cpr_mpa_stat and cpr_acc
+       (92,477.9 um2 of 205,898.3 um2), and 36.85 % for cpr_mpa_array and
        cpr_acc alone (make synth). For 55 % at the present area of the
        counted units the rest of the design would have to come to
-       75,664 um2, against 113,378 um2 now. The post-processing arrays of
+       75,664 um2, against 113,420 um2 now. The post-processing arrays of
        the two cores hold 59,516.0 um2 of it, because each of their 32
        lanes keeps a 24 x 24 rescale multiplier, a 24 x 9 multiplier, two
        FI32 adders and three rounding units to round where the

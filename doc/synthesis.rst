@@ -14,7 +14,7 @@ are black boxes with their own Liberty timing. The reduced build
 full-size units are laid out one by one. The figures of sections 3.1,
 3.2, 4.1 and 5, the layout of the reduced top level (section 6.2), the
 gate-level runs (section 7.1) and the equivalence runs (section 7.2) were
-measured on commit 52841fc, the commit that the README names, by the make
+measured on commit 2e11581, the commit that the README names, by the make
 target that each table names. Section 6.3 names the commit of each unit
 layout. Sections 3.4 and 4.4 are those of commit 71edf1a, the first with
 the floating-point formats, and were not measured again. The remaining
@@ -47,8 +47,9 @@ copies that drive a share of a wide fan-out and synthesis would otherwise
 join them: the streamed operand of ``cpr_mpa_array`` (one copy for every
 eight lanes), the slot select and pass flag of ``cpr_acc_load`` and the
 buffer select of ``cpr_acc`` (one copy for every eight lanes), the b operand
-of each half of the lane product of ``cpr_ppa_lane``, and the part sums of
-the final add in ``cpr_ppa_fi32_mul``.
+of each half of the lane product of ``cpr_ppa_lane``, the part sums of
+the final add in ``cpr_ppa_fi32_mul``, and the curve select of each lane of
+``cpr_lut_lane``, which all lanes would otherwise share.
 
 The files below are written by every run.
 
@@ -129,11 +130,11 @@ sequencer, the fetch engine, the stream buffers and the issue logic.
    ===============================  ==============  ======  ===========  ============  ========
    Instance                         Module          Places  Cells (um2)  Macros (um2)  Share
    ===============================  ==============  ======  ===========  ============  ========
-   u_cmd                            cpr_cmd         1           6,211.3         989.0    3.02 %
-   u_csr                            cpr_csr         1           1,017.2           0.0    0.49 %
-   u_dma                            cpr_dma         1           7,565.9           0.0    3.68 %
-   u_gbuf                           cpr_gbuf        1           7,558.9     176,120.5    3.67 %
-   g_core[*].u_core                 cpr_core        2         168,766.2      10,219.2   81.98 %
+   u_cmd                            cpr_cmd         1           6,219.7         989.0    3.02 %
+   u_csr                            cpr_csr         1           1,014.3           0.0    0.49 %
+   u_dma                            cpr_dma         1           7,566.7           0.0    3.67 %
+   u_gbuf                           cpr_gbuf        1           7,550.1     176,120.5    3.67 %
+   g_core[*].u_core                 cpr_core        2         168,766.2      10,219.2   81.97 %
    g_core[*].u_core.u_mpa           cpr_mpa         2          89,557.3           0.0   43.50 %
    g_core[*].u_core.u_mpa.u_array   cpr_mpa_array   2          56,908.0           0.0   27.64 %
    g_core[*].u_core.u_mpa.u_stat    cpr_mpa_stat    2          16,595.4           0.0    8.06 %
@@ -143,14 +144,14 @@ sequencer, the fetch engine, the stream buffers and the issue logic.
    g_core[*].u_core.u_mpa.u_issue   cpr_mpa_issue   2           1,231.6           0.0    0.60 %
    g_core[*].u_core.u_acc           cpr_acc         2          18,974.5       7,582.0    9.22 %
    g_core[*].u_core.u_ppa           cpr_ppa         2          59,516.0       2,637.2   28.91 %
-   u_red                            cpr_red         1           2,763.7          82.4    1.34 %
-   u_lut                            cpr_lut         1           7,084.5           0.0    3.44 %
-   u_tmu                            cpr_tmu         1           4,467.3           0.0    2.17 %
-   Top-level logic                  cpr_npu         1             420.1           0.0    0.20 %
-   Total                                                      205,855.8     187,411.1  100.00 %
+   u_red                            cpr_red         1           2,778.2          82.4    1.35 %
+   u_lut                            cpr_lut         1           7,097.9           0.0    3.45 %
+   u_tmu                            cpr_tmu         1           4,469.4           0.0    2.17 %
+   Top-level logic                  cpr_npu         1             435.0           0.0    0.21 %
+   Total                                                      205,898.3     187,411.1  100.00 %
    ===============================  ==============  ======  ===========  ============  ========
 
-The design has 1,463,330 cells, of which 266,082 are flip-flops, and 201
+The design has 1,464,052 cells, of which 266,096 are flip-flops, and 201
 macros. On commit 71edf1a the floating-point formats had added 11,216.2 um2
 (5.8 %) to the 194,646.1 um2 of commit a818a86. Section 3.4 gives where.
 
@@ -172,13 +173,13 @@ prints are given below.
    ===========================================  ============  =======  ==============  ======
    Counted units                                Cells (um2)   Share    Specification   Result
    ===========================================  ============  =======  ==============  ======
-   cpr_mpa_array, cpr_mpa_stat and cpr_acc      92,477.9      44.92 %  at least 55 %   missed
-   cpr_mpa_array and cpr_acc (narrow)           75,882.5      36.86 %  at least 55 %   missed
-   cpr_lut and cpr_red                          9,848.2       4.78 %   at most 6 %     met
+   cpr_mpa_array, cpr_mpa_stat and cpr_acc      92,477.9      44.91 %  at least 55 %   missed
+   cpr_mpa_array and cpr_acc (narrow)           75,882.5      36.85 %  at least 55 %   missed
+   cpr_lut and cpr_red                          9,876.1       4.80 %   at most 6 %     met
    ===========================================  ============  =======  ==============  ======
 
 For the 55 % share at the present area of the counted units, the rest of
-the design would have to come to 75,664 um2, against 113,378 um2 now. The
+the design would have to come to 75,664 um2, against 113,420 um2 now. The
 post-processing arrays of the two cores (59,516.0 um2) are the largest part
 of the rest.
 
@@ -265,11 +266,11 @@ below.
    ==================================  ==============  ======
    Figure                              Value           Result
    ==================================  ==============  ======
-   Worst slack, layout estimate        +39 ps          met
-   Worst port path, layout estimate    -58.6 ps        see below
-   Worst slack, path report            -207.3 ps       missed
-   Total negative slack, path report   -2,523.0 ps
-   Failing endpoints, path report      25
+   Worst slack, layout estimate        +140 ps         met
+   Worst port path, layout estimate    -51.0 ps        see below
+   Worst slack, path report            -27.1 ps        missed
+   Total negative slack, path report   -161.4 ps
+   Failing endpoints, path report      7
    ==================================  ==============  ======
 
 The first row is the slack that the run's summary gives for the layout
@@ -277,24 +278,25 @@ estimate, from a timing of the whole design with the estimate's wires. The
 second is the latest path in the estimate's report (``estimate.rpt``), where
 each module is built alone against port budgets: the gbuf's read data
 registers (``rsp_data_r``) reach the PPA read port of a core
-(``i_ppa_rd_rsp``) about 58 ps after the time that the core's estimate leaves
+(``i_ppa_rd_rsp``) about 51 ps after the time that the core's estimate leaves
 them. The timing of the whole meets the clock across that border. The
 earlier figure of -54.6 ps on commit 71edf1a was this port path; the summary
 of that run gave the clock met with 135 ps to spare.
 
-The path report misses the clock by 207.3 ps at 25 endpoints. 24 of them are
-the stage-5 value registers (``value5_r``) of the table engine's lanes,
-reached from a curve select register (``curve_sel4_r``) that synthesis
-shares among the lanes, through a net with a fan-out of 126 that the path
-report leaves without buffers, and one is the top register of a new element in the tensor unit's V
-append (``m_top_new_r`` of ``cpr_tmu_rmw``, -60.1 ps). The RTL of neither
-unit changed in the commits that moved them. On commit 71edf1a the same
-target gave +24.4 ps, and on commit 25ccc0e, whose RTL differs from 52841fc
-only in the decoder's DMA row count, -14.4 ps at one endpoint of the table
-engine (section 4.3). Both units meet the clock in layout with the same
-RTL, ``cpr_lut`` with +490.4 ps and ``cpr_tmu`` with +481.8 ps of setup
-slack at WC (section 6.3), and the reduced top level with +351.0 ps
-(section 6.2).
+The path report misses the clock by 27.1 ps at 7 endpoints: the shift
+amount of the rounding unit of one table engine lane (``amount1_r`` of
+``cpr_lut_round``), reached from the carry of the lane's stage-6 sum, and
+the top register of a new element in the tensor unit's V append
+(``m_top_new_r`` of ``cpr_tmu_rmw``, -23.9 ps). On commit 52841fc, before
+each lane kept its own curve select register, the same target gave
+-207.3 ps at 25 endpoints, 24 of them the lanes' stage-5 value registers
+behind one shared curve select register and a net of fan-out 126 that the
+path report leaves without buffers. The V append's RTL did not change in
+the commits that moved its path: it had +10.2 ps on commit 25ccc0e and at
+least +24.4 ps, the worst slack of that run, on commit 71edf1a (section
+4.3). Both units meet the clock in layout, ``cpr_lut`` with
++496.5 ps and ``cpr_tmu`` with +481.8 ps of setup slack at WC (section
+6.3), and the reduced top level with +367.6 ps (section 6.2).
 
 4.2 Register Boundaries
 -----------------------
@@ -395,7 +397,7 @@ The netlist of ``make synth`` holds no latch, and the run found no
 combinational loop, no net with several drivers, no undriven net and no open
 input. The synthesis checked each of its steps from the RTL as read to the
 netlist (this is no equivalence proof). 1,948 register bits were found
-constant and removed. 9,850 nets are over the slew limit and 68 over the
+constant and removed. 9,646 nets are over the slew limit and 66 over the
 capacitance limit of the pins they drive, the worst inside the RAM wrapper
 of an accumulator buffer (``u_acc/g_buf[*].u_ram``), where one net drives
 the macros of a buffer. Layout repair buffers them.
@@ -520,26 +522,26 @@ instances, without fill, tap and end cells.
    Figure                        Value
    ============================  =================
    Die                           390.9 x 390.9 um
-   Logic cells                   392,910
+   Logic cells                   389,093
    Macros                        21
-   Cell area                     53,527 um2
+   Cell area                     53,250 um2
    Macro area                    23,672 um2
-   Utilization of the core       51.6 %
-   Hold buffers inserted         10,507
-   Signal nets                   418,090
+   Utilization of the core       51.4 %
+   Hold buffers inserted         9,968
+   Signal nets                   414,274
    Unrouted nets                 0
    Router DRC violations         0
-   WC setup, worst / total       +351.0 / 0.0 ps
+   WC setup, worst / total       +367.6 / 0.0 ps
    WC hold, worst / total        +48.6 / 0.0 ps
-   BC setup, worst / total       +662.8 / 0.0 ps
-   BC hold, worst / total        +9.3 / 0.0 ps
-   Wall time                     4 min 34 s
+   BC setup, worst / total       +690.3 / 0.0 ps
+   BC hold, worst / total        +14.9 / 0.0 ps
+   Wall time                     15 min 35 s
    Result                        pass
    ============================  =================
 
 The run has every net routed, no router DRC violation and no negative setup
 or hold slack at either corner, so the reduced top level passes the
-sign-off checks of ``make pnr``. It ran at five threads while other runs
+sign-off checks of ``make pnr``. It ran at four threads while other runs
 shared the machine. The hold buffers are those of the repairs after the
 clock tree and after global routing. The layout starts from
 the proved module hierarchy, whose
@@ -565,7 +567,7 @@ buffers included, and hold buffers are those that hold repair added.
    cpr_dma   pnr-cpr_dma       63,669       0  129.6x129.6         6,737         0    0  1 min 34 s   pass
    cpr_cmd   pnr-cpr_cmd       66,458      12  139.2x139.2         8,745         0    0  1 min 48 s   pass
    cpr_acc   pnr-cpr_acc       95,111      46  174.0x174.0        19,357         0    0  2 min 47 s   pass
-   cpr_lut   pnr-cpr_lut       59,468       0  123.2x123.2         4,212         0    0  3 min 11 s   pass
+   cpr_lut   pnr-cpr_lut       59,003       0  123.2x123.2         3,697         0    0  2 min 11 s   pass
    cpr_ppa   pnr-cpr_ppa      284,723      16  254.8x254.8        56,235         0    0  12 min 1 s   pass
    cpr_gbuf  pnr-cpr_gbuf           -      64  -                       -         -  122  -            fail
    cpr_mpa   pnr-cpr_mpa      339,750       0  302.7x302.7        14,814         0    0  10 min 23 s  pass
@@ -585,7 +587,7 @@ of the routed wires, is given in ps in the table below.
    cpr_dma      396.5     50.5     649.2     18.2
    cpr_cmd      113.0     16.1     514.1     20.1
    cpr_acc       74.0     32.4     881.9      9.7
-   cpr_lut      490.4     43.5     736.6     15.1
+   cpr_lut      496.5     45.8     736.0     18.5
    cpr_ppa       90.1     29.3     535.6      9.9
    cpr_gbuf         -        -         -        -
    cpr_mpa       41.5     45.9     586.8     18.4
@@ -602,8 +604,9 @@ changed after that, was laid out again on commit 9829117, whose RTL is that
 of 52841fc: on commit 52841fc without a repair margin it ended with -5.8 ps
 of setup slack at WC, on a path from the ring configuration input into the
 command fetch, and it passed with the setup repair margin of 30 ps
-(``SETUP_MARGIN_cpr_cmd`` in ``syn/pnr/config.mk``). cpr_lut and cpr_tmu
-were laid out again on commit 52841fc and gave the same figures as before.
+(``SETUP_MARGIN_cpr_cmd`` in ``syn/pnr/config.mk``). cpr_tmu was laid out
+again on commit 52841fc and gave the same figures as before, and cpr_lut on
+commit 2e11581, which keeps a curve select register in each lane.
 The other rows are those of commit a818a86. The tightest is cpr_mpa, with
 41.5 ps of setup slack at WC. The first layout of cpr_ppa after the formats ended with a hold slack of
 -1.5 ps at BC on a rescale product stage, and passed again with a hold
@@ -688,13 +691,13 @@ release, when they come from the flip-flops. The results are given below.
    fp_reduced_misc              2,724  pass       pass
    ==========================  ======  =========  ============
 
-The synthesized netlist has 346,467 cells, of which 72,045 are flip-flops,
-and 21 macros (make synth-reduced), and the routed netlist 392,910 logic
+The synthesized netlist has 346,471 cells, of which 72,059 are flip-flops,
+and 21 macros (make synth-reduced), and the routed netlist 389,093 logic
 cells (section 6.2). Every control output was known on every cycle out of
 reset in all 32 runs. ``o_idle_ack``, which reset does not gate, was unknown
 before the first clock edge in every run, which shows that the netlists
-started from unknown values. ``make gls`` took 55 s and ``make gls-routed``
-34 s at two jobs.
+started from unknown values. ``make gls`` took 80 s and ``make gls-routed``
+96 s at two jobs, beside other runs.
 
 7.2 Equivalence
 ---------------
@@ -756,22 +759,22 @@ proved hierarchy. The results are given below.
    ===================================  =======  ========  =========  ===============
    Proof                                Modules  Cells     Result     Proof time (s)
    ===================================  =======  ========  =========  ===============
-   cpr_fifo                                   1       524  equal                    1
-   cpr_csr                                    1     7,259  equal                    3
-   cpr_red                                    9    22,362  equal                   22
-   cpr_lut                                    4    13,171  equal                   14
-   Reduced top level                         98   235,621  equal                  347
-   Routed against synthesized (layout)        1   392,910  equal                    9
-   Layout input against hierarchy            98   235,621  same hash                 -
+   cpr_fifo                                   1       524  equal                    2
+   cpr_csr                                    1     7,259  equal                    6
+   cpr_red                                    9    22,362  equal                   39
+   cpr_lut                                    4    13,161  equal                   26
+   Reduced top level                         98   235,611  equal                  632
+   Routed against synthesized (layout)        1   389,093  equal                   21
+   Layout input against hierarchy            98   235,611  same hash                 -
    ===================================  =======  ========  =========  ===============
 
 The last two rows are the two steps of ``make equivalence-routed``
 (``equivalence-routed-layout`` and ``equivalence-routed-synth``).
 The cells are the sum over the module netlists, each module counted once
-for each set of parameters, and the times are the sums of the proofs,
-three at a time, without synthesis, while other runs shared the machine.
-``make equivalence-reduced`` took 189 s of wall time with synthesis, and its
-longest proof was that of ``cpr_ppa_tload`` (143 s of the 1,800 s budget).
+for each set of parameters, and the times are the sums of the proofs, two
+or three at a time, without synthesis, while other runs shared the machine.
+``make equivalence-reduced`` took 368 s of wall time with synthesis, and its
+longest proof was that of ``cpr_ppa_tload`` (268 s of the 1,800 s budget).
 
 On commit 71edf1a the proofs of ``cpr_ppa_requant`` and ``cpr_tmu_rmw``
 ended undecided after 1,063 s and 1,325 s, with the note that no relation
