@@ -108,10 +108,12 @@ The targets of the specification below are missed.
        specification's arithmetic.
    * - CI time aim of half an hour
      - Missed. .ci/run passed on a clean clone with an empty HOME in
-       45 min 9 s on commit faf04c0, alone on the machine of 8 cores. It
-       holds lint, elab, 560 passing tests of make test with coverage
-       counters, the coverage summary, make formal (66 s) and make mutants
-       (67 rows in 1,221 s).
+       45 min 9 s on commit faf04c0, alone on the machine of 8 cores, and
+       in 49 min 39 s on commit 2e11581 with a layout and proofs sharing
+       the machine for its first 20 minutes. It holds lint, elab, 560
+       passing tests of make test with coverage counters, the coverage
+       summary, make formal (69 s) and make mutants (67 rows in 1,078 s on
+       commit 2e11581).
 
 4 Checks Not Run
 ================

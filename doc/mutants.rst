@@ -236,9 +236,9 @@ names the fastest target that was seen to kill it.
 =========
 
 The table below was printed by ``run_mutants.py --rst`` from the outcomes of
-``make mutants`` in ``.ci/run`` on commit faf04c0, and gives the target
+``make mutants`` in ``.ci/run`` on commit 2e11581, and gives the target
 that ran each row. ``make mutants`` killed 67 of the 67 ``ci`` rows in
-1,221 s. The two ``waived`` rows are not run: M71 and M74 of draw 12
+1,078 s. The two ``waived`` rows are not run: M71 and M74 of draw 12
 survived the targets that were tried (test-unit-requant for M71;
 test-unit-core-fmt_f8, rand_fp_s231, rand_s101, in1s_8x4_fi32 and fmt_pad4
 for M74), and the note of each row gives the reason. M81 survived its first
