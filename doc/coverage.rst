@@ -240,7 +240,7 @@ offset inside the error-log or ring block reaches them.
 =========
 
 The figures below were measured by ``make test`` and ``make
-coverage-check`` in ``.ci/run`` on commit 2e11581. Each cell gives the
+coverage-check`` in ``.ci/run`` on commit 781b35a. Each cell gives the
 percentage and, in parentheses, covered points over points after the
 exclusions, with every test merged and with the unit's own testbench alone.
 

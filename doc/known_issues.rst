@@ -77,15 +77,15 @@ The targets of the specification below are missed.
        (doc/synthesis.rst, section 6.3). The path report has no margin
        against its run-to-run spread (doc/synthesis.rst, section 4.3).
    * - 450 MHz in the path report of make synth
-     - Missed by 27.1 ps at 7 endpoints on commit 2e11581: the shift
+     - Missed by 27.1 ps at 7 endpoints on commit 781b35a: the shift
        amount of the rounding unit of one table engine lane, and the top
        register of a new element in the V append (-23.9 ps). The path
        report times the netlist before repair, and both units meet the
        clock in layout with the same RTL (make pnr-UNIT, +496.5 ps and
        +481.8 ps at WC), as does the reduced top level (make pnr). The
        figure moves with unrelated RTL changes (doc/synthesis.rst, section
-       4.3): +24.4 ps on commit 71edf1a, -14.4 ps on commit 25ccc0e and
-       -207.3 ps on commit 52841fc, where the lanes of the table engine
+       4.3): +24.4 ps on commit 71edf1a, -14.4 ps on commit 28caa3a and
+       -207.3 ps on commit 4884e5a, where the lanes of the table engine
        shared one curve select register; each lane now keeps its own. The
        layout estimate of the same run meets the clock with 140 ps to
        spare; its report lists the gbuf read data into a core's PPA read
@@ -108,12 +108,12 @@ The targets of the specification below are missed.
        specification's arithmetic.
    * - CI time aim of half an hour
      - Missed. .ci/run passed on a clean clone with an empty HOME in
-       45 min 9 s on commit faf04c0, alone on the machine of 8 cores, and
-       in 49 min 39 s on commit 2e11581 with a layout and proofs sharing
+       45 min 9 s on commit 7baf800, alone on the machine of 8 cores, and
+       in 49 min 39 s on commit 781b35a with a layout and proofs sharing
        the machine for its first 20 minutes. It holds lint, elab, 560
        passing tests of make test with coverage counters, the coverage
        summary, make formal (69 s) and make mutants (67 rows in 1,078 s on
-       commit 2e11581).
+       commit 781b35a).
 
 4 Checks Not Run
 ================

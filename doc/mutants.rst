@@ -236,7 +236,7 @@ names the fastest target that was seen to kill it.
 =========
 
 The table below was printed by ``run_mutants.py --rst`` from the outcomes of
-``make mutants`` in ``.ci/run`` on commit 2e11581, and gives the target
+``make mutants`` in ``.ci/run`` on commit 781b35a, and gives the target
 that ran each row. ``make mutants`` killed 67 of the 67 ``ci`` rows in
 1,078 s. The two ``waived`` rows are not run: M71 and M74 of draw 12
 survived the targets that were tried (test-unit-requant for M71;

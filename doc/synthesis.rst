@@ -14,7 +14,7 @@ are black boxes with their own Liberty timing. The reduced build
 full-size units are laid out one by one. The figures of sections 3.1,
 3.2, 4.1 and 5, the layout of the reduced top level (section 6.2), the
 gate-level runs (section 7.1) and the equivalence runs (section 7.2) were
-measured on commit 2e11581, the commit that the README names, by the make
+measured on commit 781b35a, the commit that the README names, by the make
 target that each table names. Section 6.3 names the commit of each unit
 layout. Sections 3.4 and 4.4 are those of commit 71edf1a, the first with
 the floating-point formats, and were not measured again. The remaining
@@ -287,12 +287,12 @@ The path report misses the clock by 27.1 ps at 7 endpoints: the shift
 amount of the rounding unit of one table engine lane (``amount1_r`` of
 ``cpr_lut_round``), reached from the carry of the lane's stage-6 sum, and
 the top register of a new element in the tensor unit's V append
-(``m_top_new_r`` of ``cpr_tmu_rmw``, -23.9 ps). On commit 52841fc, before
+(``m_top_new_r`` of ``cpr_tmu_rmw``, -23.9 ps). On commit 4884e5a, before
 each lane kept its own curve select register, the same target gave
 -207.3 ps at 25 endpoints, 24 of them the lanes' stage-5 value registers
 behind one shared curve select register and a net of fan-out 126 that the
 path report leaves without buffers. The V append's RTL did not change in
-the commits that moved its path: it had +10.2 ps on commit 25ccc0e and at
+the commits that moved its path: it had +10.2 ps on commit 28caa3a and at
 least +24.4 ps, the worst slack of that run, on commit 71edf1a (section
 4.3). Both units meet the clock in layout, ``cpr_lut`` with
 +496.5 ps and ``cpr_tmu`` with +481.8 ps of setup slack at WC (section
@@ -600,13 +600,13 @@ and cpr_cmd) were made again for them: cpr_ppa on commit 71edf1a, and the
 other five on commit e033cd3, whose RTL of those units is that of 71edf1a
 except that the FI32 adder of cpr_red's contexts had not yet gained the
 decoded-gap option, which it leaves off. cpr_cmd, whose decoder checks
-changed after that, was laid out again on commit 9829117, whose RTL is that
-of 52841fc: on commit 52841fc without a repair margin it ended with -5.8 ps
+changed after that, was laid out again on commit f24ff11, whose RTL is that
+of 4884e5a: on commit 4884e5a without a repair margin it ended with -5.8 ps
 of setup slack at WC, on a path from the ring configuration input into the
 command fetch, and it passed with the setup repair margin of 30 ps
 (``SETUP_MARGIN_cpr_cmd`` in ``syn/pnr/config.mk``). cpr_tmu was laid out
-again on commit 52841fc and gave the same figures as before, and cpr_lut on
-commit 2e11581, which keeps a curve select register in each lane.
+again on commit 4884e5a and gave the same figures as before, and cpr_lut on
+commit 781b35a, which keeps a curve select register in each lane.
 The other rows are those of commit a818a86. The tightest is cpr_mpa, with
 41.5 ps of setup slack at WC. The first layout of cpr_ppa after the formats ended with a hold slack of
 -1.5 ps at BC on a rescale product stage, and passed again with a hold

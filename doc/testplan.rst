@@ -895,7 +895,7 @@ shared machine, and the same run was seen to vary by a factor of two.
 =========
 
 All 72 cover points of section 2 were reached by ``make coverage-check`` in
-``.ci/run`` on commit 2e11581, which merged the counts of 352 passing
+``.ci/run`` on commit 781b35a, which merged the counts of 352 passing
 tests (Code Coverage, section 4). The Tests columns of section 2 name tests
 that were seen to reach each point in earlier runs of the counters, and were
 not redrawn from that run.
