@@ -1318,15 +1318,24 @@ raised if its JOB asked for it. An aborted job is not counted and raises the
 error interrupt instead, so the count tells the host how many jobs ran to
 their end.
 
-The fetch pointer that RING_r_FETCH reports counts the commands whose data
-has arrived, so a slot below it can be reused by the host at once. Once the
-running job is fully requested, the fetcher picks the next job by round robin,
-which may be on the same ring. Commands fetched past the end of a job are
-dropped and fetched again for the next job.
+A job has started once its JOB command has reached issue (6.2). The fetch
+pointer that RING_r_FETCH reports counts the commands of started jobs whose
+data has arrived. It moves back only when the host writes it, so a slot
+below it can be reused by the host at once. Once the running job is fully
+requested, the fetcher picks the next job by round robin, which may be on the
+same ring, and fetches it ahead of its start. Commands fetched past the end
+of a job are dropped and fetched again for the next job.
+
+A job fetched ahead does not start if its ring is disabled when its JOB
+reaches issue, or if the host has written the ring's fetch pointer since the
+job was fetched. It is dropped with every later command of its ring that has
+been fetched, and the ring is fetched again from the fetch pointer once it is
+enabled. A dropped job is not counted and raises no interrupt.
 
 A first command of a job that is not a JOB command is a framing error. It is
-logged, and the ring is disabled with its fetch pointer at that command. A
-JOB command inside a job is malformed.
+logged, and the ring is disabled. Its fetch pointer stays at the failing
+command, or at the first job of the ring fetched ahead of it if that job had
+not started. A JOB command inside a job is malformed.
 
 6.2 Issue
 ---------
@@ -1429,7 +1438,8 @@ The outcomes below hold where two requests meet.
    Ring base or size written while enabled        Refused with PSLVERR, no effect
    Fetch pointer written while enabled            Refused with PSLVERR, no effect
    Ring disabled while a job of it runs           The job runs to its end. No further job of
-                                                  the ring starts.
+                                                  the ring starts, including one already
+                                                  fetched (6.1).
    Inbound signal in the same cycle as a WAIT     The WAIT sees the counter after the increment
    on its ID                                      of the cycle before. It passes one cycle
                                                   later. No signal is lost.
@@ -1468,8 +1478,8 @@ An error on a command fetch read belongs to the job whose command was being
 fetched. A job has started once its JOB command has reached issue. A fetch
 error in a running job aborts it as above. If the job has not started, it is
 dropped without an abort, the error is logged when its JOB reaches issue (at
-once if the JOB itself failed), and the fetch pointer stays at the job's start
-so that the host can retry it. In every case the ring is disabled until the
+once if the JOB itself failed), and the fetch pointer, which has not counted
+the job (6.1), stays at the job's start so that the host can retry it. In every case the ring is disabled until the
 host enables it again, and the ring's stopped state holds until the host has
 seen the enable bit cleared. A running job of another ring is not affected.
 
@@ -1592,12 +1602,13 @@ the interrupt are low. Control state is reset, datapath registers and RAM
 contents are not. Registers return to zero, rings are disabled, queues are
 empty and the sync counters are zero. A signal still in the outbound sync
 queue is lost. The reset input is registered once inside, so the logic enters
-and leaves reset one cycle after the input changes, while the port outputs
-above follow the input at once. The first cycle with ``i_rst_n`` high accepts
-the setup phase of an APB access, so an access or a doorbell that starts in
-that cycle completes normally. The sync acknowledge stays low in that cycle,
-because the logic behind it is still in reset, so an inbound request that is
-held across the reset is taken once, from the second cycle. The activity
+and leaves reset one cycle after the input changes. The port outputs above
+are low from the first cycle with ``i_rst_n`` low to the first cycle after
+the logic has left reset, so they stay low in the first cycle with
+``i_rst_n`` high after a reset of any length, a single cycle included. That
+cycle accepts the setup phase of an APB access, so an access or a doorbell
+that starts in it completes normally. An inbound sync request that is held
+across the reset is taken once, from the second cycle. The activity
 counters count one cycle behind their engines.
 
 AXI4 cannot cancel a burst. Reset may therefore be applied while the AXI port
