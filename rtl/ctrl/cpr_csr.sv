@@ -415,9 +415,10 @@ module cpr_csr
       host_abort_r    <= do_write && (addr_r == A_CONTROL) && i_pstrb[0] && i_pwdata[0];
       sync_wr_valid_r <= do_write && sel_sync && i_pstrb[0];
       ptr_load_r      <= '0;
-      if (do_write && sel_ring && ring_ofs == R_FETCH) begin
+      if (do_write && sel_ring && ring_ofs == R_FETCH && (byte_mask[RING_PTR_W-1:0] != '0)) begin
         ptr_load_r[ring_idx] <= 1'b1;
-        ptr_value_r          <= i_pwdata[RING_PTR_W-1:0];
+        ptr_value_r          <= RING_PTR_W'(merge(APB_DATA_W'(i_ring_status[ring_idx].fetch_ptr),
+                                                  i_pwdata, byte_mask));
       end
       if (do_write && sel_sync) begin
         sync_wr_id_r   <= sync_idx;
