@@ -188,7 +188,7 @@ module cpr_npu
   // APB access needs a setup cycle first, so one in the first cycle after
   // reset still completes normally.
   logic rst_n_q;
-  logic csr_rst_n;
+  logic port_rst_n;
 
   always_ff @(posedge i_clk) begin
     rst_n_q <= i_rst_n;
@@ -197,23 +197,25 @@ module cpr_npu
   // The register block also sees the input at once, so that an APB access
   // that its master abandons at reset is never taken. Its reset fan-out is
   // small enough for the input delay.
-  assign csr_rst_n = rst_n_q && i_rst_n;
+  assign port_rst_n = rst_n_q && i_rst_n;
 
   // ==========================================================================
   // Handshake outputs
   // ==========================================================================
   // Registered outputs still hold their last value in the first cycle of a
-  // synchronous reset. Gating with the reset input keeps every port quiet for
-  // the whole time reset is asserted.
-  assign o_apb_pready   = apb_pready && i_rst_n;
-  assign o_irq          = irq && i_rst_n;
-  assign o_axi_awvalid  = axi_awvalid && i_rst_n;
-  assign o_axi_wvalid   = axi_wvalid && i_rst_n;
-  assign o_axi_bready   = axi_bready && i_rst_n;
-  assign o_axi_arvalid  = axi_arvalid && i_rst_n;
-  assign o_axi_rready   = axi_rready && i_rst_n;
-  assign o_sync_out_req = sync_out_req && i_rst_n;
-  assign o_sync_in_ack  = sync_in_ack && i_rst_n;
+  // synchronous reset, and the units behind them leave reset a cycle after
+  // the input rises. Gating with both the input and its registered copy keeps
+  // every port quiet until the logic has left reset, after a reset of a
+  // single cycle too.
+  assign o_apb_pready   = apb_pready && port_rst_n;
+  assign o_irq          = irq && port_rst_n;
+  assign o_axi_awvalid  = axi_awvalid && port_rst_n;
+  assign o_axi_wvalid   = axi_wvalid && port_rst_n;
+  assign o_axi_bready   = axi_bready && port_rst_n;
+  assign o_axi_arvalid  = axi_arvalid && port_rst_n;
+  assign o_axi_rready   = axi_rready && port_rst_n;
+  assign o_sync_out_req = sync_out_req && port_rst_n;
+  assign o_sync_in_ack  = sync_in_ack && port_rst_n;
 
   // ==========================================================================
   // Registers
@@ -222,7 +224,7 @@ module cpr_npu
     .NUM_ENGINES (NUM_ENGINES)
   ) u_csr (
     .i_clk            (i_clk),
-    .i_rst_n          (csr_rst_n),
+    .i_rst_n          (port_rst_n),
     .i_psel           (i_apb_psel),
     .i_penable        (i_apb_penable),
     .i_pwrite         (i_apb_pwrite),
