@@ -73,7 +73,7 @@ module cpr_cmd
 
   localparam int unsigned BUF_DEPTH = 16;
   localparam int unsigned FREE_W = $clog2(BUF_DEPTH + 1);
-  localparam int unsigned META_W = RING_W + RING_PTR_W + 2;
+  localparam int unsigned META_W = RING_W + RING_PTR_W + 3;
 
   // ==========================================================================
   // Ring fetch
@@ -85,6 +85,9 @@ module cpr_cmd
   logic       [RING_PTR_W-1:0] push_index;
   logic                        push_first;
   logic                        push_last;
+  logic                        push_epoch;
+  logic       [ NUM_RINGS-1:0] ring_epoch;
+  logic       [ NUM_RINGS-1:0] ring_enable;
   logic       [RING_PTR_W-1:0] fetch_ptr      [NUM_RINGS];
   logic       [ NUM_RINGS-1:0] stopped;
   logic                        ferr_valid;
@@ -96,7 +99,16 @@ module cpr_cmd
   logic       [    RING_W-1:0] skip_ring;
   logic       [RING_PTR_W-1:0] skip_start;
   logic       [RING_PTR_W-1:0] skip_end;
+  logic                        start_valid;
+  logic       [    RING_W-1:0] start_ring;
+  logic       [RING_PTR_W-1:0] start_end;
+  logic                        drop_valid;
+  logic       [    RING_W-1:0] drop_ring;
   logic                        fetch_busy;
+
+  for (genvar r = 0; r < NUM_RINGS; r++) begin : g_enable
+    assign ring_enable[r] = i_ring_cfg[r].enable;
+  end
 
   cpr_cmd_fetch #(
     .BUF_DEPTH(BUF_DEPTH)
@@ -118,6 +130,8 @@ module cpr_cmd
     .o_push_index     (push_index),
     .o_push_first     (push_first),
     .o_push_last      (push_last),
+    .o_push_epoch     (push_epoch),
+    .o_ring_epoch     (ring_epoch),
     .o_err_valid      (ferr_valid),
     .i_err_ready      (ferr_ready),
     .o_err_entry      (ferr_entry),
@@ -127,6 +141,11 @@ module cpr_cmd
     .i_skip_ring      (skip_ring),
     .i_skip_start     (skip_start),
     .i_skip_end       (skip_end),
+    .i_start_valid    (start_valid),
+    .i_start_ring     (start_ring),
+    .i_start_end      (start_end),
+    .i_drop_valid     (drop_valid),
+    .i_drop_ring      (drop_ring),
     .o_busy           (fetch_busy)
   );
 
@@ -146,7 +165,7 @@ module cpr_cmd
     .i_rst_n     (i_rst_n),
     .i_push_valid(push_valid),
     .i_push_cmd  (push_cmd),
-    .i_push_meta ({push_ring, push_index, push_first, push_last}),
+    .i_push_meta ({push_epoch, push_ring, push_index, push_first, push_last}),
     .o_free      (buf_free),
     .o_valid     (buf_valid),
     .i_ready     (buf_ready),
@@ -167,6 +186,7 @@ module cpr_cmd
   logic        [    RING_W-1:0] dec_ring;
   logic        [RING_PTR_W-1:0] dec_index;
   logic                         dec_last;
+  logic                         dec_epoch;
   logic                         dec_meta_first;
   region_set_t                  dec_rd_regions;
   region_set_t                  dec_wr_regions;
@@ -192,7 +212,7 @@ module cpr_cmd
     .o_wr_regions (dec_wr_regions)
   );
 
-  assign {dec_ring, dec_index, dec_meta_first, dec_last} = dec_meta;
+  assign {dec_epoch, dec_ring, dec_index, dec_meta_first, dec_last} = dec_meta;
 
   // ==========================================================================
   // Issue, scoreboard, tags and jobs
@@ -228,6 +248,7 @@ module cpr_cmd
     .i_cmd            (dec_cmd),
     .i_first          (dec_first),
     .i_last           (dec_last),
+    .i_epoch          (dec_epoch),
     .i_ring           (dec_ring),
     .i_index          (dec_index),
     .i_malformed      (dec_malformed),
@@ -267,6 +288,13 @@ module cpr_cmd
     .o_skip_ring      (skip_ring),
     .o_skip_start     (skip_start),
     .o_skip_end       (skip_end),
+    .i_ring_epoch     (ring_epoch),
+    .i_ring_enable    (ring_enable),
+    .o_start_valid    (start_valid),
+    .o_start_ring     (start_ring),
+    .o_start_end      (start_end),
+    .o_drop_valid     (drop_valid),
+    .o_drop_ring      (drop_ring),
     .i_host_abort     (i_host_abort),
     .o_abort          (o_abort),
     .o_abort_done     (o_abort_done),

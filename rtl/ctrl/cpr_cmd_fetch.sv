@@ -31,6 +31,8 @@ module cpr_cmd_fetch
   output logic     [RING_PTR_W-1:0] o_push_index,
   output logic                      o_push_first,
   output logic                      o_push_last,
+  output logic                      o_push_epoch,
+  output logic      [ NUM_RINGS-1:0] o_ring_epoch,
 
   // Fetch and framing errors
   output logic                        o_err_valid,
@@ -44,6 +46,13 @@ module cpr_cmd_fetch
   input logic [    RING_W-1:0] i_skip_ring,
   input logic [RING_PTR_W-1:0] i_skip_start,
   input logic [RING_PTR_W-1:0] i_skip_end,
+
+  // Job starts and dropped jobs at issue
+  input logic                  i_start_valid,
+  input logic [    RING_W-1:0] i_start_ring,
+  input logic [RING_PTR_W-1:0] i_start_end,
+  input logic                  i_drop_valid,
+  input logic [    RING_W-1:0] i_drop_ring,
 
   output logic o_busy
 );
@@ -96,6 +105,8 @@ module cpr_cmd_fetch
   // ==========================================================================
   ptr_t                              ptr_r          [ NUM_RINGS];
   ptr_t                              received_r     [ NUM_RINGS];
+  ptr_t                              started_end_r  [ NUM_RINGS];
+  logic       [       NUM_RINGS-1:0] epoch_r;
   logic       [       NUM_RINGS-1:0] stopped_r;
   state_e                            state_r;
   logic       [          RING_W-1:0] cur_ring_r;
@@ -218,7 +229,8 @@ module cpr_cmd_fetch
     if (!i_rst_n) begin
       burst_fresh_r <= 1'b0;
     end else begin
-      burst_fresh_r <= !(hdr_valid_r || flush || i_skip_valid || (i_ring_ptr_load != '0));
+      burst_fresh_r <= !(hdr_valid_r || flush || i_skip_valid || i_drop_valid ||
+                         (i_ring_ptr_load != '0));
     end
   end
 
@@ -227,6 +239,13 @@ module cpr_cmd_fetch
 
   assign skip_cur = i_skip_valid && (state_r != ST_SELECT) && (i_skip_ring == cur_ring_r) &&
                     (i_skip_start == cur_start_r);
+
+  // A job dropped at issue takes every later fetch of its ring with it. A
+  // request of that ring in the same cycle is dropped by its descriptor and
+  // its pointer move is undone, so the drop does not gate the request.
+  logic drop_cur;
+
+  assign drop_cur = i_drop_valid && (state_r != ST_SELECT) && (i_drop_ring == cur_ring_r);
 
   // Round robin from the ring after the last one served: the lowest ready
   // ring above last_ring_r, else the lowest ready ring
@@ -288,7 +307,8 @@ module cpr_cmd_fetch
       index: ptr_r[req_ring],
       addr: ring_addr_r[req_ring],
       head: state_r == ST_SELECT,
-      drop: i_skip_valid && (i_skip_ring == req_ring) && (i_skip_start == req_start)
+      drop: (i_skip_valid && (i_skip_ring == req_ring) && (i_skip_start == req_start)) ||
+            (i_drop_valid && (i_drop_ring == req_ring))
     };
     for (int d = 0; d < DESC_DEPTH; d++) begin
       desc_queued[d] = (DESC_W + 1)'(desc_ptr_t'(DESC_W'(d) - desc_rd_r)) < desc_count_r;
@@ -353,6 +373,7 @@ module cpr_cmd_fetch
   assign rx_drop = rx_desc.drop ||
                    (i_skip_valid && (i_skip_ring == rx_desc.ring) &&
                     (i_skip_start == rx_desc.start)) ||
+                   (i_drop_valid && (i_drop_ring == rx_desc.ring)) ||
                    (rx_desc.head && !rx_is_head && past_end_r);
 
   // The job end registers follow every head command, dropped or not, so
@@ -386,6 +407,7 @@ module cpr_cmd_fetch
   assign o_push_cmd   = rx_cmd;
   assign o_push_ring  = rx_desc.ring;
   assign o_push_index = rx_index;
+  assign o_push_epoch = epoch_r[rx_desc.ring];
 
   // Index of the command being received, kept one cycle ahead. While the
   // queue runs empty it follows the request being formed.
@@ -446,9 +468,11 @@ module cpr_cmd_fetch
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int r = 0; r < NUM_RINGS; r++) begin
-        ptr_r[r]      <= '0;
-        received_r[r] <= '0;
+        ptr_r[r]         <= '0;
+        received_r[r]    <= '0;
+        started_end_r[r] <= '0;
       end
+      epoch_r        <= '0;
       stopped_r      <= '0;
       state_r        <= ST_SELECT;
       cur_ring_r     <= '0;
@@ -506,7 +530,7 @@ module cpr_cmd_fetch
         rx_end_r  <= hdr_end;
         hdr_end_r <= hdr_end;
       end
-      hdr_valid_r <= hdr_valid && !skip_cur;
+      hdr_valid_r <= hdr_valid && !skip_cur && !drop_cur;
       if (hdr_valid_r) begin
         cur_end_r <= hdr_end_r;
         if (ahead(ptr_r[cur_ring_r], hdr_end_r) || ptr_r[cur_ring_r] == hdr_end_r) begin
@@ -570,12 +594,10 @@ module cpr_cmd_fetch
           desc_r[d].drop <= 1'b1;
         end
         if (state_r != ST_SELECT) begin
-          ptr_r[cur_ring_r]      <= cur_start_r;
-          received_r[cur_ring_r] <= cur_start_r;
+          ptr_r[cur_ring_r] <= cur_start_r;
         end
-        ptr_r[rx_desc.ring]      <= rx_desc.start;
-        received_r[rx_desc.ring] <= rx_desc.start;
-        stopped_r[rx_desc.ring]  <= 1'b1;
+        ptr_r[rx_desc.ring]     <= rx_desc.start;
+        stopped_r[rx_desc.ring] <= 1'b1;
         state_r                  <= ST_SELECT;
         hdr_valid_r              <= 1'b0;
         err_valid_r              <= 1'b1;
@@ -591,6 +613,41 @@ module cpr_cmd_fetch
         err_valid_r <= 1'b0;
       end
 
+      // A job dropped at issue is the first of its ring not started, so the
+      // ring is fetched again from the end of its last started job. Later
+      // commands of the ring already in the buffer carry the old epoch and
+      // are dropped at issue.
+      if (i_drop_valid) begin
+        for (int d = 0; d < DESC_DEPTH; d++) begin
+          if (desc_queued[d] && desc_r[d].ring == i_drop_ring) begin
+            desc_r[d].drop <= 1'b1;
+          end
+        end
+        for (int r = 0; r < NUM_RINGS; r++) begin
+          if (i_drop_ring == RING_W'(r)) begin
+            ptr_r[r] <= started_end_r[r];
+          end
+        end
+        if (drop_cur) begin
+          state_r <= ST_SELECT;
+        end
+      end
+
+      // End of the last started job per ring
+      if (i_start_valid) begin
+        for (int r = 0; r < NUM_RINGS; r++) begin
+          if (i_start_ring == RING_W'(r)) begin
+            started_end_r[r] <= i_start_end;
+          end
+        end
+      end
+
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        if (i_ring_ptr_load[r] || (i_drop_valid && i_drop_ring == RING_W'(r))) begin
+          epoch_r[r] <= !epoch_r[r];
+        end
+      end
+
       // A stopped ring stays out of selection until its enable is seen low
       for (int r = 0; r < NUM_RINGS; r++) begin
         if (!i_ring_cfg[r].enable && !(flush && rx_desc.ring == RING_W'(r))) begin
@@ -601,8 +658,9 @@ module cpr_cmd_fetch
       // Host pointer write
       for (int r = 0; r < NUM_RINGS; r++) begin
         if (i_ring_ptr_load[r]) begin
-          ptr_r[r]      <= i_ring_ptr_value;
-          received_r[r] <= i_ring_ptr_value;
+          ptr_r[r]         <= i_ring_ptr_value;
+          received_r[r]    <= i_ring_ptr_value;
+          started_end_r[r] <= i_ring_ptr_value;
         end
       end
     end
@@ -625,9 +683,13 @@ module cpr_cmd_fetch
   assign o_busy                = (state_r != ST_SELECT) || (desc_count_r != '0) || req_r.valid;
 
   // The host sees the pointer of commands already read, so that it never
-  // reuses a slot whose read is still in flight
+  // reuses a slot whose read is still in flight, and only of started jobs,
+  // so that a job dropped at issue is fetched again from slots not yet given
+  // back
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ptr
-    assign o_fetch_ptr[r] = received_r[r];
+    assign o_fetch_ptr[r]  = ahead(received_r[r], started_end_r[r]) ? started_end_r[r] :
+                                                                     received_r[r];
+    assign o_ring_epoch[r] = epoch_r[r];
   end
 
   // ==========================================================================

@@ -18,6 +18,7 @@ module cpr_cmd_issue
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic                      i_first,
   input  logic                      i_last,
+  input  logic                      i_epoch,
   input  logic     [    RING_W-1:0] i_ring,
   input  logic     [RING_PTR_W-1:0] i_index,
   input  logic                      i_malformed,
@@ -65,6 +66,13 @@ module cpr_cmd_issue
   output logic       [    RING_W-1:0] o_skip_ring,
   output logic       [RING_PTR_W-1:0] o_skip_start,
   output logic       [RING_PTR_W-1:0] o_skip_end,
+  input  logic       [ NUM_RINGS-1:0] i_ring_epoch,
+  input  logic       [ NUM_RINGS-1:0] i_ring_enable,
+  output logic                        o_start_valid,
+  output logic       [    RING_W-1:0] o_start_ring,
+  output logic       [RING_PTR_W-1:0] o_start_end,
+  output logic                        o_drop_valid,
+  output logic       [    RING_W-1:0] o_drop_ring,
 
   // Host
   input  logic                       i_host_abort,
@@ -153,6 +161,7 @@ module cpr_cmd_issue
   // Job state
   // ==========================================================================
   logic                    job_active_r;
+  logic                    job_started_r;
   logic                    job_ending_r;
   logic                    job_irq_r;
   logic       [RING_W-1:0] job_ring_r;
@@ -189,6 +198,8 @@ module cpr_cmd_issue
   logic                    engine_ready;
   logic                    consume;
   logic                    start_job;
+  logic                    stale_job;
+  logic                    drop_job;
   logic                    push;
   logic                    fence_pass;
   logic                    is_signal;
@@ -211,6 +222,11 @@ module cpr_cmd_issue
   assign job_length = (i_cmd[47:32] == '0) ? ptr_t'(1) : ptr_t'(i_cmd[47:32]);
   assign poison_hit = poison_r && (poison_ring_r == i_ring) && (poison_start_r == i_index);
 
+  // A JOB pushed before its ring was last moved back, by a drop or a host
+  // pointer write, is stale. Neither a stale JOB nor one of a disabled ring
+  // starts.
+  assign stale_job  = i_epoch != i_ring_epoch[i_ring];
+
   always_comb begin
     engine_ready = 1'b0;
     if (to_dma) begin
@@ -230,6 +246,7 @@ module cpr_cmd_issue
   always_comb begin
     consume      = 1'b0;
     start_job    = 1'b0;
+    drop_job     = 1'b0;
     push         = 1'b0;
     fence_pass   = 1'b0;
     signal_push  = 1'b0;
@@ -243,6 +260,8 @@ module cpr_cmd_issue
           consume = 1'b1;
           if (poison_hit) begin
             poison_log = 1'b1;
+          end else if (stale_job || !i_ring_enable[i_ring]) begin
+            drop_job = 1'b1;
           end else begin
             start_job    = 1'b1;
             decode_abort = i_malformed || i_unsupported;
@@ -360,6 +379,7 @@ module cpr_cmd_issue
       queued_r       <= '0;
       released_r     <= '0;
       job_active_r   <= 1'b0;
+      job_started_r  <= 1'b0;
       job_ending_r   <= 1'b0;
       job_irq_r      <= 1'b0;
       job_ring_r     <= '0;
@@ -405,6 +425,7 @@ module cpr_cmd_issue
           job_ending_r <= 1'b1;
         end
       end
+      job_started_r <= start_job;
       if (start_job) begin
         job_active_r <= 1'b1;
         job_ending_r <= i_last;
@@ -433,6 +454,11 @@ module cpr_cmd_issue
         job_ending_r <= 1'b0;
       end
 
+      // Jobs that do not start leave their commands behind
+      if (drop_job) begin
+        discard_r <= 1'b1;
+      end
+
       // Fetch error of a job that has not started
       if (i_valid && i_first && poison_log) begin
         poison_r  <= 1'b0;
@@ -458,6 +484,14 @@ module cpr_cmd_issue
   assign o_skip_start = job_start_r;
   assign o_skip_end   = job_end_r;
   assign o_fence_irq  = fence_pass && i_cmd[8];
+
+  // Job starts and drops to the fetcher. A stale JOB needs no rewind, because
+  // the drop that made it stale has already moved its ring back.
+  assign o_start_valid = job_started_r;
+  assign o_start_ring  = job_ring_r;
+  assign o_start_end   = job_end_r;
+  assign o_drop_valid  = drop_job && !stale_job;
+  assign o_drop_ring   = i_ring;
 
   assign o_signal_valid = signal_push;
   assign o_wait_take    = wait_take;
@@ -538,6 +572,10 @@ module cpr_cmd_issue
 
   a_signal_after_completion :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) signal_push |-> tags_idle);
+
+  a_drop_not_started :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    drop_job |-> !start_job && !job_active_r && !push);
 
   a_one_log :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
