@@ -124,7 +124,7 @@ module tb_cmd;
 
   task automatic fail(string what);
     errors++;
-    if (errors < 30) $display("ERROR %0t: %s", $time, what);
+    if (errors < 100) $display("ERROR %0t: %s", $time, what);
   endtask
 
   // Every engine command carries a unique id (DMA sys_addr_lo, TMATMUL
@@ -865,6 +865,188 @@ module tb_cmd;
       seen_job_irqs += $countones(job_done);
       seen_fence_irqs += fence_irq;
       if (err_valid) seen_errs.push_back(err_entry);
+    end
+  end
+
+  // ==========================================================================
+  // Fetch pointer monitor
+  // ==========================================================================
+  // The issue of a JOB is not visible at the ports, so a job counts as started
+  // once a command of it is offered at an engine port, once jobs_done counts
+  // it, or once an abort logs one of its commands. While no started job runs,
+  // the next job of each ring may have started unseen, and the bound reaches
+  // to its end. Evidence may come up to PTR_SLACK cycles after the pointer.
+  localparam int unsigned PTR_SLACK = 8;
+
+  bit          job_started   [int];
+  bit          job_ended     [int];
+  int unsigned port_seen     [int unsigned];  // first cycle at an engine port
+  int          ptr_bound     [NUM_RINGS];
+  int unsigned ptr_prev      [NUM_RINGS];
+  bit          ptr_load_q    [NUM_RINGS];
+  int unsigned done_prev     [NUM_RINGS];
+  int unsigned ptr_hist      [NUM_RINGS][$];
+  int unsigned limit_hist    [NUM_RINGS][$];
+  time         time_hist     [NUM_RINGS][$];
+  bit          ptr_back_seen [NUM_RINGS];
+  bit          ptr_over_seen [NUM_RINGS];
+  bit          ptr_live;
+  bit          abort_open;
+  bit          abort_prev;
+
+  function automatic bit ahead(int a, int b);
+    return signed'(16'(a - b)) > 0;
+  endfunction
+
+  function automatic int job_end(int jn);
+    return (jobs[jn].start + jobs[jn].length) % 65536;
+  endfunction
+
+  // Latest job of a ring that starts at a pointer value
+  function automatic int job_at(int r, int pos);
+    for (int j = jobs.size() - 1; j >= 0; j--) begin
+      if (jobs[j].ring == r && 16'(jobs[j].start) == 16'(pos)) return j;
+    end
+    return -1;
+  endfunction
+
+  // Latest job of a ring that holds a command index
+  function automatic int job_holding(int r, int index);
+    for (int j = jobs.size() - 1; j >= 0; j--) begin
+      int offset;
+      offset = signed'(16'(index - jobs[j].start));
+      if (jobs[j].ring == r && offset >= 0 && offset < jobs[j].length) return j;
+    end
+    return -1;
+  endfunction
+
+  function automatic void mark_started(int jn);
+    if (jn < 0 || jn >= jobs.size()) return;
+    job_started[jn] = 1;
+    if (ahead(job_end(jn), ptr_bound[jobs[jn].ring])) ptr_bound[jobs[jn].ring] = job_end(jn);
+  endfunction
+
+  // Oldest started job of a ring that has not ended, or -1
+  function automatic int running_of(int r);
+    foreach (job_started[j]) begin
+      if (j < jobs.size() && jobs[j].ring == r && !job_ended.exists(j)) return j;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit job_running();
+    for (int r = 0; r < NUM_RINGS; r++) if (running_of(r) >= 0) return 1;
+    return 0;
+  endfunction
+
+  function automatic void note_offer(int unsigned id);
+    if (!port_seen.exists(id)) port_seen[id] = cycle;
+    if (info.exists(id) && info[id].job >= 0) mark_started(info[id].job);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_started.delete();
+      job_ended.delete();
+      port_seen.delete();
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        ptr_bound[r]     = 0;
+        ptr_prev[r]      = ring_status[r].fetch_ptr;
+        ptr_load_q[r]    = 0;
+        done_prev[r]     = ring_status[r].jobs_done;
+        ptr_back_seen[r] = 0;
+        ptr_over_seen[r] = 0;
+        ptr_hist[r].delete();
+        limit_hist[r].delete();
+        time_hist[r].delete();
+      end
+      ptr_live   = 0;
+      abort_open = 0;
+      abort_prev = 0;
+    end else begin
+      bit running;
+
+      // Jobs counted as done
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        for (int unsigned k = done_prev[r]; k != ring_status[r].jobs_done; k++) begin
+          int jn;
+          jn = running_of(r);
+          if (jn < 0) begin
+            jn = job_at(r, ptr_bound[r]);
+            mark_started(jn);
+          end
+          if (jn >= 0) job_ended[jn] = 1;
+        end
+        done_prev[r] = ring_status[r].jobs_done;
+      end
+
+      // Commands offered at the engine ports
+      if (dma_valid) note_offer(cmd_id(cmd_t'(dma_issue.cmd)));
+      if (tmu_valid) note_offer(cmd_id(cmd_t'(tmu_issue.cmd)));
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (core_valid[c]) note_offer(cmd_id(core_issue[c].cmd));
+      end
+
+      // Aborted jobs had started. A fetch error logged without an abort
+      // belongs to a job that was dropped before it started.
+      if (abort && !abort_prev) abort_open = 1;
+      abort_prev = abort;
+      if (err_valid && err_entry.cause != ERR_FRAMING && err_entry.cause != ERR_SYNC_OVF) begin
+        if (err_entry.cause != ERR_AXI_FETCH || abort_open) begin
+          int r;
+          int jn;
+          r = int'(err_entry.ring);
+          mark_started(job_holding(r, int'(err_entry.cmd_index)));
+          for (jn = running_of(r); jn >= 0; jn = running_of(r)) job_ended[jn] = 1;
+        end
+        abort_open = 0;
+      end
+
+      running = job_running();
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        int unsigned now;
+        int          limit;
+        int          next;
+        now = ring_status[r].fetch_ptr;
+
+        // Back only after a host load
+        if (ptr_live && signed'(16'(now - ptr_prev[r])) < 0 && !ptr_load_q[r] &&
+            !ptr_back_seen[r]) begin
+          ptr_back_seen[r] = 1;
+          fail($sformatf("ring %0d fetch pointer moved back from %0d to %0d without a host load",
+                         r, ptr_prev[r], now));
+        end
+        ptr_prev[r]   = now;
+        ptr_load_q[r] = ptr_load[r];
+        if (ptr_load[r]) ptr_bound[r] = int'(ptr_value);
+
+        // Not past the last started job
+        limit = ptr_bound[r];
+        if (!running) begin
+          next = job_at(r, limit);
+          if (next >= 0) limit = job_end(next);
+        end
+        ptr_hist[r].push_back(now);
+        limit_hist[r].push_back(limit);
+        time_hist[r].push_back($time);
+        if (ptr_hist[r].size() > PTR_SLACK) begin
+          int unsigned old;
+          int          furthest;
+          time         seen;
+          old      = ptr_hist[r].pop_front();
+          furthest = limit_hist[r].pop_front();
+          seen     = time_hist[r].pop_front();
+          foreach (limit_hist[r][i]) begin
+            if (ahead(limit_hist[r][i], furthest)) furthest = limit_hist[r][i];
+          end
+          if (ahead(old, furthest) && !ptr_over_seen[r]) begin
+            ptr_over_seen[r] = 1;
+            fail($sformatf("ring %0d fetch pointer %0d at %0t passed %0d, %s", r, old, seen,
+                           furthest, "the end of its last started job"));
+          end
+        end
+      end
+      ptr_live = 1;
     end
   end
 
