@@ -354,9 +354,17 @@ module tb_cmd;
   // ==========================================================================
   // Fetch responder
   // ==========================================================================
-  fetch_req_t fetch_queue[$];
-  int unsigned fetch_requests;
-  int unsigned fetch_errors_sent;
+  typedef struct {
+    int ring;
+    int slot;
+    int cmds;
+  } fetch_entry_t;
+
+  fetch_req_t   fetch_queue[$];
+  fetch_entry_t fetch_log[$];  // bursts taken since the reset, in order
+  int unsigned  fetch_delivered;  // bursts of fetch_log whose last beat was sent
+  int unsigned  fetch_requests;
+  int unsigned  fetch_errors_sent;
 
   function automatic bit slot_of(logic [AXI_ADDR_W-1:0] addr, output int r, output int slot);
     for (int i = 0; i < NUM_RINGS; i++) begin
@@ -376,6 +384,7 @@ module tb_cmd;
   always @(posedge clk) begin
     if (!rst_n) begin
       fetch_queue.delete();
+      fetch_log.delete();
       fetch_req_seen <= 1'b0;
     end else begin
       if (fetch_req.valid && !fetch_req_seen) begin
@@ -401,7 +410,13 @@ module tb_cmd;
       end
       fetch_req_seen <= fetch_req.valid && !fetch_req_ready;
       if (fetch_req.valid && fetch_req_ready) begin
+        fetch_entry_t fe;
+        fe.ring = -1;
+        fe.slot = -1;
+        fe.cmds = int'(fetch_req.cmds);
+        void'(slot_of(fetch_req.addr, fe.ring, fe.slot));
         fetch_queue.push_back(fetch_req);
+        fetch_log.push_back(fe);
       end
     end
   end
@@ -425,6 +440,7 @@ module tb_cmd;
     beat = '0;
     if (!rst_n) begin
       rsp_active = 0;
+      fetch_delivered = 0;
     end else if (rsp_active) begin
       if (rsp_gap != 0) begin
         rsp_gap--;
@@ -453,7 +469,10 @@ module tb_cmd;
         end else begin
           rsp_beat++;
         end
-        if (beat.last) rsp_active = 0;
+        if (beat.last) begin
+          rsp_active = 0;
+          fetch_delivered++;
+        end
       end
     end else if (fetch_queue.size() != 0) begin
       rsp_req    = fetch_queue.pop_front();
@@ -2278,11 +2297,312 @@ module tb_cmd;
   endtask
 
   // ==========================================================================
+  // Jobs fetched ahead
+  // ==========================================================================
+  localparam int unsigned STEP_LIMIT = 3000;
+
+  // Slots from start on taken by bursts that begin at start, with every beat
+  // of them sent
+  function automatic bit fetched(int r, int start, int count);
+    for (int k = 0; k < fetch_log.size(); k++) begin
+      if (fetch_log[k].ring == r && fetch_log[k].slot == start % ring_size(r)) begin
+        int reach;
+        reach = start;
+        for (int j = k; j < fetch_log.size() && j < int'(fetch_delivered); j++) begin
+          if (fetch_log[j].ring == r && fetch_log[j].slot == reach % ring_size(r)) begin
+            reach += fetch_log[j].cmds;
+          end
+          if (reach >= start + count) return 1;
+        end
+      end
+    end
+    return 0;
+  endfunction
+
+  task automatic wait_fetched(int r, int start, int count, string name);
+    int unsigned first;
+    first = cycle;
+    while (!fetched(r, start, count) && cycle - first < STEP_LIMIT) @(posedge clk);
+    if (!fetched(r, start, count)) begin
+      fail($sformatf("%s: ring %0d slots %0d to %0d not fetched", name, r, start,
+                     start + count - 1));
+    end
+  endtask
+
+  // A command of the job offered at an engine port or put in an engine queue
+  function automatic bit job_seen(int jn);
+    foreach (jobs[jn].ids[i]) begin
+      if (port_seen.exists(jobs[jn].ids[i]) || info[jobs[jn].ids[i]].pushed) return 1;
+    end
+    return 0;
+  endfunction
+
+  task automatic wait_offered(int jn, string name);
+    int unsigned first;
+    first = cycle;
+    while (!port_seen.exists(jobs[jn].ids[0]) && cycle - first < STEP_LIMIT) @(posedge clk);
+    if (!port_seen.exists(jobs[jn].ids[0])) fail($sformatf("%s: job %0d did not start", name, jn));
+  endtask
+
+  task automatic wait_done(int r, int unsigned count, string name);
+    int unsigned first;
+    first = cycle;
+    while (ring_status[r].jobs_done != count && cycle - first < STEP_LIMIT) @(posedge clk);
+    if (ring_status[r].jobs_done != count) begin
+      fail($sformatf("%s: ring %0d jobs_done %0d, expected %0d", name, r,
+                     ring_status[r].jobs_done, count));
+    end
+    repeat (200) @(posedge clk);
+  endtask
+
+  task automatic wait_stopped(int r, string name);
+    int unsigned first;
+    first = cycle;
+    while (!ring_status[r].stopped && cycle - first < STEP_LIMIT) @(posedge clk);
+    if (!ring_status[r].stopped) fail($sformatf("%s: ring %0d not stopped", name, r));
+  endtask
+
+  task automatic check_ptr(int r, int expected, string name, string when);
+    if (ring_status[r].fetch_ptr != 16'(expected)) begin
+      fail($sformatf("%s: ring %0d fetch pointer %0d %s, expected %0d", name, r,
+                     ring_status[r].fetch_ptr, when, expected));
+    end
+  endtask
+
+  // Job A holds the DMA while job B of its ring is fetched ahead. The ring is
+  // disabled, so B does not start when A ends, and runs once enabled again.
+  task automatic test_ahead_disable();
+    string name = "ahead disable";
+    cmd_t  body[$];
+    int    job_a;
+    int    job_b;
+    reset_all(6, 6);
+    stall_engine[0] = 1;
+    body.push_back(build_dma_at(next_id++, 0, raddr(1)));
+    post_body(0, body, job_a);
+    wait_offered(job_a, name);
+    body.delete();
+    body.push_back(build_tmu_at(next_id++, 0, raddr(2), raddr(3)));
+    body.push_back(build_mm_at(next_id++, 0, raddr(4), raddr(5)));
+    post_body(0, body, job_b);
+    wait_fetched(0, jobs[job_b].start, jobs[job_b].length, name);
+    repeat (20) @(posedge clk);
+    check_ptr(0, job_end(job_a), name, "with job B fetched ahead");
+
+    ring_cfg[0].enable <= 1'b0;
+    repeat (5) @(posedge clk);
+    stall_engine[0] = 0;
+    expect_jobs_done[0]--;
+    wait_done(0, 1, name);
+    if (job_seen(job_b)) fail($sformatf("%s: job B started on a disabled ring", name));
+    check_ptr(0, jobs[job_b].start, name, "after job A");
+    check_counts(name);
+
+    expect_jobs_done[0]++;
+    ring_cfg[0].enable <= 1'b1;
+    wait_jobs(5000);
+    check_all_issued(job_b);
+    check_ptr(0, host_tail[0], name, "after job B");
+    check_counts(name);
+  endtask
+
+  // A job of ring 1 runs while ring 0 is disabled with a job fetched ahead.
+  // Once enabled, the jobs of ring 0 run in ring order.
+  task automatic test_ahead_two_rings();
+    string name = "ahead two rings";
+    cmd_t  body[$];
+    int    job_a;
+    int    job_x;
+    int    job_c;
+    int    job_d;
+    reset_all(6, 6);
+    stall_engine[0] = 1;
+    stall_engine[1] = 1;
+    body.push_back(build_dma_at(next_id++, 0, raddr(1)));
+    post_body(0, body, job_a);
+    wait_offered(job_a, name);
+    body.delete();
+    body.push_back(build_tmu_at(next_id++, 0, raddr(2), raddr(3)));
+    post_body(1, body, job_x);
+    wait_fetched(1, jobs[job_x].start, jobs[job_x].length, name);
+    body.delete();
+    body.push_back(build_mm_at(next_id++, 0, raddr(4), raddr(5)));
+    post_body(0, body, job_c);
+    body.delete();
+    body.push_back(build_dma_at(next_id++, 0, raddr(6)));
+    post_body(0, body, job_d);
+
+    // A ends, X starts and waits for the TMU, C is fetched ahead
+    stall_engine[0] = 0;
+    wait_offered(job_x, name);
+    wait_fetched(0, jobs[job_c].start, jobs[job_c].length, name);
+    repeat (20) @(posedge clk);
+    check_ptr(0, jobs[job_c].start, name, "with job C fetched ahead");
+    check_ptr(1, job_end(job_x), name, "with job X running");
+
+    ring_cfg[0].enable <= 1'b0;
+    repeat (5) @(posedge clk);
+    stall_engine[1] = 0;
+    expect_jobs_done[0] -= 2;
+    wait_done(1, 1, name);
+    if (job_seen(job_c) || job_seen(job_d)) begin
+      fail($sformatf("%s: a job of ring 0 started while it was disabled", name));
+    end
+    check_ptr(0, jobs[job_c].start, name, "after job X");
+    check_ptr(1, job_end(job_x), name, "after job X");
+    check_counts(name);
+
+    expect_jobs_done[0] += 2;
+    ring_cfg[0].enable <= 1'b1;
+    wait_jobs(5000);
+    check_all_issued(job_c);
+    check_all_issued(job_d);
+    if (port_seen.exists(jobs[job_c].ids[0]) && port_seen.exists(jobs[job_d].ids[0]) &&
+        port_seen[jobs[job_c].ids[0]] >= port_seen[jobs[job_d].ids[0]]) begin
+      fail($sformatf("%s: job D of ring 0 started before job C", name));
+    end
+    check_ptr(0, host_tail[0], name, "after job D");
+    check_counts(name);
+  endtask
+
+  // While the ring is disabled the host moves the fetch pointer past the job
+  // fetched ahead, to a third job
+  task automatic test_ahead_ptr_load();
+    string name = "ahead pointer load";
+    cmd_t  body[$];
+    int    job_a;
+    int    job_b;
+    int    job_c;
+    reset_all(6, 6);
+    stall_engine[0] = 1;
+    body.push_back(build_dma_at(next_id++, 0, raddr(1)));
+    post_body(0, body, job_a);
+    wait_offered(job_a, name);
+    body.delete();
+    body.push_back(build_tmu_at(next_id++, 0, raddr(2), raddr(3)));
+    post_body(0, body, job_b);
+    body.delete();
+    body.push_back(build_dma_at(next_id++, 0, raddr(4)));
+    post_body(0, body, job_c);
+    wait_fetched(0, jobs[job_b].start, jobs[job_b].length, name);
+
+    ring_cfg[0].enable <= 1'b0;
+    repeat (5) @(posedge clk);
+    stall_engine[0] = 0;
+    expect_jobs_done[0] -= 2;
+    wait_done(0, 1, name);
+    if (job_seen(job_b)) fail($sformatf("%s: job B started on a disabled ring", name));
+    check_ptr(0, jobs[job_b].start, name, "after job A");
+
+    ptr_value <= RING_PTR_W'(jobs[job_c].start);
+    ptr_load  <= NUM_RINGS'(1);
+    @(posedge clk);
+    ptr_load <= '0;
+    repeat (3) @(posedge clk);
+    check_ptr(0, jobs[job_c].start, name, "after the load");
+
+    expect_jobs_done[0]++;
+    ring_cfg[0].enable <= 1'b1;
+    wait_jobs(5000);
+    if (job_seen(job_b)) fail($sformatf("%s: job B ran after the pointer was moved past it", name));
+    check_all_issued(job_c);
+    check_ptr(0, host_tail[0], name, "after job C");
+    check_counts(name);
+  endtask
+
+  // A command that is not a JOB follows job B, which is fetched ahead while
+  // job A runs. The framing error disables the ring before B starts.
+  task automatic test_ahead_framing();
+    string name = "ahead framing";
+    cmd_t  body[$];
+    cmd_t  bad;
+    int    job_a;
+    int    job_b;
+    int    bad_index;
+    reset_all(6, 6);
+    stall_engine[0] = 1;
+    body.push_back(build_dma_at(next_id++, 0, raddr(1)));
+    post_body(0, body, job_a);
+    wait_offered(job_a, name);
+    body.delete();
+    body.push_back(build_tmu_at(next_id++, 0, raddr(2), raddr(3)));
+    post_body(0, body, job_b);
+    bad_index = host_tail[0];
+    bad = '0;
+    put(bad, 0, 0, 8, 8'h08);
+    ring_mem[0][bad_index%ring_size(0)] = bad;
+    set_tail(0, bad_index + 1);
+    expect_errs.push_back(entry(ERR_FRAMING, 0, bad_index, '0, AXI_RESP_OKAY));
+    expect_jobs_done[0]--;
+    wait_fetched(0, jobs[job_b].start, jobs[job_b].length, name);
+
+    // A still holds the DMA, so B cannot have started
+    wait_stopped(0, name);
+    if (info[jobs[job_a].ids[0]].started) begin
+      fail($sformatf("%s: job A was released before the framing error", name));
+    end
+    ring_cfg[0].enable <= 1'b0;
+    repeat (5) @(posedge clk);
+    stall_engine[0] = 0;
+    wait_done(0, 1, name);
+    if (job_seen(job_b)) fail($sformatf("%s: job B started after the framing error", name));
+    check_ptr(0, jobs[job_b].start, name, "after the framing error");
+    check_counts(name);
+  endtask
+
+  // Fetch error in job B, fetched ahead while job A runs. B is dropped when
+  // its JOB reaches issue and runs from its start once the ring is enabled.
+  task automatic test_ahead_fetch_error();
+    string       name = "ahead fetch error";
+    cmd_t        body[$];
+    int          job_a;
+    int          job_b;
+    int          bad_index;
+    int unsigned errors_before;
+    reset_all(6, 6);
+    stall_engine[0] = 1;
+    body.push_back(build_dma_at(next_id++, 0, raddr(1)));
+    post_body(0, body, job_a);
+    wait_offered(job_a, name);
+    body.delete();
+    body.push_back(build_tmu_at(next_id++, 0, raddr(2), raddr(3)));
+    body.push_back(build_mm_at(next_id++, 0, raddr(4), raddr(5)));
+    body.push_back(build_dma_at(next_id++, 0, raddr(6)));
+    bad_index = host_tail[0] + 2;
+    errors_before = fetch_errors_sent;
+    err_slot_count[0][bad_index%ring_size(0)] = 1;
+    post_body(0, body, job_b);
+    expect_errs.push_back(entry(ERR_AXI_FETCH, 0, bad_index, slot_addr(0, bad_index),
+                                AXI_RESP_SLVERR));
+    expect_jobs_done[0]--;
+    wait_fetched(0, jobs[job_b].start, bad_index - jobs[job_b].start + 1, name);
+    repeat (50) @(posedge clk);
+    if (fetch_errors_sent == errors_before) fail($sformatf("%s: no fetch error sent", name));
+    check_ptr(0, job_end(job_a), name, "with the failed job fetched ahead");
+
+    stall_engine[0] = 0;
+    wait_stopped(0, name);
+    ring_cfg[0].enable <= 1'b0;
+    wait_done(0, 1, name);
+    if (job_seen(job_b)) fail($sformatf("%s: the failed job ran", name));
+    check_ptr(0, jobs[job_b].start, name, "after the fetch error");
+    check_counts(name);
+
+    expect_jobs_done[0]++;
+    ring_cfg[0].enable <= 1'b1;
+    wait_jobs(5000);
+    check_all_issued(job_b);
+    check_ptr(0, host_tail[0], name, "after the retry");
+    check_counts(name);
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
   always @(posedge clk) cycle++;
 
   initial begin
+    int unsigned first_cycle;
     errors = 0;
     cycle = 0;
     issued_total = 0;
@@ -2335,6 +2655,26 @@ module tb_cmd;
     $display("tb_cmd: queued-job and first-beat fetch errors done, %0d errors", errors);
     test_ptr_load();
     $display("tb_cmd: pointer load done, %0d errors", errors);
+    first_cycle = cycle;
+    test_ahead_disable();
+    $display("tb_cmd: job fetched ahead on a disabled ring done in %0d cycles, %0d errors",
+             cycle - first_cycle, errors);
+    first_cycle = cycle;
+    test_ahead_two_rings();
+    $display("tb_cmd: jobs fetched ahead on two rings done in %0d cycles, %0d errors",
+             cycle - first_cycle, errors);
+    first_cycle = cycle;
+    test_ahead_ptr_load();
+    $display("tb_cmd: pointer load past a job fetched ahead done in %0d cycles, %0d errors",
+             cycle - first_cycle, errors);
+    first_cycle = cycle;
+    test_ahead_framing();
+    $display("tb_cmd: framing error behind a job fetched ahead done in %0d cycles, %0d errors",
+             cycle - first_cycle, errors);
+    first_cycle = cycle;
+    test_ahead_fetch_error();
+    $display("tb_cmd: fetch error in a job fetched ahead done in %0d cycles, %0d errors",
+             cycle - first_cycle, errors);
     test_random(20);
     $display("tb_cmd: random jobs done, %0d errors", errors);
     test_sync_order();
