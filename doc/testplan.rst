@@ -545,6 +545,22 @@ own.
        the job count, that no command from the failed slot on moved data,
        and for a dropped job that none of its commands did. The host then
        posts a copy of the job, and both outcomes end with the same memory.
+   * - Jobs fetched ahead of their start (6.1, 6.4, 7)
+     - ``test-unit-cmd`` and ``test-unit-reduced-cmd`` check the fetch
+       pointer of each ring in every cycle. It may move back only in the
+       cycle after a host load, and it may not pass the end of the last job
+       of its ring known to have started. The testbench knows a job to have
+       started from its commands offered at the engine ports, from the
+       completed-job count and from the error entry of an abort. In five
+       directed tests a job is held on the DMA while the next job of its
+       ring is fetched ahead, as seen at the fetch port. The ring is then
+       disabled, with or without a job of the other ring running, or its
+       fetch pointer is written past the job while disabled, or a command
+       that is not a JOB follows the job, or a fetch burst of the job fails.
+       The job must not reach an engine or the job count, and the pointer
+       must stay at its start. Once the ring is enabled again, the jobs from
+       the fetch pointer on run in ring order and the pointer reaches the
+       tail. The framing test ends with the ring disabled.
    * - Error response inside an interleaved read burst (2, 7)
      - ``ileave_err_slverr`` and ``ileave_err_decerr`` in interleave mode
        fail one beat of a row in the middle of a multi-row load. The memory
