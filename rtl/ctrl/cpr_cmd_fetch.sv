@@ -225,12 +225,27 @@ module cpr_cmd_fetch
   logic [RING_W-1:0] req_ring;
   logic              skip_cur;
 
+  // A job dropped at issue, or a host write of a ring's position, takes every
+  // fetch of the ring not yet pushed with it. No job of such a ring runs. A
+  // request of that ring in the same cycle is dropped by its descriptor and
+  // its pointer move is undone, so the move does not gate the request.
+  logic [NUM_RINGS-1:0] ring_move;
+  logic                 drop_cur;
+
+  always_comb begin
+    ring_move = i_ring_ptr_load;
+    if (i_drop_valid) begin
+      ring_move[i_drop_ring] = 1'b1;
+    end
+  end
+
+  assign drop_cur = ring_move[cur_ring_r] && (state_r != ST_SELECT);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       burst_fresh_r <= 1'b0;
     end else begin
-      burst_fresh_r <= !(hdr_valid_r || flush || i_skip_valid || i_drop_valid ||
-                         (i_ring_ptr_load != '0));
+      burst_fresh_r <= !(hdr_valid_r || flush || i_skip_valid || (ring_move != '0));
     end
   end
 
@@ -239,13 +254,6 @@ module cpr_cmd_fetch
 
   assign skip_cur = i_skip_valid && (state_r != ST_SELECT) && (i_skip_ring == cur_ring_r) &&
                     (i_skip_start == cur_start_r);
-
-  // A job dropped at issue takes every later fetch of its ring with it. A
-  // request of that ring in the same cycle is dropped by its descriptor and
-  // its pointer move is undone, so the drop does not gate the request.
-  logic drop_cur;
-
-  assign drop_cur = i_drop_valid && (state_r != ST_SELECT) && (i_drop_ring == cur_ring_r);
 
   // Round robin from the ring after the last one served: the lowest ready
   // ring above last_ring_r, else the lowest ready ring
@@ -308,7 +316,7 @@ module cpr_cmd_fetch
       addr: ring_addr_r[req_ring],
       head: state_r == ST_SELECT,
       drop: (i_skip_valid && (i_skip_ring == req_ring) && (i_skip_start == req_start)) ||
-            (i_drop_valid && (i_drop_ring == req_ring))
+            ring_move[req_ring]
     };
     for (int d = 0; d < DESC_DEPTH; d++) begin
       desc_queued[d] = (DESC_W + 1)'(desc_ptr_t'(DESC_W'(d) - desc_rd_r)) < desc_count_r;
@@ -373,7 +381,7 @@ module cpr_cmd_fetch
   assign rx_drop = rx_desc.drop ||
                    (i_skip_valid && (i_skip_ring == rx_desc.ring) &&
                     (i_skip_start == rx_desc.start)) ||
-                   (i_drop_valid && (i_drop_ring == rx_desc.ring)) ||
+                   ring_move[rx_desc.ring] ||
                    (rx_desc.head && !rx_is_head && past_end_r);
 
   // The job end registers follow every head command, dropped or not, so
@@ -615,22 +623,23 @@ module cpr_cmd_fetch
 
       // A job dropped at issue is the first of its ring not started, so the
       // ring is fetched again from the end of its last started job. Later
-      // commands of the ring already in the buffer carry the old epoch and
-      // are dropped at issue.
-      if (i_drop_valid) begin
-        for (int d = 0; d < DESC_DEPTH; d++) begin
-          if (desc_queued[d] && desc_r[d].ring == i_drop_ring) begin
-            desc_r[d].drop <= 1'b1;
-          end
+      // commands of a moved ring already in the buffer carry the old epoch
+      // and are dropped at issue.
+      for (int d = 0; d < DESC_DEPTH; d++) begin
+        if (desc_queued[d] && ring_move[desc_r[d].ring]) begin
+          desc_r[d].drop <= 1'b1;
         end
-        for (int r = 0; r < NUM_RINGS; r++) begin
-          if (i_drop_ring == RING_W'(r)) begin
-            ptr_r[r] <= started_end_r[r];
-          end
+      end
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        if (i_drop_valid && i_drop_ring == RING_W'(r)) begin
+          ptr_r[r] <= started_end_r[r];
         end
-        if (drop_cur) begin
-          state_r <= ST_SELECT;
+        if (ring_move[r]) begin
+          epoch_r[r] <= !epoch_r[r];
         end
+      end
+      if (drop_cur) begin
+        state_r <= ST_SELECT;
       end
 
       // End of the last started job per ring
@@ -639,12 +648,6 @@ module cpr_cmd_fetch
           if (i_start_ring == RING_W'(r)) begin
             started_end_r[r] <= i_start_end;
           end
-        end
-      end
-
-      for (int r = 0; r < NUM_RINGS; r++) begin
-        if (i_ring_ptr_load[r] || (i_drop_valid && i_drop_ring == RING_W'(r))) begin
-          epoch_r[r] <= !epoch_r[r];
         end
       end
 

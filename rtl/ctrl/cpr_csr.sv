@@ -208,6 +208,13 @@ module cpr_csr
   // ==========================================================================
   // Read multiplexer and write legality
   // ==========================================================================
+  // The position of a ring (base, size and fetch pointer) can be written only
+  // while the ring is disabled and no job of it runs, because a running job
+  // is still fetched from it. No job of a disabled ring starts.
+  logic ring_idle;
+
+  assign ring_idle = !ring_enable_r[ring_idx] && !i_ring_status[ring_idx].running;
+
   always_comb begin
     read_data = '0;
     read_hit  = 1'b0;
@@ -276,16 +283,15 @@ module cpr_csr
         unique case (ring_ofs)
           R_BASE_LO: begin
             read_data[31:6] = ring_base_r[ring_idx][31:6];
-            write_ok        = !ring_enable_r[ring_idx];
+            write_ok        = ring_idle;
           end
           R_BASE_HI: begin
             read_data[7:0] = ring_base_r[ring_idx][AXI_ADDR_W-1:32];
-            write_ok       = !ring_enable_r[ring_idx];
+            write_ok       = ring_idle;
           end
           R_SIZE: begin
             read_data[4:0] = ring_size_r[ring_idx];
-            write_ok       = !ring_enable_r[ring_idx] &&
-                             (i_pwdata[3:0] != 4'd0) && (i_pwdata[31:4] == '0);
+            write_ok       = ring_idle && (i_pwdata[3:0] != 4'd0) && (i_pwdata[31:4] == '0);
           end
           R_TAIL: begin
             read_data[RING_PTR_W-1:0] = ring_tail_r[ring_idx];
@@ -293,7 +299,7 @@ module cpr_csr
           end
           R_FETCH: begin
             read_data[RING_PTR_W-1:0] = i_ring_status[ring_idx].fetch_ptr;
-            write_ok                  = !ring_enable_r[ring_idx];
+            write_ok                  = ring_idle;
           end
           R_ENABLE: begin
             read_data[0] = ring_enable_r[ring_idx];
@@ -403,6 +409,30 @@ module cpr_csr
   // ==========================================================================
   // Host commands
   // ==========================================================================
+  // A write of a ring's position loads the fetch pointer, with the strobed
+  // bytes of a fetch pointer write and unchanged otherwise, so that the
+  // command processor drops what it fetched of the ring and fetches it again
+  // from the new position.
+  logic                  ring_move;
+  logic [APB_DATA_W-1:0] fetch_mask;
+
+  always_comb begin
+    fetch_mask = '0;
+    ring_move  = 1'b0;
+    if (do_write && sel_ring) begin
+      unique case (ring_ofs)
+        R_BASE_LO: ring_move = i_pstrb != '0;
+        R_BASE_HI: ring_move = i_pstrb[0];
+        R_SIZE:    ring_move = i_pstrb[0];
+        R_FETCH: begin
+          fetch_mask = byte_mask;
+          ring_move  = i_pstrb[1:0] != '0;
+        end
+        default: ring_move = 1'b0;
+      endcase
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       host_abort_r    <= 1'b0;
@@ -415,10 +445,10 @@ module cpr_csr
       host_abort_r    <= do_write && (addr_r == A_CONTROL) && i_pstrb[0] && i_pwdata[0];
       sync_wr_valid_r <= do_write && sel_sync && i_pstrb[0];
       ptr_load_r      <= '0;
-      if (do_write && sel_ring && ring_ofs == R_FETCH && (byte_mask[RING_PTR_W-1:0] != '0)) begin
+      if (ring_move) begin
         ptr_load_r[ring_idx] <= 1'b1;
         ptr_value_r          <= RING_PTR_W'(merge(APB_DATA_W'(i_ring_status[ring_idx].fetch_ptr),
-                                                  i_pwdata, byte_mask));
+                                                  i_pwdata, fetch_mask));
       end
       if (do_write && sel_sync) begin
         sync_wr_id_r   <= sync_idx;
