@@ -1327,10 +1327,12 @@ same ring, and fetches it ahead of its start. Commands fetched past the end
 of a job are dropped and fetched again for the next job.
 
 A job fetched ahead does not start if its ring is disabled when its JOB
-reaches issue, or if the host has written the ring's fetch pointer since the
-job was fetched. It is dropped with every later command of its ring that has
-been fetched, and the ring is fetched again from the fetch pointer once it is
-enabled. A dropped job is not counted and raises no interrupt.
+reaches issue, or if the host has written the ring's base, size or fetch
+pointer since the job was fetched. It is dropped with every later command of
+its ring that has been fetched, and the ring is fetched again from the fetch
+pointer once it is enabled. A dropped job is not counted and raises no
+interrupt. The base, size and fetch pointer of a ring can be written only
+while the ring is disabled and no job of it runs.
 
 A first command of a job that is not a JOB command is a framing error. It is
 logged, and the ring is disabled. Its fetch pointer stays at the failing
@@ -1435,8 +1437,8 @@ The outcomes below hold where two requests meet.
    =============================================  =============================================
    Tail write in the cycle a fetch is decided     The fetch uses the old tail. The new commands
                                                   are fetched by a later burst. None is lost.
-   Ring base or size written while enabled        Refused with PSLVERR, no effect
-   Fetch pointer written while enabled            Refused with PSLVERR, no effect
+   Ring base, size or fetch pointer written       Refused with PSLVERR, no effect
+   while enabled or while a job of the ring runs
    Ring disabled while a job of it runs           The job runs to its end. No further job of
                                                   the ring starts, including one already
                                                   fetched (6.1).
@@ -1526,8 +1528,7 @@ The register map is given below.
    0x104    RING_r_BASE_HI   RW      [7:0] base bits 39:32
    0x108    RING_r_SIZE      RW      [3:0] n, size 2^n commands, 1 to 15
    0x10C    RING_r_TAIL      RW      [15:0] tail (doorbell)
-   0x110    RING_r_FETCH     RW      [15:0] fetch pointer, writable while
-                                     disabled
+   0x110    RING_r_FETCH     RW      [15:0] fetch pointer (6.1)
    0x114    RING_r_ENABLE    RW      [0] enable. Cleared by the NPU on a
                                      framing or fetch error. Setting it is
                                      refused while SIZE is 0
