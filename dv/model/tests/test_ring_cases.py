@@ -1,0 +1,83 @@
+# ============================================================================
+# test_ring_cases.py  Committed ring-disable cases match their writer
+# ============================================================================
+
+import subprocess
+import sys
+from pathlib import Path
+
+WRITER = Path(__file__).resolve().parents[1] / "gen_ring_cases.py"
+COMMITTED = Path(__file__).resolve().parents[2] / "tests" / "cases"
+NAMES = ["ring_disable_ahead", "ring_reduced_disable_ahead", "ring_reduced_refetch_skip",
+         "ring_refetch_skip"]
+
+
+def read_lines(path):
+    lines = {}
+    for line in path.read_text().splitlines():
+        if line.startswith("#"):
+            continue
+        fields = line.split()
+        lines[int(fields[0], 16)] = int(fields[1], 16).to_bytes(32, "little")
+    return lines
+
+
+def test_ring_cases_are_their_writers_output(tmp_path):
+    subprocess.run([sys.executable, str(WRITER), "--out", str(tmp_path)], check=True,
+                   capture_output=True)
+    assert sorted(p.name for p in tmp_path.iterdir()) == NAMES
+    for name in NAMES:
+        for file in ("case.cfg", "mem.hex", "expect.hex"):
+            assert (tmp_path / name / file).read_text() == \
+                (COMMITTED / name / file).read_text(), f"{name}/{file}"
+
+
+# Read from the case files without the model: B's store destination holds
+# B's source rows when B runs after the enable and its initial bytes when the
+# host skips it, and C's destination holds C's source rows.
+def test_ring_cases_store_what_runs():
+    from cprmodel.commands import decode, dma_sys_addr
+
+    for name in NAMES:
+        case = COMMITTED / name
+        initial = read_lines(case / "mem.hex")
+        expected = read_lines(case / "expect.hex")
+        cfg = [line.split() for line in (case / "case.cfg").read_text().splitlines()
+               if not line.startswith("#")]
+        block = int(next(f[1] for f in cfg if f[0] == "block"))
+        ring = next(f for f in cfg if f[0] == "ring")
+        base, tail = int(ring[2], 16), int(ring[4])
+        b_start, b_end = (int(x) for x in next(f for f in cfg if f[0] == "ring_disable")[2:4])
+        refetch = [int(f[2]) for f in cfg if f[0] == "ring_refetch"]
+
+        def byte(lines, addr):
+            return lines.get(addr - addr % 32, bytes(32))[addr % 32]
+
+        def command(slot):
+            return decode(bytes(byte(initial, base + 64 * slot + b) for b in range(64)), block)
+
+        def job(start):
+            """The load and store of a job: source, destination, bytes, length."""
+            length = command(start).fields["length"]
+            dmas = [command(start + c).fields for c in range(1, length)
+                    if command(start + c).opcode == 0x02]
+            load, store = dmas
+            assert not load["store"] and store["store"]
+            return dma_sys_addr(load), dma_sys_addr(store), store["row_bytes"], length
+
+        src, dst, size, length = job(b_start)
+        assert b_start + length == b_end
+        for b in range(size):
+            want = byte(initial, dst + b) if refetch else byte(initial, src + b)
+            assert byte(expected, dst + b) == want, f"{name}: B byte {b}"
+        # A store of B shows in every 32-byte piece of its destination
+        for off in range(0, size, 32):
+            assert [byte(initial, src + off + b) for b in range(32)] != \
+                [byte(initial, dst + off + b) for b in range(32)], f"{name}: B offset {off}"
+        if refetch:
+            src, dst, size, length = job(refetch[0])
+            assert refetch[0] + length == tail
+            for b in range(size):
+                assert byte(expected, dst + b) == byte(initial, src + b), f"{name}: C byte {b}"
+        else:
+            assert b_end == tail
