@@ -201,6 +201,7 @@
       end else if (fields[0] == "interleave_error" && fields.size() == 1) begin
         interleave_error = 1'b1;
       end else if (abort_cfg_line(fields, line)) begin
+      end else if (ring_cfg_line(fields, line)) begin
       end else begin
         $fatal(1, "tb_top: unknown line in %s/case.cfg: %s", case_dir, line);
       end
@@ -402,6 +403,11 @@
       pointer = ring_start[r];
       jobs = 0;
       while (pointer != ring_tail[r] && jobs <= 65536) begin
+        // The jobs that the host skips with a write of the fetch pointer
+        if (rd_refetch && r == rd_ring && pointer == rd_next) begin
+          pointer = rd_refetch_to;
+          continue;
+        end
         index = 32'(pointer) & ((32'd1 << ring_log2[r]) - 32'd1);
         slot = ring_base[r] + 40'(64 * index);
         if (u_mem.read_byte(slot) != OP_JOB) begin
@@ -499,8 +505,11 @@
     flow_done = 1'b0;
     sync_start();
     abort_start();
+    ring_disable_start();
     start_rings();
+    ring_disable_flow();
     wait_done();
+    ring_disable_end();
     if (ff_ring >= 0) begin
       fetch_recover();
       wait_done();

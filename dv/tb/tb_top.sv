@@ -279,6 +279,7 @@ module tb_top;
   `include "tb_monitor.svh"
   `include "tb_case.svh"
   `include "tb_abort.svh"
+  `include "tb_ring.svh"
   `include "tb_regs.svh"
   `include "tb_cover.svh"
 
