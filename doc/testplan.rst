@@ -545,6 +545,30 @@ own.
        the job count, that no command from the failed slot on moved data,
        and for a dropped job that none of its commands did. The host then
        posts a copy of the job, and both outcomes end with the same memory.
+   * - Ring disabled while a job runs, with the next job fetched ahead
+       (6.1, 6.4)
+     - The cases of ``dv/model/gen_ring_cases.py`` post a job A of about
+       4,500 cycles (a load of 4,096 words, 1,536 in the reduced build, and
+       short loads and stores) and a job B (a load of 96 words, a FENCE
+       with its interrupt and a store to an area of other bytes) with one
+       tail write on a ring of 64 slots. Once a job runs and the last R beat
+       of B's slots has been taken at the port, the host clears the ring's
+       enable. After A is counted and 300 more cycles, the test checks that
+       the job count is still A's, that no job runs, that the fetch pointer
+       reads B's first slot, that IRQ_STATUS holds only what A asked for
+       (nothing), and that no burst read B's source or wrote B's
+       destination, whose bytes are unchanged. ``ring_disable_ahead`` and
+       ``ring_reduced_disable_ahead`` then enable the ring and B runs.
+       ``ring_refetch_skip`` and ``ring_reduced_refetch_skip`` place a
+       third job C behind B, write the fetch pointer to C while the ring is
+       disabled and then enable it: B never runs and C does, the count is
+       two and the expected memory is the model's of A and C. Each runs in
+       normal mode in both simulators, the full-size ones with backpressure
+       too. About 25 s (30 s with backpressure) in Verilator at full size,
+       3 to 5 s reduced, and 1 to 6 s in the second simulator once it has
+       compiled. ``test_ring_cases`` of ``make test-model`` checks that the
+       committed cases are the writer's and reads from their files alone
+       that B's destination holds B's rows or its own bytes.
    * - Error response inside an interleaved read burst (2, 7)
      - ``ileave_err_slverr`` and ``ileave_err_decerr`` in interleave mode
        fail one beat of a row in the middle of a multi-row load. The memory
