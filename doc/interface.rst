@@ -1481,9 +1481,10 @@ fetched. A job has started once its JOB command has reached issue. A fetch
 error in a running job aborts it as above. If the job has not started, it is
 dropped without an abort, the error is logged when its JOB reaches issue (at
 once if the JOB itself failed), and the fetch pointer, which has not counted
-the job (6.1), stays at the job's start so that the host can retry it. In every case the ring is disabled until the
-host enables it again, and the ring's stopped state holds until the host has
-seen the enable bit cleared. A running job of another ring is not affected.
+the job (6.1), stays at the job's start so that the host can retry it. In
+every case the ring is disabled until the host enables it again, and the
+ring's stopped state holds until the host has seen the enable bit cleared. A
+running job of another ring is not affected.
 
 Each started TMATMUL ends on its output tile in progress, or on its first
 tile if none was in progress. A core can hold two started commands, so the
