@@ -156,6 +156,7 @@ module tb_csr;
   // Captures of one-cycle outputs
   logic [ NUM_RINGS-1:0] ptr_load_seen;
   logic [RING_PTR_W-1:0] ptr_value_seen;
+  int unsigned           ptr_load_cycles[NUM_RINGS];
   logic                  abort_seen;
   logic                  sync_wr_seen;
   logic [ SYNC_ID_W-1:0] sync_id_seen;
@@ -165,6 +166,9 @@ module tb_csr;
     if (|ptr_load) begin
       ptr_load_seen  <= ptr_load;
       ptr_value_seen <= ptr_value;
+    end
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      if (ptr_load[r]) ptr_load_cycles[r] <= ptr_load_cycles[r] + 1;
     end
     if (host_abort) begin
       abort_seen <= 1'b1;
@@ -332,6 +336,118 @@ module tb_csr;
       rd_check("HI kept from the LO read", reg_at(H_BUSY_HI, 0), 32'h1234);
       rd(reg_at(H_BUSY_LO, 0), data);
       rd_check("HI after a new LO read", reg_at(H_BUSY_HI, 0), 32'h5678);
+    end
+  endtask
+
+  // ==========================================================================
+  // Ring position writes
+  // ==========================================================================
+  logic [31:0] base_lo_model[NUM_RINGS];
+  logic [31:0] base_hi_model[NUM_RINGS];
+  logic [31:0] size_model   [NUM_RINGS];
+
+  function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
+    logic [31:0] value;
+    value = old;
+    for (int b = 0; b < 4; b++) if (strb[b]) value[8*b+:8] = data[8*b+:8];
+    return value;
+  endfunction
+
+  // The command processor is modelled by its fetch pointer alone, which
+  // takes every load of the ring
+  task automatic ring_write(input int r, input hdr_e name, input logic [31:0] data,
+                            input logic [3:0] strb, input logic refused);
+    int unsigned loads_before[NUM_RINGS];
+    logic [15:0] fetch_before;
+    logic [15:0] fetch_expected;
+    string       what;
+    what = $sformatf("ring %0d %s 0x%08h strobes %b%s", r, name.name(), data, strb,
+                     refused ? " refused" : "");
+    loads_before = ptr_load_cycles;
+    fetch_before = ring_status[r].fetch_ptr;
+    fetch_expected = fetch_before;
+    if (!refused) begin
+      case (name)
+        H_RING_BASE_LO: base_lo_model[r] = merge(base_lo_model[r], data, strb) & ~32'h3f;
+        H_RING_BASE_HI: base_hi_model[r] = merge(base_hi_model[r], data, strb) & 32'hff;
+        H_RING_SIZE:    size_model[r] = merge(size_model[r], data, strb) & 32'hf;
+        H_RING_FETCH:   fetch_expected = 16'(merge(32'(fetch_before), data, strb));
+        default:        ;
+      endcase
+    end
+
+    wr(reg_at(name, r), data, refused, strb);
+    repeat (2) @(negedge clk);
+
+    // Loads
+    for (int q = 0; q < NUM_RINGS; q++) begin
+      if (q != r) check({what, ": load of another ring"}, ptr_load_cycles[q], loads_before[q]);
+    end
+    if (refused) begin
+      check({what, ": fetch pointer load"}, ptr_load_cycles[r], loads_before[r]);
+    end else if (name == H_RING_FETCH) begin
+      check({what, ": fetch pointer load cycles"}, ptr_load_cycles[r] - loads_before[r], 1);
+      check({what, ": fetch pointer load value"}, 32'(ptr_value_seen), 32'(fetch_expected));
+    end
+    if (ptr_load_cycles[r] != loads_before[r]) ring_status[r].fetch_ptr = ptr_value_seen;
+
+    // Register contents
+    rd_check({what, ": BASE_LO"}, reg_at(H_RING_BASE_LO, r), base_lo_model[r]);
+    rd_check({what, ": BASE_HI"}, reg_at(H_RING_BASE_HI, r), base_hi_model[r]);
+    rd_check({what, ": SIZE"}, reg_at(H_RING_SIZE, r), size_model[r]);
+    rd_check({what, ": FETCH"}, reg_at(H_RING_FETCH, r), 32'(fetch_expected));
+    check({what, ": cfg base"}, ring_cfg[r].base[31:0], base_lo_model[r]);
+    check({what, ": cfg base hi"}, 32'(ring_cfg[r].base[AXI_ADDR_W-1:32]), base_hi_model[r]);
+    check({what, ": cfg size"}, 32'(ring_cfg[r].size_log2), size_model[r]);
+  endtask
+
+  // Every position register of the ring, full and partial writes
+  task automatic ring_write_all(input int r, input logic refused, input logic [7:0] seed);
+    ring_write(r, H_RING_BASE_LO, {seed, 24'h65_4321}, 4'hf, refused);
+    ring_write(r, H_RING_BASE_LO, {24'h00_9900, seed}, 4'b0010, refused);
+    ring_write(r, H_RING_BASE_HI, {24'h0, seed ^ 8'h5a}, 4'hf, refused);
+    ring_write(r, H_RING_SIZE, 32'(seed[7:4]), 4'hf, refused);
+    ring_write(r, H_RING_FETCH, {16'h0, seed, ~seed}, 4'hf, refused);
+    ring_write(r, H_RING_FETCH, {16'hbeef, 8'h00, seed + 8'd1}, 4'b0001, refused);
+    ring_write(r, H_RING_FETCH, {16'hbeef, seed + 8'd2, 8'h00}, 4'b0010, refused);
+  endtask
+
+  task automatic test_ring_position();
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      int other;
+      other = (r + 1) % NUM_RINGS;
+
+      // Start disabled and idle, from the register contents
+      @(negedge clk);
+      for (int q = 0; q < NUM_RINGS; q++) ring_status[q].running = 1'b0;
+      wr(reg_at(H_RING_ENABLE, r), 32'd0);
+      rd(reg_at(H_RING_BASE_LO, r), base_lo_model[r]);
+      rd(reg_at(H_RING_BASE_HI, r), base_hi_model[r]);
+      rd(reg_at(H_RING_SIZE, r), size_model[r]);
+      ring_write_all(r, 1'b0, 8'h30 + 8'(r));
+
+      // Enabled
+      wr(reg_at(H_RING_ENABLE, r), 32'd1);
+      ring_write_all(r, 1'b1, 8'h40 + 8'(r));
+
+      // Disabled with a job of the ring running
+      wr(reg_at(H_RING_ENABLE, r), 32'd0);
+      @(negedge clk);
+      ring_status[r].running = 1'b1;
+      ring_write_all(r, 1'b1, 8'h50 + 8'(r));
+
+      // Enabled and running
+      wr(reg_at(H_RING_ENABLE, r), 32'd1);
+      ring_write_all(r, 1'b1, 8'h60 + 8'(r));
+
+      // A job of another ring does not block the ring
+      wr(reg_at(H_RING_ENABLE, r), 32'd0);
+      @(negedge clk);
+      ring_status[r].running = 1'b0;
+      if (NUM_RINGS > 1) ring_status[other].running = 1'b1;
+      ring_write_all(r, 1'b0, 8'h70 + 8'(r));
+      @(negedge clk);
+      ring_status[other].running = 1'b0;
     end
   endtask
 
@@ -540,6 +656,7 @@ module tb_csr;
       rd_check("stall counter high", reg_at(H_STALL_HI, NUM_ENGINES - 1), 32'd0);
     end
 
+    test_ring_position();
     test_snapshot();
 
     if (errors != 0) begin
