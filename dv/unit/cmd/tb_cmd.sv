@@ -2303,8 +2303,8 @@ module tb_cmd;
 
   // Slots from start on taken by bursts that begin at start, with every beat
   // of them sent
-  function automatic bit fetched(int r, int start, int count);
-    for (int k = 0; k < fetch_log.size(); k++) begin
+  function automatic bit fetched(int r, int start, int count, int first = 0);
+    for (int k = first; k < fetch_log.size(); k++) begin
       if (fetch_log[k].ring == r && fetch_log[k].slot == start % ring_size(r)) begin
         int reach;
         reach = start;
@@ -2596,6 +2596,131 @@ module tb_cmd;
     check_counts(name);
   endtask
 
+  // Commands of ring r from start delivered in order
+  function automatic int fetched_count(int r, int start, int limit);
+    int count;
+    count = limit;
+    while (count > 0 && !fetched(r, start, count)) count--;
+    return count;
+  endfunction
+
+  // Long job of stores from one region, so that it takes several bursts
+  task automatic post_long(int r, int body_length, output int jn);
+    cmd_t body[$];
+    for (int n = 0; n < body_length; n++) body.push_back(build_dma_at(next_id++, 1, raddr(2, n)));
+    post_body(r, body, jn);
+  endtask
+
+  // Disable ring 0 once the head and some of the body of job B have arrived,
+  // and before the rest has
+  task automatic disable_mid_fetch(int job_b, string name);
+    int count;
+    wait_fetched(0, jobs[job_b].start, 9, name);
+    ring_cfg[0].enable <= 1'b0;
+    @(posedge clk);
+    count = fetched_count(0, jobs[job_b].start, jobs[job_b].length);
+    $display("tb_cmd: %s: %0d of %0d commands of job B fetched at the disable", name, count,
+             jobs[job_b].length);
+    if (count >= jobs[job_b].length) fail($sformatf("%s: job B fully fetched before the disable",
+                                                    name));
+  endtask
+
+  task automatic load_ptr(int r, int value);
+    ptr_value <= RING_PTR_W'(value);
+    ptr_load  <= NUM_RINGS'(1 << r);
+    @(posedge clk);
+    ptr_load <= '0;
+    repeat (3) @(posedge clk);
+  endtask
+
+  // Ring 0 is disabled while job B, fetched ahead of job A, is only partly
+  // fetched. A ends, and the host moves the fetch pointer past B to job C.
+  task automatic test_ahead_mid_fetch();
+    string name = "ahead mid-fetch";
+    cmd_t  body[$];
+    int    job_a;
+    int    job_b;
+    int    job_c;
+    reset_all(6, 6);
+    stall_engine[0] = 1;
+    body.push_back(build_dma_at(next_id++, 0, raddr(1)));
+    post_body(0, body, job_a);
+    wait_offered(job_a, name);
+    post_long(0, 23, job_b);
+    body.delete();
+    body.push_back(build_tmu_at(next_id++, 0, raddr(1), raddr(3)));
+    post_body(0, body, job_c);
+    disable_mid_fetch(job_b, name);
+
+    repeat (5) @(posedge clk);
+    stall_engine[0] = 0;
+    expect_jobs_done[0] -= 2;
+    wait_done(0, 1, name);
+    check_all_issued(job_a);
+    if (job_seen(job_b)) fail($sformatf("%s: job B started on a disabled ring", name));
+    check_ptr(0, jobs[job_b].start, name, "after job A");
+
+    // Any command of B that issues from here is flagged by the issue monitor
+    foreach (jobs[job_b].ids[i]) info[jobs[job_b].ids[i]].stale = 1;
+    load_ptr(0, jobs[job_c].start);
+    check_ptr(0, jobs[job_c].start, name, "after the load");
+
+    expect_jobs_done[0]++;
+    ring_cfg[0].enable <= 1'b1;
+    wait_jobs(5000);
+    if (job_seen(job_b)) fail($sformatf("%s: job B reached an engine", name));
+    check_all_issued(job_c);
+    check_ptr(0, host_tail[0], name, "after job C");
+    check_counts(name);
+  endtask
+
+  // Job A of ring 1 holds the DMA. Ring 0 is disabled while its job B is
+  // partly fetched ahead, loaded with the same fetch pointer and enabled
+  // again before A ends. B runs once, from a new fetch.
+  task automatic test_ahead_same_ptr();
+    string name = "ahead same pointer";
+    cmd_t  body[$];
+    int    job_a;
+    int    job_b;
+    int    job_new;
+    int    first;
+    reset_all(6, 6);
+    stall_engine[0] = 1;
+    body.push_back(build_dma_at(next_id++, 0, raddr(1)));
+    post_body(1, body, job_a);
+    wait_offered(job_a, name);
+    post_long(0, 23, job_b);
+    disable_mid_fetch(job_b, name);
+
+    repeat (5) @(posedge clk);
+    check_ptr(0, jobs[job_b].start, name, "with job B fetched ahead");
+    first = fetch_log.size();
+    load_ptr(0, ring_status[0].fetch_ptr);
+    check_ptr(0, jobs[job_b].start, name, "after the load");
+
+    // B is written again with new commands, which must be the ones to run
+    // because the copy fetched before the load is stale
+    foreach (jobs[job_b].ids[i]) info[jobs[job_b].ids[i]].stale = 1;
+    expect_jobs_done[0]--;
+    host_tail[0] = jobs[job_b].start;
+    post_long(0, 23, job_new);
+    ring_cfg[0].enable <= 1'b1;
+    repeat (20) @(posedge clk);
+    if (job_seen(job_new)) fail($sformatf("%s: job B started while job A ran", name));
+
+    stall_engine[0] = 0;
+    wait_jobs(5000);
+    check_all_issued(job_a);
+    check_all_issued(job_new);
+    if (job_seen(job_b)) fail($sformatf("%s: job B ran from its old fetch", name));
+    if (!fetched(0, jobs[job_new].start, jobs[job_new].length, first)) begin
+      fail($sformatf("%s: job B not fetched again after the load", name));
+    end
+    check_ptr(0, host_tail[0], name, "after job B");
+    check_ptr(1, host_tail[1], name, "after job B");
+    check_counts(name);
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -2674,6 +2799,14 @@ module tb_cmd;
     first_cycle = cycle;
     test_ahead_fetch_error();
     $display("tb_cmd: fetch error in a job fetched ahead done in %0d cycles, %0d errors",
+             cycle - first_cycle, errors);
+    first_cycle = cycle;
+    test_ahead_mid_fetch();
+    $display("tb_cmd: pointer load past a job disabled mid-fetch done in %0d cycles, %0d errors",
+             cycle - first_cycle, errors);
+    first_cycle = cycle;
+    test_ahead_same_ptr();
+    $display("tb_cmd: same pointer loaded under a job fetched ahead done in %0d cycles, %0d errors",
              cycle - first_cycle, errors);
     test_random(20);
     $display("tb_cmd: random jobs done, %0d errors", errors);
