@@ -561,6 +561,32 @@ own.
        must stay at its start. Once the ring is enabled again, the jobs from
        the fetch pointer on run in ring order and the pointer reaches the
        tail. The framing test ends with the ring disabled.
+       In two more tests the job fetched ahead (B, 24 commands) is only
+       partly fetched when its ring is disabled, as read from the fetch
+       port log. In ``test_ahead_mid_fetch`` the held job A is of the same
+       ring. A runs to its end, the fetch pointer is loaded with the start
+       of a third job C and the ring is enabled. B must never reach an
+       engine, C must run and the pointer must reach the tail. In
+       ``test_ahead_same_ptr`` A is of the other ring. The pointer is loaded
+       with its own value, B's slots are written again with new commands
+       and the ring is enabled before A ends. B must be fetched again from
+       its start and run once, and none of its commands fetched before the
+       load may issue.
+   * - Ring position writes (6.1, 6.4, 8)
+     - ``test-unit-csr`` writes RING_r_BASE_LO, RING_r_BASE_HI, RING_r_SIZE
+       and RING_r_FETCH of each ring, with full and partial strobes, in five
+       states: disabled and idle, enabled, disabled with a job of the ring
+       running, enabled and running, and disabled while a job of the other
+       ring runs. Writes must end with PSLVERR and change nothing in the
+       second to fourth states, and be taken in the first and last. The
+       testbench stands in for the command processor by loading its fetch
+       pointer from ``o_ring_ptr_load`` and ``o_ring_ptr_value``. A taken
+       FETCH write must load the strobed bytes over the current pointer in
+       one cycle, a refused write must load nothing, and every read of
+       FETCH must return the expected pointer. The specification does not
+       say how a base or size write reaches the command processor, so only
+       its effect on the FETCH read is checked, and no unit testbench
+       checks that it drops a job fetched ahead.
    * - Ring disabled while a job runs, with the next job fetched ahead
        (6.1, 6.4)
      - The cases of ``dv/model/gen_ring_cases.py`` post a job A of about
