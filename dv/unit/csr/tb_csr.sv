@@ -452,6 +452,48 @@ module tb_csr;
       ring_status[r].stopped = 1'b0;
     end
 
+    // Partial strobes on the fetch pointer of each disabled ring (section 8):
+    // the load carries the strobed bytes of PWDATA over the pointer that the
+    // register reads, and a write with neither low byte strobed leaves it
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      logic [3:0]  strbs[$];
+      logic [31:0] wdata;
+      logic [15:0] prior;
+      logic [15:0] merged;
+      rd_check("ENABLE before the partial writes", reg_at(H_RING_ENABLE, r), 32'd0);
+      strbs = '{4'b1100, 4'b0001, 4'b0010, 4'b0000};
+      for (int n = 0; n < 16; n++) strbs.push_back(4'(n));
+      for (int n = 0; n < 8; n++) strbs.push_back(4'($urandom));
+      foreach (strbs[i]) begin
+        prior = (i < 4) ? 16'h3b33 : 16'($urandom);
+        wdata  = (i < 4) ? 32'h691b_df94 : $urandom;
+        @(negedge clk);
+        ring_status[r].fetch_ptr = prior;
+        rd_check("FETCH before a partial write", reg_at(H_RING_FETCH, r), 32'(prior));
+        ptr_load_seen  = '0;
+        ptr_value_seen = '0;
+        wr(reg_at(H_RING_FETCH, r), wdata, 1'b0, strbs[i]);
+        merged = {strbs[i][1] ? wdata[15:8] : prior[15:8], strbs[i][0] ? wdata[7:0] : prior[7:0]};
+        if (strbs[i][1:0] != 2'b00) begin
+          check($sformatf("fetch load of ring %0d, PSTRB %4b", r, strbs[i]), 32'(ptr_load_seen),
+                32'(1 << r));
+          check($sformatf("fetch value of ring %0d from 0x%04h, PWDATA 0x%08h, PSTRB %4b", r, prior,
+                          wdata, strbs[i]), 32'(ptr_value_seen), 32'(merged));
+        end else if (ptr_load_seen != '0) begin
+          // A load of the pointer it already has is allowed
+          check($sformatf("fetch load of ring %0d, PSTRB %4b", r, strbs[i]), 32'(ptr_load_seen),
+                32'(1 << r));
+          check($sformatf("fetch value of ring %0d from 0x%04h, PWDATA 0x%08h, PSTRB %4b", r, prior,
+                          wdata, strbs[i]), 32'(ptr_value_seen), 32'(prior));
+        end
+        // The command processor takes the load
+        @(negedge clk);
+        if (ptr_load_seen[r]) ring_status[r].fetch_ptr = ptr_value_seen;
+        rd_check($sformatf("FETCH of ring %0d after a write of 0x%08h with PSTRB %4b", r, wdata, strbs[i]),
+                 reg_at(H_RING_FETCH, r), 32'(merged));
+      end
+    end
+
     // Status
     @(negedge clk);
     engine_busy[1]         = 1'b1;
