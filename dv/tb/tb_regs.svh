@@ -42,6 +42,128 @@
     if (o_irq !== value) fail($sformatf("%s: o_irq is %b, expected %b", what, o_irq, value));
   endtask
 
+  // ==========================================================================
+  // Partial strobes (section 8): a write is a full write of its strobed bytes
+  // ==========================================================================
+  // The expected value is the byte merge of the value read back before the
+  // write and PWDATA under PSTRB, taken under the register's field mask.
+  function automatic logic [31:0] strb_merge(input logic [31:0] old, input logic [31:0] data,
+                                             input logic [3:0] strb);
+    logic [31:0] merged;
+    for (int b = 0; b < 4; b++) merged[8*b+:8] = strb[b] ? data[8*b+:8] : old[8*b+:8];
+    return merged;
+  endfunction
+
+  // Data of the strobe writes from a fixed seed, the same in both simulators
+  logic [31:0] strb_lfsr = 32'h1bad_5eed;
+
+  function automatic logic [31:0] strb_random();
+    strb_lfsr ^= strb_lfsr << 13;
+    strb_lfsr ^= strb_lfsr >> 17;
+    strb_lfsr ^= strb_lfsr << 5;
+    return strb_lfsr;
+  endfunction
+
+  int unsigned strb_writes = 0;
+  int unsigned strb_changed = 0;
+
+  // One write with the given strobes, checked against the merge
+  task automatic reg_strb_check(input logic [11:0] addr, input logic [31:0] mask,
+                                input logic [31:0] wdata, input logic [3:0] strb,
+                                input string what);
+    logic [31:0] prior;
+    logic [31:0] later;
+    logic [31:0] expected;
+    logic        err;
+    reg_read(addr, prior);
+    u_apb.apb_write_strb(addr, wdata, strb, err);
+    if (err !== 1'b0) begin
+      fail($sformatf("%s: PSLVERR on a write of 0x%08h with PSTRB %4b to 0x%03h", what, wdata,
+                     strb, addr));
+    end
+    expected = strb_merge(prior, wdata, strb) & mask;
+    reg_read(addr, later);
+    strb_writes++;
+    if ((expected ^ prior) & mask) strb_changed++;
+    if ((later & mask) !== expected) begin
+      fail($sformatf("%s: 0x%03h read 0x%08h, then a write of 0x%08h with PSTRB %4b, reads 0x%08h, expected 0x%08h under mask 0x%08h",
+                     what, addr, prior & mask, wdata, strb, later & mask, expected, mask));
+    end
+  endtask
+
+  // A register written to a start value, then once with each strobe value
+  // and a few more random ones. The values written are random under
+  // data_mask. A write must not make the value one that the register
+  // refuses, so with nonzero set no value written has the field zero.
+  task automatic strb_sweep(input logic [11:0] addr, input logic [31:0] mask,
+                            input logic [31:0] data_mask, input bit nonzero, input string what);
+    logic [31:0] start;
+    logic [31:0] wdata;
+    logic [3:0]  strb;
+    for (int n = 0; n < 24; n++) begin
+      start = strb_random() & data_mask;
+      if (nonzero && (start & mask) == 0) start |= 32'h1;
+      reg_write(addr, start);
+      strb  = (n < 16) ? 4'(n) : 4'(strb_random());
+      wdata = strb_random() & data_mask;
+      if (nonzero && (wdata & mask) == 0) wdata |= 32'h1;
+      reg_strb_check(addr, mask, wdata, strb, what);
+    end
+  endtask
+
+  task automatic run_regs_strobes();
+    logic [31:0] irq_all;
+    logic [31:0] fault_strb[4];
+    irq_all = 32'h3;
+    for (int r = 0; r < NUM_RINGS; r++) irq_all |= 32'(1) << (2 + r);
+    strb_writes  = 0;
+    strb_changed = 0;
+
+    // The fetch pointer of each ring, disabled: the writes seen at the ports
+    // first, then every strobe value
+    fault_strb = '{4'b1100, 4'b0001, 4'b0010, 4'b0000};
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      foreach (fault_strb[i]) begin
+        reg_write(ring_reg(r, RING_FETCH), 32'h0000_3b33);
+        reg_expect(ring_reg(r, RING_FETCH), 32'hFFFF, 32'h3b33, "RING_FETCH before a partial write");
+        reg_strb_check(ring_reg(r, RING_FETCH), 32'hFFFF, 32'h691b_df94, fault_strb[i],
+                       $sformatf("partial write of RING_%0d_FETCH", r));
+      end
+      strb_sweep(ring_reg(r, RING_FETCH), 32'hFFFF, '1, 1'b0, $sformatf("partial write of RING_%0d_FETCH", r));
+    end
+
+    // The other read-write registers, each ring disabled
+    strb_sweep(REG_IRQ_ENABLE, irq_all, '1, 1'b0, "partial write of IRQ_ENABLE");
+    reg_write(REG_IRQ_ENABLE, 32'h0);
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      strb_sweep(ring_reg(r, RING_BASE_LO), 32'hFFFF_FFC0, '1, 1'b0, $sformatf("partial write of RING_%0d_BASE_LO", r));
+      strb_sweep(ring_reg(r, RING_BASE_HI), 32'hFF, '1, 1'b0, $sformatf("partial write of RING_%0d_BASE_HI", r));
+      // SIZE takes 1 to 15 and refuses 0, so every value written is in range
+      strb_sweep(ring_reg(r, RING_SIZE), 32'hF, 32'hF, 1'b1, $sformatf("partial write of RING_%0d_SIZE", r));
+      strb_sweep(ring_reg(r, RING_TAIL), 32'hFFFF, '1, 1'b0, $sformatf("partial write of RING_%0d_TAIL", r));
+    end
+    for (int i = 0; i < NUM_SYNC_IDS; i += 5) begin
+      strb_sweep(REG_SYNC_COUNT + 12'(4 * i), 32'hFF, '1, 1'b0, $sformatf("partial write of SYNC_COUNT_%0d", i));
+    end
+    for (int i = 0; i < NUM_SYNC_IDS; i++) reg_write(REG_SYNC_COUNT + 12'(4 * i), 32'h0);
+
+    // Enable of an empty ring: tail and fetch pointer equal, size set
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      reg_write(ring_reg(r, RING_SIZE), 32'd4);
+      reg_write(ring_reg(r, RING_FETCH), 32'h0);
+      reg_write(ring_reg(r, RING_TAIL), 32'h0);
+      for (int n = 0; n < 64; n++) begin
+        reg_write(ring_reg(r, RING_ENABLE), 32'(n[4]));
+        reg_strb_check(ring_reg(r, RING_ENABLE), 32'h1, n[5] ? 32'hFFFF_FFFF : 32'hFFFF_FFFE, 4'(n),
+                       $sformatf("partial write of RING_%0d_ENABLE", r));
+      end
+      reg_write(ring_reg(r, RING_ENABLE), 32'h0);
+      reg_expect(ring_reg(r, RING_JOBS), '1, 32'h0, "no job from an empty ring");
+    end
+    reg_expect(REG_ERR_STATUS, '1, 32'h0, "no error from the partial writes");
+    $display("NOTE partial strobes: %0d writes, %0d of them change their register", strb_writes, strb_changed);
+  endtask
+
   task automatic run_regs();
     logic [11:0] unmapped[$];
     logic [11:0] read_only[$];
@@ -125,6 +247,7 @@
     u_apb.apb_write_strb(ring_reg(0, RING_BASE_LO), 32'hAABB_CCDD, 4'b0100, data[0]);
     if (data[0] !== 1'b0) fail("PSLVERR on a partial write");
     reg_expect(ring_reg(0, RING_BASE_LO), '1, 32'h12BB_5640, "partial write of RING_0_BASE_LO");
+    run_regs_strobes();
     for (int i = 0; i < NUM_SYNC_IDS; i++) reg_write(REG_SYNC_COUNT + 12'(4 * i), 32'(8'(17 * i + 3)));
     for (int i = 0; i < NUM_SYNC_IDS; i++) begin
       reg_expect(REG_SYNC_COUNT + 12'(4 * i), 32'hFF, 32'(8'(17 * i + 3)), "SYNC_COUNT");
