@@ -294,6 +294,9 @@ TOP_MODES   := mm_i8i8_in1stat--reset_mid mm_i8i4_in0stat--quiesce_reset \
                sync_ring_rule--backpressure $(addsuffix --backpressure,$(ABORT_CASES)) \
                $(RESET_MODES)
 TOP_MODES   += $(INTERLEAVE_MODES)
+
+# Modes of the reduced build
+RED_MODES   := reduced_mm--regs
 RED_CASES   := reduced_mm reduced_mm_in0stat tmu_reduced_heads tmu_reduced_concat \
                tmu_reduced_zero_fill tmu_reduced_k_append tmu_reduced_v_append \
                tmu_reduced_decode tmu_reduced_rand tmu_reduced_copy_all_codes
@@ -343,6 +346,7 @@ SIM2_MODES  := mm_i8i8_in1stat--reset_mid mm_i8i4_in0stat--quiesce_reset \
                $(RESET_MODES) abort_dma_decerr--backpressure abort_store_bresp--backpressure \
                cnt_cores--backpressure cnt_tmu--backpressure $(PP_MODES)
 SIM2_MODES  += $(INTERLEAVE_MODES)
+SIM2_RED_MODES := $(RED_MODES)
 SIM2_MODES  += $(BOTH_CORES_MODES)
 SIM2_MODES  += $(FP_SIM2_MODES)
 SIM2_RANDOM := mm_partial tmu_rand_s3
@@ -376,6 +380,11 @@ red-case-%: $(TOP_RED_BIN)
 	@$(call run_cov,$(BUILD)/top-reduced/obj) reduced-$* $(BUILD)/logs/reduced-$*.log $(call expect,reduced-$*) \
 	  $(TOP_RED_BIN) +case=$(CASES_DIR)/$* +mode=normal +verilator+seed+1
 
+red-mode-%: $(TOP_RED_BIN)
+	@$(call run_cov,$(BUILD)/top-reduced/obj) reduced-$* $(BUILD)/logs/reduced-mode-$*.log $(call expect,reduced-$*) \
+	  $(TOP_RED_BIN) +case=$(CASES_DIR)/$(word 1,$(subst --, ,$*)) +mode=$(word 2,$(subst --, ,$*)) \
+	  +verilator+seed+7 +verilator+rand+reset+2
+
 sim2-case-%:
 	@mkdir -p $(SIM2_CACHE)
 	@$(RUN) sim2-$* $(BUILD)/logs/sim2-$*.log $(call expect,sim2-$*) \
@@ -387,11 +396,17 @@ sim2-red-%:
 	  $(call sim2_run,$(TB_RED_F),tb_top,1,+case=$(CASES_DIR)/$* +mode=normal)
 
 test-top: $(addprefix top-case-,$(TOP_CASES)) $(addprefix top-mode-,$(TOP_MODES))
-test-reduced: $(addprefix red-case-,$(RED_CASES))
+test-reduced: $(addprefix red-case-,$(RED_CASES)) $(addprefix red-mode-,$(RED_MODES))
 sim2-mode-%:
 	@mkdir -p $(SIM2_CACHE)
 	@$(RUN) sim2-$* $(BUILD)/logs/sim2-mode-$*.log $(call expect,sim2-$*) \
 	  $(call sim2_run,$(TB_F),tb_top,7,+case=$(CASES_DIR)/$(word 1,$(subst --, ,$*)) \
+	  +mode=$(word 2,$(subst --, ,$*)))
+
+sim2-red-mode-%:
+	@mkdir -p $(SIM2_CACHE)
+	@$(RUN) sim2-reduced-$* $(BUILD)/logs/sim2-reduced-mode-$*.log $(call expect,sim2-reduced-$*) \
+	  $(call sim2_run,$(TB_RED_F),tb_top,7,+case=$(CASES_DIR)/$(word 1,$(subst --, ,$*)) \
 	  +mode=$(word 2,$(subst --, ,$*)))
 
 sim2-random-%:
@@ -400,7 +415,8 @@ sim2-random-%:
 	  $(call sim2_run_random,$(TB_F),tb_top,3,+case=$(CASES_DIR)/$* +mode=random_init)
 
 test-top-sim2: $(addprefix sim2-case-,$(SIM2_CASES)) $(addprefix sim2-red-,$(SIM2_RED)) \
-               $(addprefix sim2-mode-,$(SIM2_MODES)) $(addprefix sim2-random-,$(SIM2_RANDOM))
+               $(addprefix sim2-mode-,$(SIM2_MODES)) $(addprefix sim2-red-mode-,$(SIM2_RED_MODES)) \
+               $(addprefix sim2-random-,$(SIM2_RANDOM))
 
 # ----------------------------------------------------------------------------
 # Interleave sweep (outside CI)

@@ -19,7 +19,7 @@ COV_TESTS      = $(addprefix unit-,$(UNITS)) $(addprefix unit-reduced-,$(UNITS_R
                  $(notdir $(wildcard $(CASES_DIR)/core_*)) \
                  $(notdir $(wildcard $(CASES_DIR)/func_*)) \
                  $(addprefix top-,$(TOP_CASES) $(TOP_MODES)) \
-                 $(addprefix reduced-,$(RED_CASES))
+                 $(addprefix reduced-,$(RED_CASES) $(RED_MODES))
 
 # Targets of make test that run them
 COV_RUNS      := test-units test-top test-reduced
