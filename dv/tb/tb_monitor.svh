@@ -148,6 +148,43 @@
   a_sync_first_cycle: assert property (p_sync_first_cycle)
     else fail("sync acknowledge or request in the first cycle after reset");
 
+  // The handshake outputs of section 9, one bit each
+  localparam int unsigned HS_COUNT = 9;
+  localparam string       HS_NAME [HS_COUNT] = '{"ARVALID", "AWVALID", "WVALID", "RREADY", "BREADY",
+                                                  "PREADY", "sync_out_req", "sync_in_ack", "irq"};
+  logic [HS_COUNT-1:0] hs_out;
+  assign hs_out = {o_irq, o_sync_in_ack, o_sync_out_req, o_apb_pready, o_axi_bready, o_axi_rready,
+                   o_axi_wvalid, o_axi_awvalid, o_axi_arvalid};
+
+  function automatic string hs_names(input logic [HS_COUNT-1:0] bits);
+    string names;
+    names = "";
+    for (int i = 0; i < HS_COUNT; i++) begin
+      if (bits[i] === 1'b1) names = {names, (names.len() != 0) ? " " : "", HS_NAME[i]};
+    end
+    return names;
+  endfunction
+
+  // The outputs stay low in the first cycle with the reset input high, after
+  // a reset of any length (section 9), as they are in the reset
+  always @(posedge i_clk) begin
+    if (i_rst_n === 1'b1 && rst_q === 1'b0 && (|hs_out) === 1'b1) begin
+      fail($sformatf("%s high in the first cycle with i_rst_n high", hs_names(hs_out)));
+    end
+  end
+
+  // A raised AXI valid stays high until its handshake (AXI A3.2.1). Only the
+  // reset of the NPU ends it.
+  a_ar_held: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                              o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid)
+    else fail("ARVALID fell without its handshake");
+  a_aw_held: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                              o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid)
+    else fail("AWVALID fell without its handshake");
+  a_w_held: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                             o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid)
+    else fail("WVALID fell without its handshake");
+
   // Sync transfers seen at the ports
   longint unsigned sync_in_count  = 0;
   longint unsigned sync_out_count = 0;
