@@ -295,8 +295,13 @@ TOP_MODES   := mm_i8i8_in1stat--reset_mid mm_i8i4_in0stat--quiesce_reset \
                $(RESET_MODES)
 TOP_MODES   += $(INTERLEAVE_MODES)
 
-# Modes of the reduced build
-RED_MODES   := reduced_mm--regs
+# One-cycle resets in mid-traffic (section 9), a DMA case and a sync case
+# with the NPU's signal waiting for the peer
+SHORT_RESET_MODES := rand_s1--reset_short sync_pair--reset_short
+TOP_MODES   += $(SHORT_RESET_MODES)
+
+# Modes of the reduced build: the register test and the one-cycle resets
+RED_MODES   := reduced_mm--regs reduced_mm--reset_short
 RED_CASES   := reduced_mm reduced_mm_in0stat tmu_reduced_heads tmu_reduced_concat \
                tmu_reduced_zero_fill tmu_reduced_k_append tmu_reduced_v_append \
                tmu_reduced_decode tmu_reduced_rand tmu_reduced_copy_all_codes
@@ -346,6 +351,7 @@ SIM2_MODES  := mm_i8i8_in1stat--reset_mid mm_i8i4_in0stat--quiesce_reset \
                $(RESET_MODES) abort_dma_decerr--backpressure abort_store_bresp--backpressure \
                cnt_cores--backpressure cnt_tmu--backpressure $(PP_MODES)
 SIM2_MODES  += $(INTERLEAVE_MODES)
+SIM2_MODES  += $(SHORT_RESET_MODES)
 SIM2_RED_MODES := $(RED_MODES)
 SIM2_MODES  += $(BOTH_CORES_MODES)
 SIM2_MODES  += $(FP_SIM2_MODES)

@@ -789,7 +789,7 @@
     case (test_mode)
       "normal", "random_init": memory_mode = "simple";
       "fixed": memory_mode = "fixed";
-      "backpressure", "reset_mid", "quiesce_reset", "quiesce": memory_mode = "random";
+      "backpressure", "reset_mid", "quiesce_reset", "quiesce", "reset_short": memory_mode = "random";
       "interleave": memory_mode = "interleave";
       "reset_idle", "quiesce_idle": memory_mode = "simple";
       default: $fatal(1, "tb_top: unknown mode %s", test_mode);
@@ -798,16 +798,34 @@
     if (test_mode == "normal" && case_memory != "") memory_mode = case_memory;
     void'($value$plusargs("axi=%s", memory_mode));
     u_mem.set_mode(memory_mode);
+    if (test_mode == "reset_short") begin
+      // Requests wait for their ready most cycles, as in the port trace of
+      // the fault; a plusarg still takes precedence
+      u_mem.ar_ready_pct = 30;
+      u_mem.aw_ready_pct = 30;
+      u_mem.w_ready_pct  = 30;
+      u_mem.apply_plusargs();
+      $display("NOTE memory ready for the short resets: %0d/%0d/%0d%%", u_mem.ar_ready_pct,
+               u_mem.aw_ready_pct, u_mem.w_ready_pct);
+    end
     if (case_rd_latency >= 0) u_mem.set_read_latency(case_rd_latency);
     $display("NOTE case %s mode %s memory %s", case_name, test_mode, memory_mode);
 
     apply_reset(1'b1, 1'b1, RESET_CYCLES);
+    if (test_mode == "reset_short") begin
+      fork
+        short_record();
+      join_none
+    end
     run_checked(cycles);
+    short_recording = 1'b0;
     if (test_mode == "fixed" || perf_case) report_perf(cycles);
 
     if (test_mode == "interleave") check_interleave();
 
-    if (test_mode == "reset_mid") begin
+    if (test_mode == "reset_short") begin
+      run_reset_short(cycles, cycles);
+    end else if (test_mode == "reset_mid") begin
       doorbell_cycle = 0;
       apply_reset(1'b1, 1'b1, RESET_CYCLES);
       run_until_midpoint(cycles, stopped_at);
