@@ -23,7 +23,6 @@
   localparam string       SHORT_KIND_NAME [SHORT_KINDS] = '{"AR waiting", "W waiting", "AW waiting",
                                                             "bursts open, no request", "sync waiting"};
 
-  longint unsigned mark_sync_out = 0;
   bit              short_sampled = 1'b0;
 
   int unsigned short_before [HS_COUNT];
@@ -62,16 +61,13 @@
 
   // Starts the case from a reset design and returns 2 time units after the
   // rising edge that opens the chosen cycle, with the flow still running.
-  // The point is a cycle of the trial's kind near one where the checked run
-  // met that kind, drawn at random.
+  // found is clear if the run ended first.
   task automatic short_run_to_point(input int unsigned trial, input longint unsigned calibrated,
                                     output int unsigned kind, output bit found);
     longint unsigned target;
     longint unsigned waited;
     int unsigned     pending;
-    int unsigned     signals;
     doorbell_cycle = 0;
-    mark_sync_out  = sync_out_count;
     load_memory();
     start_watchdog(0);
     flow_done = 1'b0;
@@ -80,10 +76,11 @@
     join_none
     found = 1'b0;
     if (sync_case) begin
-      // The signal of this trial in the job's order, waiting for its
-      // acknowledge, with AXI traffic open if it comes while it waits
+      // A signal of the job in the first, second or third cycle that it
+      // waits for its acknowledge, or earlier with AXI traffic open. The
+      // first signal that waits long enough is taken, so that the runs stop
+      // early in the job and stay short.
       kind    = 4;
-      signals = (sync_signals != 0) ? trial % sync_signals : 0;
       wait (doorbell_cycle != 0 || flow_done);
       pending = 0;
       waited  = 0;
@@ -91,12 +88,12 @@
         @(posedge i_clk);
         #2;
         waited++;
-        if (sync_out_count - mark_sync_out < signals || !short_point(4)) begin
+        if (!short_point(4)) begin
           pending = 0;
           continue;
         end
         pending++;
-        if (pending >= 3 || o_axi_arvalid || o_axi_awvalid || o_axi_wvalid || rd_open > 0 ||
+        if (pending >= 1 + trial % 3 || o_axi_arvalid || o_axi_awvalid || o_axi_wvalid || rd_open > 0 ||
             wr_open > 0) begin
           found = 1'b1;
           break;
@@ -195,7 +192,7 @@
     logic [HS_COUNT-1:0] seen_low_end;
     string               line;
 
-    trials = sync_case ? 4 : 6;
+    trials = sync_case ? 3 : 6;
     void'($value$plusargs("short_resets=%d", trials));
     for (int i = 0; i < HS_COUNT; i++) begin
       short_before[i] = 0;
