@@ -53,10 +53,11 @@ The tests run at the levels below. Each is a make target of ``make test``.
 A top-level test is a case run in a mode. The case holds the rings, the
 memory image, the expected memory and the expected errors, and is written by
 a case writer of the model (``dv/model/gen_*cases.py``). The case lists are
-``TOP_CASES``, ``TOP_MODES`` and ``RED_CASES`` in the Makefile and in the
-includes ``dv/tests/mk/*.mk``. A test is named ``top-<case>`` in normal mode
-and ``top-<case>--<mode>`` otherwise, and ``reduced-<case>`` on the reduced
-build.
+``TOP_CASES``, ``TOP_MODES``, ``RED_CASES`` and ``RED_MODES`` in the
+Makefile and in the includes ``dv/tests/mk/*.mk``. A test is named
+``top-<case>`` in normal mode and ``top-<case>--<mode>`` otherwise, and
+``reduced-<case>`` or ``reduced-<case>--<mode>`` on the reduced build
+(make targets ``red-case-<case>`` and ``red-mode-<case>--<mode>``).
 
 1.2 Modes
 ---------
@@ -111,9 +112,21 @@ modes are listed below.
    * - ``quiesce_idle``
      - simple
      - A stop request to the idle NPU, then a reset of the NPU alone
+   * - ``reset_short``
+     - random, with AR, AW and W ready 30 %
+     - A run, then runs from the start that are each cut by a reset of the
+       NPU, the memory and the sync peer with ``i_rst_n`` low at exactly one
+       rising edge (``tb_reset.svh``), in a cycle where AR, W or AW waits
+       for its ready, where bursts are open with no request, or in a sync
+       case where the NPU's signal waits for the peer's acknowledge. The
+       handshake outputs of section 9 must be low in the cycle with
+       ``i_rst_n`` low and in the cycle after the edge, an ID read or a
+       doorbell starts in that cycle, the registers read back at their
+       reset values, and the last run ends and is checked as in normal mode
    * - ``regs``
      - simple
-     - The directed register test of ``tb_regs.svh``
+     - The directed register test of ``tb_regs.svh``, with partial strobes
+       on every read-write register (8)
 
 The memory timings are given below.
 
@@ -766,6 +779,36 @@ own.
    * - RREADY and BREADY low
      - The specification leaves them to the NPU, so they are not a
        stimulus.
+   * - Partial strobes on the read-write registers (8)
+     - The register mode (``mm_i8i8_in1stat--regs``,
+       ``reduced-reduced_mm--regs``, and ``sim2-`` of both) writes
+       RING_r_FETCH of every ring, disabled, with PWDATA 0x691bdf94 over
+       0x3b33 under PSTRB 1100, 0001, 0010 and 0000, then each strobe value
+       and eight random ones over random values, and IRQ_ENABLE,
+       RING_r_BASE_LO, BASE_HI, SIZE (values 1 to 15 only), TAIL and ENABLE
+       and four SYNC_COUNT_i the same way, 496 writes. Each read must give
+       the byte merge of the value read before the write and PWDATA under
+       PSTRB, under the field's mask, with no PSLVERR.
+       ``test-unit-csr`` checks the same FETCH writes at the fetch pointer
+       load of the register block. Run times of a whole run: 30 s and 7 s in
+       Verilator, 5 s and 2 s in the second simulator, under 1 s for the
+       unit, on a loaded machine.
+   * - Reset of one cycle in mid-traffic (9)
+     - ``rand_s1--reset_short``, ``sync_pair--reset_short`` and
+       ``reduced-reduced_mm--reset_short``, in both simulators (mode
+       ``reset_short`` of section 1.2). Six resets in the DMA cases, taking
+       AR, W and AW waiting for ready and bursts open with no request in
+       turn, and three in ``sync_pair`` while the NPU's SIGNAL waits for
+       the peer. The run prints, for each of the handshake outputs, how
+       many resets found it high in the cycle before the reset, in the
+       cycle with ``i_rst_n`` low and in the first cycle after it, and it
+       fails if no reset found ARVALID, AWVALID, WVALID, RREADY and BREADY
+       high before it (the SIGNAL's request in ``sync_pair``). For every
+       reset of any length the port monitor checks the outputs at the first
+       edge with ``i_rst_n`` high, and three assertions check that ARVALID,
+       AWVALID and WVALID stay high until their handshake while ``i_rst_n``
+       is high. Run times of a whole run, on a loaded machine: 38 s, 57 s
+       and 8 s in Verilator, 6 s, 7 s and 3 s in the second simulator.
    * - Performance figures (10)
      - Measured by ``make perf-mac`` and ``make perf-bus``, outside CI.
    * - Function and REDUCE rates with both cores at once (5.6.1, 5.8)
