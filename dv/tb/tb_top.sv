@@ -281,6 +281,7 @@ module tb_top;
   `include "tb_abort.svh"
   `include "tb_ring.svh"
   `include "tb_regs.svh"
+  `include "tb_reset.svh"
   `include "tb_cover.svh"
 
   always @(posedge i_clk) begin
