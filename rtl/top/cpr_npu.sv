@@ -182,16 +182,22 @@ module cpr_npu
   // ==========================================================================
   // Reset
   // ==========================================================================
-  // The reset input is registered once before it fans out to every control
-  // flop, so that its input delay and the reset tree do not share one cycle.
-  // Logic inside therefore leaves reset one cycle after the input rises. An
-  // APB access needs a setup cycle first, so one in the first cycle after
-  // reset still completes normally.
+  // The reset input is registered before it fans out to every control flop,
+  // so that its input delay and the reset tree do not share one cycle. The
+  // units enter reset one cycle after the input falls and leave it two
+  // cycles after the input rises, so that a reset of a single input cycle
+  // still holds them for two. Their assertions, which sample the state of the
+  // cycle before, would otherwise see the last valid of before the reset at
+  // the edge that releases it. An APB access needs a setup cycle first, so
+  // one in the first cycle after reset still completes normally.
   logic rst_n_q;
+  logic unit_rst_n_r;
   logic port_rst_n;
+  logic unit_port_n;
 
   always_ff @(posedge i_clk) begin
-    rst_n_q <= i_rst_n;
+    rst_n_q      <= i_rst_n;
+    unit_rst_n_r <= i_rst_n && rst_n_q;
   end
 
   // The register block also sees the input at once, so that an APB access
@@ -203,19 +209,21 @@ module cpr_npu
   // Handshake outputs
   // ==========================================================================
   // Registered outputs still hold their last value in the first cycle of a
-  // synchronous reset, and the units behind them leave reset a cycle after
-  // the input rises. Gating with both the input and its registered copy keeps
-  // every port quiet until the logic has left reset, after a reset of a
-  // single cycle too.
+  // synchronous reset, and the units behind them leave reset after the
+  // input rises. Gating each output with the input and the reset of the
+  // block that drives it keeps every port quiet until that block has left
+  // reset, after a reset of a single cycle too.
+  assign unit_port_n = i_rst_n && unit_rst_n_r;
+
   assign o_apb_pready   = apb_pready && port_rst_n;
   assign o_irq          = irq && port_rst_n;
-  assign o_axi_awvalid  = axi_awvalid && port_rst_n;
-  assign o_axi_wvalid   = axi_wvalid && port_rst_n;
-  assign o_axi_bready   = axi_bready && port_rst_n;
-  assign o_axi_arvalid  = axi_arvalid && port_rst_n;
-  assign o_axi_rready   = axi_rready && port_rst_n;
-  assign o_sync_out_req = sync_out_req && port_rst_n;
-  assign o_sync_in_ack  = sync_in_ack && port_rst_n;
+  assign o_axi_awvalid  = axi_awvalid && unit_port_n;
+  assign o_axi_wvalid   = axi_wvalid && unit_port_n;
+  assign o_axi_bready   = axi_bready && unit_port_n;
+  assign o_axi_arvalid  = axi_arvalid && unit_port_n;
+  assign o_axi_rready   = axi_rready && unit_port_n;
+  assign o_sync_out_req = sync_out_req && unit_port_n;
+  assign o_sync_in_ack  = sync_in_ack && unit_port_n;
 
   // ==========================================================================
   // Registers
@@ -260,7 +268,7 @@ module cpr_npu
   // ==========================================================================
   cpr_cmd u_cmd (
     .i_clk              (i_clk),
-    .i_rst_n            (rst_n_q),
+    .i_rst_n            (unit_rst_n_r),
     .i_ring_cfg         (ring_cfg),
     .o_ring_status      (ring_status),
     .i_ring_ptr_load    (ring_ptr_load),
@@ -312,7 +320,7 @@ module cpr_npu
   // ==========================================================================
   cpr_dma u_dma (
     .i_clk             (i_clk),
-    .i_rst_n           (rst_n_q),
+    .i_rst_n           (unit_rst_n_r),
     .o_axi_awid        (o_axi_awid),
     .o_axi_awaddr      (o_axi_awaddr),
     .o_axi_awlen       (o_axi_awlen),
@@ -376,7 +384,7 @@ module cpr_npu
   // ==========================================================================
   cpr_gbuf u_gbuf (
     .i_clk      (i_clk),
-    .i_rst_n    (rst_n_q),
+    .i_rst_n    (unit_rst_n_r),
     .i_rd_req   (gb_rd_req),
     .o_rd_ready (gb_rd_ready),
     .o_rd_rsp   (gb_rd_rsp),
@@ -410,7 +418,7 @@ module cpr_npu
 
   cpr_lut u_lut (
     .i_clk       (i_clk),
-    .i_rst_n     (rst_n_q),
+    .i_rst_n     (unit_rst_n_r),
     .i_load_valid(load_valid[0]),
     .i_load_first(load_first[0]),
     .i_load_func (load_func[0]),
@@ -425,7 +433,7 @@ module cpr_npu
 
   cpr_ppa_share u_lut_share (
     .i_clk  (i_clk),
-    .i_rst_n(rst_n_q),
+    .i_rst_n(unit_rst_n_r),
     .i_want (lut_want),
     .i_full (lut_full),
     .i_post (lut_post),
@@ -452,7 +460,7 @@ module cpr_npu
 
   cpr_red u_red (
     .i_clk      (i_clk),
-    .i_rst_n    (rst_n_q),
+    .i_rst_n    (unit_rst_n_r),
     .i_cmd_valid(red_cmd_valid),
     .i_cmd      (red_cmd),
     .o_cmd_ready(red_cmd_ready),
@@ -485,7 +493,7 @@ module cpr_npu
 
     cpr_core u_core (
       .i_clk          (i_clk),
-      .i_rst_n        (rst_n_q),
+      .i_rst_n        (unit_rst_n_r),
       .i_issue_valid  (core_issue_valid[c]),
       .i_issue        (core_issue[c]),
       .o_issue_ready  (core_issue_ready[c]),
@@ -542,7 +550,7 @@ module cpr_npu
   // ==========================================================================
   cpr_tmu u_tmu (
     .i_clk         (i_clk),
-    .i_rst_n       (rst_n_q),
+    .i_rst_n       (unit_rst_n_r),
     .i_issue_valid (tmu_issue_valid),
     .i_issue       (tmu_issue),
     .o_issue_ready (tmu_issue_ready),
