@@ -1603,14 +1603,17 @@ WVALID, RREADY, BREADY, PREADY, the sync request and acknowledge outputs and
 the interrupt are low. Control state is reset, datapath registers and RAM
 contents are not. Registers return to zero, rings are disabled, queues are
 empty and the sync counters are zero. A signal still in the outbound sync
-queue is lost. The reset input is registered once inside, so the logic enters
-and leaves reset one cycle after the input changes. The port outputs above
-are low from the first cycle with ``i_rst_n`` low to the first cycle after
-the logic has left reset, so they stay low in the first cycle with
-``i_rst_n`` high after a reset of any length, a single cycle included. That
-cycle accepts the setup phase of an APB access, so an access or a doorbell
-that starts in it completes normally. An inbound sync request that is held
-across the reset is taken once, from the second cycle. The activity
+queue is lost. The reset input is registered inside. The register block
+enters reset with the input and leaves it one cycle after the input rises.
+The other logic enters reset one cycle after the input falls and leaves it
+two cycles after the input rises, so it is held in reset for at least two
+cycles. The port outputs above are low from the first cycle with
+``i_rst_n`` low until the logic that drives them has left reset, after a
+reset of any length, a single cycle included. The first cycle with
+``i_rst_n`` high accepts the setup phase of an APB access, so an access or a
+doorbell that starts in it completes normally. The AXI and sync outputs stay
+low in the first two cycles with ``i_rst_n`` high, and an inbound sync
+request that is held across the reset is taken once, from the third cycle. The activity
 counters count one cycle behind their engines.
 
 AXI4 cannot cancel a burst. Reset may therefore be applied while the AXI port
