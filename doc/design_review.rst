@@ -796,3 +796,68 @@ writes a block tensor.
        compared word for word) and fp_store_all_codes (the codes read by a
        TMATMUL and stored unaligned with strobes), in both simulators
        (make test).
+
+8 Findings at the Ports of the Release
+======================================
+
+The faults below were shown at the top-level ports of the release, each with
+its input and the outcome that the specification gives. The fourth was
+found while the second was mended, by working host writes through the new
+rule. Each fix is specified in the interface specification (sections 6.1,
+6.4, 8 and 9).
+
+.. list-table:: Port faults
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - A write to RING_r_FETCH with PSTRB 0b1100, 0b0001, 0b0010 or 0b0000
+       loaded all of PWDATA[15:0] into the pointer.
+     - low
+     - The strobed bytes are merged into the pointer that the register
+       reads, and a write that strobes neither byte loads nothing.
+     - Register mode of the top-level testbench on both builds in both
+       simulators (partial strobes on every RW register), and
+       test-unit-csr.
+   * - P2
+     - The host disables a ring while its job A runs and job B of the ring
+       has been fetched ahead. B started once A had completed and wrote
+       memory that the host had taken back. The rewind of the fetch
+       pointer after a fetch error of a job not started moved the pointer
+       back over slots it had reported.
+     - high
+     - A job has started once its JOB reaches issue, and the fetch pointer
+       counts only the commands of started jobs. A JOB of a disabled ring
+       is dropped with the later commands of its ring, and the ring is
+       fetched again from the fetch pointer once it is enabled.
+     - Top-level cases ring_disable_ahead and ring_refetch_skip with their
+       reduced counterparts in both simulators, and the directed tests and
+       the fetch pointer monitor of test-unit-cmd.
+   * - P3
+     - With i_rst_n low at one edge only, RREADY, BREADY, the sync request
+       and the AXI valids of before the reset were offered in the cycle
+       after it, because the outputs were gated with the input alone while
+       the units leave reset after it.
+     - high
+     - Each output is gated with the input and with the reset of the block
+       that drives it, and the units are held in reset for at least two
+       cycles, so that their assertions see a clean state at release.
+     - Mode reset_short on rand_s1, sync_pair and reduced_mm in both
+       simulators, with the port monitor's checks of the first cycles
+       after every reset.
+   * - P4
+     - With the ring disabled, the host writes its base, size or fetch
+       pointer while a job of the ring is still being fetched ahead, or
+       while a job of it runs. The fetch went on from the new position as
+       part of the old job.
+     - medium
+     - Those writes are refused while a job of the ring runs. An accepted
+       write drops what was fetched of the ring and its fetch in progress,
+       as a dropped job does.
+     - test-unit-csr (writes in every enable and running state) and the
+       mid-fetch tests of test-unit-cmd.
