@@ -76,32 +76,13 @@ The targets of the specification below are missed.
        minimum input delay of zero passed on commit 9da95a1
        (doc/synthesis.rst, section 6.3). The path report has no margin
        against its run-to-run spread (doc/synthesis.rst, section 4.3).
-   * - 450 MHz in the path report of make synth
-     - Missed by 27.1 ps at 7 endpoints on commit 781b35a: the shift
-       amount of the rounding unit of one table engine lane, and the top
-       register of a new element in the V append (-23.9 ps). The path
-       report times the netlist before repair, and both units meet the
-       clock in layout with the same RTL (make pnr-UNIT, +496.5 ps and
-       +481.8 ps at WC), as does the reduced top level (make pnr). The
-       figure moves with unrelated RTL changes (doc/synthesis.rst, section
-       4.3): +24.4 ps on commit 71edf1a, -14.4 ps on commit 28caa3a and
-       -207.3 ps on commit 4884e5a, where the lanes of the table engine
-       shared one curve select register; each lane now keeps its own. The
-       layout estimate of the same run meets the clock with 140 ps to
-       spare; its report lists the gbuf read data into a core's PPA read
-       port at -51.0 ps against the budget that the core's estimate
-       leaves, which the timing of the whole meets. Two rounds of timing
-       changes were made for the floating-point formats (the split MXFP8
-       converter in the operand fetch, then the requantizer's key, the
-       reduction unit's converter and the combine adder's gap), and the
-       curve select registers after them.
    * - MAC arrays and accumulators at least 55 % of cell area
-     - Missed: 44.91 % for cpr_mpa_array, cpr_mpa_stat and cpr_acc
-       (92,477.9 um2 of 205,898.3 um2), and 36.85 % for cpr_mpa_array and
+     - Missed: 44.90 % for cpr_mpa_array, cpr_mpa_stat and cpr_acc
+       (92,540.9 um2 of 206,081.4 um2), and 36.84 % for cpr_mpa_array and
        cpr_acc alone (make synth). For 55 % at the present area of the
        counted units the rest of the design would have to come to
-       75,664 um2, against 113,420 um2 now. The post-processing arrays of
-       the two cores hold 59,516.0 um2 of it, because each of their 32
+       75,715 um2, against 113,541 um2 now. The post-processing arrays of
+       the two cores hold 59,571.4 um2 of it, because each of their 32
        lanes keeps a 24 x 24 rescale multiplier, a 24 x 9 multiplier, two
        FI32 adders and three rounding units to round where the
        specification rounds. Rounding fewer times would change the
@@ -356,6 +337,14 @@ The weaknesses below are open.
      - The tensor unit does not build the saturation of an MXFP8 result to
        448 x 2^X, because no merged block can exceed 448 x 2^127. An
        assertion (cpr_tmu_rmw) checks that no MXFP8 result needs it.
+   * - Margin of the path report
+     - The path report of make synth meets 2,220 ps by 3.1 ps on commit
+       337b998, at the V append's m_top_new_r, which is far inside the
+       run-to-run spread of synthesis (doc/synthesis.rst, section 4.3). On
+       commit 781b35a it missed by 27.1 ps at that register and at the
+       shift amount of a table engine lane's rounding unit, with the same
+       RTL of both units, so an unrelated change can make it miss again.
+       Both units meet the clock in their layouts (make pnr-UNIT).
    * - Requantizer latency
      - The requantizer's search keys take a stage of their own, so every
        output row, MXINT8 included, leaves the PPA one cycle later than in
