@@ -1,23 +1,6 @@
 // ============================================================================
 // tb_reset.svh  One-cycle resets in mid-traffic
 // ============================================================================
-// Section 9: the reset input is registered once inside, and the handshake
-// outputs are low from the first cycle with i_rst_n low to the first cycle
-// after the logic has left reset, so they stay low in the first cycle with
-// i_rst_n high after a reset of any length, a single cycle included.
-//
-// Mode reset_short: after a checked run, the case is run again from the
-// start several times, and each run is cut by a reset of the NPU, the memory
-// and the sync peer that holds i_rst_n low at exactly one rising edge k. Each
-// reset falls in a cycle where an AXI request waits for its ready (AR, W, AW
-// in turn), where bursts are open with no request raised, or in a sync case
-// where the NPU's signal waits for the peer's acknowledge. The handshake outputs
-// must be low in the cycle with i_rst_n low and in the cycle after edge k,
-// sampled in the middle of each cycle and just before the next edge (the
-// port monitor also checks them at edge k + 1). An APB access and a doorbell
-// start in the first cycle with i_rst_n high, and the next run starts from
-// the reset state. The last run goes to its end and is checked as in normal
-// mode.
 
   localparam int unsigned SHORT_KINDS = 5;
   localparam string       SHORT_KIND_NAME [SHORT_KINDS] = '{"AR waiting", "W waiting", "AW waiting",

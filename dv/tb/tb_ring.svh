@@ -1,14 +1,6 @@
 // ============================================================================
-// tb_ring.svh  Ring disabled while a job runs, with its next job fetched ahead
+// tb_ring.svh  Ring disabled with its next job fetched ahead
 // ============================================================================
-// Cupar-NPU Interface Specification, sections 6.1 and 6.4. Once the job
-// behind the running one (B) has been read from the ring at the port and a
-// job runs, the host clears the ring's enable. The running job ends, and B
-// must not start: the job count stays, no job runs, the fetch pointer reads
-// B's first slot, B's data is neither read nor written and no interrupt of
-// B is raised. The host then enables the ring, after writing its fetch
-// pointer to a later job when the case asks for it, and the run ends with
-// the usual checks.
 
   // ==========================================================================
   // Case lines
