@@ -334,6 +334,7 @@ def check_pp(v, build, rows_n, rows_m, outputs):
     reads = []
     for mode, arg in (("bias_mode", "bias_arg"), ("scale_mode", "scale_arg")):
         if v[mode] in (1, 2):
+            require(v[arg] >> 16 == 0, f"reserved {arg} bits")
             reads.append(vector_range(v[arg] & 0xFFFF, rows_n if v[mode] == 1 else rows_m,
                                       build.block))
     if v["func"]:

@@ -563,19 +563,8 @@ def write_cases(out, block, count, seed):
 # Comparison
 # ----------------------------------------------------------------------------
 
-def vector_arg_high(cmd, block, seen):
-    """Bias or rescale vector whose argument has bits 31:16 set."""
-    if cmd[0] not in (OP_TMATMUL, OP_POST) or cmd[0] == OP_POST and get_bits(cmd, 0, 9, 1):
-        return False
-    bias_mode, scale_mode = get_bits(cmd, 1, 24, 2), get_bits(cmd, 1, 27, 2)
-    return (bias_mode in (1, 2) and get_bits(cmd, 13, 16, 16) != 0
-            or scale_mode in (1, 2) and get_bits(cmd, 14, 16, 16) != 0)
-
-
 # Differences listed in doc/known_issues.rst, section 5
-KNOWN = {
-    "bias or rescale vector argument with bits 31:16 set": vector_arg_high,
-}
+KNOWN = {}
 
 
 def classify(cmd, block, status, reason, seen):
