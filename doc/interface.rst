@@ -484,7 +484,8 @@ malformed.
 -------
 
 A job is a JOB command followed by the rest of its commands. The job's length
-counts every command of the job, the JOB included.
+counts every command of the job, the JOB included. A JOB of length 0 is
+malformed, and its job is the JOB alone.
 
 .. table:: JOB fields
 
@@ -539,8 +540,10 @@ overflows a counter.
 WAIT reads the registered counter, so a signal that arrives in one cycle
 satisfies a WAIT from the next. When a signal and a WAIT meet on one counter
 in one cycle, the counter keeps its value. A host write to a counter
-(section 8) replaces its value, and a signal in the same cycle is added to
-the written value. A WAIT does not pass in the cycle its counter is written.
+(section 8) replaces its value. The write takes effect at the edge that
+completes the access (PREADY high). A signal transferred at that edge is
+added to the written value, and one at an earlier edge is overwritten. A
+WAIT does not pass in the cycle its counter is written.
 
 WAIT holds the issue of its whole ring, and rings are served round robin at
 job boundaries. Two clients whose jobs wait on each other across two NPUs can
@@ -622,8 +625,8 @@ writes is free.
    row_bytes      dw4[15:0]    1 to 65,535
    count1         dw5[15:0]    Rows in the inner dimension, at least 1
    count2         dw5[31:16]   Repeats of the inner dimension, at least 1
-   sys_stride1    dw6          Bytes between inner rows
-   sys_stride2    dw7          Bytes between outer repeats
+   sys_stride1    dw6          Bytes between inner rows, unsigned
+   sys_stride2    dw7          Bytes between outer repeats, unsigned
    gbuf_stride1   dw8[15:0]    Words between inner rows
    gbuf_stride2   dw8[31:16]   Words between outer repeats
    =============  ===========  =============================================
@@ -696,8 +699,10 @@ rotary enable, and runs in segment order. The fields are listed below.
    seg s: in1_base  dw(7+2s)     Bits 31:16
    seg s: out_base  dw(8+2s)     Bits 15:0
    bias_arg         dw13         Bias vector base (bits 15:0) or FI32
-                                 immediate
-   scale_arg        dw14         Rescale vector base or FI32 immediate
+                                 immediate. In modes 1 and 2, bits 31:16
+                                 are reserved
+   scale_arg        dw14         Rescale vector base or FI32 immediate, as
+                                 bias_arg
    aux_a            dw15[15:0]   Rotary cos base or combine tensor base
    aux_b            dw15[31:16]  Rotary sin base
    ===============  ===========  =============================================
@@ -713,11 +718,12 @@ selects one. The output pitch_k is used when there is more than one stationary
 row group and must hold a tile of min(streamed rows, BLOCK) rows. The output
 pitch_g is used when there is more than one streamed row group and must hold a
 full tile. A command that is both malformed and unsupported is reported as
-malformed. A JOB of length 0 is malformed. A WAIT with a non-zero peer is
-malformed. A vector along N is indexed by the output's N coordinate, counted
+malformed. A WAIT with a non-zero peer is malformed. A vector along N is indexed by the output's N coordinate, counted
 across the segments in order, and a vector along M by its M coordinate. The
 hardware picks lane or row indexing from each segment's stationary choice.
-Rotary and combine may not both be enabled.
+Rotary and combine may not both be enabled. An output that meets an input
+tensor, the partial sum, a vector or the combine tensor of its own command
+gives results that are not specified.
 
 **Causal init** (init 1). Output element (m, n), for row m of IN0 and row n of
 the segment's IN1, starts as the mask code where the key position init_b + n
@@ -741,10 +747,16 @@ it computes. Its rows are written into the accumulator buffer behind the
 drain of that buffer, and a row that is not written yet when the tile's
 first K step reaches it is passed straight to the accumulator lanes. The
 reads of a tile follow those of the tile before it without a gap, so the
-4 x 32 words of a full tile fit in the 32 x K cycles of the tile before it,
-and a TMATMUL with the partial-sum init runs at the streamed-row rate of one
-without from K = 4 on (make test-unit-core, cases core_preload_k4 and
-core_preload_rate). At K = 4 the port has no cycle to spare.
+4 x 32 words of a full tile fit in the 32 x K cycles of the tile before it.
+At K = 4 the preload takes every cycle of the port, so each gbuf bank
+conflict with the operand fetch costs the array a cycle. On the top level a
+TMATMUL with the partial-sum init therefore runs at the streamed-row rate of
+one without from K = 5 on, where it adds only the preload of its first tile
+(make perf-rows). At K = 4 and M = 256 it reaches 0.73 to 0.83 streamed rows
+per busy cycle of the array for N of 32 to 256, against 0.91 to 0.99
+without the init (make perf-rows, cases rows_k4_*). The core testbench,
+whose gbuf grants every read at once, gives the full rate from K = 4 on
+(make test-unit-core, cases core_preload_k4 and core_preload_rate).
 
 The checks below make a TMATMUL malformed: a field out of range, a core not
 present, a reserved code (init 3, function above 4, combine 3), comb_fp8 set
@@ -774,7 +786,7 @@ MXFP8.
    values x and y: x' = x c - y s and y' = x s + y c, each rounded once,
    where c and s are the cos and sin elements at column 2i (the elements at
    odd columns are not used). If x or y is the mask code, both pass
-   unchanged.
+   unchanged. With an odd N the value of the last column is not specified.
 5. **Function.** exp, reciprocal, inverse square root or SiLU through the
    table engine (cpr_lut).
 6. **Combine.** v x t (multiply, for gating) or v + t (add, for a residual),
@@ -794,7 +806,8 @@ the M coordinate is the row.
 The combine tensor is an MXINT8 tensor, or an MXFP8 tensor with comb_fp8, at
 aux_a with the output's tile grid, orientation and pitches (out_pitch_k,
 out_pitch_g), so tile (i, j) of it is at aux_a + i x out_pitch_g + j x
-out_pitch_k.
+out_pitch_k. Every segment reads its tile (i, j) from the same tensor at
+aux_a.
 
 The cos and sin tensors of rotary are MXINT8 tensors at aux_a and aux_b
 with one row per token position and the segment's N columns, stored as full
@@ -1470,11 +1483,13 @@ of the job by its length. If the end of the job lies beyond the tail, the
 ring stays empty until the host posts past it (6.1), so commands of an older
 lap are never run.
 
-The entry's command index is that of the failing burst's command for an AXI
-data error, of the rejected command for a malformed or unsupported one, and
-of the next command of the job not yet issued for a host abort. For an AXI
-error the entry also holds the burst's ID, its start address and the
-response.
+The entry's command index is the command's ring pointer (6.1). It is that
+of the failing burst's command for an AXI data error, of the rejected
+command for a malformed or unsupported one, of the next command of the job
+not yet issued for a host abort, and of the command whose read failed for a
+fetch error. For an AXI error the entry also holds the burst's ID and
+response, and the start address of a data burst, or the address of the
+command whose read failed for a fetch error.
 
 An error on a command fetch read belongs to the job whose command was being
 fetched. A job has started once its JOB command has reached issue. A fetch
@@ -1490,7 +1505,8 @@ Each started TMATMUL ends on its output tile in progress, or on its first
 tile if none was in progress. A core can hold two started commands, so the
 abort completes within the time to retire the DMA's outstanding bursts (at
 most 16 reads and 8 writes) plus two output tiles of a core (K x 32 cycles
-each, plus the drain of the last one), plus 64 cycles.
+each, plus the drain of the last one, at most BLOCK x BLOCK / 4 cycles at the
+slowest PPA rate of 5.6.1), plus 64 cycles.
 
 8 Registers
 ===========
@@ -1510,11 +1526,14 @@ The register map is given below.
    0x000    ID               RO      0x43505231
    0x004    CONFIG           RO      [7:0] BLOCK, [11:8] NUM_CORES,
                                      [19:12] NUM_BANKS, [23:20] NUM_RINGS
-   0x008    CONTROL          WO      [0] abort the running job (write 1)
+   0x008    CONTROL          WO      [0] abort the running job (write 1).
+                                     Reads as zero
    0x00C    STATUS           RO      [0] busy, [1] idle acknowledge,
                                      [2] job running, [3] outbound sync
                                      queue empty
-   0x010    IRQ_STATUS       W1C     [0] error, [1] fence, [2 + r] job done r
+   0x010    IRQ_STATUS       W1C     [0] error, set by every error of the
+                                     error causes table, logged or dropped,
+                                     [1] fence, [2 + r] job done r
    0x014    IRQ_ENABLE       RW      As IRQ_STATUS
    0x020    ERR_STATUS       RO/W1C  [2:0] entries held, [8] overflow.
                                      Writing bit 31 clears the log.
@@ -1527,7 +1546,8 @@ The register map is given below.
    0x100    RING_r_BASE_LO   RW      r = 0 to 3 at 0x100 + 32r. Bits 31:6 of
                                      the base, bits 5:0 read as zero
    0x104    RING_r_BASE_HI   RW      [7:0] base bits 39:32
-   0x108    RING_r_SIZE      RW      [3:0] n, size 2^n commands, 1 to 15
+   0x108    RING_r_SIZE      RW      [3:0] n, size 2^n commands, 1 to 15. A
+                                     value outside 1 to 15 is refused
    0x10C    RING_r_TAIL      RW      [15:0] tail (doorbell)
    0x110    RING_r_FETCH     RW      [15:0] fetch pointer (6.1)
    0x114    RING_r_ENABLE    RW      [0] enable. Cleared by the NPU on a

@@ -319,12 +319,12 @@ The weaknesses below are open.
        the reduced build), so a faulty length that brings the sum to 256 or
        more wraps and passes the assertion. The lengths the DMA issues are
        below 16 by design.
-   * - Decoder checks against the model
-     - make probe-cmddec ran 48,000 random commands of each build size
-       through the decoder against the model's decode(), and one
-       difference remains: the decoder rejects a bias or rescale vector
-       argument with bits 31:16 set, which the model takes and the
-       specification does not settle.
+   * - Abort bound
+     - No test measures the abort time against the bound of section 7 of
+       the specification. The abort cases check it only against the
+       assertion of the issue stage, 8,192 cycles from the abort, and the
+       bound's drain figure does not count waits of the PPA's writes for
+       their gbuf banks.
    * - Words outside the expected list of a core case
      - The core testbench compares only the words that a case lists, so a
        write to another word goes unnoticed except in core_fmt_pad4 and
