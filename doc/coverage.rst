@@ -240,7 +240,7 @@ offset inside the error-log or ring block reaches them.
 =========
 
 The figures below were measured by ``make test`` and ``make
-coverage-check`` in ``.ci/run`` on commit 781b35a. Each cell gives the
+coverage-check`` in ``.ci/run`` on commit 48c9500. Each cell gives the
 percentage and, in parentheses, covered points over points after the
 exclusions, with every test merged and with the unit's own testbench alone.
 
@@ -249,31 +249,33 @@ exclusions, with every test merged and with the unit's own testbench alone.
    =====  =====  ================  ================  ===================  =====================  ======================================================
    Unit   Files  Line              Branch            Line, own testbench  Branch, own testbench  Own testbench
    =====  =====  ================  ================  ===================  =====================  ======================================================
-   csr    1      98.1 (51/52)      97.9 (47/48)      96.2 (50/52)         97.9 (47/48)           test-unit-csr
-   cmd    11     100.0 (139/139)   99.2 (262/264)    98.6 (137/139)       96.2 (254/264)         test-unit-cmd
+   csr    1      98.3 (57/58)      100.0 (50/50)     96.6 (56/58)         98.0 (49/50)           test-unit-csr
+   cmd    11     100.0 (146/146)   99.3 (278/280)    98.6 (144/146)       96.4 (270/280)         test-unit-cmd
    dma    10     100.0 (102/102)   99.5 (213/214)    100.0 (102/102)      99.5 (213/214)         test-unit-dma
-   gbuf   4      100.0 (40/40)     100.0 (25/25)     100.0 (40/40)        92.0 (23/25)           test-unit-gbuf
+   gbuf   4      100.0 (40/40)     96.0 (24/25)      100.0 (40/40)        92.0 (23/25)           test-unit-gbuf
    fp8    2      100.0 (5/5)       100.0 (10/10)     100.0 (5/5)          100.0 (10/10)          test-unit-core
    ram    2      100.0 (9/9)       100.0 (16/16)     100.0 (9/9)          100.0 (16/16)          test-unit-ram
    fifo   1      100.0 (12/12)     100.0 (14/14)     100.0 (12/12)        100.0 (14/14)          test-unit-fifo
    mpa    10     100.0 (106/106)   99.6 (229/230)    100.0 (106/106)      97.8 (225/230)         test-unit-core
    acc    4      100.0 (77/77)     98.0 (147/150)    94.8 (73/77)         94.0 (141/150)         test-unit-acc
-   ppa    16     97.7 (300/307)    98.5 (402/408)    78.5 (241/307)       65.2 (266/408)         test-unit-acc, test-unit-requant, test-unit-ppacore
+   ppa    16     97.4 (299/307)    98.3 (401/408)    78.5 (241/307)       65.2 (266/408)         test-unit-acc, test-unit-requant, test-unit-ppacore
    red    4      100.0 (105/105)   98.4 (124/126)    100.0 (105/105)      96.0 (121/126)         test-unit-red
    tmu    4      97.6 (83/85)      100.0 (146/146)   97.6 (83/85)         99.3 (145/146)         test-unit-tmu
    lut    5      96.2 (100/104)    100.0 (70/70)     96.2 (100/104)       98.6 (69/70)           test-unit-lut
    top    1      100.0 (1/1)       -                 100.0 (1/1)          -                      test-top, test-reduced
-   Total  78     98.8 (1130/1144)  99.1 (1705/1721)
+   Total  78     98.7 (1142/1157)  99.0 (1722/1739)
    =====  =====  ================  ================  ===================  =====================  ======================================================
 
-Both totals meet the specification's 90 %. The summary named 354 tests and
-merged 352. ``core_rate_k2`` and ``core_rate_k2_fp8``, known issues, failed
+Both totals meet the specification's 90 %. The summary named 364 tests and
+merged 362. ``core_rate_k2`` and ``core_rate_k2_fp8``, known issues, failed
 as expected and their counts are not merged. All 72 cover points of the
 testbenches and all 72 of the test plan were reached. ``cpr_cmd_queues``
 holds only instances and continuous assignments without conditions, so it
 has no points, and the packages have none either. The uncovered regions of
 section 5 were listed on commit a818a86 and were not drawn again from this
-run.
+run. A branch of the gbuf (``cpr_gbuf.sv`` line 346, a bank's stall counter
+at its limit) and one line and one branch of the PPA, reached on commit
+781b35a, were not reached in this run.
 
 5 Uncovered Regions
 ===================

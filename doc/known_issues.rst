@@ -89,12 +89,10 @@ The targets of the specification below are missed.
        specification's arithmetic.
    * - CI time aim of half an hour
      - Missed. .ci/run passed on a clean clone with an empty HOME in
-       45 min 9 s on commit 7baf800, alone on the machine of 8 cores, and
-       in 49 min 39 s on commit 781b35a with a layout and proofs sharing
-       the machine for its first 20 minutes. It holds lint, elab, 560
+       49 min 10 s on commit 48c9500, on the machine of 8 cores with an
+       optimized simulator build beside it. It holds lint, elab, 578
        passing tests of make test with coverage counters, the coverage
-       summary, make formal (69 s) and make mutants (67 rows in 1,078 s on
-       commit 781b35a).
+       summary, make formal (63 s) and make mutants (67 rows in 1,020 s).
 
 4 Checks Not Run
 ================

@@ -237,16 +237,18 @@ names the fastest target that was seen to kill it.
 
 The table below was printed by ``run_mutants.py --rst`` from the outcomes of
 ``make mutants`` in ``.ci/run`` on commit 781b35a, and gives the target
-that ran each row. ``make mutants`` killed 67 of the 67 ``ci`` rows in
-1,078 s. The two ``waived`` rows are not run: M71 and M74 of draw 12
+that ran each row. On commit 48c9500 ``make mutants`` killed the 67 ``ci``
+rows again with the same targets, in 1,020 s. The two ``waived`` rows are not run: M71 and M74 of draw 12
 survived the targets that were tried (test-unit-requant for M71;
 test-unit-core-fmt_f8, rand_fp_s231, rand_s101, in1s_8x4_fi32 and fmt_pad4
 for M74), and the note of each row gives the reason. M81 survived its first
 run and was killed once the V append rows gained older maxima in the
 lowest normal binade. The
 ``equivalent`` rows are proved by ``make mutants-equiv`` (section 5) and are
-not run by ``make mutants``. Their outcome is that of ``make mutants-equiv``
-on commit 9da95a1, because their modules have not changed since.
+not run by ``make mutants``. Their outcome is that of ``make mutants-equiv``:
+M12, whose issue stage changed, was proved again on commit 337b998, where
+its proof also failed on the control rows M13 and M17 (section 5), and the
+others on commit 9da95a1, because their modules have not changed since.
 
 .. table:: Mutant rows and outcomes (make mutants)
 
