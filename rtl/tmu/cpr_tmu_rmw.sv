@@ -46,9 +46,9 @@ module cpr_tmu_rmw
   typedef logic [Q_W-1:0] q_t;
   typedef logic [Q_MAX-1:0] thermo_t;
   typedef logic signed [D_W-1:0] dexp_t;
-  // The registered top of a new element fits one bit less, whose top bit
-  // would only copy the sign
-  typedef logic signed [D_W-2:0] dtop_t;
+  // Top of a new element less its place, from -9 to 1
+  localparam int unsigned OFFSET_W = 5;
+  typedef logic signed [OFFSET_W-1:0] offset_t;
   typedef logic [CODE_W-1:0] code_t;
   typedef logic [ELEM_W-1:0] magnitude_t;
 
@@ -406,7 +406,7 @@ module cpr_tmu_rmw
   dexp_t             new_place;
   dexp_t             new_length;
   logic              new_power;
-  dtop_t             top_new;
+  offset_t           top_offset;
 
   always_comb begin
     new_dec      = e4m3_decode(x_tok_r);
@@ -427,17 +427,19 @@ module cpr_tmu_rmw
                             dexp_t'(x_esrc_r) + dexp_t'(new_dec.binade) - SIGNIFICAND_BIAS;
     end
 
-    // The FI32 exponent plus 16 for MXINT8, the fit exponent for MXFP8. A
+    // The top is the FI32 exponent plus 16 for MXINT8 and the fit exponent
+    // for MXFP8. Only its offset from the place is formed here, and the sum
+    // is left to stage E beside the search, to keep stage M short. A
     // negative power of two has one significant bit less.
     new_length = bit_length(new_token.magnitude);
     new_power  = (new_token.magnitude & (new_token.magnitude - ELEM_W'(1))) == '0;
     if (x_op_r.dst_fp8) begin
-      top_new = dtop_t'(new_place + new_length - UNIT_BIAS +
-                        dexp_t'((new_token.magnitude << (dexp_t'(ELEM_W) - new_length)) >
-                                FIT_SIGNIFICAND));
+      top_offset = offset_t'(new_length - UNIT_BIAS +
+                             dexp_t'((new_token.magnitude << (dexp_t'(ELEM_W) - new_length)) >
+                                     FIT_SIGNIFICAND));
     end else begin
-      top_new = dtop_t'(new_place + new_length + dexp_t'(1) -
-                        dexp_t'(new_token.negative && new_power) - INT_BIAS);
+      top_offset = offset_t'(new_length + dexp_t'(1) -
+                             dexp_t'(new_token.negative && new_power) - INT_BIAS);
     end
   end
 
@@ -447,7 +449,7 @@ module cpr_tmu_rmw
   word_t   m_word_r;
   thermo_t m_old_thermo_r;
   logic    m_new_live_r;
-  dtop_t   m_top_new_r;
+  offset_t m_top_offset_r;
   token_t  m_token_r;
   dexp_t   m_new_place_r;
   bexp_t   m_eold_r;
@@ -458,7 +460,7 @@ module cpr_tmu_rmw
     m_word_r       <= old_word;
     m_old_thermo_r <= old_thermo;
     m_new_live_r   <= new_token.magnitude != '0;
-    m_top_new_r    <= top_new;
+    m_top_offset_r <= top_offset;
     m_token_r      <= new_token;
     m_new_place_r  <= new_place;
     m_eold_r       <= old_exp;
@@ -475,6 +477,7 @@ module cpr_tmu_rmw
   logic  m_fp8;
   q_t    old_q;
   dexp_t top_old;
+  dexp_t top_new;
   dexp_t top;
   dexp_t top_min;
   bexp_t block_exp;
@@ -487,13 +490,14 @@ module cpr_tmu_rmw
   always_comb begin
     old_q   = thermo_q(m_old_thermo_r);
     top_old = dexp_t'(m_eold_r) + dexp_t'(old_q) - (m_fp8 ? FP8_BIAS : INT_BIAS);
+    top_new = m_new_place_r + dexp_t'(m_top_offset_r);
     top_min = m_fp8 ? X_MIN : TOP_MIN;
     if (old_q == '0) begin
-      top = dexp_t'(m_top_new_r);
+      top = top_new;
     end else if (!m_new_live_r) begin
       top = top_old;
     end else begin
-      top = (top_old > dexp_t'(m_top_new_r)) ? top_old : dexp_t'(m_top_new_r);
+      top = (top_old > top_new) ? top_old : top_new;
     end
     if (old_q == '0 && !m_new_live_r) begin
       block_exp = BLOCK_EXP_EMPTY;
