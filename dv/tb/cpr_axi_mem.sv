@@ -82,6 +82,7 @@ module cpr_axi_mem #(
     logic [7:0]      len;
     logic [1:0]      resp;
     logic [7:0]      err_beat;
+    logic            beat_fault;
     logic [31:0]     serial;
     logic [63:0]     ready;
   } burst_t;
@@ -114,6 +115,23 @@ module cpr_axi_mem #(
   addr_t       err_range_lo     = '0;
   addr_t       err_range_hi     = '0;
   logic [1:0]  err_range_resp   = RESP_SLVERR;
+
+  // Beat fault: R beats that hold a byte of the range are answered with its
+  // response, in the first bursts that touch it (every burst when the count
+  // is zero), and the other beats of those bursts with OKAY
+  bit          beat_fault_on    = 1'b0;
+  addr_t       beat_fault_lo    = '0;
+  addr_t       beat_fault_hi    = '0;
+  logic [1:0]  beat_fault_resp  = RESP_SLVERR;
+  int unsigned beat_fault_count = 0;
+  int unsigned beat_fault_used  = 0;
+
+  // Read latency by address range, first match. With a range set, read data
+  // is returned from the oldest ready burst of any ID, so a short latency can
+  // overtake a long one of another ID.
+  addr_t       lat_range_lo [$];
+  addr_t       lat_range_hi [$];
+  int unsigned lat_range_cycles [$];
 
   // Bursts answered with an error, first and last byte
   addr_t       err_burst_lo [$];
@@ -298,6 +316,28 @@ module cpr_axi_mem #(
 
   function automatic void clear_error_range();
     err_range_on = 1'b0;
+  endfunction
+
+  function automatic void set_beat_fault(input addr_t lo, input addr_t hi, input logic [1:0] resp,
+                                         input int unsigned count);
+    beat_fault_on    = 1'b1;
+    beat_fault_lo    = lo;
+    beat_fault_hi    = hi;
+    beat_fault_resp  = resp;
+    beat_fault_count = count;
+    beat_fault_used  = 0;
+  endfunction
+
+  // Bursts that the beat fault has answered so far
+  function automatic int unsigned beat_fault_bursts();
+    return beat_fault_used;
+  endfunction
+
+  function automatic void add_read_latency(input addr_t lo, input addr_t hi, input int unsigned cycles);
+    lat_range_lo.push_back(lo);
+    lat_range_hi.push_back(hi);
+    lat_range_cycles.push_back(cycles);
+    $display("NOTE memory read latency %0d for bursts touching 0x%010h to 0x%010h", cycles, lo, hi);
   endfunction
 
   function automatic void clear_error_log();
@@ -680,6 +720,12 @@ module cpr_axi_mem #(
     rd_count++;
     lat = pick(rd_lat_min, rd_lat_max);
     if (chance(rd_lat_long_pct)) lat = rd_lat_long;
+    for (int i = 0; i < lat_range_lo.size(); i++) begin
+      if (touches(i_araddr, i_arlen, lat_range_lo[i], lat_range_hi[i])) begin
+        lat = lat_range_cycles[i];
+        break;
+      end
+    end
     b.addr   = i_araddr;
     b.id     = i_arid;
     b.len    = i_arlen;
@@ -687,6 +733,15 @@ module cpr_axi_mem #(
     b.ready  = cycle + 64'(lat);
     b.resp   = RESP_OKAY;
     b.err_beat = '0;
+    b.beat_fault = 1'b0;
+    if (beat_fault_on && touches(i_araddr, i_arlen, beat_fault_lo, beat_fault_hi) &&
+        (beat_fault_count == 0 || beat_fault_used < beat_fault_count)) begin
+      b.beat_fault = 1'b1;
+      beat_fault_used++;
+      err_burst_lo.push_back(i_araddr);
+      err_burst_hi.push_back(beat_addr(i_araddr, int'(i_arlen)) | BYTE_MASK);
+      err_burst_id.push_back(int'(i_arid));
+    end
     if (err_read_nth != 0 && rd_count == err_read_nth) b.resp = err_read_resp;
     if (err_range_on && touches(i_araddr, i_arlen, err_range_lo, err_range_hi)) b.resp = err_range_resp;
     if (b.resp != RESP_OKAY && err_mid_burst && i_arlen != 0) begin
@@ -709,6 +764,7 @@ module cpr_axi_mem #(
     b.ready  = '0;
     b.resp   = RESP_OKAY;
     b.err_beat = '0;
+    b.beat_fault = 1'b0;
     if (err_range_on && touches(i_awaddr, i_awlen, err_range_lo, err_range_hi)) b.resp = err_range_resp;
     serial_next++;
     wr_accepted++;
@@ -755,7 +811,8 @@ module cpr_axi_mem #(
   endfunction
 
   // Choose among the IDs whose oldest burst is ready: at random when
-  // reordering, else the oldest overall.
+  // reordering, else the oldest overall, or the oldest ready one when a
+  // latency range is set.
   function automatic int find_ready(ref burst_t q[$]);
     int candidates[$];
     bit seen[int unsigned];
@@ -765,7 +822,7 @@ module cpr_axi_mem #(
       if (q[i].ready <= cycle) begin
         candidates.push_back(i);
         if (!reorder) break;
-      end else if (!reorder) begin
+      end else if (!reorder && lat_range_lo.size() == 0) begin
         break;
       end
     end
@@ -797,6 +854,11 @@ module cpr_axi_mem #(
 
   // An error burst answers OKAY on the beats before its first error beat
   function automatic logic [1:0] beat_resp(input burst_t b, input int unsigned beat);
+    addr_t a;
+    if (b.beat_fault) begin
+      a = beat_addr(b.addr, beat);
+      if (a <= beat_fault_hi && a + addr_t'(BYTES - 1) >= beat_fault_lo) return beat_fault_resp;
+    end
     if (beat < int'(b.err_beat)) return RESP_OKAY;
     return b.resp;
   endfunction

@@ -12,6 +12,8 @@
     int index_hi;
     int resp;
     bit addr_fault;
+    bit addr_exact;
+    logic [39:0] addr;
   } err_entry_t;
 
   err_entry_t      err_entries [$];
@@ -86,8 +88,10 @@
       entry.index_lo   = int'(to_num(fields[4], line));
       entry.index_hi   = int'(to_num(fields[5], line));
       entry.resp       = to_resp_or_none(fields[6], line);
-      if (fields[7] != "fault" && fields[7] != "-") $fatal(1, "tb_top: bad address check in: %s", line);
+      // The address is checked against the failed bursts, taken as given, or not at all
       entry.addr_fault = (fields[7] == "fault");
+      entry.addr_exact = !entry.addr_fault && fields[7] != "-";
+      entry.addr       = entry.addr_exact ? 40'(to_num(fields[7], line)) : '0;
       err_entries.push_back(entry);
       return 1'b1;
     end
@@ -479,6 +483,9 @@
       if (entry.addr_fault && !u_mem.error_burst_holds(addr, int'(addr_hi[13:12]))) begin
         fail($sformatf("error entry %0d: address 0x%010h and ID %0d match no burst answered with an error",
                        slot, addr, addr_hi[13:12]));
+      end
+      if (entry.addr_exact && addr != entry.addr) begin
+        fail($sformatf("error entry %0d: address 0x%010h, expected 0x%010h", slot, addr, entry.addr));
       end
     end
 

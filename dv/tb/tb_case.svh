@@ -361,6 +361,7 @@
         done = u_peer.done() && abort_state != 2;
       end
       abort_poll();
+      host_sample();
       if (host_abort_state == 1 || host_abort_state == 2) done = 1'b0;
       for (int r = 0; r < NUM_RINGS; r++) begin
         if (!ring_used[r]) continue;

@@ -25,6 +25,30 @@
   // Cycles between the end of the run and the final checks
   int unsigned     host_settle = 0;
 
+  // Byte ranges in which no beat may be touched by two bursts of its kind
+  bit              once_write [$];
+  logic [39:0]     once_lo [$];
+  logic [39:0]     once_hi [$];
+  int unsigned     once_seen [2][logic [39:0]];
+
+  // Fetch pointers sampled at every host poll: each sample lies in the
+  // range, counted modulo 2^16 from its low end, and none is below the one
+  // before
+  int              watch_ring [$];
+  logic [15:0]     watch_low [$];
+  logic [15:0]     watch_high [$];
+  logic [15:0]     watch_last [$];
+  bit              watch_started [$];
+  string           watch_trail [$];
+  int unsigned     watch_samples [$];
+
+  // Beat fault of the case, armed at the start of each run
+  bit              fault_set = 1'b0;
+  logic [39:0]     fault_lo = '0;
+  logic [39:0]     fault_hi = '0;
+  logic [1:0]      fault_resp = 2'b10;
+  int unsigned     fault_count = 0;
+
   function automatic logic [11:0] host_reg(input string name, input string line);
     int    ring;
     string field;
@@ -122,6 +146,36 @@
       host_settle = int'(to_num(fields[1], line));
       return 1'b1;
     end
+    if (fields[0] == "port_once" && fields.size() == 4) begin
+      once_write.push_back(to_kind(fields[1], line));
+      once_lo.push_back(40'(to_num(fields[2], line)));
+      once_hi.push_back(40'(to_num(fields[3], line)));
+      return 1'b1;
+    end
+    if (fields[0] == "fetch_watch" && fields.size() == 4) begin
+      watch_ring.push_back(host_ring(fields[1], line));
+      watch_low.push_back(16'(to_num(fields[2], line)));
+      watch_high.push_back(16'(to_num(fields[3], line)));
+      watch_last.push_back('0);
+      watch_started.push_back(1'b0);
+      watch_trail.push_back("");
+      watch_samples.push_back(0);
+      return 1'b1;
+    end
+    if (fields[0] == "read_latency_range" && fields.size() == 4) begin
+      u_mem.add_read_latency(40'(to_num(fields[1], line)), 40'(to_num(fields[2], line)),
+                             int'(to_num(fields[3], line)));
+      return 1'b1;
+    end
+    if (fields[0] == "beat_fault" && fields.size() == 5) begin
+      fault_set   = 1'b1;
+      fault_lo    = 40'(to_num(fields[1], line));
+      fault_hi    = 40'(to_num(fields[2], line));
+      fault_resp  = to_resp(fields[3], line);
+      fault_count = int'(to_num(fields[4], line));
+      if (fault_count == 0) $fatal(1, "tb_top: a beat fault needs a count of bursts: %s", line);
+      return 1'b1;
+    end
     if (fields[0] != "host" || fields.size() < 2) return 1'b0;
 
     // Steps
@@ -136,6 +190,11 @@
     end else if (fields[1] == "wait_jobs" && fields.size() == 4) begin
       host_push("wait_jobs", text, ring_reg(host_ring(fields[2], line), RING_JOBS), '0,
                 40'(to_num(fields[3], line)), '0);
+    end else if (fields[1] == "wait_reg" && (fields.size() == 5 || fields.size() == 6)) begin
+      // Polls until the register reads the value under the mask. A limit in
+      // cycles fails the step once passed, and the poll goes on.
+      host_push("wait_reg", text, host_reg(fields[2], line), 40'(to_num(fields[3], line)),
+                40'(to_num(fields[4], line)), (fields.size() == 6) ? 40'(to_num(fields[5], line)) : '0);
     end else if (fields[1] == "wait_cycles" && fields.size() == 3) begin
       host_push("wait_cycles", text, '0, 40'(to_num(fields[2], line)), '0, '0);
     end else if (fields[1] == "write" && (fields.size() == 4 || fields.size() == 5)) begin
@@ -187,6 +246,23 @@
     return count;
   endfunction
 
+  // Bursts on each beat of the port_once ranges
+  function automatic void once_count(input bit write, input logic [39:0] addr, input logic [7:0] len,
+                                     input logic [2:0] size);
+    int unsigned bytes;
+    logic [39:0] beat;
+    bytes = 1 << size;
+    foreach (once_lo[i]) begin
+      if (once_write[i] != write) continue;
+      for (int k = 0; k <= int'(len); k++) begin
+        beat = (addr & ~40'(bytes - 1)) + 40'(bytes * k);
+        if (beat > once_hi[i] || beat + 40'(bytes - 1) < once_lo[i]) continue;
+        if (once_seen[write].exists(beat)) once_seen[write][beat]++;
+        else once_seen[write][beat] = 1;
+      end
+    end
+  endfunction
+
   function automatic string kind_name(input bit write);
     string name;
     name = "read";
@@ -216,6 +292,7 @@
         if (watch_on && !watch_write && burst_touches(o_axi_araddr, o_axi_arlen, watch_lo, watch_hi)) begin
           watch_hit = 1'b1;
         end
+        once_count(1'b0, o_axi_araddr, o_axi_arlen, o_axi_arsize);
       end
 
       // Each R beat's address from its burst, in order per ID
@@ -249,6 +326,7 @@
         if (watch_on && watch_write && burst_touches(o_axi_awaddr, o_axi_awlen, watch_lo, watch_hi)) begin
           watch_hit = 1'b1;
         end
+        once_count(1'b1, o_axi_awaddr, o_axi_awlen, o_axi_awsize);
       end
     end
   end
@@ -287,7 +365,16 @@
   // Host sequence
   // ==========================================================================
   task automatic host_start();
-    if (host_op.size() == 0 && count_lo.size() == 0 && order_lo[0].size() == 0) return;
+    if (fault_set) u_mem.set_beat_fault(fault_lo, fault_hi, fault_resp, fault_count);
+    once_seen[0].delete();
+    once_seen[1].delete();
+    foreach (watch_ring[i]) begin
+      watch_started[i] = 1'b0;
+      watch_trail[i]   = "";
+      watch_samples[i] = 0;
+    end
+    if (host_op.size() == 0 && count_lo.size() == 0 && order_lo[0].size() == 0 &&
+        once_lo.size() == 0 && watch_ring.size() == 0 && !fault_set) return;
     host_beat_read.delete();
     host_ar_start.delete();
     for (int r = 0; r < NUM_RINGS; r++) host_tail_mark[r] = cycle;
@@ -307,16 +394,68 @@
     host_armed = 1'b1;
   endtask
 
+  // One sample of each watched fetch pointer, taken at every host poll. The
+  // trail keeps each new value with its cycle after the doorbell.
+  task automatic host_sample();
+    logic [31:0] data;
+    logic [15:0] offset;
+    logic [15:0] span;
+    if (!host_armed || watch_ring.size() == 0) return;
+    reg_read(REG_STATUS, poll_status);
+    reg_read(REG_ERR_STATUS, poll_err);
+    foreach (watch_ring[i]) begin
+      reg_read(ring_reg(watch_ring[i], RING_FETCH), data);
+      watch_samples[i]++;
+      offset = data[15:0] - watch_low[i];
+      span   = watch_high[i] - watch_low[i];
+      if (offset > span) begin
+        fail($sformatf("RING_%0d_FETCH reads %0d, outside %0d to %0d", watch_ring[i], data[15:0],
+                       watch_low[i], watch_high[i]));
+      end else if (watch_started[i] && offset < watch_last[i] - watch_low[i]) begin
+        fail($sformatf("RING_%0d_FETCH moved back from %0d to %0d, %0d cycles after the doorbell (value@cycle:%s)",
+                       watch_ring[i], watch_last[i], data[15:0], cycle - doorbell_cycle, watch_trail[i]));
+      end
+      if (!watch_started[i] || data[15:0] != watch_last[i]) begin
+        watch_trail[i] = {watch_trail[i], $sformatf(" %0d@%0d", data[15:0], cycle - doorbell_cycle)};
+      end
+      watch_started[i] = 1'b1;
+      watch_last[i]    = data[15:0];
+    end
+  endtask
+
+  // The state that a host would read on a step that waits too long
+  task automatic host_report();
+    logic [31:0] status;
+    logic [31:0] err;
+    logic [31:0] jobs;
+    logic [31:0] fetch;
+    logic [31:0] enable;
+    reg_read(REG_STATUS, status);
+    reg_read(REG_ERR_STATUS, err);
+    $display("NOTE at cycle %0d after the doorbell: STATUS 0x%08h, ERR_STATUS 0x%08h", cycle - doorbell_cycle,
+             status, err);
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      if (!ring_used[r]) continue;
+      reg_read(ring_reg(r, RING_JOBS), jobs);
+      reg_read(ring_reg(r, RING_FETCH), fetch);
+      reg_read(ring_reg(r, RING_ENABLE), enable);
+      $display("NOTE ring %0d: JOBS %0d, FETCH %0d, ENABLE %0d", r, jobs, fetch[15:0], enable[0]);
+    end
+  endtask
+
   task automatic host_flow();
     logic [31:0]     data;
     logic            err;
     longint unsigned started;
     string           detail;
+    bit              timed_out;
     foreach (host_op[i]) begin
       detail = "";
+      timed_out = 1'b0;
       case (host_op[i])
         "wait_running": begin
           do begin
+            host_sample();
             reg_read(REG_STATUS, data);
             poll_status = data;
           end while (!data[2]);
@@ -338,6 +477,7 @@
         end
         "wait_jobs": begin
           forever begin
+            host_sample();
             reg_read(host_addr[i], data);
             poll_jobs = data;
             if (data == 32'(host_arg1[i])) break;
@@ -347,6 +487,23 @@
               break;
             end
           end
+        end
+        "wait_reg": begin
+          started = cycle;
+          forever begin
+            host_sample();
+            reg_read(host_addr[i], data);
+            if (host_addr[i] == REG_STATUS) poll_status = data;
+            if ((data & 32'(host_arg0[i])) == (32'(host_arg1[i]) & 32'(host_arg0[i]))) break;
+            if (host_arg2[i] != 0 && cycle - started > longint'(host_arg2[i]) && !timed_out) begin
+              // The report comes first, because the first simulator stops at a failure
+              host_report();
+              fail($sformatf("host step %0d (%s): register 0x%03h reads 0x%08h after %0d cycles",
+                             i, host_text[i], host_addr[i], data, cycle - started));
+              timed_out = 1'b1;
+            end
+          end
+          detail = $sformatf(", after %0d cycles", cycle - started);
         end
         "wait_cycles": begin
           repeat (int'(host_arg0[i])) @(posedge i_clk);
@@ -380,7 +537,35 @@
   // Checks
   // ==========================================================================
   task automatic check_host();
+    int unsigned twice;
+    int unsigned beats;
+    int unsigned seen [logic [39:0]];
+    if (fault_set && u_mem.beat_fault_bursts() != fault_count) begin
+      fail($sformatf("the beat fault at 0x%010h answered %0d bursts, the case needs %0d", fault_lo,
+                     u_mem.beat_fault_bursts(), fault_count));
+    end
     if (!host_armed) return;
+    foreach (once_lo[i]) begin
+      twice = 0;
+      beats = 0;
+      seen = once_seen[once_write[i]];
+      foreach (seen[beat]) begin
+        if (beat > once_hi[i] || beat + 40'(AXI_DATA_W / 8 - 1) < once_lo[i]) continue;
+        beats++;
+        if (seen[beat] > 1) twice++;
+      end
+      $display("NOTE %0d %s beats in 0x%010h to 0x%010h taken, %0d of them more than once",
+               beats, kind_name(once_write[i]), once_lo[i], once_hi[i], twice);
+      if (twice != 0) begin
+        fail($sformatf("%0d %s beats in 0x%010h to 0x%010h taken by more than one burst", twice,
+                       kind_name(once_write[i]), once_lo[i], once_hi[i]));
+      end
+    end
+    foreach (watch_ring[i]) begin
+      $display("NOTE RING_%0d_FETCH in %0d samples (value@cycle):%s", watch_ring[i], watch_samples[i],
+               watch_trail[i]);
+      if (watch_samples[i] == 0) fail($sformatf("RING_%0d_FETCH was never sampled", watch_ring[i]));
+    end
     foreach (count_lo[i]) begin
       $display("NOTE %0d %s beats in 0x%010h to 0x%010h, expected %0d",
                count_seen[i], kind_name(count_write[i]), count_lo[i], count_hi[i], count_want[i]);
