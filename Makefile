@@ -55,6 +55,9 @@ VL_LINT     := --lint-only -Wall
 # ============================================================================
 KNOWN_FAIL  ?= core_rate_k2 core_rate_k2_fp8 unit-cmd-ferr-twice unit-cmd-ferr-reenable \
                unit-cmd-ferr-reenable-again
+KNOWN_FAIL  += top-ferr_twice_ahead sim2-ferr_twice_ahead reduced-ferr_reduced_twice_ahead \
+               sim2-reduced-ferr_reduced_twice_ahead top-ferr_reenable_abort sim2-ferr_reenable_abort \
+               reduced-ferr_reduced_reenable_abort sim2-reduced-ferr_reduced_reenable_abort
 
 expect = $(if $(filter $(1),$(KNOWN_FAIL)),xfail,pass)
 

@@ -98,6 +98,42 @@ The tests below fail.
        say how an error on a read of an aborting job is logged, and the
        test takes the error causes table and IRQ_STATUS bit 0 of section 8
        to mean one entry for each fetch error.
+   * - ferr_twice_ahead, ferr_reduced_twice_ahead (make
+       top-case-ferr_twice_ahead, sim2-case-ferr_twice_ahead,
+       red-case-ferr_reduced_twice_ahead, sim2-red-ferr_reduced_twice_ahead)
+     - The stimulus of unit-cmd-ferr-twice at the top level. Job F of ring
+       0 is fetched ahead while job X of ring 1 runs, and the first beat of
+       F's command 3 fails. The host waits until ring 0 reads disabled and
+       clears and sets its enable with no write of its position, and the
+       same beat of F's second read fails. By section 7 of the
+       specification both errors are logged, F is dropped, the NPU goes
+       idle after X with ring 0 disabled at F's start, and F runs once when
+       the ring is enabled again. In the design each error disables the
+       ring as required, but from X's end on STATUS reads 0x9 (busy, no job
+       running), ERR_STATUS 0 and RING_0_JOBS 0, in both builds and both
+       simulators. The wait for the idle NPU fails after 3,000 cycles, where
+       the first simulator stops, and the second runs on to the cycle
+       watchdog.
+   * - ferr_reenable_abort, ferr_reduced_reenable_abort (make
+       top-case-ferr_reenable_abort, sim2-case-ferr_reenable_abort,
+       red-case-ferr_reduced_reenable_abort,
+       sim2-red-ferr_reduced_reenable_abort)
+     - The stimulus of unit-cmd-ferr-reenable at the top level. Job J of
+       ring 0 (slots 32 to 53) starts a load whose reads take 1,000 cycles,
+       and the burst that holds its command 10 returns 300 cycles late with
+       SLVERR on that command's first beat, so J is aborted while the
+       load's reads are out. During the abort the host posts job K and
+       clears and sets the ring's enable. By section 7 of the specification
+       J is not read or run again, RING_0_FETCH moves to J's end when the
+       abort ends and never back, K runs once and one error is logged. At
+       full size RING_0_FETCH moves back from 42 to 33 about when the abort
+       ends (1,239 cycles after the doorbell), where the first simulator
+       stops. In the second simulator a job still runs at the cycle
+       watchdog (STATUS 0xD) with RING_0_JOBS 0 and no write burst, so K
+       has not run. In the reduced build J's
+       slots are read again after the enable (64 of their 176 beats twice),
+       but no copy of J runs, the pointer moves on to 54 and 57 and K runs
+       once, so the case fails on the second read of J's slots alone.
 
 3 Targets Missed
 ================

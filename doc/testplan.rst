@@ -238,7 +238,8 @@ replaces the table, and ``--check``, which ``make test`` runs as
        pp_rotary, pp_bias, pp_scale, pp_combine, pp_fi32_out, post_mx8,
        post_fi32, post_large, post_inplace, post_extreme, pp_rand_s1,
        pp_rand_s2, pp_rand_s3, pp_rand_s4, pp_err_malformed, pp_err_function,
-       init_rand_s1, seg_rand_s1, pp_two_cores, pp_causal_large, fp_mm_pairs_a,
+       init_rand_s1, seg_rand_s1, pp_two_cores, pp_causal_large,
+       ferr_twice_ahead (XFAIL), ferr_reenable_abort (XFAIL), fp_mm_pairs_a,
        fp_mm_pairs_b, fp_mm_fp8_out, fp_mm_corners, fp_post_corners,
        fp_reduce_corners, fp_softmax_causal, fp_v_append, fp_store_all_codes,
        fp_rand_s1, fp_rand_s2, fp_rand_s3, fp_err_axi_then_clean, fp_pad4,
@@ -281,6 +282,7 @@ replaces the table, and ``--check``, which ``make test`` runs as
        tmu_reduced_heads, tmu_reduced_concat, tmu_reduced_zero_fill,
        tmu_reduced_k_append, tmu_reduced_v_append, tmu_reduced_decode,
        tmu_reduced_rand, tmu_reduced_copy_all_codes, pp_reduced, init_reduced,
+       ferr_reduced_twice_ahead (XFAIL), ferr_reduced_reenable_abort (XFAIL),
        fp_reduced_pairs, fp_reduced_misc, reduced_reduce, reduced_fn,
        ring_reduced_disable_ahead, ring_reduced_refetch_skip,
        ring_reduced_move_drop_load, ring_reduced_move_two_loads,
@@ -902,6 +904,50 @@ two. Each row names the commit of its figures.
        fail on the design and are reported as XFAIL (Known Issues, section
        2). Each runs about 5,500 cycles in under 1 s, most of them in a
        5,000-cycle wait for K (commit 8c086a2).
+   * - Fetch errors met by a ring enabled again, at the top level (6.1, 7)
+     - The cases of ``dv/model/gen_ferr_cases.py`` run the stimulus of the two
+       rows above through the whole NPU, in both builds and in normal mode in
+       both simulators. In ``ferr_twice_ahead`` job X of ring 1 (a load of
+       4,096 words, 1,536 in the reduced build, and a store of 8 words) runs
+       while job F of ring 0 (a JOB and three pairs of a load of up to 8 words
+       and a store of them) is fetched ahead, and the memory answers the first
+       beat of F's command 3 with SLVERR in the first two bursts that hold it.
+       The host waits until ring 0 reads disabled, checks that X still runs,
+       clears and sets the enable, and waits for the second error in the same
+       way. Once X is counted the NPU must go idle within 3,000 cycles with two
+       log entries, ring 0 disabled, its fetch pointer at F's start and no job
+       of it counted. The host then enables ring 0 and F must run once. In
+       ``ferr_reenable_abort`` ring 0 starts at pointer 32 with job J (slots 32
+       to 53: a JOB, a load of 1,024 words read 1,000 cycles after each AR, and
+       ten pairs). The burst that holds slot 42 comes 300 cycles late with
+       SLVERR on that slot's first beat. The host waits until the ring reads
+       disabled, posts job K at slots 54 to 56, and clears and sets the enable,
+       checking before and after that a job still runs. J's slots and its load
+       may be read once only, the pairs ahead of slot 42 may move each beat
+       once, those from slot 42 on none, and K's transfers exactly once. The
+       fetch pointer is read at every host poll and must stay from 32 to 57 and
+       never move back. One entry of cause 2 with index 42 and the address of
+       slot 42 must be logged, K counted and the pointer left at 57. Every log
+       entry of both cases is checked against the exact address of the failed
+       slot, and the memory must have failed as many bursts as the case asks. A
+       wait that is never met ends the case at its watchdog of 15,692 cycles
+       (10,572 reduced) for ``ferr_*twice_ahead`` and 8,100 for
+       ``ferr_*reenable_abort``. Both cases fail on the design and are reported
+       as XFAIL (Known Issues, section 2). Verilator stops at the first failed
+       check: ``ferr_twice_ahead`` about 7,250 cycles after the doorbell, in 31
+       s (4,770 and 6 s reduced), ``ferr_reenable_abort`` 1,239 cycles after it
+       in 5 s, and its reduced twin at its end in 3 s. The second simulator
+       runs on to the watchdog or the end in 8, 5, 3 and under 1 s. As a probe,
+       copies of the four cases in which the host writes ring 0's fetch pointer
+       with its own value before the enable (``ferr_*twice_ahead``) or enables
+       the ring only after the abort (``ferr_*reenable_abort``) passed on the
+       design of commit 91cd202 in both simulators, in 4,413, 2,007, 1,365 and
+       1,353 cycles, which shows that every check of the cases can be met. The
+       copies are not kept. ``test_ferr_cases`` of ``make test-model`` checks
+       that the committed cases are the writer's, and reads from their files
+       alone that F's and K's destinations hold their sources, that the pairs
+       of J from slot 42 on keep their bytes and that the fault, the log
+       entries and the beat counts name the slots and transfers of the jobs.
    * - Commands fetched before a ring move (6.1)
      - ``make formal-cmd_stale`` proves the stale flags of
        ``cpr_cmd_stale`` unbounded (Cupar-NPU Formal Proofs, section 2.5).
