@@ -3733,7 +3733,7 @@ module tb_cmd;
 
   always @(posedge clk) begin
     if (rst_n && dut.u_issue.i_ferr_valid && !dut.u_issue.o_ferr_ready &&
-        dut.u_issue.i_ring_move[dut.u_issue.i_ferr_entry.ring]) begin
+        dut.ring_move[dut.u_issue.i_ferr_entry.ring]) begin
       ferr_wait_moves++;
     end
   end
@@ -3788,8 +3788,8 @@ module tb_cmd;
     wait_stopped(1, name);
     first = cycle;
     while (!dut.u_issue.poison_r && cycle - first < STEP_LIMIT) @(posedge clk);
-    if (!dut.u_issue.poison_r || int'(dut.u_issue.poison_ring_r) != 1 ||
-        int'(dut.u_issue.poison_start_r) != p1) begin
+    if (!dut.u_issue.poison_r || int'(dut.u_issue.poison_entry_r.ring) != 1 ||
+        dut.u_issue.poison_entry_r.cmd_index != RING_PTR_W'(p1 + 3)) begin
       fail($sformatf("%s: Y's error not held at issue", name));
     end
 
@@ -3805,8 +3805,8 @@ module tb_cmd;
     wait_stopped(0, name);
     repeat (5) @(posedge clk);
     if (!dut.u_issue.i_ferr_valid || int'(dut.u_issue.i_ferr_entry.ring) != 0 ||
-        int'(dut.u_issue.i_ferr_job_start) != p0 || !dut.u_issue.poison_r ||
-        int'(dut.u_issue.poison_ring_r) != 1) begin
+        dut.u_issue.i_ferr_entry.cmd_index != RING_PTR_W'(p0 + 3) || !dut.u_issue.poison_r ||
+        int'(dut.u_issue.poison_entry_r.ring) != 1) begin
       fail($sformatf("%s: B's error not waiting at the fetcher behind Y's", name));
     end
     place_y = flight_place(1, p1);
