@@ -1496,10 +1496,16 @@ fetched. A job has started once its JOB command has reached issue. A fetch
 error in a running job aborts it as above. If the job has not started, it is
 dropped without an abort, the error is logged when its JOB reaches issue (at
 once if the JOB itself failed), and the fetch pointer, which has not counted
-the job (6.1), stays at the job's start so that the host can retry it. In
-every case the ring is disabled until the host enables it again, and the
-ring's stopped state holds until the host has seen the enable bit cleared. A
-running job of another ring is not affected.
+the job (6.1), stays at the job's start so that the host can retry it. Errors
+of several jobs that have not started, on one ring or on several, and of a
+job fetched again after its error, are each logged when the JOB of the
+failed copy reaches issue, in the order in which those JOBs were fetched. In every case the ring
+is disabled until the host enables it again, and the ring's stopped state
+holds until the host has seen the enable bit cleared. A ring whose running
+job is aborted by a fetch error is not fetched before that abort ends, even
+if the host enables it earlier. Fetching then resumes at the end of the job,
+so the commands of the aborted job are never fetched again. A running job of
+another ring is not affected.
 
 Each started TMATMUL ends on its output tile in progress, or on its first
 tile if none was in progress. A core can hold two started commands, so the

@@ -79,6 +79,9 @@ module cpr_cmd
   // decode stages
   localparam int unsigned IN_FLIGHT = BUF_DEPTH + 4;
 
+  // JOB numbers tell apart every JOB in flight and the running job
+  localparam int unsigned JOB_NUM_W = $clog2(IN_FLIGHT + 1);
+
   // ==========================================================================
   // Ring fetch
   // ==========================================================================
@@ -97,8 +100,9 @@ module cpr_cmd
   logic                        ferr_valid;
   logic                        ferr_ready;
   err_entry_t                  ferr_entry;
-  logic       [RING_PTR_W-1:0] ferr_job_start;
+  logic       [ JOB_NUM_W-1:0] ferr_job;
   logic                        ferr_started;
+  logic                        ferr_abort;
   logic                        skip_valid;
   logic       [    RING_W-1:0] skip_ring;
   logic       [RING_PTR_W-1:0] skip_start;
@@ -115,7 +119,8 @@ module cpr_cmd
   end
 
   cpr_cmd_fetch #(
-    .BUF_DEPTH(BUF_DEPTH)
+    .BUF_DEPTH(BUF_DEPTH),
+    .JOB_NUM_W(JOB_NUM_W)
   ) u_fetch (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
@@ -138,8 +143,9 @@ module cpr_cmd
     .o_err_valid      (ferr_valid),
     .i_err_ready      (ferr_ready),
     .o_err_entry      (ferr_entry),
-    .o_err_job_start  (ferr_job_start),
+    .o_err_job        (ferr_job),
     .o_err_started    (ferr_started),
+    .i_err_abort      (ferr_abort),
     .i_skip_valid     (skip_valid),
     .i_skip_ring      (skip_ring),
     .i_skip_start     (skip_start),
@@ -256,7 +262,10 @@ module cpr_cmd
   logic                       wait_ready;
   logic                       wait_take;
 
-  cpr_cmd_issue u_issue (
+  cpr_cmd_issue #(
+    .JOB_NUM_W (JOB_NUM_W),
+    .JOB_WINDOW(IN_FLIGHT)
+  ) u_issue (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
     .i_valid          (dec_valid),
@@ -297,14 +306,14 @@ module cpr_cmd
     .i_ferr_valid     (ferr_valid),
     .o_ferr_ready     (ferr_ready),
     .i_ferr_entry     (ferr_entry),
-    .i_ferr_job_start (ferr_job_start),
+    .i_ferr_job       (ferr_job),
     .i_ferr_started   (ferr_started),
+    .o_ferr_abort     (ferr_abort),
     .o_skip_valid     (skip_valid),
     .o_skip_ring      (skip_ring),
     .o_skip_start     (skip_start),
     .o_skip_end       (skip_end),
     .i_ring_stale     (ring_stale),
-    .i_ring_move      (ring_move),
     .i_ring_enable    (ring_enable),
     .o_start_valid    (start_valid),
     .o_start_ring     (start_ring),
@@ -407,5 +416,16 @@ module cpr_cmd
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign o_busy = issue_busy || fetch_busy || buf_valid || dec_valid;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  // Every JOB pushed reaches issue once, so the JOBs counted by the fetcher
+  // and not yet by issue are in flight and within the number range
+  a_job_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(JOB_NUM_W'(u_fetch.job_count_r - u_issue.head_job_r)) <= IN_FLIGHT);
+`endif
 
 endmodule

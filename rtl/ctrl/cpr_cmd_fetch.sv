@@ -6,6 +6,7 @@ module cpr_cmd_fetch
   import cpr_cmd_pkg::*;
 #(
   parameter int unsigned BUF_DEPTH = 16,
+  parameter int unsigned JOB_NUM_W = 5,
   localparam int unsigned FREE_W = $clog2(BUF_DEPTH + 1)
 ) (
   input logic i_clk,
@@ -37,8 +38,9 @@ module cpr_cmd_fetch
   output logic                        o_err_valid,
   input  logic                        i_err_ready,
   output err_entry_t                  o_err_entry,
-  output logic       [RING_PTR_W-1:0] o_err_job_start,
+  output logic       [ JOB_NUM_W-1:0] o_err_job,
   output logic                        o_err_started,
+  input  logic                        i_err_abort,
 
   // Skip after an abort
   input logic                  i_skip_valid,
@@ -142,8 +144,13 @@ module cpr_cmd_fetch
   logic       [        AXI_ID_W-1:0] err_id_r;
   logic       [AXI_ADDR_W-1:SLOT_SH] err_addr_r;
   axi_resp_e                         err_resp_r;
-  ptr_t                              err_start_r;
+  logic       [       JOB_NUM_W-1:0] err_job_r;
   logic                              err_started_r;
+
+  // JOBs pushed, and rings held from a fetch error that aborts their running
+  // job until the skip at the end of that abort
+  logic       [       JOB_NUM_W-1:0] job_count_r;
+  logic       [       NUM_RINGS-1:0] held_r;
 
   // ==========================================================================
   // Burst sizing per ring
@@ -259,7 +266,8 @@ module cpr_cmd_fetch
 
   always_comb begin
     for (int r = 0; r < NUM_RINGS; r++) begin
-      ring_ready[r] = (ring_burst_r[r] != '0) && i_ring_cfg[r].enable && !stopped_r[r];
+      ring_ready[r] = (ring_burst_r[r] != '0) && i_ring_cfg[r].enable && !stopped_r[r] &&
+                      !held_r[r];
     end
   end
 
@@ -478,6 +486,8 @@ module cpr_cmd_fetch
         started_end_r[r] <= '0;
       end
       stopped_r      <= '0;
+      held_r         <= '0;
+      job_count_r    <= '0;
       state_r        <= ST_SELECT;
       cur_ring_r     <= '0;
       cur_start_r    <= '0;
@@ -571,6 +581,9 @@ module cpr_cmd_fetch
       if (o_push_valid) begin
         received_r[rx_desc.ring] <= rx_index + ptr_t'(1);
       end
+      if (o_push_valid && o_push_first) begin
+        job_count_r <= job_count_r + JOB_NUM_W'(1);
+      end
 
       // Cancel the aborted job's reads and move past it
       if (i_skip_valid) begin
@@ -611,7 +624,7 @@ module cpr_cmd_fetch
         err_id_r                 <= rx_err ? i_fetch_rsp.id : '0;
         err_addr_r               <= rx_err ? rx_slot : '0;
         err_resp_r               <= rx_err ? rx_resp : AXI_RESP_OKAY;
-        err_start_r              <= rx_desc.start;
+        err_job_r                <= job_count_r - JOB_NUM_W'(1);
         err_started_r            <= !rx_is_head;
       end else if (err_valid_r && i_err_ready) begin
         err_valid_r <= 1'b0;
@@ -641,6 +654,16 @@ module cpr_cmd_fetch
             started_end_r[r] <= i_start_end;
           end
         end
+      end
+
+      // An enable written during the abort clears the stopped mark while the
+      // ring's pointer still stands at the aborted job's start, so the ring
+      // is held out of selection until the skip moves it past the job
+      if (i_err_abort) begin
+        held_r[err_ring_r] <= 1'b1;
+      end
+      if (i_skip_valid) begin
+        held_r[i_skip_ring] <= 1'b0;
       end
 
       // A stopped ring stays out of selection until its enable is seen low
@@ -674,7 +697,7 @@ module cpr_cmd_fetch
   assign o_err_entry.id        = err_id_r;
   assign o_err_entry.addr      = {err_addr_r, SLOT_SH'(0)};
   assign o_err_entry.resp      = err_resp_r;
-  assign o_err_job_start       = err_start_r;
+  assign o_err_job             = err_job_r;
   assign o_err_started         = err_started_r;
   assign o_busy                = (state_r != ST_SELECT) || (desc_count_r != '0) || req_r.valid;
 
@@ -747,5 +770,37 @@ module cpr_cmd_fetch
     o_err_valid && !i_err_ready |=> o_err_valid && $stable(
     o_err_entry
   ));
+
+  a_err_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_err_abort |-> o_err_valid && i_err_ready && o_err_started);
+
+  // Every read of a held ring was dropped by the flush of its error
+  a_held_no_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_req |-> !held_r[req_ring]);
+
+  a_held_no_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_push_valid |-> !held_r[o_push_ring]);
+
+`ifndef SYNTHESIS
+  // Ring and start of the last JOB pushed
+  logic [RING_W-1:0] last_job_ring_q;
+  ptr_t              last_job_start_q;
+
+  always_ff @(posedge i_clk) begin
+    if (o_push_valid && o_push_first) begin
+      last_job_ring_q  <= o_push_ring;
+      last_job_start_q <= o_push_index;
+    end
+  end
+
+  // Reads return in request order on one ID, a job's body is requested
+  // before the next head, and a flush drops every later read. An error past
+  // a head therefore belongs to the JOB pushed last, which job_count_r counts.
+  a_err_last_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    flush && !rx_is_head |-> rx_desc.ring == last_job_ring_q && rx_desc.start == last_job_start_q);
+`endif
 
 endmodule

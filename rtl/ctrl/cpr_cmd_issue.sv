@@ -5,7 +5,9 @@ module cpr_cmd_issue
   import cpr_pkg::*;
   import cpr_cmd_pkg::*;
 #(
-  parameter int unsigned ABORT_BOUND = 8192
+  parameter int unsigned ABORT_BOUND = 8192,
+  parameter int unsigned JOB_NUM_W   = 5,
+  parameter int unsigned JOB_WINDOW  = 20
 ) (
   input logic i_clk,
   input logic i_rst_n,
@@ -59,14 +61,14 @@ module cpr_cmd_issue
   input  logic                        i_ferr_valid,
   output logic                        o_ferr_ready,
   input  err_entry_t                  i_ferr_entry,
-  input  logic       [RING_PTR_W-1:0] i_ferr_job_start,
+  input  logic       [ JOB_NUM_W-1:0] i_ferr_job,
   input  logic                        i_ferr_started,
+  output logic                        o_ferr_abort,
   output logic                        o_skip_valid,
   output logic       [    RING_W-1:0] o_skip_ring,
   output logic       [RING_PTR_W-1:0] o_skip_start,
   output logic       [RING_PTR_W-1:0] o_skip_end,
   input  logic       [ NUM_RINGS-1:0] i_ring_stale,
-  input  logic       [ NUM_RINGS-1:0] i_ring_move,
   input  logic       [ NUM_RINGS-1:0] i_ring_enable,
   output logic                        o_start_valid,
   output logic       [    RING_W-1:0] o_start_ring,
@@ -91,6 +93,7 @@ module cpr_cmd_issue
   localparam int unsigned NUM_SOURCES = 2 + NUM_CORES;
 
   typedef logic [RING_PTR_W-1:0] ptr_t;
+  typedef logic [JOB_NUM_W-1:0] job_num_t;
 
   // ==========================================================================
   // Tag table
@@ -171,16 +174,14 @@ module cpr_cmd_issue
   logic                    abort_r;
   logic                    discard_r;
   err_entry_t              abort_entry_r;
+  job_num_t                run_job_r;
+  job_num_t                head_job_r;
   logic                    poison_r;
-  logic                    poison_moved_r;
-  logic       [RING_W-1:0] poison_ring_r;
-  ptr_t                    poison_start_r;
+  job_num_t                poison_job_r;
   err_entry_t              poison_entry_r;
-  logic                    ferr_moved_r;
   logic       [JOBS_W-1:0] jobs_done_r    [NUM_RINGS];
 
   logic                    ferr_current;
-  logic                    ferr_for_head;
   logic                    ferr_owned;
   logic                    ferr_direct;
   logic                    ferr_poison;
@@ -229,12 +230,8 @@ module cpr_cmd_issue
   // nor one of a disabled ring starts.
   assign stale_job  = i_ring_stale[i_ring];
 
-  // A fetch error is detected on a job fetched since the last move of its
-  // ring, so its JOB is stale only if the ring moved after the error. A
-  // stale JOB at the same ring and start without such a move is an older
-  // copy, which leaves the error to the job it belongs to.
-  assign poison_hit = poison_r && (poison_ring_r == i_ring) && (poison_start_r == i_index) &&
-                      (!stale_job || poison_moved_r);
+  // A held fetch error belongs to the JOB of its number, stale or not
+  assign poison_hit = poison_r && (poison_job_r == head_job_r);
 
   always_comb begin
     engine_ready = 1'b0;
@@ -331,14 +328,16 @@ module cpr_cmd_issue
 
   // A fetch error of the running job aborts it. One of a job that has not
   // started is held until its JOB arrives, so that its commands are dropped.
+  // Errors come in the order of their JOBs, each of which reaches issue, so
+  // a held error is older than a waiting one and its JOB comes first. The
+  // JOB of a waiting error is held back until the error has been taken.
   assign ferr_current = i_ferr_valid && i_ferr_started && job_active_r &&
-                        (i_ferr_entry.ring == job_ring_r) && (i_ferr_job_start == job_start_r);
-  assign ferr_for_head = i_ferr_valid && i_ferr_started && (i_ferr_entry.ring == i_ring) &&
-                         (i_ferr_job_start == i_index);
-  assign ferr_owned = ferr_for_head && (!stale_job || ferr_moved_r);
-  assign ferr_direct = i_ferr_valid && !i_ferr_started && !abort_done;
-  assign ferr_poison = i_ferr_valid && i_ferr_started && !ferr_current && !poison_r;
+                        (i_ferr_job == run_job_r);
+  assign ferr_owned   = i_ferr_valid && i_ferr_started && (i_ferr_job == head_job_r);
+  assign ferr_direct  = i_ferr_valid && !i_ferr_started && !abort_done;
+  assign ferr_poison  = i_ferr_valid && i_ferr_started && !ferr_current && !poison_r;
   assign o_ferr_ready = ferr_current || ferr_direct || ferr_poison;
+  assign o_ferr_abort = ferr_current;
 
   // The drain does not finish in the cycle that an error of the same job
   // is taken, so that no error of an ended job is left to poison a later one
@@ -399,12 +398,9 @@ module cpr_cmd_issue
       abort_r        <= 1'b0;
       discard_r      <= 1'b0;
       abort_entry_r  <= '0;
+      head_job_r     <= '0;
       poison_r       <= 1'b0;
-      poison_moved_r <= 1'b0;
-      poison_ring_r  <= '0;
-      poison_start_r <= '0;
       poison_entry_r <= '0;
-      ferr_moved_r   <= 1'b0;
       for (int r = 0; r < NUM_RINGS; r++) begin
         jobs_done_r[r] <= '0;
       end
@@ -438,7 +434,11 @@ module cpr_cmd_issue
         end
       end
       job_started_r <= start_job;
+      if (consume && i_first) begin
+        head_job_r <= head_job_r + job_num_t'(1);
+      end
       if (start_job) begin
+        run_job_r    <= head_job_r;
         job_active_r <= 1'b1;
         job_ending_r <= i_last;
         job_irq_r    <= i_cmd[8];
@@ -478,19 +478,8 @@ module cpr_cmd_issue
       end
       if (ferr_poison) begin
         poison_r       <= 1'b1;
-        poison_moved_r <= ferr_moved_r || i_ring_move[i_ferr_entry.ring];
-        poison_ring_r  <= i_ferr_entry.ring;
-        poison_start_r <= i_ferr_job_start;
+        poison_job_r   <= i_ferr_job;
         poison_entry_r <= i_ferr_entry;
-      end else if (i_ring_move[poison_ring_r]) begin
-        poison_moved_r <= 1'b1;
-      end
-
-      // Moves of the ring of a fetch error that waits to be taken
-      if (i_ferr_valid && o_ferr_ready) begin
-        ferr_moved_r <= 1'b0;
-      end else if (i_ferr_valid && i_ring_move[i_ferr_entry.ring]) begin
-        ferr_moved_r <= 1'b1;
       end
     end
   end
@@ -595,16 +584,29 @@ module cpr_cmd_issue
   a_signal_after_completion :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) signal_push |-> tags_idle);
 
-  // The error of a current JOB is never one that a move has made stale,
-  // because the job it belongs to is older and takes it first
-  a_poison_owner :
+  // JOB numbers in use lie within the JOBs between the fetcher and issue,
+  // plus the running job just behind them. A held error belongs to a JOB not
+  // yet at issue, a waiting one to the running job or to a later JOB than
+  // the held error's.
+  a_running_number :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid && i_first && !stale_job && poison_r && (poison_ring_r == i_ring) &&
-    (poison_start_r == i_index) |-> !poison_moved_r);
+    job_active_r |-> run_job_r == head_job_r - job_num_t'(1));
 
-  a_ferr_owner :
+  a_poison_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid && i_first && !stale_job && ferr_for_head |-> !ferr_moved_r);
+    poison_r |-> int'(job_num_t'(poison_job_r - head_job_r)) < JOB_WINDOW);
+
+  a_ferr_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ferr_valid && i_ferr_started && !ferr_current |->
+    int'(job_num_t'(i_ferr_job - head_job_r)) < JOB_WINDOW &&
+    (!poison_r || int'(job_num_t'(i_ferr_job - head_job_r)) >
+                  int'(job_num_t'(poison_job_r - head_job_r))));
+
+  // The JOB of a held error logs it, and the next error is taken after
+  a_poison_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid && i_first && poison_hit |-> consume || job_active_r);
 
   a_drop_not_started :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
