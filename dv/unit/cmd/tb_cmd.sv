@@ -123,6 +123,53 @@ module tb_cmd;
   );
 
   // ==========================================================================
+  // Peeks into the fetcher and the issue stage
+  // ==========================================================================
+  // Every monitor and test reads the internals of these two blocks through
+  // the names below, so that a change of their RTL is mended here alone.
+  logic [RING_PTR_W-1:0] fetcher_ptr [NUM_RINGS];
+  logic                  issue_discard;
+  logic                  issue_aborting;
+  logic                  issue_malformed;
+  logic                  issue_unsupported;
+  logic                  issue_start_job;
+  logic                  issue_drop_job;
+  logic                  issue_tags_idle;
+  logic [RING_PTR_W-1:0] issue_next_index;
+  logic                  issue_sb_empty;
+  logic                  issue_held_log;  // a held fetch error logged at this JOB
+  logic                  held_ferr;  // fetch error of a job not started, held at issue
+  logic [    RING_W-1:0] held_ferr_ring;
+  logic [RING_PTR_W-1:0] held_ferr_start;
+  logic                  ferr_offered;  // fetch error offered to issue
+  logic                  ferr_taken;
+  logic [    RING_W-1:0] ferr_offered_ring;
+  logic [RING_PTR_W-1:0] ferr_offered_start;
+  logic [ NUM_RINGS-1:0] issue_ring_move;
+
+  for (genvar r = 0; r < NUM_RINGS; r++) begin : g_fetcher_ptr
+    assign fetcher_ptr[r] = dut.u_fetch.ptr_r[r];
+  end
+  assign issue_discard      = dut.u_issue.discard_r;
+  assign issue_aborting     = dut.u_issue.abort_r;
+  assign issue_malformed    = dut.u_issue.i_malformed;
+  assign issue_unsupported  = dut.u_issue.i_unsupported;
+  assign issue_start_job    = dut.u_issue.start_job;
+  assign issue_drop_job     = dut.u_issue.drop_job;
+  assign issue_tags_idle    = dut.u_issue.tags_idle;
+  assign issue_next_index   = dut.u_issue.next_index_r;
+  assign issue_sb_empty     = dut.u_issue.u_sb.o_empty;
+  assign issue_held_log     = dut.u_issue.poison_log;
+  assign held_ferr          = dut.u_issue.poison_r;
+  assign held_ferr_ring     = dut.u_issue.poison_ring_r;
+  assign held_ferr_start    = dut.u_issue.poison_start_r;
+  assign ferr_offered       = dut.u_issue.i_ferr_valid;
+  assign ferr_taken         = dut.u_issue.o_ferr_ready;
+  assign ferr_offered_ring  = dut.u_issue.i_ferr_entry.ring;
+  assign ferr_offered_start = dut.u_issue.i_ferr_job_start;
+  assign issue_ring_move    = dut.u_issue.i_ring_move;
+
+  // ==========================================================================
   // Bookkeeping
   // ==========================================================================
   int unsigned errors;
@@ -486,8 +533,8 @@ module tb_cmd;
           if (slot + fetch_req.cmds > ring_size(r)) fail("fetch crosses the ring end");
           if ((fetch_req.addr % 4096) + 64 * fetch_req.cmds > 4096) fail("fetch crosses 4 KB");
           // The pointer already moved past the burst, so it must not pass the tail
-          start_index = int'(dut.u_fetch.ptr_r[r]) - int'(fetch_req.cmds);
-          if (signed'(16'(ring_cfg[r].tail - dut.u_fetch.ptr_r[r])) < 0) begin
+          start_index = int'(fetcher_ptr[r]) - int'(fetch_req.cmds);
+          if (signed'(16'(ring_cfg[r].tail - fetcher_ptr[r])) < 0) begin
             fail($sformatf("ring %0d fetched past the tail", r));
           end
           if ((start_index % ring_size(r) + ring_size(r)) % ring_size(r) != slot &&
@@ -731,7 +778,7 @@ module tb_cmd;
         end
       end
       if (host_abort && !abort) host_abort_index = (last_index + 1) % 65536;
-      if (dut.dec_valid && dut.dec_ready && !abort && !dut.u_issue.discard_r) begin
+      if (dut.dec_valid && dut.dec_ready && !abort && !issue_discard) begin
         last_index = dut.dec_index;
       end
       if (pushed) begin
@@ -885,9 +932,9 @@ module tb_cmd;
         if ((v.rd & v.wr) != '0) self_rw_issued++;
         last_push_cycle = cycle;
         push_cycle[cmd_id(dut.dec_cmd)] = cycle;
-      end else if (dut.dec_valid && !dut.dec_first && !dut.u_issue.discard_r && !abort &&
-                   engine_cmd && !v.malformed && !dut.u_issue.i_malformed &&
-                   !dut.u_issue.i_unsupported && !host_abort && !dma_err.valid &&
+      end else if (dut.dec_valid && !dut.dec_first && !issue_discard && !abort &&
+                   engine_cmd && !v.malformed && !issue_malformed &&
+                   !issue_unsupported && !host_abort && !dma_err.valid &&
                    !dut.ferr_valid) begin
         room = 1'b0;
         case (cls)
@@ -967,7 +1014,7 @@ module tb_cmd;
 
       // With no tag in use, nothing holds a region
       if (abort_done || (!busy && !abort)) begin
-        if (!dut.u_issue.u_sb.o_empty) fail("scoreboard not empty with no tag in use");
+        if (!issue_sb_empty) fail("scoreboard not empty with no tag in use");
       end
     end
   end
@@ -1236,12 +1283,12 @@ module tb_cmd;
       oldest_stale = flight.size() != 0 && flight[0].seq < moved_before[flight[0].ring];
       if (pop && dut.dec_first) begin
         if (oldest_stale) stale_job_pops++;
-        if (oldest_stale && dut.u_issue.poison_log) stale_error_logs++;
-        if (oldest_stale && dut.u_issue.start_job) begin
+        if (oldest_stale && issue_held_log) stale_error_logs++;
+        if (oldest_stale && issue_start_job) begin
           fail($sformatf("JOB of ring %0d index %0d fetched before a move of its ring started",
                          flight[0].ring, flight[0].index));
         end
-        if (!oldest_stale && dut.u_issue.drop_job && ring_cfg[flight[0].ring].enable) begin
+        if (!oldest_stale && issue_drop_job && ring_cfg[flight[0].ring].enable) begin
           fail($sformatf("current JOB of enabled ring %0d index %0d dropped", flight[0].ring,
                          flight[0].index));
         end
@@ -1249,8 +1296,8 @@ module tb_cmd;
 
       // A body command fetched before a move of its ring leaves only with a
       // job that was dropped or aborted
-      if (pop && !dut.dec_first && oldest_stale && !dut.u_issue.discard_r &&
-          !dut.u_issue.abort_r) begin
+      if (pop && !dut.dec_first && oldest_stale && !issue_discard &&
+          !issue_aborting) begin
         fail($sformatf("body command ring %0d index %0d fetched before a move issued",
                        flight[0].ring, flight[0].index));
       end
@@ -1623,7 +1670,7 @@ module tb_cmd;
     expect_job_irqs -= jobs[jn].irq;
     expect_fence_irqs -= jobs[jn].fence_irqs;
     post_job(0, 3, 0, jn2);
-    wait (dut.u_issue.next_index_r > 16'd10);
+    wait (issue_next_index > 16'd10);
     @(posedge clk);
     host_abort <= 1'b1;
     @(posedge clk);
@@ -2002,8 +2049,8 @@ module tb_cmd;
       inc     = sync_in_req && sync_in_ack;
       in_id   = int'(sync_in_id);
       wait_at_issue = dut.dec_valid && !dut.dec_first && dut.dec_cmd[7:0] == 8'h07 &&
-                      dut.dec_cmd[8] && !dut.dec_malformed && !dut.u_issue.discard_r &&
-                      !dut.u_issue.abort_r;
+                      dut.dec_cmd[8] && !dut.dec_malformed && !issue_discard &&
+                      !issue_aborting;
       wait_id = int'(dut.dec_cmd[35:32]);
       dec     = wait_at_issue && dut.dec_ready;
 
@@ -2034,7 +2081,7 @@ module tb_cmd;
         end
       end
       if (dut.dec_valid && !dut.dec_first && dut.dec_cmd[7:0] == 8'h07 && !dut.dec_cmd[8] &&
-          !dut.dec_ready && !dut.u_issue.tags_idle) begin
+          !dut.dec_ready && !issue_tags_idle) begin
         signal_wait_cycles++;
       end
       if (sync_out_req && sync_out_ack) begin
@@ -3732,8 +3779,8 @@ module tb_cmd;
   int unsigned ferr_wait_moves;
 
   always @(posedge clk) begin
-    if (rst_n && dut.u_issue.i_ferr_valid && !dut.u_issue.o_ferr_ready &&
-        dut.u_issue.i_ring_move[dut.u_issue.i_ferr_entry.ring]) begin
+    if (rst_n && ferr_offered && !ferr_taken &&
+        issue_ring_move[ferr_offered_ring]) begin
       ferr_wait_moves++;
     end
   end
@@ -3787,9 +3834,9 @@ module tb_cmd;
     wait_errors_sent(sent + 1, name);
     wait_stopped(1, name);
     first = cycle;
-    while (!dut.u_issue.poison_r && cycle - first < STEP_LIMIT) @(posedge clk);
-    if (!dut.u_issue.poison_r || int'(dut.u_issue.poison_ring_r) != 1 ||
-        int'(dut.u_issue.poison_start_r) != p1) begin
+    while (!held_ferr && cycle - first < STEP_LIMIT) @(posedge clk);
+    if (!held_ferr || int'(held_ferr_ring) != 1 ||
+        int'(held_ferr_start) != p1) begin
       fail($sformatf("%s: Y's error not held at issue", name));
     end
 
@@ -3804,9 +3851,9 @@ module tb_cmd;
     wait_errors_sent(sent + 2, name);
     wait_stopped(0, name);
     repeat (5) @(posedge clk);
-    if (!dut.u_issue.i_ferr_valid || int'(dut.u_issue.i_ferr_entry.ring) != 0 ||
-        int'(dut.u_issue.i_ferr_job_start) != p0 || !dut.u_issue.poison_r ||
-        int'(dut.u_issue.poison_ring_r) != 1) begin
+    if (!ferr_offered || int'(ferr_offered_ring) != 0 ||
+        int'(ferr_offered_start) != p0 || !held_ferr ||
+        int'(held_ferr_ring) != 1) begin
       fail($sformatf("%s: B's error not waiting at the fetcher behind Y's", name));
     end
     place_y = flight_place(1, p1);
@@ -3825,7 +3872,7 @@ module tb_cmd;
     if (ferr_wait_moves == moves_before) begin
       fail($sformatf("%s: ring 0 not moved while B's error waited at the fetcher", name));
     end
-    if (!dut.u_issue.i_ferr_valid || !dut.ring_stale[0]) begin
+    if (!ferr_offered || !dut.ring_stale[0]) begin
       fail($sformatf("%s: B's error no longer waiting, or B not stale, after the load", name));
     end
 
@@ -3836,7 +3883,7 @@ module tb_cmd;
     ring_cfg[0].enable <= 1'b1;
     repeat (50) @(posedge clk);
     if (seen_errs.size() != 0) fail($sformatf("%s: error logged while A ran", name));
-    if (!dut.u_issue.i_ferr_valid) fail($sformatf("%s: B's error taken while A ran", name));
+    if (!ferr_offered) fail($sformatf("%s: B's error taken while A ran", name));
 
     stall_engine[0] = 0;
     stale_logs_before = stale_error_logs;
