@@ -83,8 +83,10 @@ package cmd_gen_pkg;
     return c;
   endfunction
 
-  // A TMATMUL that is mostly well formed and mostly supported
+  // A TMATMUL that is mostly well formed and mostly supported, kept out of
+  // line like the reference decoder
   function automatic cmd_t gen_tmatmul();
+    /*verilator no_inline_task*/
     cmd_t        c;
     int unsigned m;
     int unsigned k;

@@ -229,7 +229,10 @@ package cmd_ref_pkg;
   // ==========================================================================
   // Reference decoder
   // ==========================================================================
+  // Kept out of line, because the simulator would otherwise copy the whole
+  // decoder into every caller of the testbenches
   function automatic verdict_t check(cmd_t c, bit first);
+    /*verilator no_inline_task*/
     verdict_t v;
     int       op;
     bit       bad;

@@ -4267,10 +4267,29 @@ module tb_cmd;
     end
   endtask
 
+  // Tests of the full run, in order. +only=NAME runs one test of any name
+  // below, and +moves_only the random ring moves with longer rounds of the
+  // two tests after them. Each test task is called at one place alone,
+  // because the simulator inlines a task at every call.
+  string main_tests[$] = '{
+    "sync_counters", "round_robin", "random", "dma_error", "partial_abort", "fetch_error",
+    "framing", "host_abort", "bad_command", "hazard_pairs", "multi_release",
+    "read_write_region", "abort_held", "malformed_cmd", "bad_job", "fetch_poison",
+    "fetch_beat_error", "ptr_load", "ahead_disable", "ahead_two_rings", "ahead_ptr_load",
+    "ahead_framing", "ahead_fetch_error", "ahead_mid_fetch", "ahead_same_ptr",
+    "ahead_drop_load", "ahead_loads", "ring_moves", "stale_copy", "ferr_moved",
+    "error_waits_move", "drop_load", "reset_stale", "random_long", "sync_order",
+    "sync_queue_full", "sync_same_cycle", "sync_overflow", "sync_write_signal", "sync_abort",
+    "sync_reset"
+  };
+
   initial begin
     int unsigned first_cycle;
     int unsigned moves_seed;
+    int unsigned rounds;
+    bit          full_run;
     string       only;
+    string       run_list[$];
     errors = 0;
     cycle = 0;
     issued_total = 0;
@@ -4292,161 +4311,82 @@ module tb_cmd;
     hold_random = 0;
     if (!$value$plusargs("moves_seed=%d", moves_seed)) moves_seed = MOVES_SEED;
 
-    // Random ring moves alone, for a sweep of seeds
+    full_run = 0;
+    rounds   = CI_ROUNDS;
     if ($test$plusargs("moves_only")) begin
-      test_ring_moves(moves_seed, MOVES_STEPS);
-      $display("tb_cmd: random ring moves with seed %0d done in %0d cycles, %0d errors",
-               moves_seed, cycle, errors);
-      test_drop_and_load(SWEEP_ROUNDS);
-      test_reset_stale(SWEEP_ROUNDS);
-      $display("tb_cmd: %0d rounds of drop and load and of reset done, %0d errors", SWEEP_ROUNDS,
-               errors);
-      finish_run();
+      run_list = '{"ring_moves", "drop_load", "reset_stale"};
+      rounds   = SWEEP_ROUNDS;
+    end else if ($value$plusargs("only=%s", only)) begin
+      run_list = '{only};
+    end else begin
+      run_list = main_tests;
+      full_run = 1;
     end
 
-    // One test alone
-    if ($value$plusargs("only=%s", only)) begin
-      if (only == "stale_copy") test_error_behind_stale_copy();
-      else if (only == "ferr_moved") test_two_errors(1);
-      else if (only == "ferr_twice") test_two_errors(0);
-      else if (only == "error_waits_move") test_error_waits_move();
-      else if (only == "drop_load") test_drop_and_load(CI_ROUNDS);
-      else if (only == "reset_stale") test_reset_stale(CI_ROUNDS);
-      else if (only == "ferr_reenable") test_ferr_reenable(0);
-      else if (only == "ferr_reenable_again") test_ferr_reenable(1);
-      else if (only == "ahead_disable") test_ahead_disable();
-      else if (only == "ahead_two_rings") test_ahead_two_rings();
-      else if (only == "ahead_loads") begin
-        for (int loads = 1; loads <= 4; loads++) test_ahead_loads(loads);
-        test_ahead_loads(2, 1);
-      end
-      else if (only == "ring_moves") test_ring_moves(moves_seed, MOVES_STEPS);
-      else fail($sformatf("no test named %s", only));
-      $display("tb_cmd: %s done in %0d cycles, %0d errors", only, cycle, errors);
-      finish_run();
-    end
-
-    test_sync_counters();
-    $display("tb_cmd: sync counters done, %0d errors", errors);
-    test_round_robin();
-    $display("tb_cmd: round robin done, %0d errors", errors);
-    test_random(12);
-    $display("tb_cmd: random jobs done, %0d errors", errors);
-    test_dma_error();
-    $display("tb_cmd: DMA error done, %0d errors", errors);
-    test_partial_abort();
-    $display("tb_cmd: partial abort done, %0d errors", errors);
-    test_fetch_error();
-    $display("tb_cmd: fetch error done, %0d errors", errors);
-    test_framing();
-    $display("tb_cmd: framing done, %0d errors", errors);
-    test_host_abort();
-    $display("tb_cmd: host abort done, %0d errors", errors);
-    test_bad_command();
-    $display("tb_cmd: bad commands done, %0d errors", errors);
-    test_hazard_pairs();
-    $display("tb_cmd: hazard pairs done, %0d errors", errors);
-    test_multi_release();
-    $display("tb_cmd: multi release done, %0d errors", errors);
-    test_read_write_region();
-    $display("tb_cmd: read and write one region done, %0d errors", errors);
-    test_abort_held();
-    $display("tb_cmd: abort with held regions done, %0d errors", errors);
-    test_malformed_cmd();
-    test_bad_job();
-    $display("tb_cmd: malformed command and malformed JOB done, %0d errors", errors);
-    test_fetch_poison();
-    test_fetch_beat_error();
-    $display("tb_cmd: queued-job and first-beat fetch errors done, %0d errors", errors);
-    test_ptr_load();
-    $display("tb_cmd: pointer load done, %0d errors", errors);
-    first_cycle = cycle;
-    test_ahead_disable();
-    $display("tb_cmd: job fetched ahead on a disabled ring done in %0d cycles, %0d errors",
-             cycle - first_cycle, errors);
-    first_cycle = cycle;
-    test_ahead_two_rings();
-    $display("tb_cmd: jobs fetched ahead on two rings done in %0d cycles, %0d errors",
-             cycle - first_cycle, errors);
-    first_cycle = cycle;
-    test_ahead_ptr_load();
-    $display("tb_cmd: pointer load past a job fetched ahead done in %0d cycles, %0d errors",
-             cycle - first_cycle, errors);
-    first_cycle = cycle;
-    test_ahead_framing();
-    $display("tb_cmd: framing error behind a job fetched ahead done in %0d cycles, %0d errors",
-             cycle - first_cycle, errors);
-    first_cycle = cycle;
-    test_ahead_fetch_error();
-    $display("tb_cmd: fetch error in a job fetched ahead done in %0d cycles, %0d errors",
-             cycle - first_cycle, errors);
-    first_cycle = cycle;
-    test_ahead_mid_fetch();
-    $display("tb_cmd: pointer load past a job disabled mid-fetch done in %0d cycles, %0d errors",
-             cycle - first_cycle, errors);
-    first_cycle = cycle;
-    test_ahead_same_ptr();
-    $display("tb_cmd: same pointer loaded under a job fetched ahead done in %0d cycles, %0d errors",
-             cycle - first_cycle, errors);
-    first_cycle = cycle;
-    test_ahead_drop_load();
-    $display("tb_cmd: drop at issue and one load done in %0d cycles, %0d errors",
-             cycle - first_cycle, errors);
-    for (int loads = 1; loads <= 4; loads++) begin
+    foreach (run_list[i]) begin
+      string name;
+      name = run_list[i];
       first_cycle = cycle;
-      test_ahead_loads(loads);
-      $display("tb_cmd: %0d loads past a job fetched ahead done in %0d cycles, %0d errors", loads,
-               cycle - first_cycle, errors);
+      case (name)
+        "sync_counters":       test_sync_counters();
+        "round_robin":         test_round_robin();
+        "random", "random_long": test_random((name == "random") ? 12 : 20);
+        "dma_error":           test_dma_error();
+        "partial_abort":       test_partial_abort();
+        "fetch_error":         test_fetch_error();
+        "framing":             test_framing();
+        "host_abort":          test_host_abort();
+        "bad_command":         test_bad_command();
+        "hazard_pairs":        test_hazard_pairs();
+        "multi_release":       test_multi_release();
+        "read_write_region":   test_read_write_region();
+        "abort_held":          test_abort_held();
+        "malformed_cmd":       test_malformed_cmd();
+        "bad_job":             test_bad_job();
+        "fetch_poison":        test_fetch_poison();
+        "fetch_beat_error":    test_fetch_beat_error();
+        "ptr_load":            test_ptr_load();
+        "ahead_disable":       test_ahead_disable();
+        "ahead_two_rings":     test_ahead_two_rings();
+        "ahead_ptr_load":      test_ahead_ptr_load();
+        "ahead_framing":       test_ahead_framing();
+        "ahead_fetch_error":   test_ahead_fetch_error();
+        "ahead_mid_fetch":     test_ahead_mid_fetch();
+        "ahead_same_ptr":      test_ahead_same_ptr();
+        "ahead_drop_load":     test_ahead_drop_load();
+        // One to four loads, then the value read and a load
+        "ahead_loads": begin
+          for (int k = 0; k < 5; k++) test_ahead_loads((k < 4) ? k + 1 : 2, k == 4);
+        end
+        "ring_moves":          test_ring_moves(moves_seed, MOVES_STEPS);
+        "stale_copy":          test_error_behind_stale_copy();
+        "ferr_twice", "ferr_moved": test_two_errors(name == "ferr_moved");
+        "error_waits_move":    test_error_waits_move();
+        "drop_load":           test_drop_and_load(rounds);
+        "reset_stale":         test_reset_stale(rounds);
+        "ferr_reenable", "ferr_reenable_again": test_ferr_reenable(name == "ferr_reenable_again");
+        "sync_order":          test_sync_order();
+        "sync_queue_full":     test_sync_queue_full();
+        "sync_same_cycle":     test_sync_same_cycle();
+        "sync_overflow":       test_sync_overflow();
+        "sync_write_signal":   test_sync_write_signal();
+        "sync_abort":          test_sync_abort();
+        "sync_reset":          test_sync_reset();
+        default:               fail($sformatf("no test named %s", name));
+      endcase
+      $display("tb_cmd: %s done in %0d cycles, %0d errors", name, cycle - first_cycle, errors);
     end
-    first_cycle = cycle;
-    test_ahead_loads(2, 1);
-    $display("tb_cmd: %s done in %0d cycles, %0d errors",
-             "load of the pointer read and a load past a job fetched ahead", cycle - first_cycle,
-             errors);
-    first_cycle = cycle;
-    test_ring_moves(moves_seed, MOVES_STEPS);
-    $display("tb_cmd: random ring moves with seed %0d done in %0d cycles, %0d errors", moves_seed,
-             cycle - first_cycle, errors);
-    first_cycle = cycle;
-    test_error_behind_stale_copy();
-    $display("tb_cmd: fetch error behind a stale copy done in %0d cycles, %0d errors",
-             cycle - first_cycle, errors);
-    first_cycle = cycle;
-    test_two_errors(1);
-    $display("tb_cmd: two fetch errors with a move between done in %0d cycles, %0d errors",
-             cycle - first_cycle, errors);
-    first_cycle = cycle;
-    test_error_waits_move();
-    $display("tb_cmd: fetch error waiting through a ring move done in %0d cycles, %0d errors",
-             cycle - first_cycle, errors);
-    test_drop_and_load(CI_ROUNDS);
-    $display("tb_cmd: drop and load in one cycle done, %0d errors", errors);
-    test_reset_stale(CI_ROUNDS);
-    $display("tb_cmd: reset with stale commands done, %0d errors", errors);
-    test_random(20);
-    $display("tb_cmd: random jobs done, %0d errors", errors);
-    test_sync_order();
-    $display("tb_cmd: SIGNAL and WAIT order done, %0d errors", errors);
-    test_sync_queue_full();
-    $display("tb_cmd: full outbound queue done, %0d errors", errors);
-    test_sync_same_cycle();
-    $display("tb_cmd: signal and WAIT in one cycle done, %0d errors", errors);
-    test_sync_overflow();
-    $display("tb_cmd: counter overflow done, %0d errors", errors);
-    test_sync_write_signal();
-    $display("tb_cmd: host write and signal in one cycle done, %0d errors", errors);
-    test_sync_abort();
-    $display("tb_cmd: abort during WAIT done, %0d errors", errors);
-    test_sync_reset();
-    $display("tb_cmd: reset with sync state done, %0d errors", errors);
-    $display("tb_cmd: sync: %0d signals out, %0d in, %0d WAITs, %0d SIGNAL waits, %0d collisions",
-             sync_out_total, sync_in_total, sync_wait_total, signal_wait_cycles, sync_collisions);
-    $display("tb_cmd: sync: %0d host counter writes met a signal", write_collisions);
 
-    $display("tb_cmd: hazard waits RAW %0d WAR %0d WAW %0d, %0d multi-release cycles",
-             total_waits(HZ_RAW), total_waits(HZ_WAR), total_waits(HZ_WAW), multi_release_cycles);
-    $display("tb_cmd: %0d read-and-write commands", self_rw_issued);
-    if (stale_job_pops == 0) fail("no stale JOB reached issue");
+    if (full_run) begin
+      $display("tb_cmd: sync: %0d signals out, %0d in, %0d WAITs, %0d SIGNAL waits, %0d collisions",
+               sync_out_total, sync_in_total, sync_wait_total, signal_wait_cycles, sync_collisions);
+      $display("tb_cmd: sync: %0d host counter writes met a signal", write_collisions);
+      $display("tb_cmd: hazard waits RAW %0d WAR %0d WAW %0d, %0d multi-release cycles",
+               total_waits(HZ_RAW), total_waits(HZ_WAR), total_waits(HZ_WAW),
+               multi_release_cycles);
+      $display("tb_cmd: %0d read-and-write commands", self_rw_issued);
+      if (stale_job_pops == 0) fail("no stale JOB reached issue");
+    end
     finish_run();
   end
 
