@@ -54,7 +54,8 @@ VL_LINT     := --lint-only -Wall
 # Known issues: tests that run but may fail, see doc/known_issues.rst
 # ============================================================================
 KNOWN_FAIL  ?= core_rate_k2 core_rate_k2_fp8 unit-cmd-ferr-twice unit-cmd-ferr-reenable \
-               unit-cmd-ferr-reenable-again
+               unit-cmd-ferr-reenable-again unit-cmd-ferr-move-after unit-cmd-ferr-other-ring \
+               unit-cmd-ferr-reenable-first
 
 expect = $(if $(filter $(1),$(KNOWN_FAIL)),xfail,pass)
 
@@ -64,6 +65,7 @@ run_cov = $(RUN) $(if $(COV_FLAGS),--coverage $(COV_DAT_DIR) $(abspath $(1)))
 
 .PHONY: all lint elab test test-model test-plan-list lut-mape probe-cmddec test-units test-unit-core test-unit-func test-unit-ppacore \
         test-unit-cmd-ferr-twice test-unit-cmd-ferr-reenable test-unit-cmd-ferr-reenable-again \
+        test-unit-cmd-ferr-move-after test-unit-cmd-ferr-other-ring test-unit-cmd-ferr-reenable-first \
         test-top test-top-sim2 test-reduced sweep-cmd-moves clean help
 
 all: lint elab test
@@ -223,6 +225,26 @@ test-unit-cmd-ferr-reenable-again: $(BUILD)/unit/cmd/V$(UNIT_TOP_cmd)
 	  $(call expect,unit-cmd-ferr-reenable-again) $(BUILD)/unit/cmd/V$(UNIT_TOP_cmd) +verilator+seed+1 \
 	  +only=ferr_reenable_again
 
+# The same with the failing read in the JOB's own first burst, a DECERR and
+# the next job on the other ring (a known issue)
+test-unit-cmd-ferr-reenable-first: $(BUILD)/unit/cmd/V$(UNIT_TOP_cmd)
+	@$(call run_cov,$(BUILD)/unit/cmd/obj) unit-cmd-ferr-reenable-first $(BUILD)/logs/unit-cmd-ferr-reenable-first.log \
+	  $(call expect,unit-cmd-ferr-reenable-first) $(BUILD)/unit/cmd/V$(UNIT_TOP_cmd) +verilator+seed+1 \
+	  +only=ferr_reenable_first
+
+# A second fetch error of a held job with the ring moved only after it, and
+# a fetch error of the other ring that waits behind a held one with its ring
+# moved after it (known issues)
+test-unit-cmd-ferr-move-after: $(BUILD)/unit/cmd/V$(UNIT_TOP_cmd)
+	@$(call run_cov,$(BUILD)/unit/cmd/obj) unit-cmd-ferr-move-after $(BUILD)/logs/unit-cmd-ferr-move-after.log \
+	  $(call expect,unit-cmd-ferr-move-after) $(BUILD)/unit/cmd/V$(UNIT_TOP_cmd) +verilator+seed+1 \
+	  +only=ferr_move_after
+
+test-unit-cmd-ferr-other-ring: $(BUILD)/unit/cmd/V$(UNIT_TOP_cmd)
+	@$(call run_cov,$(BUILD)/unit/cmd/obj) unit-cmd-ferr-other-ring $(BUILD)/logs/unit-cmd-ferr-other-ring.log \
+	  $(call expect,unit-cmd-ferr-other-ring) $(BUILD)/unit/cmd/V$(UNIT_TOP_cmd) +verilator+seed+1 \
+	  +only=ferr_other_ring
+
 # Random ring moves of the command unit over more seeds than make test runs,
 # then rounds of a drop and a load in one cycle and of a reset over stale
 # commands, both build sizes (outside CI)
@@ -296,7 +318,8 @@ test-unit-ppacore:
 
 test-units: $(foreach u,$(UNITS),test-unit-$(u)) $(foreach u,$(UNITS_RED),test-unit-reduced-$(u)) \
             test-unit-cmd-ferr-twice test-unit-cmd-ferr-reenable test-unit-cmd-ferr-reenable-again \
-            test-unit-core test-unit-func test-unit-ppacore
+            test-unit-cmd-ferr-move-after test-unit-cmd-ferr-other-ring \
+            test-unit-cmd-ferr-reenable-first test-unit-core test-unit-func test-unit-ppacore
 
 # ----------------------------------------------------------------------------
 # Top level

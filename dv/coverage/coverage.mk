@@ -17,6 +17,7 @@ COV_JOBS      ?= $(NPROC)
 # Recursive, so that the case lists of later includes are taken as well.
 COV_TESTS      = $(addprefix unit-,$(UNITS)) $(addprefix unit-reduced-,$(UNITS_RED)) \
                  unit-cmd-ferr-twice unit-cmd-ferr-reenable unit-cmd-ferr-reenable-again \
+                 unit-cmd-ferr-move-after unit-cmd-ferr-other-ring unit-cmd-ferr-reenable-first \
                  $(notdir $(wildcard $(CASES_DIR)/core_*)) \
                  $(notdir $(wildcard $(CASES_DIR)/func_*)) \
                  $(notdir $(wildcard $(CASES_DIR)/ppa_core_*)) \

@@ -571,6 +571,32 @@ module tb_cmd;
   int unsigned rsp_beat;
   bit          rsp_bad;
   int unsigned err_beat;  // beat of a command that carries an injected error
+  axi_resp_e   ferr_resp;  // response of an injected error
+
+  // Injected errors in the order their failing beats were sent
+  typedef struct {
+    int          ring;
+    int          slot;
+    int unsigned cycle;
+  } ferr_sent_t;
+
+  ferr_sent_t  ferr_log[$];
+
+  // The first beat of one slot waits until a command has been offered at an
+  // engine port, so that a fetch error can be placed after a job's start
+  bit          hold_beat;
+  int          hold_ring;
+  int          hold_slot;
+  int unsigned hold_id;
+  int unsigned hold_limit;
+
+  function automatic bit beat_held();
+    int r;
+    int slot;
+    if (!hold_beat || rsp_beat != 0 || cycle >= hold_limit) return 0;
+    if (!slot_any(rsp_req.addr + AXI_ADDR_W'(64 * rsp_cmd), r, slot)) return 0;
+    return r == hold_ring && slot == hold_slot && !id_offered(hold_id);
+  endfunction
 
   always @(posedge clk) begin
     fetch_rsp_t beat;
@@ -579,8 +605,8 @@ module tb_cmd;
       rsp_active = 0;
       fetch_delivered = 0;
     end else if (rsp_active) begin
-      if (rsp_gap != 0) begin
-        rsp_gap--;
+      if (rsp_gap != 0 || beat_held()) begin
+        if (rsp_gap != 0) rsp_gap--;
       end else begin
         int   r;
         int   slot;
@@ -595,9 +621,10 @@ module tb_cmd;
             fetch_errors_sent++;
           end
         end
+        if (rsp_bad && rsp_beat == err_beat) ferr_log.push_back('{ring: r, slot: slot, cycle: cycle});
         beat.valid = 1'b1;
         beat.data  = cmd[rsp_beat*WORD_W+:WORD_W];
-        beat.resp  = (rsp_bad && rsp_beat == err_beat) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        beat.resp  = (rsp_bad && rsp_beat == err_beat) ? ferr_resp : AXI_RESP_OKAY;
         beat.last  = (rsp_cmd == rsp_req.cmds - 1) && (rsp_beat == BEATS - 1);
         rsp_gap    = chance(10) ? pick(1, 3) : 0;
         if (rsp_beat == BEATS - 1) begin
@@ -1099,6 +1126,10 @@ module tb_cmd;
     return 0;
   endfunction
 
+  function automatic bit id_offered(int unsigned id);
+    return port_seen.exists(id);
+  endfunction
+
   function automatic void note_offer(int unsigned id);
     if (!port_seen.exists(id)) port_seen[id] = cycle;
     if (info.exists(id) && info[id].job >= 0) mark_started(info[id].job);
@@ -1234,6 +1265,23 @@ module tb_cmd;
   int unsigned stale_error_logs;
   int unsigned both_moves;  // cycles in which every ring moved
 
+  // Pushes and JOBs leaving issue since the reset, and for each entry of
+  // seen_errs the place in job_pops of the last JOB to leave issue up to
+  // LOG_SLACK cycles before the entry, or -1
+  localparam int unsigned LOG_SLACK = 4;
+
+  typedef struct {
+    int unsigned seq;
+    int          ring;
+    int          index;
+    int unsigned cycle;
+    bit          stale;
+  } stream_event_t;
+
+  stream_event_t push_log [$];
+  stream_event_t job_pops [$];
+  int            err_jobs [$];
+
   function automatic bit ref_stale(int r);
     return flight.size() != 0 && flight[0].seq < moved_before[r];
   endfunction
@@ -1282,6 +1330,8 @@ module tb_cmd;
       pop = dut.dec_valid && dut.dec_ready && flight.size() != 0;
       oldest_stale = flight.size() != 0 && flight[0].seq < moved_before[flight[0].ring];
       if (pop && dut.dec_first) begin
+        job_pops.push_back('{seq: flight[0].seq, ring: flight[0].ring, index: flight[0].index,
+                             cycle: cycle, stale: oldest_stale});
         if (oldest_stale) stale_job_pops++;
         if (oldest_stale && issue_held_log) stale_error_logs++;
         if (oldest_stale && issue_start_job) begin
@@ -1302,6 +1352,13 @@ module tb_cmd;
                        flight[0].ring, flight[0].index));
       end
 
+      if (err_valid) begin
+        int place;
+        place = job_pops.size() - 1;
+        if (place >= 0 && cycle - job_pops[place].cycle > LOG_SLACK) place = -1;
+        err_jobs.push_back(place);
+      end
+
       // Moves from the load port and the drop output
       if (pop) void'(flight.pop_front());
       moves = 0;
@@ -1314,6 +1371,8 @@ module tb_cmd;
       if (moves == NUM_RINGS) both_moves++;
       if (dut.push_valid) begin
         flight.push_back('{seq: push_seq, ring: int'(dut.push_ring), index: int'(dut.push_index)});
+        push_log.push_back('{seq: push_seq, ring: int'(dut.push_ring),
+                             index: int'(dut.push_index), cycle: cycle, stale: 0});
         push_seq++;
         pushes_total++;
       end
@@ -1350,6 +1409,12 @@ module tb_cmd;
     job_starts.delete();
     expect_errs.delete();
     seen_errs.delete();
+    err_jobs.delete();
+    job_pops.delete();
+    push_log.delete();
+    ferr_log.delete();
+    ferr_resp = AXI_RESP_SLVERR;
+    hold_beat = 0;
     expect_job_irqs = 0;
     seen_job_irqs = 0;
     expect_fence_irqs = 0;
@@ -4249,6 +4314,401 @@ module tb_cmd;
   endtask
 
   // ==========================================================================
+  // Fetch errors held behind other errors and moves
+  // ==========================================================================
+  // Places in job_pops of the JOBs of ring r at a ring pointer, in order
+  function automatic void pops_at(int r, int index, ref int places[$]);
+    places.delete();
+    foreach (job_pops[i]) begin
+      if (job_pops[i].ring == r && 16'(job_pops[i].index) == 16'(index)) places.push_back(i);
+    end
+  endfunction
+
+  // Push numbers of the commands of ring r at a ring pointer, in order
+  function automatic void pushes_at(int r, int index, ref int unsigned seqs[$]);
+    seqs.delete();
+    foreach (push_log[i]) begin
+      if (push_log[i].ring == r && 16'(push_log[i].index) == 16'(index)) begin
+        seqs.push_back(push_log[i].seq);
+      end
+    end
+  endfunction
+
+  function automatic bit in_flight_seq(int unsigned seq);
+    foreach (flight[i]) if (flight[i].seq == seq) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit logged_at(int place);
+    foreach (err_jobs[i]) if (err_jobs[i] == place) return 1;
+    return 0;
+  endfunction
+
+  // Entry n of the log must follow the JOB of the given copy (0 the first)
+  // of the job of ring r at start leaving issue
+  task automatic check_logged_at(int n, int r, int start, int copy, string name);
+    int places[$];
+    pops_at(r, start, places);
+    if (n >= err_jobs.size()) begin
+      fail($sformatf("%s: error entry %0d not logged", name, n));
+    end else if (copy >= places.size()) begin
+      fail($sformatf("%s: %0d JOBs of ring %0d at %0d left issue, entry %0d expected at JOB %0d",
+                     name, places.size(), r, start, n, copy));
+    end else if (err_jobs[n] != places[copy]) begin
+      fail($sformatf("%s: entry %0d logged after JOB %0d to leave issue, expected %0d (ring %0d at %0d, copy %0d)",
+                     name, n, err_jobs[n], places[copy], r, start, copy));
+    end
+  endtask
+
+  // Job A of ring 1 holds the DMA while job F of ring 0 is fetched ahead,
+  // and the read of F's slot 3 fails twice. After the first error the host
+  // clears and sets ring 0's enable, so F is fetched again and fails again.
+  // Only then does the host disable ring 0 and load its fetch pointer with
+  // F's start, so both copies are stale when they reach issue. When A ends
+  // each copy must be dropped with its error logged at its own JOB, and
+  // with good memory F must run once once the ring is enabled.
+  task automatic test_ferr_move_after();
+    string       name = "second fetch error of a held job, ring moved after it";
+    cmd_t        body[$];
+    int          job_a;
+    int          job_f;
+    int          p;
+    int          first;
+    int          places[$];
+    int unsigned copies[$];
+    int unsigned sent;
+    int unsigned load_cycle;
+    reset_all(6, 6);
+    stall_engine[0] = 1;
+    body.push_back(build_dma_at(next_id++, 0, raddr(1)));
+    post_body(1, body, job_a);
+    wait_offered(job_a, name);
+
+    p = int'(host_tail[0]);
+    short_body(3, 8, body);
+    sent = fetch_errors_sent;
+    err_slot_count[0][(p+3)%ring_size(0)] = 2;
+    post_body(0, body, job_f);
+    expect_jobs_done[0]--;
+    for (int k = 0; k < 2; k++) begin
+      expect_errs.push_back(entry(ERR_AXI_FETCH, 0, p + 3, slot_addr(0, p + 3), AXI_RESP_SLVERR));
+    end
+    wait_errors_sent(sent + 1, name);
+    wait_stopped(0, name);
+
+    // Enable toggled with no move
+    ring_cfg[0].enable <= 1'b0;
+    repeat (5) @(posedge clk);
+    check_ptr(0, p, name, "after the first error");
+    first = fetch_log.size();
+    ring_cfg[0].enable <= 1'b1;
+    wait_errors_sent(sent + 2, name);
+    wait_stopped(0, name);
+    ring_cfg[0].enable <= 1'b0;
+    repeat (5) @(posedge clk);
+    if (burst_at(0, p, first) < 0) fail($sformatf("%s: F not fetched again after the enable", name));
+
+    // Both copies wait behind A with their errors unlogged
+    pushes_at(0, p, copies);
+    if (copies.size() != 2 || !in_flight_seq(copies[0]) || !in_flight_seq(copies[1])) begin
+      fail($sformatf("%s: %0d JOBs of F pushed, expected two in flight", name, copies.size()));
+    end
+    if (seen_errs.size() != 0) fail($sformatf("%s: error logged while A ran", name));
+
+    // The move, after the second error
+    load_ptr(0, ring_status[0].fetch_ptr);
+    load_cycle = cycle;
+    check_ptr(0, p, name, "after the load");
+    if (ferr_log.size() != 2 || ferr_log[1].cycle >= load_cycle) begin
+      fail($sformatf("%s: %0d errors sent before the load, expected 2", name, ferr_log.size()));
+    end
+    foreach (copies[i]) begin
+      if (!in_flight_seq(copies[i]) || copies[i] >= moved_before[0]) begin
+        fail($sformatf("%s: JOB of copy %0d of F left issue or not stale after the load", name, i));
+      end
+    end
+    pops_at(0, p, places);
+    if (places.size() != 0 || seen_errs.size() != 0) begin
+      fail($sformatf("%s: F's JOB reached issue before the load", name));
+    end
+
+    // A ends and both copies reach issue
+    stall_engine[0] = 0;
+    wait_jobs(5000);
+    if (any_pushed(job_f)) fail($sformatf("%s: a command of a failed copy of F issued", name));
+    check_ptr(0, p, name, "after both errors");
+    check_counts(name);
+    check_logged_at(0, 0, p, 0, name);
+    check_logged_at(1, 0, p, 1, name);
+    check_idle(name);
+
+    // F from a third fetch
+    expect_jobs_done[0]++;
+    ring_cfg[0].enable <= 1'b1;
+    wait_jobs(5000);
+    check_all_issued(job_a);
+    check_all_issued(job_f);
+    check_starts(0, '{job_f}, name);
+    check_ptr(0, host_tail[0], name, "after F");
+    check_idle(name);
+    check_counts(name);
+  endtask
+
+  // Job X of ring 0 holds the DMA. Job G of ring 1 is fetched ahead, then
+  // job F of ring 0 behind it, and the read of F's slot 3 fails, so F's
+  // error is held. The host disables ring 1, loads its fetch pointer with
+  // G's start, so the copy of G in flight is stale, and enables it again.
+  // G is fetched again and the read of its slot 2 fails, while F's error is
+  // still unlogged. The host then disables ring 1 and loads its pointer
+  // once more, after that error. When X ends, the stale copy of G must be
+  // dropped without an entry, F's error logged at F's JOB and G's at the
+  // JOB of G's second copy, and nothing of F or G may issue. Enabled again
+  // with good memory, F and G must run once each.
+  task automatic test_ferr_other_ring();
+    string       name = "fetch error of the other ring behind a held one";
+    cmd_t        body[$];
+    int          job_x;
+    int          job_g;
+    int          job_f;
+    int          g;
+    int          f;
+    int          first;
+    int          places_g[$];
+    int          places_f[$];
+    int unsigned copies_g[$];
+    int unsigned copies_f[$];
+    int unsigned sent;
+    int unsigned load_cycle;
+    reset_all(6, 6);
+    stall_engine[0] = 1;
+    body.push_back(build_dma_at(next_id++, 0, raddr(1)));
+    post_body(0, body, job_x);
+    wait_offered(job_x, name);
+
+    // G fetched ahead, then F with its error held
+    g = int'(host_tail[1]);
+    short_body(3, 2, body);
+    post_body(1, body, job_g);
+    wait_fetched(1, g, jobs[job_g].length, name);
+    f = int'(host_tail[0]);
+    short_body(3, 8, body);
+    sent = fetch_errors_sent;
+    err_slot_count[0][(f+3)%ring_size(0)] = 1;
+    post_body(0, body, job_f);
+    expect_jobs_done[0]--;
+    expect_errs.push_back(entry(ERR_AXI_FETCH, 0, f + 3, slot_addr(0, f + 3), AXI_RESP_SLVERR));
+    wait_errors_sent(sent + 1, name);
+    wait_stopped(0, name);
+    ring_cfg[0].enable <= 1'b0;
+    repeat (5) @(posedge clk);
+    check_ptr(0, f, name, "after F's error");
+    pushes_at(1, g, copies_g);
+    pushes_at(0, f, copies_f);
+    if (copies_g.size() != 1 || copies_f.size() != 1 || copies_g[0] > copies_f[0]) begin
+      fail($sformatf("%s: JOBs of G and F not pushed once each, G first", name));
+    end
+
+    // First move of ring 1, then G fails on its second fetch
+    ring_cfg[1].enable <= 1'b0;
+    repeat (5) @(posedge clk);
+    check_ptr(1, g, name, "with G fetched ahead");
+    load_ptr(1, g);
+    err_slot_count[1][(g+2)%ring_size(1)] = 1;
+    expect_jobs_done[1]--;
+    expect_errs.push_back(entry(ERR_AXI_FETCH, 1, g + 2, slot_addr(1, g + 2), AXI_RESP_SLVERR));
+    first = fetch_log.size();
+    ring_cfg[1].enable <= 1'b1;
+    wait_errors_sent(sent + 2, name);
+    wait_stopped(1, name);
+    ring_cfg[1].enable <= 1'b0;
+    repeat (5) @(posedge clk);
+    if (burst_at(1, g, first) < 0) fail($sformatf("%s: G not fetched again after the load", name));
+
+    // G's error waits behind F's: both unlogged, F's JOB ahead of G's copy
+    pushes_at(1, g, copies_g);
+    if (seen_errs.size() != 0) fail($sformatf("%s: error logged while X ran", name));
+    if (copies_g.size() != 2 || !in_flight_seq(copies_g[0]) || !in_flight_seq(copies_g[1]) ||
+        !in_flight_seq(copies_f[0]) || copies_g[1] < copies_f[0] || copies_g[0] >= moved_before[1] ||
+        copies_g[1] < moved_before[1]) begin
+      fail($sformatf("%s: JOBs in flight are not G stale, F and G's second copy, in that order",
+                     name));
+    end
+
+    // Second move of ring 1, after G's error
+    load_ptr(1, g);
+    load_cycle = cycle;
+    check_ptr(1, g, name, "after the second load");
+    if (ferr_log.size() != 2 || ferr_log[1].ring != 1 || ferr_log[1].cycle >= load_cycle) begin
+      fail($sformatf("%s: G's error not sent before the second load", name));
+    end
+    if (!in_flight_seq(copies_g[1]) || copies_g[1] >= moved_before[1]) begin
+      fail($sformatf("%s: G's second copy left issue or not stale after the second load", name));
+    end
+    pops_at(1, g, places_g);
+    pops_at(0, f, places_f);
+    if (places_g.size() != 0 || places_f.size() != 0 || seen_errs.size() != 0) begin
+      fail($sformatf("%s: a JOB of G or F reached issue before the second load", name));
+    end
+
+    // X ends
+    stall_engine[0] = 0;
+    wait_jobs(5000);
+    if (any_pushed(job_f)) fail($sformatf("%s: a command of F issued", name));
+    if (any_pushed(job_g)) fail($sformatf("%s: a command of G issued", name));
+    check_ptr(0, f, name, "after X");
+    check_ptr(1, g, name, "after X");
+    check_counts(name);
+    check_logged_at(0, 0, f, 0, name);
+    check_logged_at(1, 1, g, 1, name);
+    pops_at(1, g, places_g);
+    pops_at(0, f, places_f);
+    if (places_g.size() != 2 || places_f.size() != 1) begin
+      fail($sformatf("%s: %0d JOBs of G and %0d of F left issue, expected 2 and 1", name,
+                     places_g.size(), places_f.size()));
+    end else begin
+      if (logged_at(places_g[0])) fail($sformatf("%s: error logged at G's stale copy", name));
+      if (places_g[0] > places_f[0]) fail($sformatf("%s: G's first JOB left issue after F's", name));
+    end
+    check_idle(name);
+
+    // Both rings enabled with good memory
+    expect_jobs_done[0]++;
+    expect_jobs_done[1]++;
+    ring_cfg[0].enable <= 1'b1;
+    ring_cfg[1].enable <= 1'b1;
+    wait_jobs(5000);
+    check_all_issued(job_x);
+    check_all_issued(job_f);
+    check_all_issued(job_g);
+    check_starts(0, '{job_x, job_f}, name);
+    check_starts(1, '{job_g}, name);
+    check_ptr(0, host_tail[0], name, "after F");
+    check_ptr(1, host_tail[1], name, "after G");
+    check_idle(name);
+    check_counts(name);
+  endtask
+
+  // Job J of ring 0 (slots 1 to 15, DMA loads and stores) is read from
+  // slot 1, so that its first burst holds the JOB and slot 5. The beat of
+  // slot 5 is held until J's first command is offered at the DMA, and then
+  // fails with DECERR, so J has started and is aborted. The DMA holds every
+  // command it starts. Once the ring's reads stop the host disables ring 0,
+  // posts job K on ring 1 and enables ring 0 again, and the abort is held
+  // for 400 more cycles. J must not run again or be counted, its abort must
+  // be the only one, each fetch error must be logged once, RING_0_FETCH must
+  // never move back and must stand at J's end within PTR_SLACK cycles of the
+  // abort's end, and K must run once.
+  task automatic test_ferr_reenable_first();
+    string       name = "ring enabled during the abort of a fetch error in the JOB's burst";
+    cmd_t        body[$];
+    int          job_j;
+    int          job_k;
+    int          bad_index;
+    int          head;
+    int          pointer;
+    int unsigned sent;
+    int unsigned ends;
+    int unsigned start;
+    bit          done;
+    reset_all(6, 6);
+    host_restarts = 0;
+    hold_release  = 1;
+    ferr_resp     = AXI_RESP_DECERR;
+    ring_cfg[0].enable <= 1'b0;
+    repeat (2) @(posedge clk);
+    load_ptr(0, 1);
+    set_tail(0, 1);
+    ring_cfg[0].enable <= 1'b1;
+    @(posedge clk);
+
+    // J, with slot 5 held until J has started
+    bad_index = 5;
+    for (int n = 0; n < 14; n++) body.push_back(build_dma_at(next_id++, n % 2, raddr(n + 1)));
+    sent = fetch_errors_sent;
+    ends = abort_ends;
+    err_slot_count[0][bad_index] = 1;
+    hold_ring  = 0;
+    hold_slot  = bad_index;
+    hold_id    = cmd_id(body[0]);
+    hold_limit = cycle + STEP_LIMIT;
+    hold_beat  = 1;
+    head = fetch_log.size();
+    post_body(0, body, job_j);
+    expect_jobs_done[0]--;
+    wait_errors_sent(sent + 1, name);
+    hold_beat = 0;
+    if (!(head < fetch_log.size() && fetch_log[head].ring == 0 && fetch_log[head].slot == 1 &&
+          fetch_log[head].cmds > bad_index - 1)) begin
+      fail($sformatf("%s: J's first burst does not hold its JOB and slot %0d", name, bad_index));
+    end
+    if (!id_offered(hold_id)) fail($sformatf("%s: J not started at its fetch error", name));
+    wait_stopped(0, name);
+
+    // The host restarts ring 0 and posts K on ring 1
+    ring_cfg[0].enable <= 1'b0;
+    repeat (2) @(posedge clk);
+    if (!abort) fail($sformatf("%s: J not aborted by its fetch error", name));
+    short_body(2, 16, body);
+    post_body(1, body, job_k);
+    ring_cfg[0].enable <= 1'b1;
+    @(posedge clk);
+
+    // The abort is held with the ring enabled
+    for (int n = 0; n < int'(REENABLE_HOLD); n++) host_step();
+    if (abort_ends != ends || !abort) begin
+      fail($sformatf("%s: abort ended while the DMA held its commands", name));
+    end
+
+    // The DMA lets its commands go and the abort ends
+    hold_release = 0;
+    start = cycle;
+    while (abort_ends == ends && cycle - start < STEP_LIMIT) host_step();
+    if (abort_ends == ends) fail($sformatf("%s: abort did not end in %0d cycles", name, STEP_LIMIT));
+    repeat (PTR_SLACK) @(posedge clk);
+    pointer = int'(ring_status[0].fetch_ptr);
+    if (pointer != job_end(job_j)) begin
+      fail($sformatf("%s: fetch pointer %0d after the abort, expected %0d", name, pointer,
+                     job_end(job_j)));
+    end
+
+    // K runs, with ring 0 enabled again after any later stop
+    start = cycle;
+    do begin
+      host_step();
+      done = !busy && !dut.fetch_busy && ring_status[1].jobs_done == expect_jobs_done[1];
+    end while (!done && cycle - start < 5000);
+    if (!done) fail($sformatf("%s: K did not run", name));
+    repeat (30) @(posedge clk);
+
+    for (int unsigned n = sent; n < fetch_errors_sent; n++) begin
+      expect_errs.push_back(entry(ERR_AXI_FETCH, 0, bad_index, slot_addr(0, bad_index),
+                                  AXI_RESP_DECERR));
+    end
+    if (abort_ends != ends + 1) begin
+      fail($sformatf("%s: %0d aborts, expected J's alone", name, abort_ends - ends));
+    end
+    foreach (jobs[job_j].ids[i]) begin
+      int unsigned id;
+      id = jobs[job_j].ids[i];
+      if (push_cycle.exists(id) && push_cycle[id] > abort_end_cycle) begin
+        fail($sformatf("%s: command of J at slot %0d issued at cycle %0d, after the abort", name,
+                       info[id].index, push_cycle[id]));
+      end else if (info[id].index >= bad_index && info[id].pushed) begin
+        fail($sformatf("%s: command of J at slot %0d issued", name, info[id].index));
+      end
+    end
+    check_all_issued(job_k);
+    check_starts(0, '{job_j}, name);
+    check_starts(1, '{job_k}, name);
+    check_ptr(0, job_end(job_j), name, "after K");
+    check_ptr(1, host_tail[1], name, "after K");
+    check_idle(name);
+    check_counts(name);
+    $display("tb_cmd: %s: %0d fetch errors sent, %0d restarts", name, fetch_errors_sent - sent,
+             host_restarts);
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
   always @(posedge clk) cycle++;
@@ -4365,6 +4825,9 @@ module tb_cmd;
         "drop_load":           test_drop_and_load(rounds);
         "reset_stale":         test_reset_stale(rounds);
         "ferr_reenable", "ferr_reenable_again": test_ferr_reenable(name == "ferr_reenable_again");
+        "ferr_move_after":     test_ferr_move_after();
+        "ferr_other_ring":     test_ferr_other_ring();
+        "ferr_reenable_first": test_ferr_reenable_first();
         "sync_order":          test_sync_order();
         "sync_queue_full":     test_sync_queue_full();
         "sync_same_cycle":     test_sync_same_cycle();
