@@ -71,7 +71,28 @@ The tests below fail.
        behind a held one and the JOB of the waiting error's job reaches
        issue first. Examples are an error of the other ring whose JOB was
        fetched ahead of the held job's JOB, and a second error of the same
-       job with the ring moved only after it. No test runs those orders.
+       job with the ring moved only after it, which the next two rows run.
+   * - unit-cmd-ferr-move-after (make test-unit-cmd-ferr-move-after)
+     - The stimulus of unit-cmd-ferr-twice, with ring 0 disabled and its
+       fetch pointer written with F's start after the second error and
+       before job A of ring 1 ends, so both copies of F are stale when they
+       reach issue. Section 7 requires both errors to be logged, each at
+       the JOB of its own copy, both copies to be dropped and F to run once
+       when the ring is enabled again. In the design issue stops as in
+       unit-cmd-ferr-twice. No entry is logged, six commands stay in
+       flight with ring 0's stale flag set, and F never runs.
+   * - unit-cmd-ferr-other-ring (make test-unit-cmd-ferr-other-ring)
+     - Job X of ring 0 holds the DMA. Job G of ring 1 and then job F of
+       ring 0 are fetched ahead, and the read of F's slot 3 fails. Ring 1
+       is disabled, its fetch pointer written with G's start and the ring
+       enabled, so the copy of G in flight is stale. G is fetched again
+       and the read of its slot 2 fails while F's error is still unlogged,
+       and ring 1's pointer is then written once more. By sections 6.1 and
+       7 the stale copy of G is dropped without an entry when X ends, F's
+       error is logged at F's JOB and G's at the JOB of G's second copy,
+       and F and G each run once when their rings are enabled again. In
+       the design issue stops at the JOB of G's stale copy. No entry is
+       logged and nine commands stay in flight.
    * - unit-cmd-ferr-reenable (make test-unit-cmd-ferr-reenable)
      - Job J of ring 0 runs and the read of its slot 10 fails, so J is
        aborted. While the abort still waits for the DMA, the host clears
@@ -98,6 +119,14 @@ The tests below fail.
        say how an error on a read of an aborting job is logged, and the
        test takes the error causes table and IRQ_STATUS bit 0 of section 8
        to mean one entry for each fetch error.
+   * - unit-cmd-ferr-reenable-first (make test-unit-cmd-ferr-reenable-first)
+     - Job J of ring 0 is read from slot 1, so its first burst holds the
+       JOB and slot 5. The read of slot 5 fails with DECERR once J's first
+       command is at the DMA, so J has started and is aborted. The host
+       clears and sets ring 0's enable during the abort, with job K posted
+       on ring 1. As in unit-cmd-ferr-reenable, RING_0_FETCH moves back
+       without a host write (from 5 to 2) and J's copy runs again when the
+       abort ends, so its commands issue twice and ring 0 counts a job.
 
 3 Targets Missed
 ================

@@ -37,10 +37,12 @@ The tests run at the levels below. Each is a make target of ``make test``.
      - Model against the number formats and the case writers' outputs
    * - Unit testbenches
      - ``test-unit-<unit>``, ``test-unit-reduced-<unit>``,
-       ``test-unit-cmd-ferr-twice``, ``test-unit-cmd-ferr-reenable``,
-       ``test-unit-cmd-ferr-reenable-again``
+       ``test-unit-cmd-ferr-twice``, ``test-unit-cmd-ferr-move-after``,
+       ``test-unit-cmd-ferr-other-ring``, ``test-unit-cmd-ferr-reenable``,
+       ``test-unit-cmd-ferr-reenable-again``,
+       ``test-unit-cmd-ferr-reenable-first``
      - The hardest units on their own, against the model or vectors from
-       it. The three ``test-unit-cmd-ferr-*`` targets are known failures,
+       it. The six ``test-unit-cmd-ferr-*`` targets are known failures,
        reported as XFAIL (Known Issues, section 2).
    * - Core
      - ``test-unit-core``, ``test-unit-func``, ``test-unit-ppacore``
@@ -189,10 +191,16 @@ replaces the table, and ``--check``, which ``make test`` runs as
    * - ``test-unit-reduced-<unit>``
      - ``unit-reduced-<unit>`` for gbuf, dma, cmd, cmddec, acc, tmu, requant,
        lut, red
+   * - ``test-unit-cmd-ferr-move-after``
+     - unit-cmd-ferr-move-after (XFAIL)
+   * - ``test-unit-cmd-ferr-other-ring``
+     - unit-cmd-ferr-other-ring (XFAIL)
    * - ``test-unit-cmd-ferr-reenable``
      - unit-cmd-ferr-reenable (XFAIL)
    * - ``test-unit-cmd-ferr-reenable-again``
      - unit-cmd-ferr-reenable-again (XFAIL)
+   * - ``test-unit-cmd-ferr-reenable-first``
+     - unit-cmd-ferr-reenable-first (XFAIL)
    * - ``test-unit-cmd-ferr-twice``
      - unit-cmd-ferr-twice (XFAIL)
    * - ``test-unit-core``
@@ -884,6 +892,34 @@ two. Each row names the commit of its figures.
        The test fails on the design and is reported as XFAIL (Known
        Issues, section 2). It runs 10,192 cycles, most of them in its two
        waits of 5,000 cycles for the jobs to finish, in 0.8 s (commit c2f59ba).
+   * - Fetch errors logged at their own JOB behind a held error (6.1, 7)
+     - Each command pushed by the fetcher is numbered by the stale reference
+       of the row above, and the testbench records every JOB that leaves
+       issue. An error entry is tied to the last JOB that left issue up to
+       four cycles before it, and must be tied to the JOB of the failing
+       copy of its job. ``test-unit-cmd-ferr-move-after``
+       (``+only=ferr_move_after``) runs the stimulus of
+       ``test-unit-cmd-ferr-twice`` and, after the second error, disables
+       ring 0 and loads its fetch pointer with F's start before A ends. Before
+       the load both JOBs of F must be in flight with no entry logged and
+       both errors sent, and after it both must be stale. When A ends each
+       entry must follow the JOB of its own copy, no command of F may issue
+       and the pointer must stay at F's start, and once enabled F must run
+       once. ``test-unit-cmd-ferr-other-ring`` (``+only=ferr_other_ring``)
+       holds job X of ring 0 on the DMA while job G of ring 1 and then job F
+       of ring 0 are fetched ahead, as seen in the push order, and fails the
+       read of F's slot 3. Ring 1's pointer is loaded with G's start, G is
+       fetched again and the read of its slot 2 fails, and the pointer is
+       loaded once more. The test requires G's second error to be sent
+       while F's is unlogged, with F's JOB in flight ahead of the JOB of
+       G's second copy, and that copy to be in flight and stale after the
+       second load. When X ends, G's stale first copy must leave issue
+       before F's JOB with no entry, F's entry must follow F's JOB and G's
+       the JOB of G's second copy, and nothing of F or G may issue. With
+       both rings enabled F and G must run once each. Both fail on the
+       design and are reported as XFAIL (Known Issues, section 2). They run
+       10,189 and 10,210 cycles, most of them in two waits of 5,000 cycles,
+       in under 1 s each (commit 651135f).
    * - Ring enabled again during a fetch error abort (7)
      - ``test-unit-cmd-ferr-reenable`` runs ``test_ferr_reenable`` alone on
        the binary of ``test-unit-cmd`` with ``+only=ferr_reenable``. Job J of
@@ -902,6 +938,15 @@ two. Each row names the commit of its figures.
        fail on the design and are reported as XFAIL (Known Issues, section
        2). Each runs about 5,500 cycles in under 1 s, most of them in a
        5,000-cycle wait for K (commit 8c086a2).
+       ``test-unit-cmd-ferr-reenable-first`` (``+only=ferr_reenable_first``)
+       reads J from slot 1, so that its first burst holds the JOB and slot
+       5, and the fetch port holds the beat of slot 5 until J's first
+       command is offered at the DMA. That read fails with DECERR, and K is
+       posted on ring 1. The test fails if J's first burst does not begin
+       at slot 1 and reach slot 5. It requires the expectations of
+       ``test-unit-cmd-ferr-reenable``, with the fetch pointer exactly at
+       J's end eight cycles after the abort and after K. It fails on the
+       design, is reported as XFAIL and runs 575 cycles (commit 651135f).
    * - Commands fetched before a ring move (6.1)
      - ``make formal-cmd_stale`` proves the stale flags of
        ``cpr_cmd_stale`` unbounded (Cupar-NPU Formal Proofs, section 2.5).
