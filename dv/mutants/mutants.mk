@@ -6,16 +6,24 @@
 ifndef MUTANTS_MK
 MUTANTS_MK := 1
 
-MUTANT_JOBS ?= $(shell echo $$(( $$(nproc) / 2 > 0 ? $$(nproc) / 2 : 1 )))
+# Copies at once and the NPROC of each. Verilator and the simulation run on
+# one core, so the copies together may ask for half as many cores again as
+# the machine has. An NPROC given to make is passed to every copy.
+MUTANT_JOBS  ?= $(shell echo $$(( $$(nproc) * 3 / 4 > 0 ? $$(nproc) * 3 / 4 : 1 )))
+MUTANT_CORES ?= $(shell echo $$(( $$(nproc) * 3 / 2 )))
+MUTANT_NPROC := $(if $(filter command line environment,$(origin NPROC)),$(NPROC),2)
+
+# Seconds and peak GB of one copy at NPROC=2, which order the runs (longest
+# first) and share out the memory. Other targets count as 40 s and 1 GB.
+MUTANT_COSTS := test-unit-cmd=150:6 test-unit-func=150:2.5 test-unit-core-*=120:1.5 \
+                test-unit-acc=90:1
 
 .PHONY: mutants mutants-equiv test-unit-core-cases
 
-# Rows whose status is ci. An NPROC given to make is passed to every copy,
-# otherwise each copy gets its share of the cores.
+# Rows whose status is ci
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --build $(abspath $(BUILD))/mutants -j $(MUTANT_JOBS) \
-	  --limit test-unit-cmd=1 \
-	  $(if $(filter command line environment,$(origin NPROC)),--nproc $(NPROC))
+	  --cores $(MUTANT_CORES) --nproc $(MUTANT_NPROC) $(addprefix --cost ',$(addsuffix ',$(MUTANT_COSTS)))
 
 # Proofs of the rows whose status is equivalent, or of those in EQUIV_IDS.
 # With EQUIV_CONTROL, the same proofs on those killed rows, which must fail.

@@ -25,12 +25,12 @@ default, and at most two rows may be waived.
 
 import argparse
 import concurrent.futures
+import fnmatch
 import os
 import re
 import shutil
 import subprocess
 import sys
-import threading
 import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
@@ -95,23 +95,8 @@ def apply(row, tree):
 # ============================================================================
 # Test runs
 # ============================================================================
-# Copies of a target named in --limit run at most that many at a time. The
-# command unit's testbench compiles two generated files of about 40 MB, each
-# taking close to 5 GB at -O0, and four such builds at once ran out of
-# memory on a machine of 24 GB.
-LIMITS = {}
-
-
 def run_target(tree, target, log_path, timeout, jobs):
     """(outcome, seconds) of one make target in one copy."""
-    limit = LIMITS.get(target)
-    if limit is None:
-        return run_target_now(tree, target, log_path, timeout, jobs)
-    with limit:
-        return run_target_now(tree, target, log_path, timeout, jobs)
-
-
-def run_target_now(tree, target, log_path, timeout, jobs):
     command = ["make", "--no-print-directory", "-C", tree] + MAKEFILES + \
               ["BUILD=build", f"NPROC={jobs}", target]
     start = time.monotonic()
@@ -139,29 +124,88 @@ def run_target_now(tree, target, log_path, timeout, jobs):
     return "failed", seconds
 
 
-def run_mutant(row, args, source_tree):
+def run_mutant(row, jobs, args, source_tree):
     tree = os.path.join(args.build, row["id"])
     copy_tree(source_tree, tree)
     log_path = os.path.join(args.build, "logs", row["id"] + ".log")
     if not apply(row, tree):
         outcome, seconds = "line-gone", 0.0
     else:
-        result, seconds = run_target(tree, row["test"], log_path, args.timeout, args.make_jobs)
+        result, seconds = run_target(tree, row["test"], log_path, args.timeout, jobs)
         outcome = {"failed": "killed", "passed": "survived"}.get(result, result)
     if not args.keep:
         shutil.rmtree(tree, ignore_errors=True)
     return row, outcome, seconds
 
 
-def run_baseline(target, args, source_tree):
+def run_baseline(target, jobs, args, source_tree):
     name = "base-" + target
     tree = os.path.join(args.build, name)
     copy_tree(source_tree, tree)
     log_path = os.path.join(args.build, "logs", name + ".log")
-    result, seconds = run_target(tree, target, log_path, args.timeout, args.make_jobs)
+    result, seconds = run_target(tree, target, log_path, args.timeout, jobs)
     if not args.keep:
         shutil.rmtree(tree, ignore_errors=True)
     return target, result, seconds
+
+
+# ============================================================================
+# Scheduling
+# ============================================================================
+# A run starts only when it fits: at most --jobs copies, the NPROC of the
+# copies within --cores, their peak memory within --memory and the copies of a
+# target within its --limit. No worker then waits on a run that cannot start.
+# The longest runs go first, and a run too large for the budget starts alone.
+DEFAULT_COST = (40.0, 1.0)
+
+
+def available_gigabytes():
+    with open("/proc/meminfo", encoding="ascii") as handle:
+        for line in handle:
+            if line.startswith("MemAvailable:"):
+                return int(line.split()[1]) / 2**20
+    return 0.0
+
+
+def run_scheduled(runs, args):
+    """Yield (target, function, result) as runs finish; a run is (target, function, item)."""
+    def cost(target):
+        for pattern, value in args.costs:
+            if fnmatch.fnmatchcase(target, pattern):
+                seconds, gigabytes, nproc = value
+                return seconds, gigabytes, nproc or args.make_jobs
+        return DEFAULT_COST + (args.make_jobs,)
+
+    pending = sorted(runs, key=lambda run: -cost(run[0])[0])
+    running = {}
+    memory = 0.0
+    cores = 0
+    copies = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        while pending or running:
+            for run in list(pending):
+                target, function, item = run
+                _, gigabytes, nproc = cost(target)
+                if len(running) >= args.jobs:
+                    break
+                if running and (memory + gigabytes > args.memory or cores + nproc > args.cores):
+                    continue
+                if copies.get(target, 0) >= args.limits.get(target, args.jobs):
+                    continue
+                pending.remove(run)
+                memory += gigabytes
+                cores += nproc
+                copies[target] = copies.get(target, 0) + 1
+                running[pool.submit(function, item, nproc, args, args.source_tree)] = run
+            done, _ = concurrent.futures.wait(running,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                target, function, _ = running.pop(future)
+                _, gigabytes, nproc = cost(target)
+                memory -= gigabytes
+                cores -= nproc
+                copies[target] -= 1
+                yield target, function, future.result()
 
 
 # ============================================================================
@@ -211,6 +255,16 @@ def main():
     parser.add_argument("--timeout", type=int, default=900, help="seconds per run")
     parser.add_argument("--limit", metavar="TARGET=N", action="append", default=[],
                         help="run at most N copies of TARGET at a time")
+    parser.add_argument("--cost", metavar="TARGET=SECONDS:GB[:NPROC]", action="append",
+                        default=[],
+                        help="expected time and peak memory of one copy of a target (a "
+                             "shell pattern, first match counts), and its NPROC if not that "
+                             f"of every copy; default {DEFAULT_COST[0]:.0f}:{DEFAULT_COST[1]}")
+    parser.add_argument("--memory", type=float, default=0.0,
+                        help="GB the copies may take together, default 90 %% of the "
+                             "memory available at the start")
+    parser.add_argument("--cores", type=int, default=os.cpu_count() or 2,
+                        help="sum of the NPROC of the copies running at once")
     parser.add_argument("--no-baseline", action="store_true")
     parser.add_argument("--keep", action="store_true", help="keep the copies")
     parser.add_argument("--rst", metavar="RESULTS", nargs="+",
@@ -218,11 +272,21 @@ def main():
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
     args.make_jobs = args.nproc or max(1, (os.cpu_count() or 2) // args.jobs)
+    args.limits = {}
     for item in args.limit:
         target, _, count = item.partition("=")
         if not target or not count.isdigit() or int(count) < 1:
             sys.exit(f"FAIL mutants: bad --limit {item}")
-        LIMITS[target] = threading.Semaphore(int(count))
+        args.limits[target] = int(count)
+    args.costs = []
+    for item in args.cost:
+        target, _, value = item.partition("=")
+        match = re.fullmatch(r"(\d+(?:\.\d+)?):(\d+(?:\.\d+)?)(?::(\d+))?", value)
+        if not target or not match:
+            sys.exit(f"FAIL mutants: bad --cost {item}")
+        args.costs.append((target, (float(match.group(1)), float(match.group(2)),
+                                    int(match.group(3) or 0))))
+    args.memory = args.memory or 0.9 * available_gigabytes()
 
     rows = read_table(args.table)
     if args.rst:
@@ -245,33 +309,33 @@ def main():
         return 1
 
     os.makedirs(os.path.join(args.build, "logs"), exist_ok=True)
-    source_tree = os.path.join(args.build, "src")
+    args.source_tree = os.path.join(args.build, "src")
     if args.rev:
-        export_revision(os.path.abspath(args.source), args.rev, source_tree)
+        export_revision(os.path.abspath(args.source), args.rev, args.source_tree)
     else:
-        copy_tree(os.path.abspath(args.source), source_tree)
+        copy_tree(os.path.abspath(args.source), args.source_tree)
     start = time.monotonic()
     failures = []
 
     # Baselines run beside the mutants and are judged at the end
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        baselines = []
-        if not args.no_baseline:
-            targets = sorted({row["test"] for row in selected})
-            baselines = [pool.submit(run_baseline, target, args, source_tree)
-                         for target in targets]
-        jobs = [pool.submit(run_mutant, row, args, source_tree) for row in selected]
-        for job in concurrent.futures.as_completed(baselines):
-            target, result, seconds = job.result()
-            print(f"base  {'':8s} {target:28s} {result:9s} {seconds:6.0f} s", flush=True)
-            if result != "passed":
-                failures.append(f"baseline {target} {result}")
-        results = []
-        for job in concurrent.futures.as_completed(jobs):
-            row, outcome, seconds = job.result()
-            results.append((row, outcome, seconds))
-            print(f"{row['id']:5s} {row['status']:8s} {row['test']:28s} {outcome:9s} "
-                  f"{seconds:6.0f} s  {row['file']}:{row['line']}", flush=True)
+    runs = []
+    if not args.no_baseline:
+        runs += [(target, run_baseline, target) for target in sorted({row["test"] for row in selected})]
+    runs += [(row["test"], run_mutant, row) for row in selected]
+    print(f"mutants: {len(runs)} runs, at most {args.jobs} copies, {args.cores} cores and "
+          f"{args.memory:.1f} GB at once", flush=True)
+    results = []
+    for _, function, result in run_scheduled(runs, args):
+        if function is run_baseline:
+            target, outcome, seconds = result
+            print(f"base  {'':8s} {target:28s} {outcome:9s} {seconds:6.0f} s", flush=True)
+            if outcome != "passed":
+                failures.append(f"baseline {target} {outcome}")
+            continue
+        row, outcome, seconds = result
+        results.append(result)
+        print(f"{row['id']:5s} {row['status']:8s} {row['test']:28s} {outcome:9s} "
+              f"{seconds:6.0f} s  {row['file']}:{row['line']}", flush=True)
 
     results.sort(key=lambda item: item[0]["id"])
     with open(os.path.join(args.build, "results.tsv"), "w", encoding="utf-8") as handle:
