@@ -50,6 +50,17 @@ VL_TB_FLAGS := $(VL_TB_BASE) $(VL_OPT) $(COV_FLAGS)
 VL_FAST_FLAGS := $(VL_TB_BASE)
 VL_LINT     := --lint-only -Wall
 
+# Unit testbenches are verilated and compiled by two commands, so that the
+# 1.5 GB that Verilator holds for tb_cmd is freed before its two largest
+# generated files compile.
+VL_UNIT_FLAGS := $(filter-out --binary,$(VL_TB_BASE)) --cc --exe --main $(COV_FLAGS)
+VL_CXX_OPT  := $(filter-out -MAKEFLAGS,$(VL_OPT))
+
+# $(call vl_unit,DIR,TOP,OPTIONS): DIR/VTOP built in DIR/obj, log DIR/build.log
+vl_unit     = ($(VERILATOR) $(VL_UNIT_FLAGS) $(3) --top-module $(2) -Mdir $(1)/obj -o ../V$(2) && \
+               $(MAKE) --no-print-directory -C $(1)/obj -f V$(2).mk -j $(NPROC) $(VL_CXX_OPT)) \
+              > $(1)/build.log 2>&1 || (tail -40 $(1)/build.log; exit 1)
+
 # ============================================================================
 # Known issues: tests that run but may fail, see doc/known_issues.rst
 # ============================================================================
@@ -249,9 +260,7 @@ $(REQUANT_CASE)/rows_32.hex: dv/unit/ppa/gen_requant_vectors.py dv/model/cprmode
 define unit_rules
 $(BUILD)/unit/$(1)/V$(UNIT_TOP_$(1)): $$(wildcard rtl/*/*.sv $$(dir $(UNIT_F_$(1)))*) $(UNIT_F_$(1))
 	@mkdir -p $$(@D)
-	$(VERILATOR) $(VL_TB_FLAGS) -f $(UNIT_F_$(1)) $(UNIT_EXTRA_$(1)) \
-	  --top-module $(UNIT_TOP_$(1)) -Mdir $$(@D)/obj -o ../V$(UNIT_TOP_$(1)) > $$(@D)/build.log 2>&1 \
-	  || (tail -40 $$(@D)/build.log; exit 1)
+	$$(call vl_unit,$$(@D),$(UNIT_TOP_$(1)),-f $(UNIT_F_$(1)) $(UNIT_EXTRA_$(1)))
 
 test-unit-$(1): $(BUILD)/unit/$(1)/V$(UNIT_TOP_$(1)) $(UNIT_DEPS_$(1))
 	@$(call run_cov,$(BUILD)/unit/$(1)/obj) unit-$(1) $(BUILD)/logs/unit-$(1).log $$(call expect,unit-$(1)) \
@@ -265,9 +274,7 @@ UNITS_RED   := gbuf dma cmd cmddec acc tmu requant lut red
 define unit_red_rules
 $(BUILD)/unit-reduced/$(1)/V$(UNIT_TOP_$(1)): $$(wildcard rtl/*/*.sv $$(dir $(UNIT_F_$(1)))*) $(UNIT_F_$(1))
 	@mkdir -p $$(@D)
-	$(VERILATOR) $(VL_TB_FLAGS) +define+CPR_REDUCED -f $(UNIT_F_$(1)) $(UNIT_EXTRA_$(1)) \
-	  --top-module $(UNIT_TOP_$(1)) -Mdir $$(@D)/obj -o ../V$(UNIT_TOP_$(1)) > $$(@D)/build.log 2>&1 \
-	  || (tail -40 $$(@D)/build.log; exit 1)
+	$$(call vl_unit,$$(@D),$(UNIT_TOP_$(1)),+define+CPR_REDUCED -f $(UNIT_F_$(1)) $(UNIT_EXTRA_$(1)))
 
 test-unit-reduced-$(1): $(BUILD)/unit-reduced/$(1)/V$(UNIT_TOP_$(1)) $(UNIT_DEPS_$(1))
 	@$(call run_cov,$(BUILD)/unit-reduced/$(1)/obj) unit-reduced-$(1) $(BUILD)/logs/unit-reduced-$(1).log $$(call expect,unit-reduced-$(1)) \
