@@ -35,9 +35,17 @@ build_tb() {
   }
 }
 
+# Both builds at once
 mkdir -p "$build"
-build_tb full
-build_tb reduced +define+CPR_REDUCED
+build_tb full &
+builds=($!)
+build_tb reduced +define+CPR_REDUCED &
+builds+=($!)
+build_status=0
+for pid in "${builds[@]}"; do
+  wait "$pid" || build_status=1
+done
+[[ $build_status -eq 0 ]] || exit 1
 
 if [[ $# -gt 0 ]]; then
   cases=("$@")

@@ -53,8 +53,15 @@ for name in "${cases[@]}"; do
     reduced) need_reduced=1 ;;
   esac
 done
-[[ $need_full -eq 1 ]] && build_tb full
-[[ $need_reduced -eq 1 ]] && build_tb reduced +define+CPR_REDUCED
+# Both builds at once
+builds=()
+[[ $need_full -eq 1 ]] && { build_tb full & builds+=($!); }
+[[ $need_reduced -eq 1 ]] && { build_tb reduced +define+CPR_REDUCED & builds+=($!); }
+build_status=0
+for pid in "${builds[@]}"; do
+  wait "$pid" || build_status=1
+done
+[[ $build_status -eq 0 ]] || exit 1
 
 status=0
 for name in "${cases[@]}"; do
