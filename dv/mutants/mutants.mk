@@ -14,9 +14,15 @@ MUTANT_CORES ?= $(shell echo $$(( $$(nproc) * 3 / 2 )))
 MUTANT_NPROC := $(if $(filter command line environment,$(origin NPROC)),$(NPROC),2)
 
 # Seconds and peak GB of one copy at NPROC=2, which order the runs (longest
-# first) and share out the memory. Other targets count as 40 s and 1 GB.
-MUTANT_COSTS := test-unit-cmd=150:6 test-unit-func=150:2.5 test-unit-core-*=120:1.5 \
-                test-unit-acc=90:1
+# first) and share out the memory. The first pattern that matches counts, and
+# other targets count as 40 s and 1 GB.
+MUTANT_COSTS := test-unit-func=360:3 test-unit-cmd=250:4.5 test-unit-core-r8_in0s_8x8=105:1.2 \
+                test-unit-core-*=190:3.5 test-unit-acc=90:1.2 test-unit-lut=80:1
+
+# Memory, not cores, limits the copies of the command unit that can build at
+# once, so the copies' compiler collects its garbage more often. On the
+# largest file of tb_cmd that took 37 % less memory and 18 % more time.
+mutants: export CXXFLAGS := --param ggc-min-expand=10 --param ggc-min-heapsize=65536
 
 .PHONY: mutants mutants-equiv test-unit-core-cases
 
@@ -45,12 +51,16 @@ CORE_DEFINE_reduced := +define+CPR_REDUCED
 
 core_field = $(shell awk '$$1 == "$(2)" { $$1 = ""; print }' $(CORE_CASE_DIR)/core_$(1)/tb.args)
 
+# Verilator exits before the C++ build starts, which frees 0.85 GB.
+core_case_build = ($(VERILATOR) --cc --exe --main --timing --assert -Wall -j $(NPROC) \
+                    --top-module tb_core -f dv/unit/core/core.f $(2) --Mdir $(1)/obj -o ../tb && \
+                    $(MAKE) --no-print-directory -C $(1)/obj -f Vtb_core.mk -j $(NPROC) \
+                    OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0) \
+                  > $(1)/build.log 2>&1 || (tail -20 $(1)/build.log; exit 1)
+
 $(BUILD)/unit/core-case/%/tb: $(wildcard rtl/*/*.sv dv/unit/core/*)
 	@mkdir -p $(@D)
-	$(VERILATOR) --binary --timing --assert -Wall -j $(NPROC) --top-module tb_core \
-	  -f dv/unit/core/core.f $(CORE_DEFINE_$*) --Mdir $(@D)/obj -o ../tb \
-	  -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
-	  > $(@D)/build.log 2>&1 || (tail -20 $(@D)/build.log; exit 1)
+	$(call core_case_build,$(@D),$(CORE_DEFINE_$*))
 
 # test-unit-core-k1 runs the case core_k1 on the build its tb.args names
 .SECONDEXPANSION:
