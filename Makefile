@@ -121,7 +121,9 @@ elab:
 # ============================================================================
 # Tests
 # ============================================================================
-test: test-model test-plan-list test-units test-top test-top-sim2 test-reduced
+# The top-level tests come first, so that with -j their two builds start at
+# once; every top-level test waits for them.
+test: test-top test-reduced test-model test-plan-list test-units test-top-sim2
 	@echo "PASS test"
 
 # The test plan's list of every test, against the make lists
