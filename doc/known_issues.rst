@@ -147,9 +147,15 @@ The targets of the specification below are missed.
        71 min 41 s on commit 3d072ab, alone on the machine of 8 cores. It
        holds lint, elab, 603 passing tests of make test with coverage
        counters, the coverage summary, make formal (64 s) and make mutants
-       (67 rows in 2,241 s). The 13 mutant rows of the command unit run
-       one copy at a time, because a build of its testbench needs about
-       11 GB, and take about two minutes each.
+       (67 rows in 2,241 s), with the command unit's mutant copies built
+       one at a time. On commit 4d2ab89, make mutants alone killed the same
+       67 rows in 1,613 s, with up to four copies of the command unit at
+       once and no other large job on the machine (load average 11.3 on 8
+       cores, mostly its own copies, and at most 17.9 GB in use). make
+       formal took 99 s and 0.38 GB with -j2 beside other engineers' jobs,
+       and .ci/run now runs it beside make mutants. .ci/run as a whole was
+       not run again. A copy of the command unit's testbench takes 248 s
+       and 4.94 GB, and its 14 copies are the largest part of make mutants.
 
 4 Checks Not Run
 ================

@@ -58,13 +58,44 @@ target in use first runs once on an unmodified copy, and the run fails if one
 of them fails there, because a kill means nothing against a test that already
 fails.
 
-Rows run in parallel, half as many at a time as the machine has cores
-(``MUTANT_JOBS``), and each copy's make gets the ``NPROC`` given to ``make
-mutants`` or its share of the cores. At most one copy of ``test-unit-cmd``
-runs at a time (``--limit test-unit-cmd=1``), because its build compiles two
-generated files of about 40 MB that take close to 5 GB of memory each at
-``-O0``. Results go to ``$(BUILD)/mutants/results.tsv`` and the logs to
-``$(BUILD)/mutants/logs``.
+Rows run in parallel, and a run starts only when it fits within the
+following limits:
+
+* at most three copies for every four cores (``MUTANT_JOBS``),
+* the ``NPROC`` of the running copies within one and a half times the cores
+  (``MUTANT_CORES``), because Verilator and the simulation use one core
+  each,
+* the peak memory of the running copies within 90 % of the memory available
+  when the run starts.
+
+Each copy's make gets ``NPROC=2``, or the ``NPROC`` given to ``make
+mutants``. ``MUTANT_COSTS`` gives the time and peak memory of one copy of
+the larger targets, and the runs start longest first, so the function stage,
+the command unit and the full-size core cases start before the small units.
+Memory, not cores, limits how many copies of the command unit's testbench
+build at once. Its two largest generated files hold the testbench's initial
+blocks, and the copies' compiler is therefore told to collect garbage more
+often (``--param ggc-min-expand=10``). Results go to
+``$(BUILD)/mutants/results.tsv`` and the logs to ``$(BUILD)/mutants/logs``.
+
+The time and peak memory of one copy of each larger target are listed in the
+table below. They were measured by ``make mutants`` on commit 4d2ab89, with
+up to six copies at once and no other large job on the machine of 8 cores
+and 23 GB, by summing the resident memory of each copy's processes once a
+second. ``MUTANT_COSTS`` holds these figures rounded up.
+
+.. table:: Copies of the larger targets (make mutants)
+
+   ==============================  ======  ==========  ===========
+   Target                          Copies  Mean time   Peak memory
+   ==============================  ======  ==========  ===========
+   ``test-unit-func``              3       343 s       2.93 GB
+   ``test-unit-cmd``               14      248 s       4.94 GB
+   ``test-unit-core-*``, full      8       154 s       3.87 GB
+   ``test-unit-core-r8_in0s_8x8``  5       102 s       0.60 GB
+   ``test-unit-acc``               11      101 s       0.80 GB
+   ``test-unit-lut``               5       94 s        0.52 GB
+   ==============================  ======  ==========  ===========
 
 The outcomes of a row are listed in the table below.
 
@@ -247,8 +278,9 @@ names the fastest target that was seen to kill it.
 
 The outcomes below are those of ``make mutants`` in ``.ci/run`` on commit
 3d072ab, which killed the 67 ``ci`` rows with the targets shown in 2,241 s.
-The copies of the command unit's testbench run one at a time, and its 13
-rows take about two minutes each. The table has the form that
+The copies of the command unit's testbench ran one at a time then. With the
+scheduling of section 1.2, ``make mutants`` on commit 4d2ab89 killed the
+same 67 rows with the same targets in 1,613 s. The table has the form that
 ``run_mutants.py --rst`` prints from a results file.
 
 The two ``waived`` rows, M71 and M74, are not run, and the note of each row
