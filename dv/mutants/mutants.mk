@@ -6,16 +6,30 @@
 ifndef MUTANTS_MK
 MUTANTS_MK := 1
 
-MUTANT_JOBS ?= $(shell echo $$(( $$(nproc) / 2 > 0 ? $$(nproc) / 2 : 1 )))
+# Copies at once and the NPROC of each. Verilator and the simulation run on
+# one core, so the copies together may ask for half as many cores again as
+# the machine has. An NPROC given to make is passed to every copy.
+MUTANT_JOBS  ?= $(shell echo $$(( $$(nproc) * 3 / 4 > 0 ? $$(nproc) * 3 / 4 : 1 )))
+MUTANT_CORES ?= $(shell echo $$(( $$(nproc) * 3 / 2 )))
+MUTANT_NPROC := $(if $(filter command line environment,$(origin NPROC)),$(NPROC),2)
+
+# Seconds and peak GB of one copy at NPROC=2, which order the runs (longest
+# first) and share out the memory. The first pattern that matches counts, and
+# other targets count as 40 s and 1 GB.
+MUTANT_COSTS := test-unit-func=340:3 test-unit-cmd=250:5 test-unit-core-r8_in0s_8x8=100:1 \
+                test-unit-core-*=160:4 test-unit-acc=100:1 test-unit-lut=90:1
+
+# Memory, not cores, limits the copies of the command unit that can build at
+# once, so the copies' compiler collects its garbage more often. On the
+# largest file of tb_cmd that took 37 % less memory and 18 % more time.
+mutants: export CXXFLAGS := --param ggc-min-expand=10 --param ggc-min-heapsize=65536
 
 .PHONY: mutants mutants-equiv test-unit-core-cases
 
-# Rows whose status is ci. An NPROC given to make is passed to every copy,
-# otherwise each copy gets its share of the cores.
+# Rows whose status is ci
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --build $(abspath $(BUILD))/mutants -j $(MUTANT_JOBS) \
-	  --limit test-unit-cmd=1 \
-	  $(if $(filter command line environment,$(origin NPROC)),--nproc $(NPROC))
+	  --cores $(MUTANT_CORES) --nproc $(MUTANT_NPROC) $(addprefix --cost ',$(addsuffix ',$(MUTANT_COSTS)))
 
 # Proofs of the rows whose status is equivalent, or of those in EQUIV_IDS.
 # With EQUIV_CONTROL, the same proofs on those killed rows, which must fail.
@@ -37,12 +51,16 @@ CORE_DEFINE_reduced := +define+CPR_REDUCED
 
 core_field = $(shell awk '$$1 == "$(2)" { $$1 = ""; print }' $(CORE_CASE_DIR)/core_$(1)/tb.args)
 
+# Verilator exits before the C++ build starts, which frees 0.85 GB.
+core_case_build = ($(VERILATOR) --cc --exe --main --timing --assert -Wall -j $(NPROC) \
+                    --top-module tb_core -f dv/unit/core/core.f $(2) --Mdir $(1)/obj -o ../tb && \
+                    $(MAKE) --no-print-directory -C $(1)/obj -f Vtb_core.mk -j $(NPROC) \
+                    OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0) \
+                  > $(1)/build.log 2>&1 || (tail -20 $(1)/build.log; exit 1)
+
 $(BUILD)/unit/core-case/%/tb: $(wildcard rtl/*/*.sv dv/unit/core/*)
 	@mkdir -p $(@D)
-	$(VERILATOR) --binary --timing --assert -Wall -j $(NPROC) --top-module tb_core \
-	  -f dv/unit/core/core.f $(CORE_DEFINE_$*) --Mdir $(@D)/obj -o ../tb \
-	  -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
-	  > $(@D)/build.log 2>&1 || (tail -20 $(@D)/build.log; exit 1)
+	$(call core_case_build,$(@D),$(CORE_DEFINE_$*))
 
 # test-unit-core-k1 runs the case core_k1 on the build its tb.args names
 .SECONDEXPANSION:
