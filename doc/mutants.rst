@@ -61,9 +61,12 @@ fails.
 Rows run in parallel, half as many at a time as the machine has cores
 (``MUTANT_JOBS``), and each copy's make gets the ``NPROC`` given to ``make
 mutants`` or its share of the cores. At most one copy of ``test-unit-cmd``
-runs at a time (``--limit test-unit-cmd=1``), because its build compiles two
-generated files of about 40 MB that take close to 5 GB of memory each at
-``-O0``. Results go to ``$(BUILD)/mutants/results.tsv`` and the logs to
+runs at a time (``--limit test-unit-cmd=1``). The limit dates from a build
+of two generated files of about 40 MB. The testbench now keeps its
+reference decoder out of line and calls each test task once, and its build
+without coverage counters has a largest generated file of 11.9 MB and takes
+1.6 GB at most with ``NPROC=4`` (``make build/unit/cmd/Vtb_cmd COVERAGE=0``,
+commit 6a7c5ed). Results go to ``$(BUILD)/mutants/results.tsv`` and the logs to
 ``$(BUILD)/mutants/logs``.
 
 The outcomes of a row are listed in the table below.
