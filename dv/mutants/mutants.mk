@@ -16,13 +16,8 @@ MUTANT_NPROC := $(if $(filter command line environment,$(origin NPROC)),$(NPROC)
 # Seconds and peak GB of one copy at NPROC=2, which order the runs (longest
 # first) and share out the memory. The first pattern that matches counts, and
 # other targets count as 40 s and 1 GB.
-MUTANT_COSTS := test-unit-func=340:3 test-unit-cmd=250:5 test-unit-core-r8_in0s_8x8=100:1 \
-                test-unit-core-*=160:4 test-unit-acc=100:1 test-unit-lut=90:1
-
-# Memory, not cores, limits the copies of the command unit that can build at
-# once, so the copies' compiler collects its garbage more often. On the
-# largest file of tb_cmd that took 37 % less memory and 18 % more time.
-mutants: export CXXFLAGS := --param ggc-min-expand=10 --param ggc-min-heapsize=65536
+MUTANT_COSTS := test-unit-func=340:4 test-unit-core-r8_in0s_8x8=100:1 test-unit-core-*=160:5 \
+                test-unit-acc=100:1 test-unit-lut=90:1 test-unit-cmd=70:3
 
 .PHONY: mutants mutants-equiv test-unit-core-cases
 
