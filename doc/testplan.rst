@@ -191,18 +191,6 @@ replaces the table, and ``--check``, which ``make test`` runs as
    * - ``test-unit-reduced-<unit>``
      - ``unit-reduced-<unit>`` for gbuf, dma, cmd, cmddec, acc, tmu, requant,
        lut, red
-   * - ``test-unit-cmd-ferr-move-after``
-     - unit-cmd-ferr-move-after (XFAIL)
-   * - ``test-unit-cmd-ferr-other-ring``
-     - unit-cmd-ferr-other-ring (XFAIL)
-   * - ``test-unit-cmd-ferr-reenable``
-     - unit-cmd-ferr-reenable (XFAIL)
-   * - ``test-unit-cmd-ferr-reenable-again``
-     - unit-cmd-ferr-reenable-again (XFAIL)
-   * - ``test-unit-cmd-ferr-reenable-first``
-     - unit-cmd-ferr-reenable-first (XFAIL)
-   * - ``test-unit-cmd-ferr-twice``
-     - unit-cmd-ferr-twice (XFAIL)
    * - ``test-unit-core``
      - ``core_<name>`` for abort, abort_k1, abort_k8, abort_m1, abort_seg,
        back2back, causal_diag, causal_first, causal_masked_rows, fmt_f4,
@@ -247,17 +235,17 @@ replaces the table, and ``--check``, which ``make test`` runs as
        post_fi32, post_large, post_inplace, post_extreme, pp_rand_s1,
        pp_rand_s2, pp_rand_s3, pp_rand_s4, pp_err_malformed, pp_err_function,
        init_rand_s1, seg_rand_s1, pp_two_cores, pp_causal_large,
-       ferr_twice_ahead (XFAIL), ferr_reenable_abort (XFAIL), fp_mm_pairs_a,
-       fp_mm_pairs_b, fp_mm_fp8_out, fp_mm_corners, fp_post_corners,
-       fp_reduce_corners, fp_softmax_causal, fp_v_append, fp_store_all_codes,
-       fp_rand_s1, fp_rand_s2, fp_rand_s3, fp_err_axi_then_clean, fp_pad4,
-       fp_mm_partial, fn_knot_extremes, sync_overflow, ring_wrap,
-       pp_tile_vectors_fi32, pp_tile_mixed_fi32, pp_tile_modes_mx8,
-       pp_tile_rotary, pp_tile_combine, pp_tile_segments, pp_tile_b2b,
-       pp_tile_post, pp_tile_rand_s1, pp_tile_rand_s2, reduce_max_fi32,
-       reduce_max_mx8, reduce_sum, reduce_sumsq, reduce_masked, reduce_long,
-       reduce_groups, reduce_malformed, reduce_rand_s1, reduce_rand_s2, fn_exp,
-       fn_recip, fn_rsqrt, fn_silu, fn_malformed, fn_table_order, fn_two_cores,
+       ferr_twice_ahead, ferr_reenable_abort, fp_mm_pairs_a, fp_mm_pairs_b,
+       fp_mm_fp8_out, fp_mm_corners, fp_post_corners, fp_reduce_corners,
+       fp_softmax_causal, fp_v_append, fp_store_all_codes, fp_rand_s1,
+       fp_rand_s2, fp_rand_s3, fp_err_axi_then_clean, fp_pad4, fp_mm_partial,
+       fn_knot_extremes, sync_overflow, ring_wrap, pp_tile_vectors_fi32,
+       pp_tile_mixed_fi32, pp_tile_modes_mx8, pp_tile_rotary, pp_tile_combine,
+       pp_tile_segments, pp_tile_b2b, pp_tile_post, pp_tile_rand_s1,
+       pp_tile_rand_s2, reduce_max_fi32, reduce_max_mx8, reduce_sum,
+       reduce_sumsq, reduce_masked, reduce_long, reduce_groups,
+       reduce_malformed, reduce_rand_s1, reduce_rand_s2, fn_exp, fn_recip,
+       fn_rsqrt, fn_silu, fn_malformed, fn_table_order, fn_two_cores,
        softmax_causal, rmsnorm_512, rmsnorm_row, operand_raw, fn_both_cores,
        reduce_both_cores, ring_disable_ahead, ring_refetch_skip,
        ring_move_drop_load, ring_move_two_loads, ring_move_base_load,
@@ -290,14 +278,13 @@ replaces the table, and ``--check``, which ``make test`` runs as
        tmu_reduced_heads, tmu_reduced_concat, tmu_reduced_zero_fill,
        tmu_reduced_k_append, tmu_reduced_v_append, tmu_reduced_decode,
        tmu_reduced_rand, tmu_reduced_copy_all_codes, pp_reduced, init_reduced,
-       ferr_reduced_twice_ahead (XFAIL), ferr_reduced_reenable_abort (XFAIL),
-       fp_reduced_pairs, fp_reduced_misc, reduced_reduce, reduced_fn,
-       ring_reduced_disable_ahead, ring_reduced_refetch_skip,
-       ring_reduced_move_drop_load, ring_reduced_move_two_loads,
-       ring_reduced_move_base_load, ring_reduced_move_byte_load,
-       ring_reduced_move_base_only, ring_reduced_move_size_only.
-       ``reduced-<case>--<mode>``, by mode. ``regs``: reduced_mm.
-       ``reset_short``: reduced_mm
+       ferr_reduced_twice_ahead, ferr_reduced_reenable_abort, fp_reduced_pairs,
+       fp_reduced_misc, reduced_reduce, reduced_fn, ring_reduced_disable_ahead,
+       ring_reduced_refetch_skip, ring_reduced_move_drop_load,
+       ring_reduced_move_two_loads, ring_reduced_move_base_load,
+       ring_reduced_move_byte_load, ring_reduced_move_base_only,
+       ring_reduced_move_size_only. ``reduced-<case>--<mode>``, by mode.
+       ``regs``: reduced_mm. ``reset_short``: reduced_mm
    * - ``test-top-sim2``
      - ``sim2-<case>`` for every case of ``test-top`` in normal mode and
        ``sim2-reduced-<case>`` for every case of ``test-reduced``.
