@@ -1499,13 +1499,20 @@ once if the JOB itself failed), and the fetch pointer, which has not counted
 the job (6.1), stays at the job's start so that the host can retry it. Errors
 of several jobs that have not started, on one ring or on several, and of a
 job fetched again after its error, are each logged when the JOB of the
-failed copy reaches issue, in the order in which those JOBs were fetched. In every case the ring
-is disabled until the host enables it again, and the ring's stopped state
-holds until the host has seen the enable bit cleared. A ring whose running
-job is aborted by a fetch error is not fetched before that abort ends, even
-if the host enables it earlier. Fetching then resumes at the end of the job,
-so the commands of the aborted job are never fetched again. A running job of
-another ring is not affected.
+failed copy reaches issue, in the order in which those JOBs were fetched. In
+every case the ring is disabled until the host enables it again, and the
+ring's stopped state holds until the host has seen the enable bit cleared. A
+ring whose running job is aborted by a fetch error is not fetched before
+that abort ends, even if the host enables it earlier. Fetching then resumes
+at the end of the job, so the commands of the aborted job are never fetched
+again. A running job of another ring is not affected.
+
+A fetch error discards every command read still in flight, of either ring.
+So do a move of a ring (a write of its base, size or fetch pointer, or a
+JOB dropped at issue) for the reads of that ring, and the end of an abort
+for the reads of the aborted job. The response to a discarded read is not a
+fetch error and is not logged, because its commands are read again when
+their ring is next fetched.
 
 Each started TMATMUL ends on its output tile in progress, or on its first
 tile if none was in progress. A core can hold two started commands, so the
