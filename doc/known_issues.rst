@@ -53,116 +53,6 @@ The tests below fail.
        An MXFP8 tile takes the words of an MXINT8 tile, so its MXFP8 x
        MXFP8 command reaches the same 0.9446 MAC rows a cycle and its
        MXFP8 x MXINT4 command the same 1.0000.
-   * - unit-cmd-ferr-twice (make test-unit-cmd-ferr-twice)
-     - Job F of ring 0 is fetched ahead while a job of ring 1 holds the
-       DMA, and the read of F's slot 3 fails, so its error is held at issue
-       until F's JOB arrives. The host disables and enables ring 0 without
-       a write of its base, size or fetch pointer, and F is fetched again
-       and fails again. Section 7 of the specification requires each copy
-       to be dropped at its JOB with its error logged, and F to run once
-       when the ring is enabled again with good memory. In the design the
-       second error waits at the fetcher until the held one is taken, while
-       F's first JOB waits at issue for the second error, so issue stops.
-       No error is logged, six commands stay in flight and F never runs.
-       With a write of the fetch pointer between the two errors both are
-       logged and F runs (test_two_errors in test-unit-cmd). Issue holds
-       one error of a job not started at a time, so by a reading of the
-       RTL the same stop follows whenever an error waits at the fetcher
-       behind a held one and the JOB of the waiting error's job reaches
-       issue first. Examples are an error of the other ring whose JOB was
-       fetched ahead of the held job's JOB, and a second error of the same
-       job with the ring moved only after it, which the next two rows run.
-   * - unit-cmd-ferr-move-after (make test-unit-cmd-ferr-move-after)
-     - The stimulus of unit-cmd-ferr-twice, with ring 0 disabled and its
-       fetch pointer written with F's start after the second error and
-       before job A of ring 1 ends, so both copies of F are stale when they
-       reach issue. Section 7 requires both errors to be logged, each at
-       the JOB of its own copy, both copies to be dropped and F to run once
-       when the ring is enabled again. In the design issue stops as in
-       unit-cmd-ferr-twice. No entry is logged, six commands stay in
-       flight with ring 0's stale flag set, and F never runs.
-   * - unit-cmd-ferr-other-ring (make test-unit-cmd-ferr-other-ring)
-     - Job X of ring 0 holds the DMA. Job G of ring 1 and then job F of
-       ring 0 are fetched ahead, and the read of F's slot 3 fails. Ring 1
-       is disabled, its fetch pointer written with G's start and the ring
-       enabled, so the copy of G in flight is stale. G is fetched again
-       and the read of its slot 2 fails while F's error is still unlogged,
-       and ring 1's pointer is then written once more. By sections 6.1 and
-       7 the stale copy of G is dropped without an entry when X ends, F's
-       error is logged at F's JOB and G's at the JOB of G's second copy,
-       and F and G each run once when their rings are enabled again. In
-       the design issue stops at the JOB of G's stale copy. No entry is
-       logged and nine commands stay in flight.
-   * - unit-cmd-ferr-reenable (make test-unit-cmd-ferr-reenable)
-     - Job J of ring 0 runs and the read of its slot 10 fails, so J is
-       aborted. While the abort still waits for the DMA, the host clears
-       and sets the ring's enable with job K posted behind J. By section 7
-       of the specification J is not run again or counted, one error entry
-       is logged, the fetch pointer moves to J's end when the abort ends,
-       and K runs once. In the design the fetcher rewinds to J's start on
-       the error and reads J again once the ring is enabled, and the
-       pointer that RING_0_FETCH reports moves back from 10 to 1 without a
-       host write. The copy's JOB waits at issue and starts when the abort
-       ends, its commands issue again and ring 0 counts two jobs. The test
-       fails on its pointer, issue, job count and completion checks. A
-       trial repair on a copy of the RTL, in which the fetcher selects no
-       ring between a fetch error in its started job and the end of that
-       job's abort, passes both tests of this row and the next and the
-       whole of test-unit-cmd.
-   * - unit-cmd-ferr-reenable-again (make test-unit-cmd-ferr-reenable-again)
-     - The stimulus of unit-cmd-ferr-reenable, with the read of slot 10
-       failing a second time. The aborting job takes the second error
-       without a log entry, so two errors leave one entry. The copy fetched
-       before the second error starts when the abort ends, issues nine
-       commands and waits for ever for its tenth. Thirteen commands stay in
-       flight, K never runs and the pointer stays at 15. Section 7 does not
-       say how an error on a read of an aborting job is logged, and the
-       test takes the error causes table and IRQ_STATUS bit 0 of section 8
-       to mean one entry for each fetch error.
-   * - ferr_twice_ahead, ferr_reduced_twice_ahead (make
-       top-case-ferr_twice_ahead, sim2-case-ferr_twice_ahead,
-       red-case-ferr_reduced_twice_ahead, sim2-red-ferr_reduced_twice_ahead)
-     - The stimulus of unit-cmd-ferr-twice at the top level. Job F of ring
-       0 is fetched ahead while job X of ring 1 runs, and the first beat of
-       F's command 3 fails. The host waits until ring 0 reads disabled and
-       clears and sets its enable with no write of its position, and the
-       same beat of F's second read fails. By section 7 of the
-       specification both errors are logged, F is dropped, the NPU goes
-       idle after X with ring 0 disabled at F's start, and F runs once when
-       the ring is enabled again. In the design each error disables the
-       ring as required, but from X's end on STATUS reads 0x9 (busy, no job
-       running), ERR_STATUS 0 and RING_0_JOBS 0, in both builds and both
-       simulators. The wait for the idle NPU fails after 3,000 cycles, where
-       the first simulator stops, and the second runs on to the cycle
-       watchdog.
-   * - ferr_reenable_abort, ferr_reduced_reenable_abort (make
-       top-case-ferr_reenable_abort, sim2-case-ferr_reenable_abort,
-       red-case-ferr_reduced_reenable_abort,
-       sim2-red-ferr_reduced_reenable_abort)
-     - The stimulus of unit-cmd-ferr-reenable at the top level. Job J of
-       ring 0 (slots 32 to 53) starts a load whose reads take 1,000 cycles,
-       and the burst that holds its command 10 returns 300 cycles late with
-       SLVERR on that command's first beat, so J is aborted while the
-       load's reads are out. During the abort the host posts job K and
-       clears and sets the ring's enable. By section 7 of the specification
-       J is not read or run again, RING_0_FETCH moves to J's end when the
-       abort ends and never back, K runs once and one error is logged. At
-       full size RING_0_FETCH moves back from 42 to 33 about when the abort
-       ends (1,239 cycles after the doorbell), where the first simulator
-       stops. In the second simulator a job still runs at the cycle
-       watchdog (STATUS 0xD) with RING_0_JOBS 0 and no write burst, so K
-       has not run. In the reduced build J's
-       slots are read again after the enable (64 of their 176 beats twice),
-       but no copy of J runs, the pointer moves on to 54 and 57 and K runs
-       once, so the case fails on the second read of J's slots alone.
-   * - unit-cmd-ferr-reenable-first (make test-unit-cmd-ferr-reenable-first)
-     - Job J of ring 0 is read from slot 1, so its first burst holds the
-       JOB and slot 5. The read of slot 5 fails with DECERR once J's first
-       command is at the DMA, so J has started and is aborted. The host
-       clears and sets ring 0's enable during the abort, with job K posted
-       on ring 1. As in unit-cmd-ferr-reenable, RING_0_FETCH moves back
-       without a host write (from 5 to 2) and J's copy runs again when the
-       abort ends, so its commands issue twice and ring 0 counts a job.
 
 3 Targets Missed
 ================
@@ -439,9 +329,17 @@ The weaknesses below are open.
        the RTL, and no test reaches the case.
    * - Commands between fetch and issue
      - The stale command count of cpr_cmd holds up to IN_FLIGHT commands,
-       set by hand as the buffer depth plus the decoder's four stages. A
-       decoder stage added without raising it is caught only by the
-       count's capacity assertion in simulation.
+       set by hand as the buffer depth plus the decoder's four stages, and
+       the JOB numbers that match a fetch error to its job are sized from
+       it. A decoder stage added without raising it is caught only by the
+       capacity assertions of the count and of the JOB numbers
+       (a_job_window) in simulation.
+   * - Order of fetch responses
+     - A fetch error is matched to the JOB that the fetcher pushed last,
+       which holds because every fetch read is issued on one AXI ID and
+       returns in order. A change that spreads fetch reads over several IDs
+       would break the match, and only the assertion a_err_last_job of
+       cpr_cmd_fetch, in simulation, would show it.
    * - Tail of the fetcher
      - The fetcher sizes a burst from the ring's tail of the cycle before.
        This is correct because two APB writes are at least two cycles
@@ -517,9 +415,8 @@ The weaknesses below are open.
        module proofs of make equivalence-reduced then fail. The synthesis
        of those proofs keeps the registers of these two modules, so the
        proved and laid-out reduced top level carries six more flops than
-       it needs (tools/README.rst). Narrowing these registers in the RTL
-       lengthens the V append's path to m_top_new_r, which the path report
-       of make synth already misses.
+       it needs (tools/README.rst). Narrowing these registers in the RTL was
+       not tried.
    * - Mutant rows M15 and M52
      - Both invert the same line of cpr_acc.sv, so two rows of the mutant
        table are one mutant (doc/mutants.rst).
