@@ -300,15 +300,22 @@ module cpr_mpa_fetch
   // ==========================================================================
   // Return buffer
   // ==========================================================================
-  logic  [FETCH_SLOTS-1:0] ready_r;
-  slot_t                   read_ptr_r;
-  slot_t                   read_next;
-  logic  [      POP_W-1:0] pop_cnt;
-  logic  [FETCH_SLOTS-1:0] set_ready;
-  logic  [FETCH_SLOTS-1:0] clr_ready;
+  logic       [FETCH_SLOTS-1:0] ready_r;
+  slot_t                        read_ptr_r;
+  slot_t                        read_next;
+  logic       [      POP_W-1:0] pop_cnt;
+  logic       [FETCH_SLOTS-1:0] set_ready;
+  logic       [FETCH_SLOTS-1:0] clr_ready;
+  slot_t                        head_ptr;
+  slot_t                        head_next;
+  logic       [FETCH_SLOTS-1:0] head_ready;
+  logic       [FETCH_WORDS-1:0] head_valid_r;
+  fetch_tag_t [FETCH_WORDS-1:0] head_tag_r;
 
   assign read_next = read_ptr_r + slot_t'(1);
   assign pop_cnt   = {1'b0, i_word_pop[0]} + {1'b0, i_word_pop[1]};
+  assign head_ptr  = read_ptr_r + slot_t'(pop_cnt);
+  assign head_next = head_ptr + slot_t'(1);
 
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < OPA_PORTS; p++) begin
@@ -352,18 +359,38 @@ module cpr_mpa_fetch
       used_r      <= '0;
     end else begin
       ready_r     <= (ready_r & ~clr_ready) | set_ready;
-      read_ptr_r  <= read_ptr_r + slot_t'(pop_cnt);
+      read_ptr_r  <= head_ptr;
       alloc_ptr_r <= alloc_ptr_r + slot_t'(assign_cnt);
       used_r      <= used_r + count_t'(assign_cnt) - count_t'(pop_cnt);
     end
   end
 
-  assign o_word_valid[0] = ready_r[read_ptr_r];
-  assign o_word_valid[1] = ready_r[read_ptr_r] && ready_r[read_next];
+  // Valid bits and tags of the head words are looked up a cycle ahead, at
+  // the next read pointer, so that the pops start from flops. A tag is
+  // written at least a cycle before its slot's response, so the copy is
+  // stale only while its word is not valid.
+
+  // Pops never clear a slot under the next pointer
+  assign head_ready = ready_r | set_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_valid_r <= '0;
+    end else begin
+      head_valid_r[0] <= head_ready[head_ptr];
+      head_valid_r[1] <= head_ready[head_ptr] && head_ready[head_next];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    head_tag_r[0] <= tag_r[head_ptr];
+    head_tag_r[1] <= tag_r[head_next];
+  end
+
+  assign o_word_valid    = head_valid_r;
   assign o_word[0]       = data_r[read_ptr_r];
   assign o_word[1]       = data_r[read_next];
-  assign o_word_tag[0]   = tag_r[read_ptr_r];
-  assign o_word_tag[1]   = tag_r[read_next];
+  assign o_word_tag      = head_tag_r;
 
   assign o_busy          = walk_valid_r || (used_r != '0) || (req_valid_r != '0);
 
@@ -402,6 +429,17 @@ module cpr_mpa_fetch
     used_r == pend_cnt_r[0] + pend_cnt_r[1] + count_t'($countones(
     ready_r
   )));
+
+  // The registered head matches the buffer at the read pointer
+  a_head_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_word_valid[0] == ready_r[read_ptr_r] &&
+      o_word_valid[1] == (ready_r[read_ptr_r] && ready_r[read_next]));
+
+  a_head_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_word_valid[0] |-> o_word_tag[0] == tag_r[read_ptr_r]) and
+    (o_word_valid[1] |-> o_word_tag[1] == tag_r[read_next]));
 
   a_pop_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_word_pop[1] |-> i_word_pop[0]);
