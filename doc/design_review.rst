@@ -884,11 +884,48 @@ specified in the interface specification (sections 6.1, 6.4, 7, 8 and 9).
        error, so the new job started without the commands that failed and
        issue waited for them.
      - high
-     - A fetch error is detected only on a job fetched since the last move
-       of its ring, so a stale JOB takes a held error, or waits for one at
-       the fetcher, only if its ring moved after the error. An older stale
-       copy is dropped and leaves the error to its job. A related hang
-       remains (Known Issues, section 2).
+     - The fetcher numbers the JOBs it pushes, and a fetch error carries
+       the number of its job's JOB. Issue counts the JOBs it takes, so an
+       error is held for, waited on by, or taken as the abort of exactly
+       the JOB of its own number (finding P7). An older stale copy is
+       dropped and leaves the error to its job.
      - test_error_behind_stale_copy and test_two_errors of test-unit-cmd
        and test-unit-reduced-cmd, and the stale reference monitor of
        tb_cmd, which runs in every test.
+   * - P7
+     - Job F of a ring is fetched ahead while a job of the other ring runs,
+       and a body read of F fails. The host clears and sets the ring's
+       enable, F is fetched again and the read fails again. Issue held one
+       error of a job not started and matched errors to JOBs by ring and
+       job start, so F's first JOB waited for the second error, which
+       waited for the held one to be logged, and issue stopped. The same
+       stop followed with the ring moved after the second error, and with
+       an error of the other ring whose JOB was fetched ahead of F's.
+     - high
+     - Errors are matched to JOBs by number (finding P6). A body error
+       belongs to the JOB that the fetcher pushed last, because fetch
+       reads return in order on one ID and an error discards every later
+       read, so a held error is always older than a waiting one and its
+       JOB reaches issue first. The matching compares flops only, which
+       also took it off the paths from the issue stage into the decoder's
+       stage enables.
+     - test-unit-cmd-ferr-twice, -ferr-move-after and -ferr-other-ring in
+       both builds, and the top-level cases ferr_twice_ahead and
+       ferr_reduced_twice_ahead in both simulators.
+   * - P8
+     - Job J runs and a body read of J fails while J's DMA reads are
+       outstanding, so the abort waits. The host sees the ring disabled
+       and clears and sets its enable before the abort ends. The fetcher
+       had rewound the ring's pointer to J's start and cleared the stopped
+       state at the enable, so it read J again, RING_r_FETCH moved back
+       without a host write, and the copy of J ran or issue stopped.
+     - high
+     - A fetch error that issue takes as the abort of the running job
+       holds its ring out of fetch selection until the end of that abort,
+       when the skip moves the ring's pointer past the job. The host's
+       enable still clears the stopped state, so fetching resumes at the
+       job's end (specification, section 7).
+     - test-unit-cmd-ferr-reenable, -ferr-reenable-again and
+       -ferr-reenable-first in both builds, and the top-level cases
+       ferr_reenable_abort and ferr_reduced_reenable_abort in both
+       simulators.
