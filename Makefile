@@ -53,7 +53,7 @@ VL_LINT     := --lint-only -Wall
 # ============================================================================
 # Known issues: tests that run but may fail, see doc/known_issues.rst
 # ============================================================================
-KNOWN_FAIL  ?= core_rate_k2 core_rate_k2_fp8
+KNOWN_FAIL  ?= core_rate_k2 core_rate_k2_fp8 unit-cmd-ferr-random unit-reduced-cmd-ferr-random
 
 expect = $(if $(filter $(1),$(KNOWN_FAIL)),xfail,pass)
 
@@ -64,6 +64,7 @@ run_cov = $(RUN) $(if $(COV_FLAGS),--coverage $(COV_DAT_DIR) $(abspath $(1)))
 .PHONY: all lint elab test test-model test-plan-list lut-mape probe-cmddec test-units test-unit-core test-unit-func test-unit-ppacore \
         test-unit-cmd-ferr-twice test-unit-cmd-ferr-reenable test-unit-cmd-ferr-reenable-again \
         test-unit-cmd-ferr-move-after test-unit-cmd-ferr-other-ring test-unit-cmd-ferr-reenable-first \
+        test-unit-cmd-ferr-random test-unit-reduced-cmd-ferr-random sweep-cmd-ferr \
         test-top test-top-sim2 test-reduced sweep-cmd-moves clean help
 
 all: lint elab test
@@ -78,6 +79,7 @@ help:
 	@echo "make interleave-sweep  interleaved read cases over more seeds (outside CI)"
 	@echo "make probe-cmddec  random decoder commands against the model (outside CI)"
 	@echo "make sweep-cmd-moves  random ring moves of the command unit over more seeds (outside CI)"
+	@echo "make sweep-cmd-ferr   random fetch errors of the command unit over more seeds (outside CI)"
 	@echo "make formal  proofs of the FIFO, scoreboard, sync, gbuf and stale-command blocks"
 	@echo "make formal-faults  planted faults of the stale-command proof (outside CI)"
 	@echo "make synth  full-size synthesis and timing (outside CI)"
@@ -243,6 +245,32 @@ test-unit-cmd-ferr-other-ring: $(BUILD)/unit/cmd/V$(UNIT_TOP_cmd)
 	  $(call expect,unit-cmd-ferr-other-ring) $(BUILD)/unit/cmd/V$(UNIT_TOP_cmd) +verilator+seed+1 \
 	  +only=ferr_other_ring
 
+# Random fetch errors with enable toggles, pointer writes and jobs fetched
+# ahead, both build sizes (a known issue)
+test-unit-cmd-ferr-random: $(BUILD)/unit/cmd/V$(UNIT_TOP_cmd)
+	@$(call run_cov,$(BUILD)/unit/cmd/obj) unit-cmd-ferr-random $(BUILD)/logs/unit-cmd-ferr-random.log \
+	  $(call expect,unit-cmd-ferr-random) $(BUILD)/unit/cmd/V$(UNIT_TOP_cmd) +verilator+seed+1 \
+	  +only=ferr_random
+
+test-unit-reduced-cmd-ferr-random: $(BUILD)/unit-reduced/cmd/V$(UNIT_TOP_cmd)
+	@$(call run_cov,$(BUILD)/unit-reduced/cmd/obj) unit-reduced-cmd-ferr-random \
+	  $(BUILD)/logs/unit-reduced-cmd-ferr-random.log $(call expect,unit-reduced-cmd-ferr-random) \
+	  $(BUILD)/unit-reduced/cmd/V$(UNIT_TOP_cmd) +verilator+seed+2 +only=ferr_random
+
+# The random fetch errors over more seeds and longer runs, both build sizes
+# (outside CI)
+CMD_FERR_SEEDS ?= $(shell seq 1 20)
+CMD_FERR_LOGS  := $(BUILD)/logs/cmd-ferr
+
+sweep-cmd-ferr: $(BUILD)/unit/cmd/V$(UNIT_TOP_cmd) $(BUILD)/unit-reduced/cmd/V$(UNIT_TOP_cmd)
+	@mkdir -p $(CMD_FERR_LOGS)
+	@failed=0; for dir in unit unit-reduced; do for s in $(CMD_FERR_SEEDS); do \
+	  $(RUN) $$dir-cmd-ferr-$$s $(CMD_FERR_LOGS)/$$dir-$$s.log pass \
+	    $(BUILD)/$$dir/cmd/V$(UNIT_TOP_cmd) +verilator+seed+1 +ferr_sweep +ferr_seed=$$s \
+	    +verilator+coverage+file+$(abspath $(CMD_FERR_LOGS))/$$dir-$$s.dat \
+	    || failed=$$((failed + 1)); \
+	done; done; echo "sweep-cmd-ferr: $$failed runs failed"; [ $$failed -eq 0 ]
+
 # Random ring moves of the command unit over more seeds than make test runs,
 # then rounds of a drop and a load in one cycle and of a reset over stale
 # commands, both build sizes (outside CI)
@@ -317,7 +345,8 @@ test-unit-ppacore:
 test-units: $(foreach u,$(UNITS),test-unit-$(u)) $(foreach u,$(UNITS_RED),test-unit-reduced-$(u)) \
             test-unit-cmd-ferr-twice test-unit-cmd-ferr-reenable test-unit-cmd-ferr-reenable-again \
             test-unit-cmd-ferr-move-after test-unit-cmd-ferr-other-ring \
-            test-unit-cmd-ferr-reenable-first test-unit-core test-unit-func test-unit-ppacore
+            test-unit-cmd-ferr-reenable-first test-unit-cmd-ferr-random test-unit-reduced-cmd-ferr-random \
+            test-unit-core test-unit-func test-unit-ppacore
 
 # ----------------------------------------------------------------------------
 # Top level

@@ -225,6 +225,9 @@ module tb_cmd;
   cmd_t ring_mem[NUM_RINGS][int];
   int unsigned host_tail[NUM_RINGS];
   int unsigned err_slot_count[NUM_RINGS][int];  // fetch errors to inject
+  axi_resp_e   err_slot_resp [NUM_RINGS][int];  // their response, if not ferr_resp
+  bit          rnd_on;  // the random fetch error test runs
+  bit          rnd_trace;  // +ferr_trace prints its events
 
   function automatic int ring_size(int r);
     return 1 << ring_cfg[r].size_log2;
@@ -572,6 +575,8 @@ module tb_cmd;
   bit          rsp_bad;
   int unsigned err_beat;  // beat of a command that carries an injected error
   axi_resp_e   ferr_resp;  // response of an injected error
+  axi_resp_e   rsp_resp;
+  int unsigned rsp_err_beat;
 
   // Injected errors in the order their failing beats were sent
   typedef struct {
@@ -615,16 +620,22 @@ module tb_cmd;
         cmd = ring_mem[r].exists(slot) ? ring_mem[r][slot] : '0;
         if (rsp_beat == 0) begin
           rsp_bad = 0;
-          if (err_slot_count[r].exists(slot) && err_slot_count[r][slot] != 0) begin
+          if (err_slot_count[r].exists(slot) && err_slot_count[r][slot] != 0 &&
+              may_fail(r, slot)) begin
             rsp_bad = 1;
             err_slot_count[r][slot]--;
             fetch_errors_sent++;
+            rsp_resp     = err_slot_resp[r].exists(slot) ? err_slot_resp[r][slot] : ferr_resp;
+            rsp_err_beat = rnd_on ? pick(0, BEATS - 1) : err_beat;
           end
         end
-        if (rsp_bad && rsp_beat == err_beat) ferr_log.push_back('{ring: r, slot: slot, cycle: cycle});
+        if (rsp_bad && rsp_beat == rsp_err_beat) begin
+          ferr_log.push_back('{ring: r, slot: slot, cycle: cycle});
+          if (rnd_on) note_random_error(r, slot, rsp_resp);
+        end
         beat.valid = 1'b1;
         beat.data  = cmd[rsp_beat*WORD_W+:WORD_W];
-        beat.resp  = (rsp_bad && rsp_beat == err_beat) ? ferr_resp : AXI_RESP_OKAY;
+        beat.resp  = (rsp_bad && rsp_beat == rsp_err_beat) ? rsp_resp : AXI_RESP_OKAY;
         beat.last  = (rsp_cmd == rsp_req.cmds - 1) && (rsp_beat == BEATS - 1);
         rsp_gap    = chance(10) ? pick(1, 3) : 0;
         if (rsp_beat == BEATS - 1) begin
@@ -1278,9 +1289,10 @@ module tb_cmd;
     bit          stale;
   } stream_event_t;
 
-  stream_event_t push_log [$];
-  stream_event_t job_pops [$];
-  int            err_jobs [$];
+  stream_event_t push_log    [$];
+  stream_event_t job_pops    [$];
+  bit            pop_started [$];
+  int            err_jobs    [$];
 
   function automatic bit ref_stale(int r);
     return flight.size() != 0 && flight[0].seq < moved_before[r];
@@ -1332,13 +1344,18 @@ module tb_cmd;
       if (pop && dut.dec_first) begin
         job_pops.push_back('{seq: flight[0].seq, ring: flight[0].ring, index: flight[0].index,
                              cycle: cycle, stale: oldest_stale});
+        pop_started.push_back(issue_start_job);
+        if (rnd_on) note_random_pop(flight[0].seq, flight[0].ring, flight[0].index);
         if (oldest_stale) stale_job_pops++;
         if (oldest_stale && issue_held_log) stale_error_logs++;
         if (oldest_stale && issue_start_job) begin
           fail($sformatf("JOB of ring %0d index %0d fetched before a move of its ring started",
                          flight[0].ring, flight[0].index));
         end
-        if (!oldest_stale && issue_drop_job && ring_cfg[flight[0].ring].enable) begin
+        // The JOB that logs its own held fetch error is dropped whatever the
+        // enable, and a ring stopped by an error drops until the host sees it
+        if (!oldest_stale && issue_drop_job && ring_cfg[flight[0].ring].enable &&
+            !issue_held_log && !ring_status[flight[0].ring].stopped) begin
           fail($sformatf("current JOB of enabled ring %0d index %0d dropped", flight[0].ring,
                          flight[0].index));
         end
@@ -1358,6 +1375,7 @@ module tb_cmd;
         if (place >= 0 && cycle - job_pops[place].cycle > LOG_SLACK) place = -1;
         err_jobs.push_back(place);
       end
+      if (rnd_on) note_random_cycle();
 
       // Moves from the load port and the drop output
       if (pop) void'(flight.pop_front());
@@ -1400,6 +1418,7 @@ module tb_cmd;
       host_tail[r] = 0;
       ring_mem[r].delete();
       err_slot_count[r].delete();
+      err_slot_resp[r].delete();
       expect_jobs_done[r] = 0;
     end
     info.delete();
@@ -1411,6 +1430,7 @@ module tb_cmd;
     seen_errs.delete();
     err_jobs.delete();
     job_pops.delete();
+    pop_started.delete();
     push_log.delete();
     ferr_log.delete();
     ferr_resp = AXI_RESP_SLVERR;
@@ -4709,6 +4729,562 @@ module tb_cmd;
   endtask
 
   // ==========================================================================
+  // Random fetch errors
+  // ==========================================================================
+  // Jobs of random length on both rings, with engines held at random so that
+  // jobs are fetched ahead. About a third of the jobs carry a failing read
+  // (SLVERR or DECERR) on one slot, the JOB included, and a quarter of those
+  // fail on a second read as well. The host below disables a stopped ring and
+  // enables it again after a random time, toggles the enables on its own and
+  // at times writes the fetch pointer of a disabled, idle ring, either with
+  // its value or past a job that failed, which the host then gives up.
+  //
+  // A read fails only in a burst that begins in the job of its slot. A read
+  // past the end of a job in a burst of the job before belongs to no copy
+  // that the specification names, so it is kept good.
+  localparam int unsigned RND_SEED   = 5;
+  localparam int unsigned RND_ROUNDS = 3;
+  localparam int unsigned RND_SWEEP_ROUNDS = 12;
+  localparam int unsigned RND_STEPS  = 25;
+  localparam int unsigned RND_DRAIN  = 20000;  // cycles for a round to end idle
+  localparam int unsigned RND_MARGIN = 6;  // either outcome this close to a JOB leaving issue
+  localparam int unsigned RND_SPARE  = 8;  // slots kept behind the fetch pointer
+
+  typedef enum int {
+    RND_WAITING = 1,  // the failed copy had not started
+    RND_STARTED = 2,
+    RND_EITHER  = 3,  // its JOB left issue within RND_MARGIN cycles of the error
+    RND_DEAD    = 4   // its JOB had already been dropped
+  } rnd_class_e;
+
+  typedef struct {
+    int          ring;
+    int          slot;
+    int          index;
+    int          job;
+    axi_resp_e   resp;
+    int unsigned cycle;
+    longint      copy;  // push number of the JOB of the failed copy, -1 if the JOB failed
+    longint      order;  // place of the failed copy in fetch order
+    rnd_class_e  predicted;
+    rnd_class_e  seen;  // RND_WAITING or RND_STARTED once matched to an entry
+  } rnd_error_t;
+
+  typedef struct {
+    int          job;
+    int          ring;
+    int unsigned rise;
+    int unsigned done;
+    int          entry;
+  } rnd_abort_t;
+
+  typedef struct {
+    err_entry_t  entry;
+    int unsigned cycle;
+    int          abort_place;
+    int          pop_place;
+  } rnd_entry_t;
+
+  typedef struct {
+    int          ring;
+    int          value;
+    int unsigned last;
+    string       what;
+  } rnd_ptr_check_t;
+
+  rnd_error_t     rnd_errors   [$];
+  rnd_abort_t     rnd_aborts   [$];
+  rnd_entry_t     rnd_entries  [$];
+  rnd_ptr_check_t rnd_checks   [$];
+  int             rnd_running;  // job started last, from its JOB at issue
+  bit             rnd_abort_prev;
+  int unsigned    rnd_abort_end;
+  bit             rnd_drain;
+  bit             rnd_toggle   [NUM_RINGS];
+  int unsigned    rnd_off_until[NUM_RINGS];
+  int unsigned    rnd_low_since[NUM_RINGS];
+  bit             rnd_load_wait[NUM_RINGS];
+  bit             rnd_failed   [int];  // jobs with a fetch error sent
+  int unsigned    rnd_stops;
+  int unsigned    rnd_toggles;
+  int unsigned    rnd_abort_toggles;  // enables changed while the ring's job aborted
+  int unsigned    rnd_loads;
+  int unsigned    rnd_skips;
+  int unsigned    rnd_cancelled;  // pointer checks cancelled by a load
+  int unsigned    rnd_either;
+  int unsigned    rnd_dead;
+  int unsigned    rnd_twice;
+
+  // Latest job of a ring that holds a slot
+  function automatic int job_in_slot(int r, int slot);
+    for (int j = jobs.size() - 1; j >= 0; j--) begin
+      int offset;
+      offset = (slot - jobs[j].start % ring_size(r) + ring_size(r)) % ring_size(r);
+      if (jobs[j].ring == r && offset < jobs[j].length) return j;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit may_fail(int r, int slot);
+    int head_ring;
+    int head_slot;
+    if (!rnd_on) return 1;
+    if (!slot_any(rsp_req.addr, head_ring, head_slot)) return 0;
+    return head_ring == r && job_in_slot(r, head_slot) == job_in_slot(r, slot);
+  endfunction
+
+  function automatic bit rnd_aborting(int r);
+    return rnd_aborts.size() != 0 && rnd_aborts[$].done == 0 && rnd_aborts[$].ring == r;
+  endfunction
+
+  // The error's class follows from the JOB of its copy, if that has left
+  // issue already
+  task automatic note_random_error(int r, int slot, axi_resp_e resp);
+    rnd_error_t e;
+    int unsigned seqs[$];
+    e.ring   = r;
+    e.slot   = slot;
+    e.resp   = resp;
+    e.cycle  = cycle;
+    e.job    = job_in_slot(r, slot);
+    e.copy   = -1;
+    e.order  = 2 * longint'(push_seq) - 1;
+    e.predicted = RND_WAITING;
+    e.seen   = rnd_class_e'(0);
+    e.index  = slot;
+    if (e.job < 0) begin
+      fail($sformatf("random fetch errors: ring %0d slot %0d failed outside every job", r, slot));
+    end else begin
+      e.index = (jobs[e.job].start + (slot - jobs[e.job].start % ring_size(r) + ring_size(r)) %
+                 ring_size(r)) % 65536;
+      rnd_failed[e.job] = 1;
+      if (16'(e.index) != 16'(jobs[e.job].start)) begin
+        pushes_at(r, jobs[e.job].start, seqs);
+        if (seqs.size() == 0) begin
+          fail($sformatf("random fetch errors: no JOB pushed for the error at %0d", e.index));
+        end else begin
+          e.copy  = seqs[$];
+          e.order = 2 * e.copy;
+          for (int i = job_pops.size() - 1; i >= 0; i--) begin
+            if (longint'(job_pops[i].seq) == e.copy) begin
+              if (!pop_started[i]) e.predicted = RND_DEAD;
+              else if (cycle - job_pops[i].cycle > RND_MARGIN) e.predicted = RND_STARTED;
+              else e.predicted = RND_EITHER;
+              break;
+            end
+          end
+        end
+      end
+    end
+    foreach (rnd_errors[i]) begin
+      if (rnd_errors[i].ring == r && rnd_errors[i].index == e.index) rnd_twice++;
+    end
+    rnd_errors.push_back(e);
+    if (rnd_trace) begin
+      $display("tb_cmd: cycle %0d: %s on ring %0d index %0d of job %0d, class %0d", cycle,
+               resp.name(), r, e.index, e.job, e.predicted);
+    end
+  endtask
+
+  // A JOB leaving issue: a copy whose read failed RND_MARGIN or more cycles
+  // before must not start
+  task automatic note_random_pop(int unsigned seq, int r, int index);
+    if (rnd_trace) begin
+      $display("tb_cmd: cycle %0d: JOB of ring %0d at %0d leaves issue, push %0d, %s", cycle, r,
+               index, seq, issue_start_job ? "started" : "dropped");
+    end
+    foreach (rnd_errors[i]) begin
+      if (rnd_errors[i].copy == longint'(seq)) begin
+        if (cycle - rnd_errors[i].cycle <= RND_MARGIN) rnd_errors[i].predicted = RND_EITHER;
+        else if (issue_start_job) begin
+          fail($sformatf("random fetch errors: JOB of ring %0d at %0d started %0d cycles %s", r,
+                         index, cycle - rnd_errors[i].cycle, "after the read of its copy failed"));
+        end
+      end
+    end
+    if (issue_start_job) begin
+      rnd_running = job_at(r, index);
+      if (!ring_cfg[r].enable && cycle - rnd_low_since[r] > 2) begin
+        fail($sformatf("random fetch errors: job of disabled ring %0d started", r));
+      end
+    end
+  endtask
+
+  // No command of the job issues from now on, and it is not expected to run
+  function automatic void give_up(int jn);
+    int r;
+    r = jobs[jn].ring;
+    foreach (jobs[jn].ids[i]) begin
+      if (!info[jobs[jn].ids[i]].pushed) info[jobs[jn].ids[i]].stale = 1;
+    end
+    foreach (plan[r][i]) begin
+      if (plan[r][i] == jn) begin
+        plan[r].delete(i);
+        break;
+      end
+    end
+  endfunction
+
+  // Aborts, entries and pointer checks of one cycle, called by the stale
+  // reference after its JOB and entry bookkeeping
+  task automatic note_random_cycle();
+    if (abort && !rnd_abort_prev) begin
+      rnd_aborts.push_back('{job: rnd_running, ring: (rnd_running >= 0) ? jobs[rnd_running].ring : -1,
+                             rise: cycle, done: 0, entry: -1});
+      if (rnd_running >= 0) give_up(rnd_running);
+      if (rnd_trace) $display("tb_cmd: cycle %0d: abort of job %0d", cycle, rnd_running);
+    end
+    rnd_abort_prev = abort;
+    if (abort_done && rnd_aborts.size() != 0 && rnd_aborts[$].done == 0) begin
+      rnd_aborts[$].done = cycle;
+      rnd_abort_end = cycle;
+      if (rnd_aborts[$].job >= 0) begin
+        rnd_checks.push_back('{ring: rnd_aborts[$].ring, value: job_end(rnd_aborts[$].job),
+                               last: cycle + PTR_SLACK, what: "at the end of an abort"});
+      end
+      if (rnd_trace) $display("tb_cmd: cycle %0d: abort ends", cycle);
+    end
+
+    if (err_valid) begin
+      rnd_entry_t n;
+      n.entry       = err_entry;
+      n.cycle       = cycle;
+      n.abort_place = -1;
+      n.pop_place   = err_jobs[$];
+      if (rnd_aborts.size() != 0 && rnd_aborts[$].done != 0 && rnd_aborts[$].entry < 0 &&
+          cycle - rnd_aborts[$].done <= LOG_SLACK) begin
+        n.abort_place = rnd_aborts.size() - 1;
+        rnd_aborts[$].entry = rnd_entries.size();
+      end else if (err_entry.cause == ERR_AXI_FETCH && !rnd_aborting(int'(err_entry.ring))) begin
+        int jn;
+        jn = job_holding(int'(err_entry.ring), int'(err_entry.cmd_index));
+        if (jn >= 0) begin
+          rnd_checks.push_back('{ring: int'(err_entry.ring), value: jobs[jn].start,
+                                 last: cycle + PTR_SLACK, what: "at the entry of a dropped job"});
+        end
+      end
+      rnd_entries.push_back(n);
+      if (rnd_trace) begin
+        $display("tb_cmd: cycle %0d: entry cause %0d ring %0d index %0d%s", cycle,
+                 err_entry.cause, err_entry.ring, err_entry.cmd_index,
+                 (n.abort_place >= 0) ? ", at an abort end" : "");
+      end
+    end
+
+    for (int i = rnd_checks.size() - 1; i >= 0; i--) begin
+      if (ring_status[rnd_checks[i].ring].fetch_ptr == 16'(rnd_checks[i].value)) begin
+        rnd_checks.delete(i);
+      end else if (cycle > rnd_checks[i].last) begin
+        fail($sformatf("random fetch errors: ring %0d fetch pointer %0d %s, expected %0d",
+                       rnd_checks[i].ring, ring_status[rnd_checks[i].ring].fetch_ptr,
+                       rnd_checks[i].what, rnd_checks[i].value));
+        rnd_checks.delete(i);
+      end
+    end
+  endtask
+
+  // The host of the random test, the one driver of the enables and loads
+  // while it runs
+  always @(posedge clk) begin
+    if (rnd_on) begin
+      bit loaded;
+      loaded = 0;
+      ptr_load <= '0;
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        if (ring_cfg[r].enable) begin
+          if (ring_status[r].stopped) begin
+            ring_cfg[r].enable <= 1'b0;
+            rnd_low_since[r] = cycle;
+            rnd_off_until[r] = cycle + (rnd_drain ? pick(2 * PTR_SLACK, 40) : pick(2 * PTR_SLACK, 250));
+            rnd_stops++;
+            rnd_abort_toggles += rnd_aborting(r);
+          end else if (rnd_toggle[r] && !rnd_drain) begin
+            ring_cfg[r].enable <= 1'b0;
+            rnd_low_since[r] = cycle;
+            rnd_off_until[r] = cycle + pick(1, 150);
+            rnd_toggles++;
+            rnd_abort_toggles += rnd_aborting(r);
+          end
+        end else if (rnd_load_wait[r]) begin
+          rnd_load_wait[r] = 0;
+          ring_cfg[r].enable <= 1'b1;
+        end else if (cycle >= rnd_off_until[r] && cycle - rnd_low_since[r] > 2) begin
+          // Loads only while no job of the ring runs or aborts, and clear
+          // of the pointer checks at the end of an abort
+          if (!loaded && !ring_status[r].running && !rnd_aborting(r) &&
+              cycle - rnd_abort_end > 2 * PTR_SLACK && chance(35)) begin
+            int value;
+            int jn;
+            value = int'(ring_status[r].fetch_ptr);
+            jn    = job_at(r, value);
+            if (jn >= 0 && rnd_failed.exists(jn) && planned(r, jn) && pushed_count(jn) == 0 &&
+                chance(40)) begin
+              give_up(jn);
+              skipped_jobs.push_back(jn);
+              value = job_end(jn);
+              rnd_skips++;
+            end
+            for (int i = rnd_checks.size() - 1; i >= 0; i--) begin
+              if (rnd_checks[i].ring == r) begin
+                rnd_checks.delete(i);
+                rnd_cancelled++;
+              end
+            end
+            ptr_value <= RING_PTR_W'(value);
+            ptr_load  <= NUM_RINGS'(1 << r);
+            rnd_load_wait[r] = 1;
+            loaded = 1;
+            rnd_loads++;
+            if (rnd_trace) $display("tb_cmd: cycle %0d: ring %0d loaded with %0d", cycle, r, value);
+          end else begin
+            ring_cfg[r].enable <= 1'b1;
+            rnd_abort_toggles += rnd_aborting(r);
+            if (rnd_trace) $display("tb_cmd: cycle %0d: ring %0d enabled", cycle, r);
+          end
+        end
+        rnd_toggle[r] = 0;
+      end
+    end
+  end
+
+  // Post a job on ring r if it fits, perhaps with a failing read
+  task automatic post_failing_job(int r);
+    cmd_t body[$];
+    int   length;
+    int   jn;
+    int   used;
+    length = pick(1, (r == 0) ? 12 : 7);
+    used   = int'(16'(host_tail[r] - ring_status[r].fetch_ptr));
+    foreach (plan[r][i]) begin
+      if (pushed_count(plan[r][i]) != jobs[plan[r][i]].ids.size()) begin
+        if (int'(16'(host_tail[r] - jobs[plan[r][i]].start)) > used) begin
+          used = int'(16'(host_tail[r] - jobs[plan[r][i]].start));
+        end
+        break;
+      end
+    end
+    if (used + length + 1 + int'(RND_SPARE) > ring_size(r)) return;
+    random_body(length, body);
+    for (int k = 0; k <= length; k++) begin
+      err_slot_count[r].delete((host_tail[r] + k) % ring_size(r));
+      err_slot_resp[r].delete((host_tail[r] + k) % ring_size(r));
+    end
+    if (chance(35)) begin
+      int slot;
+      slot = (host_tail[r] + pick(0, length)) % ring_size(r);
+      err_slot_count[r][slot] = chance(25) ? 2 : 1;
+      err_slot_resp[r][slot]  = chance(50) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+    end
+    post_body(r, body, jn, chance(50));
+    plan[r].push_back(jn);
+    if (rnd_trace) begin
+      $display("tb_cmd: cycle %0d: job %0d on ring %0d at %0d, %0d commands", cycle, jn, r,
+               jobs[jn].start, jobs[jn].length);
+    end
+  endtask
+
+  // Each entry against the errors sent, in the order logged
+  task automatic match_random_entries(string name, ref int counts[5]);
+    longint last_order;
+    last_order = -2;
+    expect_errs.delete();
+    foreach (rnd_entries[i]) begin
+      rnd_entry_t n;
+      int         found;
+      n     = rnd_entries[i];
+      found = -1;
+      foreach (rnd_errors[k]) begin
+        if (found < 0 && rnd_errors[k].seen == 0 && rnd_errors[k].ring == int'(n.entry.ring) &&
+            16'(rnd_errors[k].index) == n.entry.cmd_index) begin
+          found = k;
+        end
+      end
+      if (n.entry.cause != ERR_AXI_FETCH || found < 0) begin
+        fail($sformatf("%s: entry %p matches no fetch error sent", name, n.entry));
+        continue;
+      end
+      expect_errs.push_back(entry(ERR_AXI_FETCH, rnd_errors[found].ring, rnd_errors[found].index,
+                                  slot_addr(rnd_errors[found].ring, rnd_errors[found].index),
+                                  rnd_errors[found].resp));
+      counts[rnd_errors[found].predicted]++;
+      if (n.abort_place >= 0) begin
+        rnd_abort_t a;
+        a = rnd_aborts[n.abort_place];
+        rnd_errors[found].seen = RND_STARTED;
+        if (rnd_errors[found].predicted == RND_WAITING || rnd_errors[found].predicted == RND_DEAD) begin
+          fail($sformatf("%s: error at %0d of ring %0d, sent at cycle %0d before its job %s", name,
+                         rnd_errors[found].index, rnd_errors[found].ring,
+                         rnd_errors[found].cycle, "started, logged at an abort end"));
+        end
+        if (a.job != rnd_errors[found].job || a.rise < rnd_errors[found].cycle) begin
+          fail($sformatf("%s: abort of job %0d from cycle %0d logged the error of job %0d %s %0d",
+                         name, a.job, a.rise, rnd_errors[found].job, "sent at cycle",
+                         rnd_errors[found].cycle));
+        end
+      end else begin
+        rnd_errors[found].seen = RND_WAITING;
+        if (rnd_errors[found].predicted == RND_STARTED) begin
+          fail($sformatf("%s: error at %0d of started job %0d, sent at cycle %0d, %s", name,
+                         rnd_errors[found].index, rnd_errors[found].job, rnd_errors[found].cycle,
+                         "logged without an abort"));
+        end
+        if (rnd_errors[found].predicted == RND_WAITING && rnd_errors[found].copy >= 0 &&
+            (n.pop_place < 0 || longint'(job_pops[n.pop_place].seq) != rnd_errors[found].copy)) begin
+          fail($sformatf("%s: error at %0d of job %0d, sent at cycle %0d, %s %0d", name,
+                         rnd_errors[found].index, rnd_errors[found].job, rnd_errors[found].cycle,
+                         "not logged at the JOB of its copy but at cycle", n.cycle));
+        end
+        if (rnd_errors[found].predicted == RND_WAITING) begin
+          if (rnd_errors[found].order < last_order) begin
+            fail($sformatf("%s: error at %0d of ring %0d logged out of fetch order", name,
+                           rnd_errors[found].index, rnd_errors[found].ring));
+          end
+          last_order = rnd_errors[found].order;
+        end
+      end
+    end
+    foreach (rnd_errors[k]) begin
+      if (rnd_errors[k].seen == 0) begin
+        fail($sformatf("%s: %s on ring %0d index %0d of job %0d, sent at cycle %0d, not logged",
+                       name, rnd_errors[k].resp.name(), rnd_errors[k].ring, rnd_errors[k].index,
+                       rnd_errors[k].job, rnd_errors[k].cycle));
+      end
+    end
+    foreach (rnd_aborts[i]) begin
+      if (rnd_aborts[i].entry < 0) begin
+        fail($sformatf("%s: abort of job %0d from cycle %0d logged no entry", name,
+                       rnd_aborts[i].job, rnd_aborts[i].rise));
+      end
+    end
+  endtask
+
+  task automatic test_ferr_random(int unsigned seed, int unsigned rounds);
+    string       name;
+    process      self;
+    int          counts[5];
+    int unsigned start;
+    int unsigned longest;
+    bit          done;
+    name = "random fetch errors";
+    reset_all(6, 5);
+    self = process::self();
+    self.srandom(seed);
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      plan[r].delete();
+      rnd_toggle[r]    = 0;
+      rnd_off_until[r] = 0;
+      rnd_low_since[r] = 0;
+      rnd_load_wait[r] = 0;
+    end
+    skipped_jobs.delete();
+    rnd_errors.delete();
+    rnd_aborts.delete();
+    rnd_entries.delete();
+    rnd_checks.delete();
+    rnd_failed.delete();
+    foreach (counts[i]) counts[i] = 0;
+    rnd_running       = -1;
+    rnd_abort_prev    = 0;
+    rnd_abort_end     = 0;
+    rnd_drain         = 0;
+    rnd_stops         = 0;
+    rnd_toggles       = 0;
+    rnd_abort_toggles = 0;
+    rnd_loads         = 0;
+    rnd_skips         = 0;
+    rnd_cancelled     = 0;
+    rnd_twice         = 0;
+    longest           = 0;
+    rnd_on            = 1;
+
+    for (int round = 0; round < int'(rounds); round++) begin
+      for (int e = 0; e < NUM_ENG; e++) hold_until[e] = cycle + pick(0, 100);
+      hold_random = 1;
+      rnd_drain   = 0;
+      for (int n = 0; n < int'(RND_STEPS); n++) begin
+        int r;
+        r = pick(0, NUM_RINGS - 1);
+        if (n < 4 || chance(70)) post_failing_job(r);
+        else rnd_toggle[r] = 1;
+        repeat (pick(0, 60)) @(posedge clk);
+      end
+      hold_random = 0;
+      for (int e = 0; e < NUM_ENG; e++) stall_engine[e] = 0;
+
+      // Every ring enabled and read to its tail, every planned job done,
+      // every error logged and the unit idle
+      rnd_drain = 1;
+      start = cycle;
+      do begin
+        @(posedge clk);
+        done = !busy && !dut.fetch_busy && !abort && rnd_entries.size() == rnd_errors.size();
+        for (int r = 0; r < NUM_RINGS; r++) begin
+          done &= ring_cfg[r].enable && !ring_status[r].stopped && !rnd_load_wait[r] &&
+                  ring_status[r].fetch_ptr == 16'(host_tail[r]) &&
+                  ring_status[r].jobs_done == plan[r].size();
+        end
+      end while (!done && cycle - start < RND_DRAIN);
+      if (cycle - start > longest) longest = cycle - start;
+      if (!done) begin
+        fail($sformatf("%s: seed %0d round %0d not idle %0d cycles after its last step: %s", name,
+                       seed, round, RND_DRAIN,
+                       $sformatf("busy %0d, fetcher %0d, %0d of %0d errors logged, %s %0d/%0d %0d/%0d",
+                                 busy, dut.fetch_busy, rnd_entries.size(), rnd_errors.size(),
+                                 "jobs done", ring_status[0].jobs_done, plan[0].size(),
+                                 ring_status[1].jobs_done, plan[1].size())));
+        break;
+      end
+      repeat (30) @(posedge clk);
+    end
+    rnd_on = 0;
+    repeat (2) @(posedge clk);
+
+    // Errors, aborts and the jobs that ran
+    match_random_entries(name, counts);
+    expect_job_irqs   = 0;
+    expect_fence_irqs = 0;
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      int last;
+      expect_jobs_done[r] = plan[r].size();
+      foreach (plan[r][i]) begin
+        check_all_issued(plan[r][i]);
+        expect_job_irqs += jobs[plan[r][i]].irq;
+      end
+      check_ptr(r, host_tail[r], name, "at the end");
+      last = -1;
+      foreach (job_starts[i]) begin
+        if (jobs[job_starts[i]].ring == r) begin
+          if (job_starts[i] <= last) begin
+            fail($sformatf("%s: job %0d of ring %0d ran after job %0d", name, job_starts[i], r,
+                           last));
+          end
+          last = job_starts[i];
+        end
+      end
+    end
+    foreach (skipped_jobs[i]) begin
+      if (job_seen(skipped_jobs[i])) begin
+        fail($sformatf("%s: job %0d given up by the host reached an engine", name, skipped_jobs[i]));
+      end
+    end
+    check_idle(name);
+    check_counts(name);
+    $display("tb_cmd: %s: seed %0d, %0d rounds, %0d jobs, %0d run, %0d fetch errors (%0d %s)",
+             name, seed, rounds, jobs.size(), plan[0].size() + plan[1].size(), rnd_errors.size(),
+             rnd_twice, "on a slot that failed before");
+    $display("tb_cmd: %s: %0d before the start, %0d after it, %0d either, %0d %s, %0d aborts",
+             name, counts[RND_WAITING], counts[RND_STARTED], counts[RND_EITHER],
+             counts[RND_DEAD], "of dropped copies", rnd_aborts.size());
+    $display("tb_cmd: %s: %0d stops, %0d toggles, %0d %s, %0d loads, %0d jobs given up, %0d %s",
+             name, rnd_stops, rnd_toggles, rnd_abort_toggles, "enable changes during an abort",
+             rnd_loads, rnd_skips, rnd_cancelled, "pointer checks cancelled by a load");
+    $display("tb_cmd: %s: longest drain %0d cycles", name, longest);
+    if (counts[RND_WAITING] == 0 || counts[RND_STARTED] == 0) begin
+      fail($sformatf("%s: seed %0d failed no job before or no job after its start", name, seed));
+    end
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
   always @(posedge clk) cycle++;
@@ -4746,6 +5322,8 @@ module tb_cmd;
   initial begin
     int unsigned first_cycle;
     int unsigned moves_seed;
+    int unsigned ferr_seed;
+    int unsigned ferr_rounds;
     int unsigned rounds;
     bit          full_run;
     string       only;
@@ -4770,12 +5348,19 @@ module tb_cmd;
     track_moves = 0;
     hold_random = 0;
     if (!$value$plusargs("moves_seed=%d", moves_seed)) moves_seed = MOVES_SEED;
+    if (!$value$plusargs("ferr_seed=%d", ferr_seed)) ferr_seed = RND_SEED;
+    rnd_on    = 0;
+    rnd_trace = $test$plusargs("ferr_trace");
+    ferr_rounds = RND_ROUNDS;
 
     full_run = 0;
     rounds   = CI_ROUNDS;
     if ($test$plusargs("moves_only")) begin
       run_list = '{"ring_moves", "drop_load", "reset_stale"};
       rounds   = SWEEP_ROUNDS;
+    end else if ($test$plusargs("ferr_sweep")) begin
+      run_list    = '{"ferr_random"};
+      ferr_rounds = RND_SWEEP_ROUNDS;
     end else if ($value$plusargs("only=%s", only)) begin
       run_list = '{only};
     end else begin
@@ -4835,6 +5420,7 @@ module tb_cmd;
         "sync_write_signal":   test_sync_write_signal();
         "sync_abort":          test_sync_abort();
         "sync_reset":          test_sync_reset();
+        "ferr_random":         test_ferr_random(ferr_seed, ferr_rounds);
         default:               fail($sformatf("no test named %s", name));
       endcase
       $display("tb_cmd: %s done in %0d cycles, %0d errors", name, cycle - first_cycle, errors);
