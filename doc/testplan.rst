@@ -40,7 +40,8 @@ The tests run at the levels below. Each is a make target of ``make test``.
        ``test-unit-cmd-ferr-twice``, ``test-unit-cmd-ferr-move-after``,
        ``test-unit-cmd-ferr-other-ring``, ``test-unit-cmd-ferr-reenable``,
        ``test-unit-cmd-ferr-reenable-again``,
-       ``test-unit-cmd-ferr-reenable-first``
+       ``test-unit-cmd-ferr-reenable-first``, ``test-unit-cmd-ferr-random``,
+       ``test-unit-reduced-cmd-ferr-random``
      - The hardest units on their own, against the model or vectors from
        it. The six ``test-unit-cmd-ferr-*`` targets are known failures,
        reported as XFAIL (Known Issues, section 2).
@@ -191,18 +192,8 @@ replaces the table, and ``--check``, which ``make test`` runs as
    * - ``test-unit-reduced-<unit>``
      - ``unit-reduced-<unit>`` for gbuf, dma, cmd, cmddec, acc, tmu, requant,
        lut, red
-   * - ``test-unit-cmd-ferr-move-after``
-     - unit-cmd-ferr-move-after (XFAIL)
-   * - ``test-unit-cmd-ferr-other-ring``
-     - unit-cmd-ferr-other-ring (XFAIL)
-   * - ``test-unit-cmd-ferr-reenable``
-     - unit-cmd-ferr-reenable (XFAIL)
-   * - ``test-unit-cmd-ferr-reenable-again``
-     - unit-cmd-ferr-reenable-again (XFAIL)
-   * - ``test-unit-cmd-ferr-reenable-first``
-     - unit-cmd-ferr-reenable-first (XFAIL)
-   * - ``test-unit-cmd-ferr-twice``
-     - unit-cmd-ferr-twice (XFAIL)
+   * - ``test-unit-cmd-ferr-random``
+     - unit-cmd-ferr-random (XFAIL)
    * - ``test-unit-core``
      - ``core_<name>`` for abort, abort_k1, abort_k8, abort_m1, abort_seg,
        back2back, causal_diag, causal_first, causal_masked_rows, fmt_f4,
@@ -247,17 +238,17 @@ replaces the table, and ``--check``, which ``make test`` runs as
        post_fi32, post_large, post_inplace, post_extreme, pp_rand_s1,
        pp_rand_s2, pp_rand_s3, pp_rand_s4, pp_err_malformed, pp_err_function,
        init_rand_s1, seg_rand_s1, pp_two_cores, pp_causal_large,
-       ferr_twice_ahead (XFAIL), ferr_reenable_abort (XFAIL), fp_mm_pairs_a,
-       fp_mm_pairs_b, fp_mm_fp8_out, fp_mm_corners, fp_post_corners,
-       fp_reduce_corners, fp_softmax_causal, fp_v_append, fp_store_all_codes,
-       fp_rand_s1, fp_rand_s2, fp_rand_s3, fp_err_axi_then_clean, fp_pad4,
-       fp_mm_partial, fn_knot_extremes, sync_overflow, ring_wrap,
-       pp_tile_vectors_fi32, pp_tile_mixed_fi32, pp_tile_modes_mx8,
-       pp_tile_rotary, pp_tile_combine, pp_tile_segments, pp_tile_b2b,
-       pp_tile_post, pp_tile_rand_s1, pp_tile_rand_s2, reduce_max_fi32,
-       reduce_max_mx8, reduce_sum, reduce_sumsq, reduce_masked, reduce_long,
-       reduce_groups, reduce_malformed, reduce_rand_s1, reduce_rand_s2, fn_exp,
-       fn_recip, fn_rsqrt, fn_silu, fn_malformed, fn_table_order, fn_two_cores,
+       ferr_twice_ahead, ferr_reenable_abort, fp_mm_pairs_a, fp_mm_pairs_b,
+       fp_mm_fp8_out, fp_mm_corners, fp_post_corners, fp_reduce_corners,
+       fp_softmax_causal, fp_v_append, fp_store_all_codes, fp_rand_s1,
+       fp_rand_s2, fp_rand_s3, fp_err_axi_then_clean, fp_pad4, fp_mm_partial,
+       fn_knot_extremes, sync_overflow, ring_wrap, pp_tile_vectors_fi32,
+       pp_tile_mixed_fi32, pp_tile_modes_mx8, pp_tile_rotary, pp_tile_combine,
+       pp_tile_segments, pp_tile_b2b, pp_tile_post, pp_tile_rand_s1,
+       pp_tile_rand_s2, reduce_max_fi32, reduce_max_mx8, reduce_sum,
+       reduce_sumsq, reduce_masked, reduce_long, reduce_groups,
+       reduce_malformed, reduce_rand_s1, reduce_rand_s2, fn_exp, fn_recip,
+       fn_rsqrt, fn_silu, fn_malformed, fn_table_order, fn_two_cores,
        softmax_causal, rmsnorm_512, rmsnorm_row, operand_raw, fn_both_cores,
        reduce_both_cores, ring_disable_ahead, ring_refetch_skip,
        ring_move_drop_load, ring_move_two_loads, ring_move_base_load,
@@ -290,14 +281,13 @@ replaces the table, and ``--check``, which ``make test`` runs as
        tmu_reduced_heads, tmu_reduced_concat, tmu_reduced_zero_fill,
        tmu_reduced_k_append, tmu_reduced_v_append, tmu_reduced_decode,
        tmu_reduced_rand, tmu_reduced_copy_all_codes, pp_reduced, init_reduced,
-       ferr_reduced_twice_ahead (XFAIL), ferr_reduced_reenable_abort (XFAIL),
-       fp_reduced_pairs, fp_reduced_misc, reduced_reduce, reduced_fn,
-       ring_reduced_disable_ahead, ring_reduced_refetch_skip,
-       ring_reduced_move_drop_load, ring_reduced_move_two_loads,
-       ring_reduced_move_base_load, ring_reduced_move_byte_load,
-       ring_reduced_move_base_only, ring_reduced_move_size_only.
-       ``reduced-<case>--<mode>``, by mode. ``regs``: reduced_mm.
-       ``reset_short``: reduced_mm
+       ferr_reduced_twice_ahead, ferr_reduced_reenable_abort, fp_reduced_pairs,
+       fp_reduced_misc, reduced_reduce, reduced_fn, ring_reduced_disable_ahead,
+       ring_reduced_refetch_skip, ring_reduced_move_drop_load,
+       ring_reduced_move_two_loads, ring_reduced_move_base_load,
+       ring_reduced_move_byte_load, ring_reduced_move_base_only,
+       ring_reduced_move_size_only. ``reduced-<case>--<mode>``, by mode.
+       ``regs``: reduced_mm. ``reset_short``: reduced_mm
    * - ``test-top-sim2``
      - ``sim2-<case>`` for every case of ``test-top`` in normal mode and
        ``sim2-reduced-<case>`` for every case of ``test-reduced``.
@@ -940,6 +930,29 @@ two. Each row names the commit of its figures.
        fail on the design and are reported as XFAIL (Known Issues, section
        2). Each runs about 5,500 cycles in under 1 s, most of them in a
        5,000-cycle wait for K (commit 8c086a2).
+   * - Random fetch errors (6.1, 7)
+     - ``test-unit-cmd-ferr-random`` and ``test-unit-reduced-cmd-ferr-random``
+       run ``test_ferr_random`` alone (``+only=ferr_random``, seed 5, three
+       rounds of 25 steps), and ``sweep-cmd-ferr`` runs it over seeds 1 to 20
+       with twelve rounds in both builds, outside CI. Jobs of 1 to 12
+       commands (ring 0) and 1 to 7 (ring 1) are posted with engines held at
+       random, and a third of them carry a read that fails with SLVERR or
+       DECERR on a random slot and beat, a quarter of those twice. A read
+       fails only in a burst that begins in its own job. The host disables a
+       stopped ring and enables it again after a random time, toggles the
+       enables, and writes the fetch pointer of a disabled, idle ring with
+       its value or past a failed job, which it then gives up. Each error is
+       classed from the JOB of its copy: started if that JOB left issue more
+       than six cycles before the error, not started if later or never.
+       Every error must give exactly one entry of cause 2 with its index,
+       address and response. A started job must be aborted with the entry at
+       the end of the abort and the pointer at the job's end within eight
+       cycles of it. A job not started must be dropped without an abort, its
+       entry logged at the JOB of its copy in fetch order, and its JOB must
+       not start. No command of an aborted or given-up job may issue, the
+       pointer never moves back without a write, every other job runs once in
+       ring order, and each round must end idle within 20,000 cycles. Both
+       targets fail and are reported as XFAIL (Known Issues, section 2).
    * - Fetch errors met by a ring enabled again, at the top level (6.1, 7)
      - The cases of ``dv/model/gen_ferr_cases.py`` run the stimulus of the two
        rows above through the whole NPU, in both builds and in normal mode in
