@@ -429,6 +429,7 @@ module tb_cmd;
     int          slot;
     int          cmds;
     int unsigned moves;  // moves of the ring before the burst was taken
+    time         formed;  // edge at which the request was raised
   } fetch_entry_t;
 
   fetch_req_t   fetch_queue[$];
@@ -442,6 +443,7 @@ module tb_cmd;
   int unsigned  ring_drops[NUM_RINGS];
   int unsigned  moves_before[NUM_RINGS];  // ring_moves before the moves of the last edge
   int unsigned  req_moves;  // moves of its ring before the open request was formed
+  time          req_formed;
   bit           track_moves;
 
   // Ring bases before their last change, kept by the fetch log below
@@ -520,7 +522,8 @@ module tb_cmd;
         int start_index;
         bit placed;
         fetch_requests++;
-        req_moves = 0;
+        req_moves  = 0;
+        req_formed = $time - 2;
         // Calls with outputs are kept out of && and ||, whose right side the
         // simulator was seen to evaluate in any case
         placed = slot_of(fetch_req.addr, r, slot);
@@ -554,6 +557,7 @@ module tb_cmd;
         fe.cmds = int'(fetch_req.cmds);
         void'(slot_any(fetch_req.addr, fe.ring, fe.slot));
         fe.moves = req_moves;
+        fe.formed = req_formed;
         fetch_queue.push_back(fetch_req);
         fetch_log.push_back(fe);
       end
@@ -577,6 +581,23 @@ module tb_cmd;
   axi_resp_e   ferr_resp;  // response of an injected error
   axi_resp_e   rsp_resp;
   int unsigned rsp_err_beat;
+  bit          rsp_live;  // the command of this beat reaches the fetcher
+
+  // The last beat sent, settled at the edge that the unit takes it
+  typedef struct {
+    bit        valid;
+    int        ring;
+    int        slot;
+    int        burst;
+    int        cmd;
+    bit        live;
+    bit        done;  // last beat of its command
+    bit        bad;  // its command carries an error
+    axi_resp_e resp;
+  } rnd_beat_t;
+
+  rnd_beat_t   rnd_beat;
+  int unsigned rnd_pushes;
 
   // Injected errors in the order their failing beats were sent
   typedef struct {
@@ -606,7 +627,15 @@ module tb_cmd;
   always @(posedge clk) begin
     fetch_rsp_t beat;
     beat = '0;
+    // Pushes are numbered as in the stale reference below
+    if (rnd_on && rst_n) settle_random_beat();
+    if (rnd_on && rst_n && dut.push_valid) begin
+      note_random_push(rnd_pushes, int'(dut.push_ring), int'(dut.push_index));
+    end
+    if (rst_n && dut.push_valid) rnd_pushes++;
+    rnd_beat.valid = 0;
     if (!rst_n) begin
+      rnd_pushes = 0;
       rsp_active = 0;
       fetch_delivered = 0;
     end else if (rsp_active) begin
@@ -618,10 +647,11 @@ module tb_cmd;
         cmd_t cmd;
         void'(slot_any(rsp_req.addr + AXI_ADDR_W'(64 * rsp_cmd), r, slot));
         cmd = ring_mem[r].exists(slot) ? ring_mem[r][slot] : '0;
+        // A move of the ring or a skip during a command discards all of it
+        if (rnd_on) rsp_live = (rsp_beat == 0 || rsp_live) && read_live(r, slot);
         if (rsp_beat == 0) begin
           rsp_bad = 0;
-          if (err_slot_count[r].exists(slot) && err_slot_count[r][slot] != 0 &&
-              may_fail(r, slot)) begin
+          if (err_slot_count[r].exists(slot) && err_slot_count[r][slot] != 0) begin
             rsp_bad = 1;
             err_slot_count[r][slot]--;
             fetch_errors_sent++;
@@ -631,8 +661,10 @@ module tb_cmd;
         end
         if (rsp_bad && rsp_beat == rsp_err_beat) begin
           ferr_log.push_back('{ring: r, slot: slot, cycle: cycle});
-          if (rnd_on) note_random_error(r, slot, rsp_resp);
         end
+        rnd_beat = '{valid: rnd_on, ring: r, slot: slot, burst: int'(fetch_delivered),
+                     cmd: int'(rsp_cmd), live: rsp_live, done: rsp_beat == BEATS - 1,
+                     bad: rsp_bad, resp: rsp_resp};
         beat.valid = 1'b1;
         beat.data  = cmd[rsp_beat*WORD_W+:WORD_W];
         beat.resp  = (rsp_bad && rsp_beat == rsp_err_beat) ? rsp_resp : AXI_RESP_OKAY;
@@ -4739,9 +4771,15 @@ module tb_cmd;
   // at times writes the fetch pointer of a disabled, idle ring, either with
   // its value or past a job that failed, which the host then gives up.
   //
-  // A read fails only in a burst that begins in the job of its slot. A read
-  // past the end of a job in a burst of the job before belongs to no copy
-  // that the specification names, so it is kept good.
+  // An error counts only on a read that reaches the fetcher, and an error on
+  // any other read must not be logged. A read is discarded when an earlier
+  // read fails (every burst of any ring requested by then), when its ring
+  // moves (a pointer load or a JOB dropped at issue) or when its job is
+  // skipped at the end of an abort. The commands of a burst past the end of
+  // the job it begins in are dropped as well. A failed read is taken with the
+  // last beat of its command, which is also the cycle in which the unit
+  // pushes a good command, so a move in that cycle discards it. Every command
+  // that reaches the fetcher must be pushed, in order, and no other.
   localparam int unsigned RND_SEED   = 5;
   localparam int unsigned RND_ROUNDS = 3;
   localparam int unsigned RND_SWEEP_ROUNDS = 12;
@@ -4765,6 +4803,7 @@ module tb_cmd;
     axi_resp_e   resp;
     int unsigned cycle;
     longint      copy;  // push number of the JOB of the failed copy, -1 if the JOB failed
+    longint      copy_delivery;  // delivery number of that JOB, -1 if the JOB failed
     longint      order;  // place of the failed copy in fetch order
     rnd_class_e  predicted;
     rnd_class_e  seen;  // RND_WAITING or RND_STARTED once matched to an entry
@@ -4792,6 +4831,33 @@ module tb_cmd;
     string       what;
   } rnd_ptr_check_t;
 
+  // Discards after a failed read and after an abort
+  typedef struct {
+    int  burst;  // place of the failing burst in fetch_log
+    int  cmd;  // failing command in that burst
+    time cut;  // later bursts requested up to this edge are discarded
+  } rnd_cut_t;
+
+  typedef struct {
+    int  ring;
+    int  job;
+    time cut;
+  } rnd_skip_t;
+
+  typedef struct {
+    int          ring;
+    int          index;
+    int unsigned number;
+  } rnd_delivery_t;
+
+  rnd_cut_t       rnd_cuts     [$];
+  rnd_skip_t      rnd_skipped  [$];
+  rnd_delivery_t  rnd_expect   [$];  // commands delivered to the fetcher, not yet pushed
+  int unsigned    rnd_delivered;
+  int unsigned    rnd_job_copy [int];  // delivery number of the latest JOB of each job
+  int unsigned    rnd_push_of  [int unsigned];  // push number of each delivery
+  int unsigned    rnd_dropped;  // errors on discarded reads
+  int             rnd_ptr_model[NUM_RINGS];  // end of the last started job or the last load
   rnd_error_t     rnd_errors   [$];
   rnd_abort_t     rnd_aborts   [$];
   rnd_entry_t     rnd_entries  [$];
@@ -4814,6 +4880,8 @@ module tb_cmd;
   int unsigned    rnd_either;
   int unsigned    rnd_dead;
   int unsigned    rnd_twice;
+  int unsigned    rnd_logged_abort;  // entries at the end of an abort
+  int unsigned    rnd_logged_held;  // entries of jobs not started
 
   // Latest job of a ring that holds a slot
   function automatic int job_in_slot(int r, int slot);
@@ -4825,53 +4893,126 @@ module tb_cmd;
     return -1;
   endfunction
 
-  function automatic bit may_fail(int r, int slot);
+  function automatic int index_in_job(int jn, int slot);
+    int r;
+    r = jobs[jn].ring;
+    return (jobs[jn].start + (slot - jobs[jn].start % ring_size(r) + ring_size(r)) %
+            ring_size(r)) % 65536;
+  endfunction
+
+  // A move seen by the unit with the beat discards its command too
+  task automatic settle_random_beat();
+    bit live;
+    if (!rnd_beat.valid) return;
+    live = rnd_beat.live && !ptr_load_port[rnd_beat.ring] &&
+           !(dut.drop_valid && int'(dut.drop_ring) == rnd_beat.ring);
+    if (!live && rnd_beat.burst == int'(fetch_delivered) && rnd_beat.cmd == int'(rsp_cmd)) begin
+      rsp_live = 0;
+    end
+    if (rnd_beat.done && rnd_beat.bad) begin
+      note_random_error(rnd_beat.ring, rnd_beat.slot, rnd_beat.resp, live, rnd_beat.burst,
+                        rnd_beat.cmd);
+    end
+    if (rnd_beat.done && live && !rnd_beat.bad) note_random_delivery(rnd_beat.ring, rnd_beat.slot);
+  endtask
+
+  // The command at the responder reaches the fetcher
+  function automatic bit read_live(int r, int slot);
+    int k;
     int head_ring;
     int head_slot;
-    if (!rnd_on) return 1;
+    int jn;
+    k = int'(fetch_delivered);
+    if (k >= fetch_log.size() || fetch_log[k].moves != ring_moves[r]) return 0;
+    if (ptr_load_port[r] || (dut.drop_valid && int'(dut.drop_ring) == r)) return 0;
     if (!slot_any(rsp_req.addr, head_ring, head_slot)) return 0;
-    return head_ring == r && job_in_slot(r, head_slot) == job_in_slot(r, slot);
+    jn = job_in_slot(r, slot);
+    if (head_ring != r || jn < 0 || job_in_slot(r, head_slot) != jn) return 0;
+    foreach (rnd_cuts[i]) begin
+      if (rnd_cuts[i].burst == k && int'(rsp_cmd) > rnd_cuts[i].cmd) return 0;
+      if (rnd_cuts[i].burst < k && fetch_log[k].formed <= rnd_cuts[i].cut) return 0;
+    end
+    foreach (rnd_skipped[i]) begin
+      if (rnd_skipped[i].ring == r && rnd_skipped[i].job == jn &&
+          fetch_log[k].formed <= rnd_skipped[i].cut) begin
+        return 0;
+      end
+    end
+    return 1;
   endfunction
+
+  function automatic void note_random_delivery(int r, int slot);
+    int jn;
+    int index;
+    jn    = job_in_slot(r, slot);
+    index = index_in_job(jn, slot);
+    rnd_expect.push_back('{ring: r, index: index, number: rnd_delivered});
+    if (16'(index) == 16'(jobs[jn].start)) rnd_job_copy[jn] = rnd_delivered;
+    rnd_delivered++;
+  endfunction
+
+  // Each command pushed by the fetcher against the reads delivered to it
+  task automatic note_random_push(int unsigned seq, int r, int index);
+    rnd_delivery_t d;
+    if (rnd_expect.size() == 0) begin
+      fail($sformatf("random fetch errors: ring %0d index %0d pushed, no read delivered", r,
+                     index));
+      return;
+    end
+    d = rnd_expect.pop_front();
+    if (d.ring != r || 16'(d.index) != 16'(index)) begin
+      fail($sformatf("random fetch errors: ring %0d index %0d pushed, %s ring %0d index %0d", r,
+                     index, "oldest read delivered", d.ring, d.index));
+    end
+    rnd_push_of[d.number] = seq;
+    foreach (rnd_errors[i]) begin
+      if (rnd_errors[i].copy_delivery == longint'(d.number)) rnd_errors[i].copy = seq;
+    end
+  endtask
 
   function automatic bit rnd_aborting(int r);
     return rnd_aborts.size() != 0 && rnd_aborts[$].done == 0 && rnd_aborts[$].ring == r;
   endfunction
 
-  // The error's class follows from the JOB of its copy, if that has left
-  // issue already
-  task automatic note_random_error(int r, int slot, axi_resp_e resp);
+  // An error on a read that reaches the fetcher discards every burst requested
+  // up to the last beat of its command. Its class follows from the JOB of its
+  // copy, if that has left issue already.
+  task automatic note_random_error(int r, int slot, axi_resp_e resp, bit live, int burst, int cmd);
     rnd_error_t e;
-    int unsigned seqs[$];
-    e.ring   = r;
-    e.slot   = slot;
-    e.resp   = resp;
-    e.cycle  = cycle;
-    e.job    = job_in_slot(r, slot);
-    e.copy   = -1;
-    e.order  = 2 * longint'(push_seq) - 1;
+    if (!live) begin
+      rnd_dropped++;
+      if (rnd_trace) begin
+        $display("tb_cmd: cycle %0d: %s on ring %0d slot %0d, read discarded", cycle,
+                 resp.name(), r, slot);
+      end
+      return;
+    end
+    rnd_cuts.push_back('{burst: burst, cmd: cmd, cut: $time});
+    e.ring      = r;
+    e.slot      = slot;
+    e.resp      = resp;
+    e.cycle     = cycle;
+    e.job       = job_in_slot(r, slot);
+    e.index     = index_in_job(e.job, slot);
+    e.copy      = -1;
+    e.copy_delivery = -1;
+    e.order     = 2 * longint'(rnd_delivered) - 1;
     e.predicted = RND_WAITING;
-    e.seen   = rnd_class_e'(0);
-    e.index  = slot;
-    if (e.job < 0) begin
-      fail($sformatf("random fetch errors: ring %0d slot %0d failed outside every job", r, slot));
-    end else begin
-      e.index = (jobs[e.job].start + (slot - jobs[e.job].start % ring_size(r) + ring_size(r)) %
-                 ring_size(r)) % 65536;
-      rnd_failed[e.job] = 1;
-      if (16'(e.index) != 16'(jobs[e.job].start)) begin
-        pushes_at(r, jobs[e.job].start, seqs);
-        if (seqs.size() == 0) begin
-          fail($sformatf("random fetch errors: no JOB pushed for the error at %0d", e.index));
-        end else begin
-          e.copy  = seqs[$];
-          e.order = 2 * e.copy;
-          for (int i = job_pops.size() - 1; i >= 0; i--) begin
-            if (longint'(job_pops[i].seq) == e.copy) begin
-              if (!pop_started[i]) e.predicted = RND_DEAD;
-              else if (cycle - job_pops[i].cycle > RND_MARGIN) e.predicted = RND_STARTED;
-              else e.predicted = RND_EITHER;
-              break;
-            end
+    e.seen      = rnd_class_e'(0);
+    rnd_failed[e.job] = 1;
+    if (16'(e.index) != 16'(jobs[e.job].start)) begin
+      if (!rnd_job_copy.exists(e.job)) begin
+        fail($sformatf("random fetch errors: no JOB delivered for the error at %0d", e.index));
+      end else begin
+        e.copy_delivery = rnd_job_copy[e.job];
+        e.order         = 2 * e.copy_delivery;
+        e.copy          = rnd_push_of.exists(e.copy_delivery) ? rnd_push_of[e.copy_delivery] : -2;
+        for (int i = job_pops.size() - 1; i >= 0 && e.copy >= 0; i--) begin
+          if (longint'(job_pops[i].seq) == e.copy) begin
+            if (!pop_started[i]) e.predicted = RND_DEAD;
+            else if (cycle - job_pops[i].cycle > RND_MARGIN) e.predicted = RND_STARTED;
+            else e.predicted = RND_EITHER;
+            break;
           end
         end
       end
@@ -4904,6 +5045,7 @@ module tb_cmd;
     end
     if (issue_start_job) begin
       rnd_running = job_at(r, index);
+      if (rnd_running >= 0) rnd_ptr_model[r] = job_end(rnd_running);
       if (!ring_cfg[r].enable && cycle - rnd_low_since[r] > 2) begin
         fail($sformatf("random fetch errors: job of disabled ring %0d started", r));
       end
@@ -4928,6 +5070,10 @@ module tb_cmd;
   // Aborts, entries and pointer checks of one cycle, called by the stale
   // reference after its JOB and entry bookkeeping
   task automatic note_random_cycle();
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      if (ptr_load_port[r]) rnd_ptr_model[r] = int'(ptr_value);
+    end
+
     if (abort && !rnd_abort_prev) begin
       rnd_aborts.push_back('{job: rnd_running, ring: (rnd_running >= 0) ? jobs[rnd_running].ring : -1,
                              rise: cycle, done: 0, entry: -1});
@@ -4939,6 +5085,7 @@ module tb_cmd;
       rnd_aborts[$].done = cycle;
       rnd_abort_end = cycle;
       if (rnd_aborts[$].job >= 0) begin
+        rnd_skipped.push_back('{ring: rnd_aborts[$].ring, job: rnd_aborts[$].job, cut: $time});
         rnd_checks.push_back('{ring: rnd_aborts[$].ring, value: job_end(rnd_aborts[$].job),
                                last: cycle + PTR_SLACK, what: "at the end of an abort"});
       end
@@ -4956,12 +5103,8 @@ module tb_cmd;
         n.abort_place = rnd_aborts.size() - 1;
         rnd_aborts[$].entry = rnd_entries.size();
       end else if (err_entry.cause == ERR_AXI_FETCH && !rnd_aborting(int'(err_entry.ring))) begin
-        int jn;
-        jn = job_holding(int'(err_entry.ring), int'(err_entry.cmd_index));
-        if (jn >= 0) begin
-          rnd_checks.push_back('{ring: int'(err_entry.ring), value: jobs[jn].start,
-                                 last: cycle + PTR_SLACK, what: "at the entry of a dropped job"});
-        end
+        rnd_checks.push_back('{ring: int'(err_entry.ring), value: rnd_ptr_model[err_entry.ring],
+                               last: cycle + PTR_SLACK, what: "at the entry of a dropped job"});
       end
       rnd_entries.push_back(n);
       if (rnd_trace) begin
@@ -5111,6 +5254,7 @@ module tb_cmd;
         rnd_abort_t a;
         a = rnd_aborts[n.abort_place];
         rnd_errors[found].seen = RND_STARTED;
+        rnd_logged_abort++;
         if (rnd_errors[found].predicted == RND_WAITING || rnd_errors[found].predicted == RND_DEAD) begin
           fail($sformatf("%s: error at %0d of ring %0d, sent at cycle %0d before its job %s", name,
                          rnd_errors[found].index, rnd_errors[found].ring,
@@ -5123,6 +5267,7 @@ module tb_cmd;
         end
       end else begin
         rnd_errors[found].seen = RND_WAITING;
+        rnd_logged_held++;
         if (rnd_errors[found].predicted == RND_STARTED) begin
           fail($sformatf("%s: error at %0d of started job %0d, sent at cycle %0d, %s", name,
                          rnd_errors[found].index, rnd_errors[found].job, rnd_errors[found].cycle,
@@ -5134,7 +5279,13 @@ module tb_cmd;
                          rnd_errors[found].index, rnd_errors[found].job, rnd_errors[found].cycle,
                          "not logged at the JOB of its copy but at cycle", n.cycle));
         end
-        if (rnd_errors[found].predicted == RND_WAITING) begin
+        // A failed JOB is logged at once, the held errors in fetch order
+        if (rnd_errors[found].copy_delivery < 0 && n.cycle - rnd_errors[found].cycle > LOG_SLACK) begin
+          fail($sformatf("%s: error on the JOB at %0d of ring %0d, sent at cycle %0d, %s %0d",
+                         name, rnd_errors[found].index, rnd_errors[found].ring,
+                         rnd_errors[found].cycle, "logged at cycle", n.cycle));
+        end
+        if (rnd_errors[found].predicted == RND_WAITING && rnd_errors[found].copy >= 0) begin
           if (rnd_errors[found].order < last_order) begin
             fail($sformatf("%s: error at %0d of ring %0d logged out of fetch order", name,
                            rnd_errors[found].index, rnd_errors[found].ring));
@@ -5182,6 +5333,14 @@ module tb_cmd;
     rnd_entries.delete();
     rnd_checks.delete();
     rnd_failed.delete();
+    rnd_cuts.delete();
+    rnd_skipped.delete();
+    rnd_expect.delete();
+    rnd_job_copy.delete();
+    rnd_push_of.delete();
+    rnd_delivered = 0;
+    rnd_dropped   = 0;
+    for (int r = 0; r < NUM_RINGS; r++) rnd_ptr_model[r] = int'(ring_status[r].fetch_ptr);
     foreach (counts[i]) counts[i] = 0;
     rnd_running       = -1;
     rnd_abort_prev    = 0;
@@ -5194,6 +5353,8 @@ module tb_cmd;
     rnd_skips         = 0;
     rnd_cancelled     = 0;
     rnd_twice         = 0;
+    rnd_logged_abort  = 0;
+    rnd_logged_held   = 0;
     longest           = 0;
     rnd_on            = 1;
 
@@ -5238,6 +5399,10 @@ module tb_cmd;
     end
     rnd_on = 0;
     repeat (2) @(posedge clk);
+    if (rnd_expect.size() != 0) begin
+      fail($sformatf("%s: %0d commands delivered to the fetcher were never pushed", name,
+                     rnd_expect.size()));
+    end
 
     // Errors, aborts and the jobs that ran
     match_random_entries(name, counts);
@@ -5272,6 +5437,8 @@ module tb_cmd;
     $display("tb_cmd: %s: seed %0d, %0d rounds, %0d jobs, %0d run, %0d fetch errors (%0d %s)",
              name, seed, rounds, jobs.size(), plan[0].size() + plan[1].size(), rnd_errors.size(),
              rnd_twice, "on a slot that failed before");
+    $display("tb_cmd: %s: %0d errors on discarded reads, %0d commands delivered", name,
+             rnd_dropped, rnd_delivered);
     $display("tb_cmd: %s: %0d before the start, %0d after it, %0d either, %0d %s, %0d aborts",
              name, counts[RND_WAITING], counts[RND_STARTED], counts[RND_EITHER],
              counts[RND_DEAD], "of dropped copies", rnd_aborts.size());
@@ -5279,8 +5446,9 @@ module tb_cmd;
              name, rnd_stops, rnd_toggles, rnd_abort_toggles, "enable changes during an abort",
              rnd_loads, rnd_skips, rnd_cancelled, "pointer checks cancelled by a load");
     $display("tb_cmd: %s: longest drain %0d cycles", name, longest);
-    if (counts[RND_WAITING] == 0 || counts[RND_STARTED] == 0) begin
-      fail($sformatf("%s: seed %0d failed no job before or no job after its start", name, seed));
+    if (rnd_logged_held == 0 || rnd_logged_abort == 0) begin
+      fail($sformatf("%s: seed %0d logged no error %s", name, seed,
+                     (rnd_logged_held == 0) ? "of a job not started" : "at the end of an abort"));
     end
   endtask
 
