@@ -53,7 +53,8 @@ VL_LINT     := --lint-only -Wall
 # ============================================================================
 # Known issues: tests that run but may fail, see doc/known_issues.rst
 # ============================================================================
-KNOWN_FAIL  ?= core_rate_k2 core_rate_k2_fp8 unit-cmd-ferr-random unit-reduced-cmd-ferr-random
+KNOWN_FAIL  ?= core_rate_k2 core_rate_k2_fp8 unit-cmd-ferr-random unit-reduced-cmd-ferr-random \
+               unit-cmd-ferr-log-meet unit-reduced-cmd-ferr-log-meet
 
 expect = $(if $(filter $(1),$(KNOWN_FAIL)),xfail,pass)
 
@@ -65,6 +66,7 @@ run_cov = $(RUN) $(if $(COV_FLAGS),--coverage $(COV_DAT_DIR) $(abspath $(1)))
         test-unit-cmd-ferr-twice test-unit-cmd-ferr-reenable test-unit-cmd-ferr-reenable-again \
         test-unit-cmd-ferr-move-after test-unit-cmd-ferr-other-ring test-unit-cmd-ferr-reenable-first \
         test-unit-cmd-ferr-random test-unit-reduced-cmd-ferr-random sweep-cmd-ferr \
+        test-unit-cmd-ferr-log-meet test-unit-reduced-cmd-ferr-log-meet \
         test-top test-top-sim2 test-reduced sweep-cmd-moves clean help
 
 all: lint elab test
@@ -257,6 +259,18 @@ test-unit-reduced-cmd-ferr-random: $(BUILD)/unit-reduced/cmd/V$(UNIT_TOP_cmd)
 	  $(BUILD)/logs/unit-reduced-cmd-ferr-random.log $(call expect,unit-reduced-cmd-ferr-random) \
 	  $(BUILD)/unit-reduced/cmd/V$(UNIT_TOP_cmd) +verilator+seed+2 +only=ferr_random
 
+# A failed JOB whose error falls due in the cycle that a held error is
+# logged, both build sizes (a known issue)
+test-unit-cmd-ferr-log-meet: $(BUILD)/unit/cmd/V$(UNIT_TOP_cmd)
+	@$(call run_cov,$(BUILD)/unit/cmd/obj) unit-cmd-ferr-log-meet $(BUILD)/logs/unit-cmd-ferr-log-meet.log \
+	  $(call expect,unit-cmd-ferr-log-meet) $(BUILD)/unit/cmd/V$(UNIT_TOP_cmd) +verilator+seed+1 \
+	  +only=ferr_log_meet
+
+test-unit-reduced-cmd-ferr-log-meet: $(BUILD)/unit-reduced/cmd/V$(UNIT_TOP_cmd)
+	@$(call run_cov,$(BUILD)/unit-reduced/cmd/obj) unit-reduced-cmd-ferr-log-meet \
+	  $(BUILD)/logs/unit-reduced-cmd-ferr-log-meet.log $(call expect,unit-reduced-cmd-ferr-log-meet) \
+	  $(BUILD)/unit-reduced/cmd/V$(UNIT_TOP_cmd) +verilator+seed+2 +only=ferr_log_meet
+
 # The random fetch errors over more seeds and longer runs, both build sizes
 # (outside CI)
 CMD_FERR_SEEDS ?= $(shell seq 1 20)
@@ -346,6 +360,7 @@ test-units: $(foreach u,$(UNITS),test-unit-$(u)) $(foreach u,$(UNITS_RED),test-u
             test-unit-cmd-ferr-twice test-unit-cmd-ferr-reenable test-unit-cmd-ferr-reenable-again \
             test-unit-cmd-ferr-move-after test-unit-cmd-ferr-other-ring \
             test-unit-cmd-ferr-reenable-first test-unit-cmd-ferr-random test-unit-reduced-cmd-ferr-random \
+            test-unit-cmd-ferr-log-meet test-unit-reduced-cmd-ferr-log-meet \
             test-unit-core test-unit-func test-unit-ppacore
 
 # ----------------------------------------------------------------------------

@@ -181,6 +181,24 @@ The tests below fail.
        order of requests in the random run is not yet known and the fault
        is not yet placed in the design or in the testbench.
 
+   * - unit-cmd-ferr-log-meet, unit-reduced-cmd-ferr-log-meet (make
+       test-unit-cmd-ferr-log-meet, test-unit-reduced-cmd-ferr-log-meet)
+     - Job X of ring 0 runs with the DMA held, and job A behind it (JOB and
+       three commands) is fetched ahead. The read of A's slot 2 fails with
+       SLVERR, so A's error is held until A's JOB reaches issue at the end
+       of X, and ring 0 is disabled. Job B of ring 1 (JOB and two commands)
+       is posted and the read of its JOB fails with SLVERR, while X is
+       released a swept number of cycles before or after the post. By
+       section 7 of the specification each error gives one entry of cause
+       2, A's at A's JOB and B's at once. In a round in which A's JOB
+       reaches issue two cycles after the last beat of B's JOB, the
+       design's assertion a_one_log (one log event a cycle) fails in the
+       issue stage. In a build without assertions the same round logs A's
+       entry alone, and B's error is lost without setting the overflow
+       flag. The random fetch-error test met the same collision on seed 13
+       of sweep-cmd-ferr at full size, with the failed JOB of a job fetched
+       again after an enable.
+
 3 Targets Missed
 ================
 

@@ -41,10 +41,11 @@ The tests run at the levels below. Each is a make target of ``make test``.
        ``test-unit-cmd-ferr-other-ring``, ``test-unit-cmd-ferr-reenable``,
        ``test-unit-cmd-ferr-reenable-again``,
        ``test-unit-cmd-ferr-reenable-first``, ``test-unit-cmd-ferr-random``,
-       ``test-unit-reduced-cmd-ferr-random``
+       ``test-unit-reduced-cmd-ferr-random``, ``test-unit-cmd-ferr-log-meet``,
+       ``test-unit-reduced-cmd-ferr-log-meet``
      - The hardest units on their own, against the model or vectors from
-       it. The six ``test-unit-cmd-ferr-*`` targets are known failures,
-       reported as XFAIL (Known Issues, section 2).
+       it. The ``ferr-random`` and ``ferr-log-meet`` targets are known
+       failures, reported as XFAIL (Known Issues, section 2).
    * - Core
      - ``test-unit-core``, ``test-unit-func``, ``test-unit-ppacore``
      - One or two cores with their PPA and the table engine, and a core
@@ -192,6 +193,8 @@ replaces the table, and ``--check``, which ``make test`` runs as
    * - ``test-unit-reduced-<unit>``
      - ``unit-reduced-<unit>`` for gbuf, dma, cmd, cmddec, acc, tmu, requant,
        lut, red
+   * - ``test-unit-cmd-ferr-log-meet``
+     - unit-cmd-ferr-log-meet (XFAIL)
    * - ``test-unit-cmd-ferr-random``
      - unit-cmd-ferr-random (XFAIL)
    * - ``test-unit-core``
@@ -953,6 +956,19 @@ two. Each row names the commit of its figures.
        pointer never moves back without a write, every other job runs once in
        ring order, and each round must end idle within 20,000 cycles. Both
        targets fail and are reported as XFAIL (Known Issues, section 2).
+   * - Failed JOB met by a held error (7)
+     - ``test-unit-cmd-ferr-log-meet`` and
+       ``test-unit-reduced-cmd-ferr-log-meet`` run ``test_ferr_log_meet``
+       (``+only=ferr_log_meet``). Job X of ring 0 runs with the DMA held,
+       job A behind it fails on a body read so that its error is held, and
+       job B of ring 1 fails on its JOB. Over 100 rounds the release of X is
+       placed from 12 cycles before the post of B to 7 cycles after it, so
+       that A's JOB reaches issue in the cycle that B's error falls due in
+       some rounds. Every round must log each error exactly once, issue no
+       command of A or B, count X alone and leave both pointers at the
+       failed jobs' starts, and at least one round must bring A's JOB within
+       two cycles of the last beat of B's JOB. Both targets fail on the
+       design and are reported as XFAIL (Known Issues, section 2).
    * - Fetch errors met by a ring enabled again, at the top level (6.1, 7)
      - The cases of ``dv/model/gen_ferr_cases.py`` run the stimulus of the two
        rows above through the whole NPU, in both builds and in normal mode in

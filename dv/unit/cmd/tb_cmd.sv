@@ -4761,6 +4761,110 @@ module tb_cmd;
   endtask
 
   // ==========================================================================
+  // Failed JOB met by a held error
+  // ==========================================================================
+  // X runs on ring 0 with the DMA held, and A behind it fails on a body read,
+  // so that A's error is held until A's JOB reaches issue at the end of X. B
+  // on ring 1 fails on its JOB, which is logged at once. The time between the
+  // release of X and the post of B is swept five times over the rounds, so
+  // that in some of them both errors fall due in one cycle. Each must be
+  // logged once in every round.
+  localparam int unsigned MEET_ROUNDS = 100;
+  localparam int unsigned MEET_SPAN   = 20;  // offsets of X's release against B's post
+  localparam int unsigned MEET_LEAD   = 12;
+  localparam int unsigned MEET_NEAR   = 2;  // cycles between A's JOB and B's last beat
+
+  task automatic test_ferr_log_meet();
+    string name = "failed JOB met by a held error";
+    int    near;
+    near = 0;
+    for (int k = 0; k < int'(MEET_ROUNDS); k++) begin
+      cmd_t        body[$];
+      int          job_x;
+      int          job_a;
+      int          job_b;
+      int          a;
+      int          b;
+      int          offset;
+      int          places[$];
+      int unsigned sent;
+      err_entry_t  want[2];
+      int          found[2];
+      reset_all(6, 6);
+
+      // X started, A's error held
+      stall_engine[0] = 1;
+      body.delete();
+      body.push_back(build_dma_at(next_id++, 0, raddr(1)));
+      post_body(0, body, job_x);
+      wait_offered(job_x, name);
+      a = int'(host_tail[0]);
+      short_body(3, 8, body);
+      sent = fetch_errors_sent;
+      err_slot_count[0][(a + 2) % ring_size(0)] = 1;
+      post_body(0, body, job_a);
+      expect_jobs_done[0]--;
+      wait_errors_sent(sent + 1, name);
+      wait_stopped(0, name);
+      ring_cfg[0].enable <= 1'b0;
+
+      // B fails on its JOB, posted up to MEET_LEAD cycles after X is released
+      // or X released after B is posted
+      offset = k % int'(MEET_SPAN) - int'(MEET_LEAD);
+      if (offset < 0) begin
+        stall_engine[0] = 0;
+        repeat (-offset) @(posedge clk);
+      end
+      b = int'(host_tail[1]);
+      short_body(2, 16, body);
+      err_slot_count[1][b % ring_size(1)] = 1;
+      post_body(1, body, job_b);
+      expect_jobs_done[1]--;
+      repeat (offset) @(posedge clk);
+      stall_engine[0] = 0;
+      wait_errors_sent(sent + 2, name);
+      wait_stopped(1, name);
+      ring_cfg[1].enable <= 1'b0;
+      wait_jobs(5000);
+
+      // One entry of each error, in either order
+      want[0] = entry(ERR_AXI_FETCH, 0, a + 2, slot_addr(0, a + 2), AXI_RESP_SLVERR);
+      want[1] = entry(ERR_AXI_FETCH, 1, b, slot_addr(1, b), AXI_RESP_SLVERR);
+      found = '{0, 0};
+      foreach (seen_errs[i]) begin
+        if (seen_errs[i] === want[0]) found[0]++;
+        else if (seen_errs[i] === want[1]) found[1]++;
+        else fail($sformatf("%s: round %0d, entry %p not expected", name, k, seen_errs[i]));
+      end
+      if (found[0] != 1 || found[1] != 1) begin
+        fail($sformatf("%s: round %0d, A's error logged %0d times and B's %0d times", name, k,
+                       found[0], found[1]));
+      end
+      if (any_pushed(job_a) || any_pushed(job_b)) begin
+        fail($sformatf("%s: round %0d, a command of A or B issued", name, k));
+      end
+      check_all_issued(job_x);
+      check_ptr(0, a, name, "after X");
+      check_ptr(1, b, name, "after B's error");
+      if (ring_status[0].jobs_done != 1 || ring_status[1].jobs_done != 0) begin
+        fail($sformatf("%s: round %0d, jobs done %0d and %0d, expected 1 and 0", name, k,
+                       ring_status[0].jobs_done, ring_status[1].jobs_done));
+      end
+      check_idle(name);
+
+      pops_at(0, a, places);
+      if (places.size() == 1 && ferr_log.size() == 2) begin
+        int gap;
+        gap = int'(job_pops[places[0]].cycle) - int'(ferr_log[1].cycle);
+        if (gap >= -int'(MEET_NEAR) && gap <= int'(MEET_NEAR)) near++;
+      end
+    end
+    $display("tb_cmd: %s: %0d of %0d rounds with A's JOB within %0d cycles of B's error", name,
+             near, MEET_ROUNDS, MEET_NEAR);
+    if (near == 0) fail($sformatf("%s: A's JOB never met B's error", name));
+  endtask
+
+  // ==========================================================================
   // Random fetch errors
   // ==========================================================================
   // Jobs of random length on both rings, with engines held at random so that
@@ -5589,6 +5693,7 @@ module tb_cmd;
         "sync_abort":          test_sync_abort();
         "sync_reset":          test_sync_reset();
         "ferr_random":         test_ferr_random(ferr_seed, ferr_rounds);
+        "ferr_log_meet":       test_ferr_log_meet();
         default:               fail($sformatf("no test named %s", name));
       endcase
       $display("tb_cmd: %s done in %0d cycles, %0d errors", name, cycle - first_cycle, errors);
