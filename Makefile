@@ -53,8 +53,7 @@ VL_LINT     := --lint-only -Wall
 # ============================================================================
 # Known issues: tests that run but may fail, see doc/known_issues.rst
 # ============================================================================
-KNOWN_FAIL  ?= core_rate_k2 core_rate_k2_fp8 unit-cmd-ferr-random unit-reduced-cmd-ferr-random \
-               unit-cmd-ferr-log-meet unit-reduced-cmd-ferr-log-meet
+KNOWN_FAIL  ?= core_rate_k2 core_rate_k2_fp8 unit-cmd-ferr-log-meet unit-reduced-cmd-ferr-log-meet
 
 expect = $(if $(filter $(1),$(KNOWN_FAIL)),xfail,pass)
 
@@ -65,8 +64,7 @@ run_cov = $(RUN) $(if $(COV_FLAGS),--coverage $(COV_DAT_DIR) $(abspath $(1)))
 .PHONY: all lint elab test test-model test-plan-list lut-mape probe-cmddec test-units test-unit-core test-unit-func test-unit-ppacore \
         test-unit-cmd-ferr-twice test-unit-cmd-ferr-reenable test-unit-cmd-ferr-reenable-again \
         test-unit-cmd-ferr-move-after test-unit-cmd-ferr-other-ring test-unit-cmd-ferr-reenable-first \
-        test-unit-cmd-ferr-random test-unit-reduced-cmd-ferr-random sweep-cmd-ferr \
-        test-unit-cmd-ferr-log-meet test-unit-reduced-cmd-ferr-log-meet \
+        test-unit-cmd-ferr-log-meet test-unit-reduced-cmd-ferr-log-meet sweep-cmd-ferr \
         test-top test-top-sim2 test-reduced sweep-cmd-moves clean help
 
 all: lint elab test
@@ -247,18 +245,6 @@ test-unit-cmd-ferr-other-ring: $(BUILD)/unit/cmd/V$(UNIT_TOP_cmd)
 	  $(call expect,unit-cmd-ferr-other-ring) $(BUILD)/unit/cmd/V$(UNIT_TOP_cmd) +verilator+seed+1 \
 	  +only=ferr_other_ring
 
-# Random fetch errors with enable toggles, pointer writes and jobs fetched
-# ahead, both build sizes (a known issue)
-test-unit-cmd-ferr-random: $(BUILD)/unit/cmd/V$(UNIT_TOP_cmd)
-	@$(call run_cov,$(BUILD)/unit/cmd/obj) unit-cmd-ferr-random $(BUILD)/logs/unit-cmd-ferr-random.log \
-	  $(call expect,unit-cmd-ferr-random) $(BUILD)/unit/cmd/V$(UNIT_TOP_cmd) +verilator+seed+1 \
-	  +only=ferr_random
-
-test-unit-reduced-cmd-ferr-random: $(BUILD)/unit-reduced/cmd/V$(UNIT_TOP_cmd)
-	@$(call run_cov,$(BUILD)/unit-reduced/cmd/obj) unit-reduced-cmd-ferr-random \
-	  $(BUILD)/logs/unit-reduced-cmd-ferr-random.log $(call expect,unit-reduced-cmd-ferr-random) \
-	  $(BUILD)/unit-reduced/cmd/V$(UNIT_TOP_cmd) +verilator+seed+2 +only=ferr_random
-
 # A failed JOB whose error falls due in the cycle that a held error is
 # logged, both build sizes (a known issue)
 test-unit-cmd-ferr-log-meet: $(BUILD)/unit/cmd/V$(UNIT_TOP_cmd)
@@ -359,8 +345,7 @@ test-unit-ppacore:
 test-units: $(foreach u,$(UNITS),test-unit-$(u)) $(foreach u,$(UNITS_RED),test-unit-reduced-$(u)) \
             test-unit-cmd-ferr-twice test-unit-cmd-ferr-reenable test-unit-cmd-ferr-reenable-again \
             test-unit-cmd-ferr-move-after test-unit-cmd-ferr-other-ring \
-            test-unit-cmd-ferr-reenable-first test-unit-cmd-ferr-random test-unit-reduced-cmd-ferr-random \
-            test-unit-cmd-ferr-log-meet test-unit-reduced-cmd-ferr-log-meet \
+            test-unit-cmd-ferr-reenable-first test-unit-cmd-ferr-log-meet test-unit-reduced-cmd-ferr-log-meet \
             test-unit-core test-unit-func test-unit-ppacore
 
 # ----------------------------------------------------------------------------

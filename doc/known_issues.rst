@@ -164,23 +164,6 @@ The tests below fail.
        without a host write (from 5 to 2) and J's copy runs again when the
        abort ends, so its commands issue twice and ring 0 counts a job.
 
-   * - unit-cmd-ferr-random, unit-reduced-cmd-ferr-random (make
-       test-unit-cmd-ferr-random, test-unit-reduced-cmd-ferr-random,
-       sweep-cmd-ferr)
-     - Random fetch errors with enable toggles, pointer writes and jobs
-       fetched ahead (seed 5). Job F of ring 0 (slots 38 to 44) is not
-       started when the read of its slot 44 fails, and fails again when the
-       host enables the ring. The burst that begins at the JOB of the next
-       job G (slot 45) is then answered with DECERR on that JOB. Sections 7
-       and 8 of the specification require every fetch error to be logged,
-       G's at once because its JOB failed. Both errors of F are logged at the
-       JOBs of their copies, but G's first error is never logged, while the
-       unit goes idle and G runs once after its second error. A directed case
-       with F's failing burst held back did not reproduce it, because the
-       fetcher requested no burst of G before F's burst had returned, so the
-       order of requests in the random run is not yet known and the fault
-       is not yet placed in the design or in the testbench.
-
    * - unit-cmd-ferr-log-meet, unit-reduced-cmd-ferr-log-meet (make
        test-unit-cmd-ferr-log-meet, test-unit-reduced-cmd-ferr-log-meet)
      - Job X of ring 0 runs with the DMA held, and job A behind it (JOB and

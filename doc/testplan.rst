@@ -40,12 +40,11 @@ The tests run at the levels below. Each is a make target of ``make test``.
        ``test-unit-cmd-ferr-twice``, ``test-unit-cmd-ferr-move-after``,
        ``test-unit-cmd-ferr-other-ring``, ``test-unit-cmd-ferr-reenable``,
        ``test-unit-cmd-ferr-reenable-again``,
-       ``test-unit-cmd-ferr-reenable-first``, ``test-unit-cmd-ferr-random``,
-       ``test-unit-reduced-cmd-ferr-random``, ``test-unit-cmd-ferr-log-meet``,
+       ``test-unit-cmd-ferr-reenable-first``, ``test-unit-cmd-ferr-log-meet``,
        ``test-unit-reduced-cmd-ferr-log-meet``
      - The hardest units on their own, against the model or vectors from
-       it. The ``ferr-random`` and ``ferr-log-meet`` targets are known
-       failures, reported as XFAIL (Known Issues, section 2).
+       it. The two ``ferr-log-meet`` targets are known failures, reported as
+       XFAIL (Known Issues, section 2).
    * - Core
      - ``test-unit-core``, ``test-unit-func``, ``test-unit-ppacore``
      - One or two cores with their PPA and the table engine, and a core
@@ -195,8 +194,6 @@ replaces the table, and ``--check``, which ``make test`` runs as
        lut, red
    * - ``test-unit-cmd-ferr-log-meet``
      - unit-cmd-ferr-log-meet (XFAIL)
-   * - ``test-unit-cmd-ferr-random``
-     - unit-cmd-ferr-random (XFAIL)
    * - ``test-unit-core``
      - ``core_<name>`` for abort, abort_k1, abort_k8, abort_m1, abort_seg,
        back2back, causal_diag, causal_first, causal_masked_rows, fmt_f4,
@@ -934,28 +931,50 @@ two. Each row names the commit of its figures.
        2). Each runs about 5,500 cycles in under 1 s, most of them in a
        5,000-cycle wait for K (commit 8c086a2).
    * - Random fetch errors (6.1, 7)
-     - ``test-unit-cmd-ferr-random`` and ``test-unit-reduced-cmd-ferr-random``
-       run ``test_ferr_random`` alone (``+only=ferr_random``, seed 5, three
-       rounds of 25 steps), and ``sweep-cmd-ferr`` runs it over seeds 1 to 20
-       with twelve rounds in both builds, outside CI. Jobs of 1 to 12
-       commands (ring 0) and 1 to 7 (ring 1) are posted with engines held at
-       random, and a third of them carry a read that fails with SLVERR or
-       DECERR on a random slot and beat, a quarter of those twice. A read
-       fails only in a burst that begins in its own job. The host disables a
-       stopped ring and enables it again after a random time, toggles the
-       enables, and writes the fetch pointer of a disabled, idle ring with
-       its value or past a failed job, which it then gives up. Each error is
-       classed from the JOB of its copy: started if that JOB left issue more
-       than six cycles before the error, not started if later or never.
-       Every error must give exactly one entry of cause 2 with its index,
-       address and response. A started job must be aborted with the entry at
-       the end of the abort and the pointer at the job's end within eight
-       cycles of it. A job not started must be dropped without an abort, its
-       entry logged at the JOB of its copy in fetch order, and its JOB must
-       not start. No command of an aborted or given-up job may issue, the
-       pointer never moves back without a write, every other job runs once in
-       ring order, and each round must end idle within 20,000 cycles. Both
-       targets fail and are reported as XFAIL (Known Issues, section 2).
+     - ``test_ferr_random`` runs last in the full run of ``test-unit-cmd``
+       and ``test-unit-reduced-cmd`` (seed 5, three rounds of 25 steps,
+       4,019 and 4,960 cycles, well under 1 s), and ``sweep-cmd-ferr`` runs
+       it alone over seeds 1 to 20 with twelve rounds in both builds, about
+       3 s a run, outside CI. Jobs of 1 to 12 commands (ring 0) and 1 to 7
+       (ring 1) are posted with engines held at random, and a third of them
+       carry a read that fails with SLVERR or DECERR on a random slot and
+       beat, a quarter of those twice. The host disables a stopped ring and
+       enables it again after a random time, toggles the enables, and writes
+       the fetch pointer of a disabled, idle ring with its value or past a
+       failed job, which it then gives up. Base and size are not written,
+       and no host abort or DMA error is raised.
+
+       The testbench decides from the fetch port, the pointer loads and the
+       issue events which reads reach the fetcher. A read is discarded when
+       an earlier read fails (every burst of either ring requested up to the
+       last beat of the failing command), when its ring is loaded or a JOB
+       of it is dropped at issue (in the cycle of its last beat included),
+       or when its job is skipped at the end of an abort, and a command past
+       the end of the job that its burst begins in is dropped. Every command
+       that reaches the fetcher must be pushed, in order, and no other, and
+       an error on a discarded read must not be logged. The cycle rules
+       above are those of the design, which section 7 leaves open. The skip
+       at the end of an abort is modelled but never changes the outcome
+       here, because the failing read has already discarded every read of
+       the job.
+
+       Each counted error is classed from the JOB of its copy: started if
+       that JOB left issue more than six cycles before the error, not
+       started if later or never. Every counted error must give exactly one
+       entry of cause 2 with its index, address and response. A started job
+       must be aborted with the entry at the end of the abort and the
+       pointer at the job's end within eight cycles of it. A job not started
+       must be dropped without an abort and its JOB must not start. Its
+       entry is logged at the JOB of its copy, in fetch order among such
+       entries, or within four cycles of the error if the JOB itself
+       failed, and the pointer must then stand within eight cycles at the
+       end of the ring's last started job or its last load. No command of an
+       aborted or given-up job may issue, the pointer never moves back
+       without a write, every other job runs once in ring order, each round
+       must end idle within 20,000 cycles, and each run must log at least
+       one entry at an abort end and one of a job not started. On this
+       design 39 of the 40 sweep runs pass. Seed 13 at full size meets the
+       fault of ``test-unit-cmd-ferr-log-meet`` (Known Issues, section 2).
    * - Failed JOB met by a held error (7)
      - ``test-unit-cmd-ferr-log-meet`` and
        ``test-unit-reduced-cmd-ferr-log-meet`` run ``test_ferr_log_meet``
