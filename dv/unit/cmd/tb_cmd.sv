@@ -225,6 +225,9 @@ module tb_cmd;
   cmd_t ring_mem[NUM_RINGS][int];
   int unsigned host_tail[NUM_RINGS];
   int unsigned err_slot_count[NUM_RINGS][int];  // fetch errors to inject
+  axi_resp_e   err_slot_resp [NUM_RINGS][int];  // their response, if not ferr_resp
+  bit          rnd_on;  // the random fetch error test runs
+  bit          rnd_trace;  // +ferr_trace prints its events
 
   function automatic int ring_size(int r);
     return 1 << ring_cfg[r].size_log2;
@@ -426,6 +429,7 @@ module tb_cmd;
     int          slot;
     int          cmds;
     int unsigned moves;  // moves of the ring before the burst was taken
+    time         formed;  // edge at which the request was raised
   } fetch_entry_t;
 
   fetch_req_t   fetch_queue[$];
@@ -439,6 +443,7 @@ module tb_cmd;
   int unsigned  ring_drops[NUM_RINGS];
   int unsigned  moves_before[NUM_RINGS];  // ring_moves before the moves of the last edge
   int unsigned  req_moves;  // moves of its ring before the open request was formed
+  time          req_formed;
   bit           track_moves;
 
   // Ring bases before their last change, kept by the fetch log below
@@ -517,7 +522,8 @@ module tb_cmd;
         int start_index;
         bit placed;
         fetch_requests++;
-        req_moves = 0;
+        req_moves  = 0;
+        req_formed = $time - 2;
         // Calls with outputs are kept out of && and ||, whose right side the
         // simulator was seen to evaluate in any case
         placed = slot_of(fetch_req.addr, r, slot);
@@ -551,6 +557,7 @@ module tb_cmd;
         fe.cmds = int'(fetch_req.cmds);
         void'(slot_any(fetch_req.addr, fe.ring, fe.slot));
         fe.moves = req_moves;
+        fe.formed = req_formed;
         fetch_queue.push_back(fetch_req);
         fetch_log.push_back(fe);
       end
@@ -572,6 +579,25 @@ module tb_cmd;
   bit          rsp_bad;
   int unsigned err_beat;  // beat of a command that carries an injected error
   axi_resp_e   ferr_resp;  // response of an injected error
+  axi_resp_e   rsp_resp;
+  int unsigned rsp_err_beat;
+  bit          rsp_live;  // the command of this beat reaches the fetcher
+
+  // The last beat sent, settled at the edge that the unit takes it
+  typedef struct {
+    bit        valid;
+    int        ring;
+    int        slot;
+    int        burst;
+    int        cmd;
+    bit        live;
+    bit        done;  // last beat of its command
+    bit        bad;  // its command carries an error
+    axi_resp_e resp;
+  } rnd_beat_t;
+
+  rnd_beat_t   rnd_beat;
+  int unsigned rnd_pushes;
 
   // Injected errors in the order their failing beats were sent
   typedef struct {
@@ -601,7 +627,15 @@ module tb_cmd;
   always @(posedge clk) begin
     fetch_rsp_t beat;
     beat = '0;
+    // Pushes are numbered as in the stale reference below
+    if (rnd_on && rst_n) settle_random_beat();
+    if (rnd_on && rst_n && dut.push_valid) begin
+      note_random_push(rnd_pushes, int'(dut.push_ring), int'(dut.push_index));
+    end
+    if (rst_n && dut.push_valid) rnd_pushes++;
+    rnd_beat.valid = 0;
     if (!rst_n) begin
+      rnd_pushes = 0;
       rsp_active = 0;
       fetch_delivered = 0;
     end else if (rsp_active) begin
@@ -613,18 +647,27 @@ module tb_cmd;
         cmd_t cmd;
         void'(slot_any(rsp_req.addr + AXI_ADDR_W'(64 * rsp_cmd), r, slot));
         cmd = ring_mem[r].exists(slot) ? ring_mem[r][slot] : '0;
+        // A move of the ring or a skip during a command discards all of it
+        if (rnd_on) rsp_live = (rsp_beat == 0 || rsp_live) && read_live(r, slot);
         if (rsp_beat == 0) begin
           rsp_bad = 0;
           if (err_slot_count[r].exists(slot) && err_slot_count[r][slot] != 0) begin
             rsp_bad = 1;
             err_slot_count[r][slot]--;
             fetch_errors_sent++;
+            rsp_resp     = err_slot_resp[r].exists(slot) ? err_slot_resp[r][slot] : ferr_resp;
+            rsp_err_beat = rnd_on ? pick(0, BEATS - 1) : err_beat;
           end
         end
-        if (rsp_bad && rsp_beat == err_beat) ferr_log.push_back('{ring: r, slot: slot, cycle: cycle});
+        if (rsp_bad && rsp_beat == rsp_err_beat) begin
+          ferr_log.push_back('{ring: r, slot: slot, cycle: cycle});
+        end
+        rnd_beat = '{valid: rnd_on, ring: r, slot: slot, burst: int'(fetch_delivered),
+                     cmd: int'(rsp_cmd), live: rsp_live, done: rsp_beat == BEATS - 1,
+                     bad: rsp_bad, resp: rsp_resp};
         beat.valid = 1'b1;
         beat.data  = cmd[rsp_beat*WORD_W+:WORD_W];
-        beat.resp  = (rsp_bad && rsp_beat == err_beat) ? ferr_resp : AXI_RESP_OKAY;
+        beat.resp  = (rsp_bad && rsp_beat == rsp_err_beat) ? rsp_resp : AXI_RESP_OKAY;
         beat.last  = (rsp_cmd == rsp_req.cmds - 1) && (rsp_beat == BEATS - 1);
         rsp_gap    = chance(10) ? pick(1, 3) : 0;
         if (rsp_beat == BEATS - 1) begin
@@ -1278,9 +1321,10 @@ module tb_cmd;
     bit          stale;
   } stream_event_t;
 
-  stream_event_t push_log [$];
-  stream_event_t job_pops [$];
-  int            err_jobs [$];
+  stream_event_t push_log    [$];
+  stream_event_t job_pops    [$];
+  bit            pop_started [$];
+  int            err_jobs    [$];
 
   function automatic bit ref_stale(int r);
     return flight.size() != 0 && flight[0].seq < moved_before[r];
@@ -1332,13 +1376,18 @@ module tb_cmd;
       if (pop && dut.dec_first) begin
         job_pops.push_back('{seq: flight[0].seq, ring: flight[0].ring, index: flight[0].index,
                              cycle: cycle, stale: oldest_stale});
+        pop_started.push_back(issue_start_job);
+        if (rnd_on) note_random_pop(flight[0].seq, flight[0].ring, flight[0].index);
         if (oldest_stale) stale_job_pops++;
         if (oldest_stale && issue_held_log) stale_error_logs++;
         if (oldest_stale && issue_start_job) begin
           fail($sformatf("JOB of ring %0d index %0d fetched before a move of its ring started",
                          flight[0].ring, flight[0].index));
         end
-        if (!oldest_stale && issue_drop_job && ring_cfg[flight[0].ring].enable) begin
+        // The JOB that logs its own held fetch error is dropped whatever the
+        // enable, and a ring stopped by an error drops until the host sees it
+        if (!oldest_stale && issue_drop_job && ring_cfg[flight[0].ring].enable &&
+            !issue_held_log && !ring_status[flight[0].ring].stopped) begin
           fail($sformatf("current JOB of enabled ring %0d index %0d dropped", flight[0].ring,
                          flight[0].index));
         end
@@ -1358,6 +1407,7 @@ module tb_cmd;
         if (place >= 0 && cycle - job_pops[place].cycle > LOG_SLACK) place = -1;
         err_jobs.push_back(place);
       end
+      if (rnd_on) note_random_cycle();
 
       // Moves from the load port and the drop output
       if (pop) void'(flight.pop_front());
@@ -1400,6 +1450,7 @@ module tb_cmd;
       host_tail[r] = 0;
       ring_mem[r].delete();
       err_slot_count[r].delete();
+      err_slot_resp[r].delete();
       expect_jobs_done[r] = 0;
     end
     info.delete();
@@ -1411,6 +1462,7 @@ module tb_cmd;
     seen_errs.delete();
     err_jobs.delete();
     job_pops.delete();
+    pop_started.delete();
     push_log.delete();
     ferr_log.delete();
     ferr_resp = AXI_RESP_SLVERR;
@@ -4709,6 +4761,802 @@ module tb_cmd;
   endtask
 
   // ==========================================================================
+  // Failed JOB met by a held error
+  // ==========================================================================
+  // X runs on ring 0 with the DMA held, and A behind it fails on a body read,
+  // so that A's error is held until A's JOB reaches issue at the end of X. B
+  // on ring 1 fails on its JOB, which is logged at once. The time between the
+  // release of X and the post of B is swept five times over the rounds, so
+  // that in some of them both errors fall due in one cycle. Each must be
+  // logged once in every round.
+  localparam int unsigned MEET_ROUNDS = 100;
+  localparam int unsigned MEET_SPAN   = 20;  // offsets of X's release against B's post
+  localparam int unsigned MEET_LEAD   = 12;
+  localparam int unsigned MEET_NEAR   = 2;  // cycles between A's JOB and B's last beat
+
+  task automatic test_ferr_log_meet();
+    string name = "failed JOB met by a held error";
+    int    near;
+    near = 0;
+    for (int k = 0; k < int'(MEET_ROUNDS); k++) begin
+      cmd_t        body[$];
+      int          job_x;
+      int          job_a;
+      int          job_b;
+      int          a;
+      int          b;
+      int          offset;
+      int          places[$];
+      int unsigned sent;
+      err_entry_t  want[2];
+      int          found[2];
+      reset_all(6, 6);
+
+      // X started, A's error held
+      stall_engine[0] = 1;
+      body.delete();
+      body.push_back(build_dma_at(next_id++, 0, raddr(1)));
+      post_body(0, body, job_x);
+      wait_offered(job_x, name);
+      a = int'(host_tail[0]);
+      short_body(3, 8, body);
+      sent = fetch_errors_sent;
+      err_slot_count[0][(a + 2) % ring_size(0)] = 1;
+      post_body(0, body, job_a);
+      expect_jobs_done[0]--;
+      wait_errors_sent(sent + 1, name);
+      wait_stopped(0, name);
+      ring_cfg[0].enable <= 1'b0;
+
+      // B fails on its JOB, posted up to MEET_LEAD cycles after X is released
+      // or X released after B is posted
+      offset = k % int'(MEET_SPAN) - int'(MEET_LEAD);
+      if (offset < 0) begin
+        stall_engine[0] = 0;
+        repeat (-offset) @(posedge clk);
+      end
+      b = int'(host_tail[1]);
+      short_body(2, 16, body);
+      err_slot_count[1][b % ring_size(1)] = 1;
+      post_body(1, body, job_b);
+      expect_jobs_done[1]--;
+      repeat (offset) @(posedge clk);
+      stall_engine[0] = 0;
+      wait_errors_sent(sent + 2, name);
+      wait_stopped(1, name);
+      ring_cfg[1].enable <= 1'b0;
+      wait_jobs(5000);
+
+      // One entry of each error, in either order
+      want[0] = entry(ERR_AXI_FETCH, 0, a + 2, slot_addr(0, a + 2), AXI_RESP_SLVERR);
+      want[1] = entry(ERR_AXI_FETCH, 1, b, slot_addr(1, b), AXI_RESP_SLVERR);
+      found = '{0, 0};
+      foreach (seen_errs[i]) begin
+        if (seen_errs[i] === want[0]) found[0]++;
+        else if (seen_errs[i] === want[1]) found[1]++;
+        else fail($sformatf("%s: round %0d, entry %p not expected", name, k, seen_errs[i]));
+      end
+      if (found[0] != 1 || found[1] != 1) begin
+        fail($sformatf("%s: round %0d, A's error logged %0d times and B's %0d times", name, k,
+                       found[0], found[1]));
+      end
+      if (any_pushed(job_a) || any_pushed(job_b)) begin
+        fail($sformatf("%s: round %0d, a command of A or B issued", name, k));
+      end
+      check_all_issued(job_x);
+      check_ptr(0, a, name, "after X");
+      check_ptr(1, b, name, "after B's error");
+      if (ring_status[0].jobs_done != 1 || ring_status[1].jobs_done != 0) begin
+        fail($sformatf("%s: round %0d, jobs done %0d and %0d, expected 1 and 0", name, k,
+                       ring_status[0].jobs_done, ring_status[1].jobs_done));
+      end
+      check_idle(name);
+
+      pops_at(0, a, places);
+      if (places.size() == 1 && ferr_log.size() == 2) begin
+        int gap;
+        gap = int'(job_pops[places[0]].cycle) - int'(ferr_log[1].cycle);
+        if (gap >= -int'(MEET_NEAR) && gap <= int'(MEET_NEAR)) near++;
+      end
+    end
+    $display("tb_cmd: %s: %0d of %0d rounds with A's JOB within %0d cycles of B's error", name,
+             near, MEET_ROUNDS, MEET_NEAR);
+    if (near == 0) fail($sformatf("%s: A's JOB never met B's error", name));
+  endtask
+
+  // ==========================================================================
+  // Random fetch errors
+  // ==========================================================================
+  // Jobs of random length on both rings, with engines held at random so that
+  // jobs are fetched ahead. About a third of the jobs carry a failing read
+  // (SLVERR or DECERR) on one slot, the JOB included, and a quarter of those
+  // fail on a second read as well. The host below disables a stopped ring and
+  // enables it again after a random time, toggles the enables on its own and
+  // at times writes the fetch pointer of a disabled, idle ring, either with
+  // its value or past a job that failed, which the host then gives up.
+  //
+  // An error counts only on a read that reaches the fetcher, and an error on
+  // any other read must not be logged. A read is discarded when an earlier
+  // read fails (every burst of any ring requested by then), when its ring
+  // moves (a pointer load or a JOB dropped at issue) or when its job is
+  // skipped at the end of an abort. The commands of a burst past the end of
+  // the job it begins in are dropped as well. A failed read is taken with the
+  // last beat of its command, which is also the cycle in which the unit
+  // pushes a good command, so a move in that cycle discards it. Every command
+  // that reaches the fetcher must be pushed, in order, and no other.
+  localparam int unsigned RND_SEED   = 5;
+  localparam int unsigned RND_ROUNDS = 3;
+  localparam int unsigned RND_SWEEP_ROUNDS = 12;
+  localparam int unsigned RND_STEPS  = 25;
+  localparam int unsigned RND_DRAIN  = 20000;  // cycles for a round to end idle
+  localparam int unsigned RND_MARGIN = 6;  // either outcome this close to a JOB leaving issue
+  localparam int unsigned RND_SPARE  = 8;  // slots kept behind the fetch pointer
+
+  typedef enum int {
+    RND_WAITING = 1,  // the failed copy had not started
+    RND_STARTED = 2,
+    RND_EITHER  = 3,  // its JOB left issue within RND_MARGIN cycles of the error
+    RND_DEAD    = 4   // its JOB had already been dropped
+  } rnd_class_e;
+
+  typedef struct {
+    int          ring;
+    int          slot;
+    int          index;
+    int          job;
+    axi_resp_e   resp;
+    int unsigned cycle;
+    longint      copy;  // push number of the JOB of the failed copy, -1 if the JOB failed
+    longint      copy_delivery;  // delivery number of that JOB, -1 if the JOB failed
+    longint      order;  // place of the failed copy in fetch order
+    rnd_class_e  predicted;
+    rnd_class_e  seen;  // RND_WAITING or RND_STARTED once matched to an entry
+  } rnd_error_t;
+
+  typedef struct {
+    int          job;
+    int          ring;
+    int unsigned rise;
+    int unsigned done;
+    int          entry;
+  } rnd_abort_t;
+
+  typedef struct {
+    err_entry_t  entry;
+    int unsigned cycle;
+    int          abort_place;
+    int          pop_place;
+  } rnd_entry_t;
+
+  typedef struct {
+    int          ring;
+    int          value;
+    int unsigned last;
+    string       what;
+  } rnd_ptr_check_t;
+
+  // Discards after a failed read and after an abort
+  typedef struct {
+    int  burst;  // place of the failing burst in fetch_log
+    int  cmd;  // failing command in that burst
+    time cut;  // later bursts requested up to this edge are discarded
+  } rnd_cut_t;
+
+  typedef struct {
+    int  ring;
+    int  job;
+    time cut;
+  } rnd_skip_t;
+
+  typedef struct {
+    int          ring;
+    int          index;
+    int unsigned number;
+  } rnd_delivery_t;
+
+  rnd_cut_t       rnd_cuts     [$];
+  rnd_skip_t      rnd_skipped  [$];
+  rnd_delivery_t  rnd_expect   [$];  // commands delivered to the fetcher, not yet pushed
+  int unsigned    rnd_delivered;
+  int unsigned    rnd_job_copy [int];  // delivery number of the latest JOB of each job
+  int unsigned    rnd_push_of  [int unsigned];  // push number of each delivery
+  int unsigned    rnd_dropped;  // errors on discarded reads
+  int             rnd_ptr_model[NUM_RINGS];  // end of the last started job or the last load
+  rnd_error_t     rnd_errors   [$];
+  rnd_abort_t     rnd_aborts   [$];
+  rnd_entry_t     rnd_entries  [$];
+  rnd_ptr_check_t rnd_checks   [$];
+  int             rnd_running;  // job started last, from its JOB at issue
+  bit             rnd_abort_prev;
+  int unsigned    rnd_abort_end;
+  bit             rnd_drain;
+  bit             rnd_toggle   [NUM_RINGS];
+  int unsigned    rnd_off_until[NUM_RINGS];
+  int unsigned    rnd_low_since[NUM_RINGS];
+  bit             rnd_load_wait[NUM_RINGS];
+  bit             rnd_failed   [int];  // jobs with a fetch error sent
+  int unsigned    rnd_stops;
+  int unsigned    rnd_toggles;
+  int unsigned    rnd_abort_toggles;  // enables changed while the ring's job aborted
+  int unsigned    rnd_loads;
+  int unsigned    rnd_skips;
+  int unsigned    rnd_cancelled;  // pointer checks cancelled by a load
+  int unsigned    rnd_either;
+  int unsigned    rnd_dead;
+  int unsigned    rnd_twice;
+  int unsigned    rnd_logged_abort;  // entries at the end of an abort
+  int unsigned    rnd_logged_held;  // entries of jobs not started
+
+  // Latest job of a ring that holds a slot
+  function automatic int job_in_slot(int r, int slot);
+    for (int j = jobs.size() - 1; j >= 0; j--) begin
+      int offset;
+      offset = (slot - jobs[j].start % ring_size(r) + ring_size(r)) % ring_size(r);
+      if (jobs[j].ring == r && offset < jobs[j].length) return j;
+    end
+    return -1;
+  endfunction
+
+  function automatic int index_in_job(int jn, int slot);
+    int r;
+    r = jobs[jn].ring;
+    return (jobs[jn].start + (slot - jobs[jn].start % ring_size(r) + ring_size(r)) %
+            ring_size(r)) % 65536;
+  endfunction
+
+  // A move seen by the unit with the beat discards its command too
+  task automatic settle_random_beat();
+    bit live;
+    if (!rnd_beat.valid) return;
+    live = rnd_beat.live && !ptr_load_port[rnd_beat.ring] &&
+           !(dut.drop_valid && int'(dut.drop_ring) == rnd_beat.ring);
+    if (!live && rnd_beat.burst == int'(fetch_delivered) && rnd_beat.cmd == int'(rsp_cmd)) begin
+      rsp_live = 0;
+    end
+    if (rnd_beat.done && rnd_beat.bad) begin
+      note_random_error(rnd_beat.ring, rnd_beat.slot, rnd_beat.resp, live, rnd_beat.burst,
+                        rnd_beat.cmd);
+    end
+    if (rnd_beat.done && live && !rnd_beat.bad) note_random_delivery(rnd_beat.ring, rnd_beat.slot);
+  endtask
+
+  // The command at the responder reaches the fetcher
+  function automatic bit read_live(int r, int slot);
+    int k;
+    int head_ring;
+    int head_slot;
+    int jn;
+    k = int'(fetch_delivered);
+    if (k >= fetch_log.size() || fetch_log[k].moves != ring_moves[r]) return 0;
+    if (ptr_load_port[r] || (dut.drop_valid && int'(dut.drop_ring) == r)) return 0;
+    if (!slot_any(rsp_req.addr, head_ring, head_slot)) return 0;
+    jn = job_in_slot(r, slot);
+    if (head_ring != r || jn < 0 || job_in_slot(r, head_slot) != jn) return 0;
+    foreach (rnd_cuts[i]) begin
+      if (rnd_cuts[i].burst == k && int'(rsp_cmd) > rnd_cuts[i].cmd) return 0;
+      if (rnd_cuts[i].burst < k && fetch_log[k].formed <= rnd_cuts[i].cut) return 0;
+    end
+    foreach (rnd_skipped[i]) begin
+      if (rnd_skipped[i].ring == r && rnd_skipped[i].job == jn &&
+          fetch_log[k].formed <= rnd_skipped[i].cut) begin
+        return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  function automatic void note_random_delivery(int r, int slot);
+    int jn;
+    int index;
+    jn    = job_in_slot(r, slot);
+    index = index_in_job(jn, slot);
+    rnd_expect.push_back('{ring: r, index: index, number: rnd_delivered});
+    if (16'(index) == 16'(jobs[jn].start)) rnd_job_copy[jn] = rnd_delivered;
+    rnd_delivered++;
+  endfunction
+
+  // Each command pushed by the fetcher against the reads delivered to it
+  task automatic note_random_push(int unsigned seq, int r, int index);
+    rnd_delivery_t d;
+    if (rnd_expect.size() == 0) begin
+      fail($sformatf("random fetch errors: ring %0d index %0d pushed, no read delivered", r,
+                     index));
+      return;
+    end
+    d = rnd_expect.pop_front();
+    if (d.ring != r || 16'(d.index) != 16'(index)) begin
+      fail($sformatf("random fetch errors: ring %0d index %0d pushed, %s ring %0d index %0d", r,
+                     index, "oldest read delivered", d.ring, d.index));
+    end
+    rnd_push_of[d.number] = seq;
+    foreach (rnd_errors[i]) begin
+      if (rnd_errors[i].copy_delivery == longint'(d.number)) rnd_errors[i].copy = seq;
+    end
+  endtask
+
+  function automatic bit rnd_aborting(int r);
+    return rnd_aborts.size() != 0 && rnd_aborts[$].done == 0 && rnd_aborts[$].ring == r;
+  endfunction
+
+  // An error on a read that reaches the fetcher discards every burst requested
+  // up to the last beat of its command. Its class follows from the JOB of its
+  // copy, if that has left issue already.
+  task automatic note_random_error(int r, int slot, axi_resp_e resp, bit live, int burst, int cmd);
+    rnd_error_t e;
+    if (!live) begin
+      rnd_dropped++;
+      if (rnd_trace) begin
+        $display("tb_cmd: cycle %0d: %s on ring %0d slot %0d, read discarded", cycle,
+                 resp.name(), r, slot);
+      end
+      return;
+    end
+    rnd_cuts.push_back('{burst: burst, cmd: cmd, cut: $time});
+    e.ring      = r;
+    e.slot      = slot;
+    e.resp      = resp;
+    e.cycle     = cycle;
+    e.job       = job_in_slot(r, slot);
+    e.index     = index_in_job(e.job, slot);
+    e.copy      = -1;
+    e.copy_delivery = -1;
+    e.order     = 2 * longint'(rnd_delivered) - 1;
+    e.predicted = RND_WAITING;
+    e.seen      = rnd_class_e'(0);
+    rnd_failed[e.job] = 1;
+    if (16'(e.index) != 16'(jobs[e.job].start)) begin
+      if (!rnd_job_copy.exists(e.job)) begin
+        fail($sformatf("random fetch errors: no JOB delivered for the error at %0d", e.index));
+      end else begin
+        e.copy_delivery = rnd_job_copy[e.job];
+        e.order         = 2 * e.copy_delivery;
+        e.copy          = rnd_push_of.exists(e.copy_delivery) ? rnd_push_of[e.copy_delivery] : -2;
+        for (int i = job_pops.size() - 1; i >= 0 && e.copy >= 0; i--) begin
+          if (longint'(job_pops[i].seq) == e.copy) begin
+            if (!pop_started[i]) e.predicted = RND_DEAD;
+            else if (cycle - job_pops[i].cycle > RND_MARGIN) e.predicted = RND_STARTED;
+            else e.predicted = RND_EITHER;
+            break;
+          end
+        end
+      end
+    end
+    foreach (rnd_errors[i]) begin
+      if (rnd_errors[i].ring == r && rnd_errors[i].index == e.index) rnd_twice++;
+    end
+    rnd_errors.push_back(e);
+    if (rnd_trace) begin
+      $display("tb_cmd: cycle %0d: %s on ring %0d index %0d of job %0d, class %0d", cycle,
+               resp.name(), r, e.index, e.job, e.predicted);
+    end
+  endtask
+
+  // A JOB leaving issue: a copy whose read failed RND_MARGIN or more cycles
+  // before must not start
+  task automatic note_random_pop(int unsigned seq, int r, int index);
+    if (rnd_trace) begin
+      $display("tb_cmd: cycle %0d: JOB of ring %0d at %0d leaves issue, push %0d, %s", cycle, r,
+               index, seq, issue_start_job ? "started" : "dropped");
+    end
+    foreach (rnd_errors[i]) begin
+      if (rnd_errors[i].copy == longint'(seq)) begin
+        if (cycle - rnd_errors[i].cycle <= RND_MARGIN) rnd_errors[i].predicted = RND_EITHER;
+        else if (issue_start_job) begin
+          fail($sformatf("random fetch errors: JOB of ring %0d at %0d started %0d cycles %s", r,
+                         index, cycle - rnd_errors[i].cycle, "after the read of its copy failed"));
+        end
+      end
+    end
+    if (issue_start_job) begin
+      rnd_running = job_at(r, index);
+      if (rnd_running >= 0) rnd_ptr_model[r] = job_end(rnd_running);
+      if (!ring_cfg[r].enable && cycle - rnd_low_since[r] > 2) begin
+        fail($sformatf("random fetch errors: job of disabled ring %0d started", r));
+      end
+    end
+  endtask
+
+  // No command of the job issues from now on, and it is not expected to run
+  function automatic void give_up(int jn);
+    int r;
+    r = jobs[jn].ring;
+    foreach (jobs[jn].ids[i]) begin
+      if (!info[jobs[jn].ids[i]].pushed) info[jobs[jn].ids[i]].stale = 1;
+    end
+    foreach (plan[r][i]) begin
+      if (plan[r][i] == jn) begin
+        plan[r].delete(i);
+        break;
+      end
+    end
+  endfunction
+
+  // Aborts, entries and pointer checks of one cycle, called by the stale
+  // reference after its JOB and entry bookkeeping
+  task automatic note_random_cycle();
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      if (ptr_load_port[r]) rnd_ptr_model[r] = int'(ptr_value);
+    end
+
+    if (abort && !rnd_abort_prev) begin
+      rnd_aborts.push_back('{job: rnd_running, ring: (rnd_running >= 0) ? jobs[rnd_running].ring : -1,
+                             rise: cycle, done: 0, entry: -1});
+      if (rnd_running >= 0) give_up(rnd_running);
+      if (rnd_trace) $display("tb_cmd: cycle %0d: abort of job %0d", cycle, rnd_running);
+    end
+    rnd_abort_prev = abort;
+    if (abort_done && rnd_aborts.size() != 0 && rnd_aborts[$].done == 0) begin
+      rnd_aborts[$].done = cycle;
+      rnd_abort_end = cycle;
+      if (rnd_aborts[$].job >= 0) begin
+        rnd_skipped.push_back('{ring: rnd_aborts[$].ring, job: rnd_aborts[$].job, cut: $time});
+        rnd_checks.push_back('{ring: rnd_aborts[$].ring, value: job_end(rnd_aborts[$].job),
+                               last: cycle + PTR_SLACK, what: "at the end of an abort"});
+      end
+      if (rnd_trace) $display("tb_cmd: cycle %0d: abort ends", cycle);
+    end
+
+    if (err_valid) begin
+      rnd_entry_t n;
+      n.entry       = err_entry;
+      n.cycle       = cycle;
+      n.abort_place = -1;
+      n.pop_place   = err_jobs[$];
+      if (rnd_aborts.size() != 0 && rnd_aborts[$].done != 0 && rnd_aborts[$].entry < 0 &&
+          cycle - rnd_aborts[$].done <= LOG_SLACK) begin
+        n.abort_place = rnd_aborts.size() - 1;
+        rnd_aborts[$].entry = rnd_entries.size();
+      end else if (err_entry.cause == ERR_AXI_FETCH && !rnd_aborting(int'(err_entry.ring))) begin
+        rnd_checks.push_back('{ring: int'(err_entry.ring), value: rnd_ptr_model[err_entry.ring],
+                               last: cycle + PTR_SLACK, what: "at the entry of a dropped job"});
+      end
+      rnd_entries.push_back(n);
+      if (rnd_trace) begin
+        $display("tb_cmd: cycle %0d: entry cause %0d ring %0d index %0d%s", cycle,
+                 err_entry.cause, err_entry.ring, err_entry.cmd_index,
+                 (n.abort_place >= 0) ? ", at an abort end" : "");
+      end
+    end
+
+    for (int i = rnd_checks.size() - 1; i >= 0; i--) begin
+      if (ring_status[rnd_checks[i].ring].fetch_ptr == 16'(rnd_checks[i].value)) begin
+        rnd_checks.delete(i);
+      end else if (cycle > rnd_checks[i].last) begin
+        fail($sformatf("random fetch errors: ring %0d fetch pointer %0d %s, expected %0d",
+                       rnd_checks[i].ring, ring_status[rnd_checks[i].ring].fetch_ptr,
+                       rnd_checks[i].what, rnd_checks[i].value));
+        rnd_checks.delete(i);
+      end
+    end
+  endtask
+
+  // The host of the random test, the one driver of the enables and loads
+  // while it runs
+  always @(posedge clk) begin
+    if (rnd_on) begin
+      bit loaded;
+      loaded = 0;
+      ptr_load <= '0;
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        if (ring_cfg[r].enable) begin
+          if (ring_status[r].stopped) begin
+            ring_cfg[r].enable <= 1'b0;
+            rnd_low_since[r] = cycle;
+            rnd_off_until[r] = cycle + (rnd_drain ? pick(2 * PTR_SLACK, 40) : pick(2 * PTR_SLACK, 250));
+            rnd_stops++;
+            rnd_abort_toggles += rnd_aborting(r);
+          end else if (rnd_toggle[r] && !rnd_drain) begin
+            ring_cfg[r].enable <= 1'b0;
+            rnd_low_since[r] = cycle;
+            rnd_off_until[r] = cycle + pick(1, 150);
+            rnd_toggles++;
+            rnd_abort_toggles += rnd_aborting(r);
+          end
+        end else if (rnd_load_wait[r]) begin
+          rnd_load_wait[r] = 0;
+          ring_cfg[r].enable <= 1'b1;
+        end else if (cycle >= rnd_off_until[r] && cycle - rnd_low_since[r] > 2) begin
+          // Loads only while no job of the ring runs or aborts, and clear
+          // of the pointer checks at the end of an abort
+          if (!loaded && !ring_status[r].running && !rnd_aborting(r) &&
+              cycle - rnd_abort_end > 2 * PTR_SLACK && chance(35)) begin
+            int value;
+            int jn;
+            value = int'(ring_status[r].fetch_ptr);
+            jn    = job_at(r, value);
+            if (jn >= 0 && rnd_failed.exists(jn) && planned(r, jn) && pushed_count(jn) == 0 &&
+                chance(40)) begin
+              give_up(jn);
+              skipped_jobs.push_back(jn);
+              value = job_end(jn);
+              rnd_skips++;
+            end
+            for (int i = rnd_checks.size() - 1; i >= 0; i--) begin
+              if (rnd_checks[i].ring == r) begin
+                rnd_checks.delete(i);
+                rnd_cancelled++;
+              end
+            end
+            ptr_value <= RING_PTR_W'(value);
+            ptr_load  <= NUM_RINGS'(1 << r);
+            rnd_load_wait[r] = 1;
+            loaded = 1;
+            rnd_loads++;
+            if (rnd_trace) $display("tb_cmd: cycle %0d: ring %0d loaded with %0d", cycle, r, value);
+          end else begin
+            ring_cfg[r].enable <= 1'b1;
+            rnd_abort_toggles += rnd_aborting(r);
+            if (rnd_trace) $display("tb_cmd: cycle %0d: ring %0d enabled", cycle, r);
+          end
+        end
+        rnd_toggle[r] = 0;
+      end
+    end
+  end
+
+  // Post a job on ring r if it fits, perhaps with a failing read
+  task automatic post_failing_job(int r);
+    cmd_t body[$];
+    int   length;
+    int   jn;
+    int   used;
+    length = pick(1, (r == 0) ? 12 : 7);
+    used   = int'(16'(host_tail[r] - ring_status[r].fetch_ptr));
+    foreach (plan[r][i]) begin
+      if (pushed_count(plan[r][i]) != jobs[plan[r][i]].ids.size()) begin
+        if (int'(16'(host_tail[r] - jobs[plan[r][i]].start)) > used) begin
+          used = int'(16'(host_tail[r] - jobs[plan[r][i]].start));
+        end
+        break;
+      end
+    end
+    if (used + length + 1 + int'(RND_SPARE) > ring_size(r)) return;
+    random_body(length, body);
+    for (int k = 0; k <= length; k++) begin
+      err_slot_count[r].delete((host_tail[r] + k) % ring_size(r));
+      err_slot_resp[r].delete((host_tail[r] + k) % ring_size(r));
+    end
+    if (chance(35)) begin
+      int slot;
+      slot = (host_tail[r] + pick(0, length)) % ring_size(r);
+      err_slot_count[r][slot] = chance(25) ? 2 : 1;
+      err_slot_resp[r][slot]  = chance(50) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+    end
+    post_body(r, body, jn, chance(50));
+    plan[r].push_back(jn);
+    if (rnd_trace) begin
+      $display("tb_cmd: cycle %0d: job %0d on ring %0d at %0d, %0d commands", cycle, jn, r,
+               jobs[jn].start, jobs[jn].length);
+    end
+  endtask
+
+  // Each entry against the errors sent, in the order logged
+  task automatic match_random_entries(string name, ref int counts[5]);
+    longint last_order;
+    last_order = -2;
+    expect_errs.delete();
+    foreach (rnd_entries[i]) begin
+      rnd_entry_t n;
+      int         found;
+      n     = rnd_entries[i];
+      found = -1;
+      foreach (rnd_errors[k]) begin
+        if (found < 0 && rnd_errors[k].seen == 0 && rnd_errors[k].ring == int'(n.entry.ring) &&
+            16'(rnd_errors[k].index) == n.entry.cmd_index) begin
+          found = k;
+        end
+      end
+      if (n.entry.cause != ERR_AXI_FETCH || found < 0) begin
+        fail($sformatf("%s: entry %p matches no fetch error sent", name, n.entry));
+        continue;
+      end
+      expect_errs.push_back(entry(ERR_AXI_FETCH, rnd_errors[found].ring, rnd_errors[found].index,
+                                  slot_addr(rnd_errors[found].ring, rnd_errors[found].index),
+                                  rnd_errors[found].resp));
+      counts[rnd_errors[found].predicted]++;
+      if (n.abort_place >= 0) begin
+        rnd_abort_t a;
+        a = rnd_aborts[n.abort_place];
+        rnd_errors[found].seen = RND_STARTED;
+        rnd_logged_abort++;
+        if (rnd_errors[found].predicted == RND_WAITING || rnd_errors[found].predicted == RND_DEAD) begin
+          fail($sformatf("%s: error at %0d of ring %0d, sent at cycle %0d before its job %s", name,
+                         rnd_errors[found].index, rnd_errors[found].ring,
+                         rnd_errors[found].cycle, "started, logged at an abort end"));
+        end
+        if (a.job != rnd_errors[found].job || a.rise < rnd_errors[found].cycle) begin
+          fail($sformatf("%s: abort of job %0d from cycle %0d logged the error of job %0d %s %0d",
+                         name, a.job, a.rise, rnd_errors[found].job, "sent at cycle",
+                         rnd_errors[found].cycle));
+        end
+      end else begin
+        rnd_errors[found].seen = RND_WAITING;
+        rnd_logged_held++;
+        if (rnd_errors[found].predicted == RND_STARTED) begin
+          fail($sformatf("%s: error at %0d of started job %0d, sent at cycle %0d, %s", name,
+                         rnd_errors[found].index, rnd_errors[found].job, rnd_errors[found].cycle,
+                         "logged without an abort"));
+        end
+        if (rnd_errors[found].predicted == RND_WAITING && rnd_errors[found].copy >= 0 &&
+            (n.pop_place < 0 || longint'(job_pops[n.pop_place].seq) != rnd_errors[found].copy)) begin
+          fail($sformatf("%s: error at %0d of job %0d, sent at cycle %0d, %s %0d", name,
+                         rnd_errors[found].index, rnd_errors[found].job, rnd_errors[found].cycle,
+                         "not logged at the JOB of its copy but at cycle", n.cycle));
+        end
+        // A failed JOB is logged at once, the held errors in fetch order
+        if (rnd_errors[found].copy_delivery < 0 && n.cycle - rnd_errors[found].cycle > LOG_SLACK) begin
+          fail($sformatf("%s: error on the JOB at %0d of ring %0d, sent at cycle %0d, %s %0d",
+                         name, rnd_errors[found].index, rnd_errors[found].ring,
+                         rnd_errors[found].cycle, "logged at cycle", n.cycle));
+        end
+        if (rnd_errors[found].predicted == RND_WAITING && rnd_errors[found].copy >= 0) begin
+          if (rnd_errors[found].order < last_order) begin
+            fail($sformatf("%s: error at %0d of ring %0d logged out of fetch order", name,
+                           rnd_errors[found].index, rnd_errors[found].ring));
+          end
+          last_order = rnd_errors[found].order;
+        end
+      end
+    end
+    foreach (rnd_errors[k]) begin
+      if (rnd_errors[k].seen == 0) begin
+        fail($sformatf("%s: %s on ring %0d index %0d of job %0d, sent at cycle %0d, not logged",
+                       name, rnd_errors[k].resp.name(), rnd_errors[k].ring, rnd_errors[k].index,
+                       rnd_errors[k].job, rnd_errors[k].cycle));
+      end
+    end
+    foreach (rnd_aborts[i]) begin
+      if (rnd_aborts[i].entry < 0) begin
+        fail($sformatf("%s: abort of job %0d from cycle %0d logged no entry", name,
+                       rnd_aborts[i].job, rnd_aborts[i].rise));
+      end
+    end
+  endtask
+
+  task automatic test_ferr_random(int unsigned seed, int unsigned rounds);
+    string       name;
+    process      self;
+    int          counts[5];
+    int unsigned start;
+    int unsigned longest;
+    bit          done;
+    name = "random fetch errors";
+    reset_all(6, 5);
+    self = process::self();
+    self.srandom(seed);
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      plan[r].delete();
+      rnd_toggle[r]    = 0;
+      rnd_off_until[r] = 0;
+      rnd_low_since[r] = 0;
+      rnd_load_wait[r] = 0;
+    end
+    skipped_jobs.delete();
+    rnd_errors.delete();
+    rnd_aborts.delete();
+    rnd_entries.delete();
+    rnd_checks.delete();
+    rnd_failed.delete();
+    rnd_cuts.delete();
+    rnd_skipped.delete();
+    rnd_expect.delete();
+    rnd_job_copy.delete();
+    rnd_push_of.delete();
+    rnd_delivered = 0;
+    rnd_dropped   = 0;
+    for (int r = 0; r < NUM_RINGS; r++) rnd_ptr_model[r] = int'(ring_status[r].fetch_ptr);
+    foreach (counts[i]) counts[i] = 0;
+    rnd_running       = -1;
+    rnd_abort_prev    = 0;
+    rnd_abort_end     = 0;
+    rnd_drain         = 0;
+    rnd_stops         = 0;
+    rnd_toggles       = 0;
+    rnd_abort_toggles = 0;
+    rnd_loads         = 0;
+    rnd_skips         = 0;
+    rnd_cancelled     = 0;
+    rnd_twice         = 0;
+    rnd_logged_abort  = 0;
+    rnd_logged_held   = 0;
+    longest           = 0;
+    rnd_on            = 1;
+
+    for (int round = 0; round < int'(rounds); round++) begin
+      for (int e = 0; e < NUM_ENG; e++) hold_until[e] = cycle + pick(0, 100);
+      hold_random = 1;
+      rnd_drain   = 0;
+      for (int n = 0; n < int'(RND_STEPS); n++) begin
+        int r;
+        r = pick(0, NUM_RINGS - 1);
+        if (n < 4 || chance(70)) post_failing_job(r);
+        else rnd_toggle[r] = 1;
+        repeat (pick(0, 60)) @(posedge clk);
+      end
+      hold_random = 0;
+      for (int e = 0; e < NUM_ENG; e++) stall_engine[e] = 0;
+
+      // Every ring enabled and read to its tail, every planned job done,
+      // every error logged and the unit idle
+      rnd_drain = 1;
+      start = cycle;
+      do begin
+        @(posedge clk);
+        done = !busy && !dut.fetch_busy && !abort && rnd_entries.size() == rnd_errors.size();
+        for (int r = 0; r < NUM_RINGS; r++) begin
+          done &= ring_cfg[r].enable && !ring_status[r].stopped && !rnd_load_wait[r] &&
+                  ring_status[r].fetch_ptr == 16'(host_tail[r]) &&
+                  ring_status[r].jobs_done == plan[r].size();
+        end
+      end while (!done && cycle - start < RND_DRAIN);
+      if (cycle - start > longest) longest = cycle - start;
+      if (!done) begin
+        fail($sformatf("%s: seed %0d round %0d not idle %0d cycles after its last step: %s", name,
+                       seed, round, RND_DRAIN,
+                       $sformatf("busy %0d, fetcher %0d, %0d of %0d errors logged, %s %0d/%0d %0d/%0d",
+                                 busy, dut.fetch_busy, rnd_entries.size(), rnd_errors.size(),
+                                 "jobs done", ring_status[0].jobs_done, plan[0].size(),
+                                 ring_status[1].jobs_done, plan[1].size())));
+        break;
+      end
+      repeat (30) @(posedge clk);
+    end
+    rnd_on = 0;
+    repeat (2) @(posedge clk);
+    if (rnd_expect.size() != 0) begin
+      fail($sformatf("%s: %0d commands delivered to the fetcher were never pushed", name,
+                     rnd_expect.size()));
+    end
+
+    // Errors, aborts and the jobs that ran
+    match_random_entries(name, counts);
+    expect_job_irqs   = 0;
+    expect_fence_irqs = 0;
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      int last;
+      expect_jobs_done[r] = plan[r].size();
+      foreach (plan[r][i]) begin
+        check_all_issued(plan[r][i]);
+        expect_job_irqs += jobs[plan[r][i]].irq;
+      end
+      check_ptr(r, host_tail[r], name, "at the end");
+      last = -1;
+      foreach (job_starts[i]) begin
+        if (jobs[job_starts[i]].ring == r) begin
+          if (job_starts[i] <= last) begin
+            fail($sformatf("%s: job %0d of ring %0d ran after job %0d", name, job_starts[i], r,
+                           last));
+          end
+          last = job_starts[i];
+        end
+      end
+    end
+    foreach (skipped_jobs[i]) begin
+      if (job_seen(skipped_jobs[i])) begin
+        fail($sformatf("%s: job %0d given up by the host reached an engine", name, skipped_jobs[i]));
+      end
+    end
+    check_idle(name);
+    check_counts(name);
+    $display("tb_cmd: %s: seed %0d, %0d rounds, %0d jobs, %0d run, %0d fetch errors (%0d %s)",
+             name, seed, rounds, jobs.size(), plan[0].size() + plan[1].size(), rnd_errors.size(),
+             rnd_twice, "on a slot that failed before");
+    $display("tb_cmd: %s: %0d errors on discarded reads, %0d commands delivered", name,
+             rnd_dropped, rnd_delivered);
+    $display("tb_cmd: %s: %0d before the start, %0d after it, %0d either, %0d %s, %0d aborts",
+             name, counts[RND_WAITING], counts[RND_STARTED], counts[RND_EITHER],
+             counts[RND_DEAD], "of dropped copies", rnd_aborts.size());
+    $display("tb_cmd: %s: %0d stops, %0d toggles, %0d %s, %0d loads, %0d jobs given up, %0d %s",
+             name, rnd_stops, rnd_toggles, rnd_abort_toggles, "enable changes during an abort",
+             rnd_loads, rnd_skips, rnd_cancelled, "pointer checks cancelled by a load");
+    $display("tb_cmd: %s: longest drain %0d cycles", name, longest);
+    if (rnd_logged_held == 0 || rnd_logged_abort == 0) begin
+      fail($sformatf("%s: seed %0d logged no error %s", name, seed,
+                     (rnd_logged_held == 0) ? "of a job not started" : "at the end of an abort"));
+    end
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
   always @(posedge clk) cycle++;
@@ -4740,12 +5588,14 @@ module tb_cmd;
     "ahead_drop_load", "ahead_loads", "ring_moves", "stale_copy", "ferr_moved",
     "error_waits_move", "drop_load", "reset_stale", "random_long", "sync_order",
     "sync_queue_full", "sync_same_cycle", "sync_overflow", "sync_write_signal", "sync_abort",
-    "sync_reset"
+    "sync_reset", "ferr_random"
   };
 
   initial begin
     int unsigned first_cycle;
     int unsigned moves_seed;
+    int unsigned ferr_seed;
+    int unsigned ferr_rounds;
     int unsigned rounds;
     bit          full_run;
     string       only;
@@ -4770,12 +5620,19 @@ module tb_cmd;
     track_moves = 0;
     hold_random = 0;
     if (!$value$plusargs("moves_seed=%d", moves_seed)) moves_seed = MOVES_SEED;
+    if (!$value$plusargs("ferr_seed=%d", ferr_seed)) ferr_seed = RND_SEED;
+    rnd_on    = 0;
+    rnd_trace = $test$plusargs("ferr_trace");
+    ferr_rounds = RND_ROUNDS;
 
     full_run = 0;
     rounds   = CI_ROUNDS;
     if ($test$plusargs("moves_only")) begin
       run_list = '{"ring_moves", "drop_load", "reset_stale"};
       rounds   = SWEEP_ROUNDS;
+    end else if ($test$plusargs("ferr_sweep")) begin
+      run_list    = '{"ferr_random"};
+      ferr_rounds = RND_SWEEP_ROUNDS;
     end else if ($value$plusargs("only=%s", only)) begin
       run_list = '{only};
     end else begin
@@ -4835,6 +5692,8 @@ module tb_cmd;
         "sync_write_signal":   test_sync_write_signal();
         "sync_abort":          test_sync_abort();
         "sync_reset":          test_sync_reset();
+        "ferr_random":         test_ferr_random(ferr_seed, ferr_rounds);
+        "ferr_log_meet":       test_ferr_log_meet();
         default:               fail($sformatf("no test named %s", name));
       endcase
       $display("tb_cmd: %s done in %0d cycles, %0d errors", name, cycle - first_cycle, errors);
