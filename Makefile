@@ -64,7 +64,7 @@ vl_unit     = ($(VERILATOR) $(VL_UNIT_FLAGS) $(3) --top-module $(2) -Mdir $(1)/o
 # ============================================================================
 # Known issues: tests that run but may fail, see doc/known_issues.rst
 # ============================================================================
-KNOWN_FAIL  ?= core_rate_k2 core_rate_k2_fp8 unit-cmd-ferr-log-meet unit-reduced-cmd-ferr-log-meet
+KNOWN_FAIL  ?= core_rate_k2 core_rate_k2_fp8
 
 expect = $(if $(filter $(1),$(KNOWN_FAIL)),xfail,pass)
 

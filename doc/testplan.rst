@@ -192,8 +192,6 @@ replaces the table, and ``--check``, which ``make test`` runs as
    * - ``test-unit-reduced-<unit>``
      - ``unit-reduced-<unit>`` for gbuf, dma, cmd, cmddec, acc, tmu, requant,
        lut, red
-   * - ``test-unit-cmd-ferr-log-meet``
-     - unit-cmd-ferr-log-meet (XFAIL)
    * - ``test-unit-core``
      - ``core_<name>`` for abort, abort_k1, abort_k8, abort_m1, abort_seg,
        back2back, causal_diag, causal_first, causal_masked_rows, fmt_f4,

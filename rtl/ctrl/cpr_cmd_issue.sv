@@ -330,11 +330,13 @@ module cpr_cmd_issue
   // started is held until its JOB arrives, so that its commands are dropped.
   // Errors come in the order of their JOBs, each of which reaches issue, so
   // a held error is older than a waiting one and its JOB comes first. The
-  // JOB of a waiting error is held back until the error has been taken.
+  // JOB of a waiting error is held back until the error has been taken. The
+  // error of a JOB whose own read failed is logged at once, but waits a cycle
+  // while an abort end or a held error writes the log port.
   assign ferr_current = i_ferr_valid && i_ferr_started && job_active_r &&
                         (i_ferr_job == run_job_r);
   assign ferr_owned   = i_ferr_valid && i_ferr_started && (i_ferr_job == head_job_r);
-  assign ferr_direct  = i_ferr_valid && !i_ferr_started && !abort_done;
+  assign ferr_direct  = i_ferr_valid && !i_ferr_started && !abort_done && !poison_log;
   assign ferr_poison  = i_ferr_valid && i_ferr_started && !ferr_current && !poison_r;
   assign o_ferr_ready = ferr_current || ferr_direct || ferr_poison;
   assign o_ferr_abort = ferr_current;
