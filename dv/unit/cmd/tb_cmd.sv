@@ -5588,7 +5588,8 @@ module tb_cmd;
     "ahead_drop_load", "ahead_loads", "ring_moves", "stale_copy", "ferr_moved",
     "error_waits_move", "drop_load", "reset_stale", "random_long", "sync_order",
     "sync_queue_full", "sync_same_cycle", "sync_overflow", "sync_write_signal", "sync_abort",
-    "sync_reset", "ferr_random"
+    "sync_reset", "ferr_random", "ferr_twice", "ferr_move_after", "ferr_other_ring",
+    "ferr_reenable", "ferr_reenable_again", "ferr_reenable_first", "ferr_log_meet"
   };
 
   initial begin
