@@ -43,8 +43,9 @@ The tests run at the levels below. Each is a make target of ``make test``.
        ``test-unit-cmd-ferr-reenable-first``, ``test-unit-cmd-ferr-log-meet``,
        ``test-unit-reduced-cmd-ferr-log-meet``
      - The hardest units on their own, against the model or vectors from
-       it. The two ``ferr-log-meet`` targets are known failures, reported as
-       XFAIL (Known Issues, section 2).
+       it. The ``test-unit-cmd-ferr-*`` targets run one directed fetch-error
+       test of the command testbench alone, and the full run of the
+       testbench runs them too.
    * - Core
      - ``test-unit-core``, ``test-unit-func``, ``test-unit-ppacore``
      - One or two cores with their PPA and the table engine, and a core
@@ -875,63 +876,69 @@ two. Each row names the commit of its figures.
        each test binary. The figures are of commit c2f59ba, and those of
        ``test_error_waits_move`` of commit a6757de.
    * - Second fetch error of a job whose first error is held (7)
-     - ``test-unit-cmd-ferr-twice`` runs ``test_two_errors`` alone, on the
-       binary of ``test-unit-cmd`` with ``+only=ferr_twice``, with the
-       ring disabled and enabled between the two errors but no load of its
-       pointer. The expected results are those of the test with the load.
-       The test fails on the design and is reported as XFAIL (Known
-       Issues, section 2). It runs 10,192 cycles, most of them in its two
-       waits of 5,000 cycles for the jobs to finish, in 0.8 s (commit c2f59ba).
+     - ``test_two_errors`` without a load of the pointer
+       (``+only=ferr_twice``, also run alone by
+       ``test-unit-cmd-ferr-twice``): job A of ring 1 holds the DMA while job
+       F of ring 0 is fetched ahead and the read of F's slot 3 fails. The
+       host clears and sets ring 0's enable with no write of base, size or
+       fetch pointer, and F is fetched again and fails again. When A ends
+       both errors must be logged, no command of F may issue and the
+       pointer must stay at F's start, and once the ring is enabled with
+       good memory F must run once.
    * - Fetch errors logged at their own JOB behind a held error (6.1, 7)
      - Each command pushed by the fetcher is numbered by the stale reference
        of the row above, and the testbench records every JOB that leaves
        issue. An error entry is tied to the last JOB that left issue up to
        four cycles before it, and must be tied to the JOB of the failing
-       copy of its job. ``test-unit-cmd-ferr-move-after``
-       (``+only=ferr_move_after``) runs the stimulus of
-       ``test-unit-cmd-ferr-twice`` and, after the second error, disables
-       ring 0 and loads its fetch pointer with F's start before A ends. Before
-       the load both JOBs of F must be in flight with no entry logged and
-       both errors sent, and after it both must be stale. When A ends each
-       entry must follow the JOB of its own copy, no command of F may issue
-       and the pointer must stay at F's start, and once enabled F must run
-       once. ``test-unit-cmd-ferr-other-ring`` (``+only=ferr_other_ring``)
-       holds job X of ring 0 on the DMA while job G of ring 1 and then job F
-       of ring 0 are fetched ahead, as seen in the push order, and fails the
-       read of F's slot 3. Ring 1's pointer is loaded with G's start, G is
-       fetched again and the read of its slot 2 fails, and the pointer is
-       loaded once more. The test requires G's second error to be sent
-       while F's is unlogged, with F's JOB in flight ahead of the JOB of
-       G's second copy, and that copy to be in flight and stale after the
-       second load. When X ends, G's stale first copy must leave issue
-       before F's JOB with no entry, F's entry must follow F's JOB and G's
-       the JOB of G's second copy, and nothing of F or G may issue. With
-       both rings enabled F and G must run once each. Both fail on the
-       design and are reported as XFAIL (Known Issues, section 2). They run
-       10,189 and 10,210 cycles, most of them in two waits of 5,000 cycles,
-       in under 1 s each (commit 651135f).
+       copy of its job. ``test_ferr_move_after`` (``+only=ferr_move_after``,
+       also ``test-unit-cmd-ferr-move-after``) runs the stimulus of
+       ``test_two_errors`` and, after the second error, disables ring 0 and
+       loads its fetch pointer with F's start before A ends. Before the load
+       both JOBs of F must be in flight with no entry logged and both errors
+       sent, and after it both must be stale. When A ends each entry must
+       follow the JOB of its own copy, no command of F may issue and the
+       pointer must stay at F's start, and once enabled F must run once.
+       ``test_ferr_other_ring`` (``+only=ferr_other_ring``, also
+       ``test-unit-cmd-ferr-other-ring``) holds job X of ring 0 on the DMA
+       while job G of ring 1 and then job F of ring 0 are fetched ahead, as
+       seen in the push order, and fails the read of F's slot 3. Ring 1's
+       pointer is loaded with G's start, G is fetched again and the read of
+       its slot 2 fails, and the pointer is loaded once more. The test
+       requires G's second error to be sent while F's is unlogged, with F's
+       JOB in flight ahead of the JOB of G's second copy, and that copy to
+       be in flight and stale after the second load. When X ends, G's stale
+       first copy must leave issue before F's JOB with no entry, F's entry
+       must follow F's JOB and G's the JOB of G's second copy, and nothing
+       of F or G may issue. With both rings enabled F and G must run once
+       each.
    * - Ring enabled again during a fetch error abort (7)
-     - ``test-unit-cmd-ferr-reenable`` runs ``test_ferr_reenable`` alone on
-       the binary of ``test-unit-cmd`` with ``+only=ferr_reenable``. Job J of
-       ring 0 (slots 0 to 14, DMA loads and stores) starts while the DMA
-       holds every command it has started, and the read of slot 10 fails
-       with SLVERR, so J is aborted. As soon as the ring's reads stop, the
-       host clears and sets its enable with job K posted behind J, and the
-       abort is held for 400 more cycles. J must not run again or reach the
-       job count, and its abort must be the only one. Exactly one entry of
-       cause 2 with the index and address of slot 10 must be logged. Eight
-       cycles after the abort the fetch pointer must lie between J's end
-       and K's end, and K must run once.
-       ``test-unit-cmd-ferr-reenable-again`` (``+only=ferr_reenable_again``)
-       also fails a second read of slot 10, enables the ring again whenever
-       it stops, and requires one entry for every fetch error sent. Both
-       fail on the design and are reported as XFAIL (Known Issues, section
-       2). Each runs about 5,500 cycles in under 1 s, most of them in a
-       5,000-cycle wait for K (commit 8c086a2).
+     - ``test_ferr_reenable`` (``+only=ferr_reenable``, also
+       ``test-unit-cmd-ferr-reenable``): job J of ring 0 (slots 0 to 14, DMA
+       loads and stores) starts while the DMA holds every command it has
+       started, and the read of slot 10 fails with SLVERR, so J is aborted.
+       As soon as the ring's reads stop, the host clears and sets its enable
+       with job K posted behind J, and the abort is held for 400 more
+       cycles. J must not run again or reach the job count, and its abort
+       must be the only one. Exactly one entry of cause 2 with the index and
+       address of slot 10 must be logged. Eight cycles after the abort the
+       fetch pointer must lie between J's end and K's end, and K must run
+       once. ``+only=ferr_reenable_again`` (also
+       ``test-unit-cmd-ferr-reenable-again``) makes a second read of slot 10
+       fail as well, enables the ring again whenever it stops, and requires
+       one entry for every fetch error sent. ``test_ferr_reenable_first``
+       (``+only=ferr_reenable_first``, also
+       ``test-unit-cmd-ferr-reenable-first``) reads J from slot 1, so that
+       its first burst holds the JOB and slot 5, and the fetch port holds
+       the beat of slot 5 until J's first command is offered at the DMA.
+       That read fails with DECERR, and K is posted on ring 1. The test
+       fails if J's first burst does not begin at slot 1 and reach slot 5.
+       It requires the expectations of ``test_ferr_reenable``, with the
+       fetch pointer exactly at J's end eight cycles after the abort and
+       after K.
    * - Random fetch errors (6.1, 7)
-     - ``test_ferr_random`` runs last in the full run of ``test-unit-cmd``
-       and ``test-unit-reduced-cmd`` (seed 5, three rounds of 25 steps,
-       4,019 and 4,960 cycles, well under 1 s), and ``sweep-cmd-ferr`` runs
+     - ``test_ferr_random`` runs in the full run of ``test-unit-cmd`` and
+       ``test-unit-reduced-cmd`` (seed 5, three rounds of 25 steps, 3,789
+       and 5,253 cycles, well under 1 s), and ``sweep-cmd-ferr`` runs
        it alone over seeds 1 to 20 with twelve rounds in both builds, about
        3 s a run, outside CI. Jobs of 1 to 12 commands (ring 0) and 1 to 7
        (ring 1) are posted with engines held at random, and a third of them
@@ -950,8 +957,8 @@ two. Each row names the commit of its figures.
        or when its job is skipped at the end of an abort, and a command past
        the end of the job that its burst begins in is dropped. Every command
        that reaches the fetcher must be pushed, in order, and no other, and
-       an error on a discarded read must not be logged. The cycle rules
-       above are those of the design, which section 7 leaves open. The skip
+       an error on a discarded read must not be logged, as section 7
+       requires. The skip
        at the end of an abort is modelled but never changes the outcome
        here, because the failing read has already discarded every read of
        the job.
@@ -970,13 +977,12 @@ two. Each row names the commit of its figures.
        aborted or given-up job may issue, the pointer never moves back
        without a write, every other job runs once in ring order, each round
        must end idle within 20,000 cycles, and each run must log at least
-       one entry at an abort end and one of a job not started. On this
-       design 39 of the 40 sweep runs pass. Seed 13 at full size meets the
-       fault of ``test-unit-cmd-ferr-log-meet`` (Known Issues, section 2).
+       one entry at an abort end and one of a job not started. All 40
+       sweep runs pass (commit c05c302).
    * - Failed JOB met by a held error (7)
-     - ``test-unit-cmd-ferr-log-meet`` and
-       ``test-unit-reduced-cmd-ferr-log-meet`` run ``test_ferr_log_meet``
-       (``+only=ferr_log_meet``). Job X of ring 0 runs with the DMA held,
+     - ``test_ferr_log_meet`` (``+only=ferr_log_meet``, also
+       ``test-unit-cmd-ferr-log-meet`` and
+       ``test-unit-reduced-cmd-ferr-log-meet``): job X of ring 0 runs with the DMA held,
        job A behind it fails on a body read so that its error is held, and
        job B of ring 1 fails on its JOB. Over 100 rounds the release of X is
        placed from 12 cycles before the post of B to 7 cycles after it, so
@@ -984,8 +990,14 @@ two. Each row names the commit of its figures.
        some rounds. Every round must log each error exactly once, issue no
        command of A or B, count X alone and leave both pointers at the
        failed jobs' starts, and at least one round must bring A's JOB within
-       two cycles of the last beat of B's JOB. Both targets fail on the
-       design and are reported as XFAIL (Known Issues, section 2).
+       two cycles of the last beat of B's JOB. It runs 10,912 cycles at
+       full size and 15,376 reduced, in about 1 s (commit c05c302).
+
+       The directed tests of this and the three rows above run after the
+       other tests in the full run of ``test-unit-cmd`` and
+       ``test-unit-reduced-cmd``. Each of the others takes 248 to 544 cycles
+       at full size and 340 to 643 reduced, well under 0.1 s (commit
+       c05c302).
    * - Fetch errors met by a ring enabled again, at the top level (6.1, 7)
      - The cases of ``dv/model/gen_ferr_cases.py`` run the stimulus of the two
        rows above through the whole NPU, in both builds and in normal mode in
@@ -1014,31 +1026,15 @@ two. Each row names the commit of its figures.
        slot, and the memory must have failed as many bursts as the case asks. A
        wait that is never met ends the case at its watchdog of 15,692 cycles
        (10,572 reduced) for ``ferr_*twice_ahead`` and 8,100 for
-       ``ferr_*reenable_abort``. Both cases fail on the design and are reported
-       as XFAIL (Known Issues, section 2). Verilator stops at the first failed
-       check: ``ferr_twice_ahead`` about 7,250 cycles after the doorbell, in 31
-       s (4,770 and 6 s reduced), ``ferr_reenable_abort`` 1,239 cycles after it
-       in 5 s, and its reduced twin at its end in 3 s. The second simulator
-       runs on to the watchdog or the end in 8, 5, 3 and under 1 s. As a probe,
-       copies of the four cases in which the host writes ring 0's fetch pointer
-       with its own value before the enable (``ferr_*twice_ahead``) or enables
-       the ring only after the abort (``ferr_*reenable_abort``) passed on the
-       design of commit 91cd202 in both simulators, in 4,413, 2,007, 1,365 and
-       1,353 cycles, which shows that every check of the cases can be met. The
-       copies are not kept. ``test_ferr_cases`` of ``make test-model`` checks
-       that the committed cases are the writer's, and reads from their files
-       alone that F's and K's destinations hold their sources, that the pairs
-       of J from slot 42 on keep their bytes and that the fault, the log
-       entries and the beat counts name the slots and transfers of the jobs.
-       ``test-unit-cmd-ferr-reenable-first`` (``+only=ferr_reenable_first``)
-       reads J from slot 1, so that its first burst holds the JOB and slot
-       5, and the fetch port holds the beat of slot 5 until J's first
-       command is offered at the DMA. That read fails with DECERR, and K is
-       posted on ring 1. The test fails if J's first burst does not begin
-       at slot 1 and reach slot 5. It requires the expectations of
-       ``test-unit-cmd-ferr-reenable``, with the fetch pointer exactly at
-       J's end eight cycles after the abort and after K. It fails on the
-       design, is reported as XFAIL and runs 575 cycles (commit 651135f).
+       ``ferr_*reenable_abort``. ``ferr_twice_ahead`` passes in 4,425 cycles
+       (2,004 reduced) and ``ferr_reenable_abort`` in 1,356 (1,344 reduced).
+       Verilator takes 26 and 10 s at full size and 4 and 3 s reduced, and
+       the second simulator 13, 6, 2 and 2 s (make test). ``test_ferr_cases``
+       of ``make test-model`` checks that the committed cases are the
+       writer's, and reads from their files alone that F's and K's
+       destinations hold their sources, that the pairs of J from slot 42 on
+       keep their bytes and that the fault, the log entries and the beat
+       counts name the slots and transfers of the jobs.
    * - Commands fetched before a ring move (6.1)
      - ``make formal-cmd_stale`` proves the stale flags of
        ``cpr_cmd_stale`` unbounded (Cupar-NPU Formal Proofs, section 2.5).
