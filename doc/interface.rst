@@ -1507,12 +1507,14 @@ that abort ends, even if the host enables it earlier. Fetching then resumes
 at the end of the job, so the commands of the aborted job are never fetched
 again. A running job of another ring is not affected.
 
-A fetch error discards every command read still in flight, of either ring.
-So do a move of a ring (a write of its base, size or fetch pointer, or a
-JOB dropped at issue) for the reads of that ring, and the end of an abort
-for the reads of the aborted job. The response to a discarded read is not a
-fetch error and is not logged, because its commands are read again when
-their ring is next fetched.
+A fetch error takes effect at the last beat of the command whose read
+failed, and discards every command read then in flight, of either ring. So
+do a move of a ring (a write of its base, size or fetch pointer, or a JOB
+dropped at issue) for the reads of that ring, a command whose last beat
+arrives in the cycle of the move included, and the end of an abort for the
+reads of the aborted job. The response to a discarded read is not a fetch
+error and is not logged, because its commands are read again when their
+ring is next fetched.
 
 Each started TMATMUL ends on its output tile in progress, or on its first
 tile if none was in progress. A core can hold two started commands, so the
