@@ -393,12 +393,27 @@ module cpr_red
                 credit_r == '0 && !word_busy && !ctx_busy && wr_out_r == '0 &&
                 !(o_wr_req.valid);
 
+  // A busy flag selects the gbuf ports of its core's PPA, so it is kept in a
+  // flop of its own. It follows the run and its event cycle on the owner.
+  logic [NUM_CORES-1:0] busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= '0;
+    end else begin
+      for (int c = 0; c < int'(NUM_CORES); c++) begin
+        busy_r[c] <= start ? (turn == core_t'(c)) : (active_r && owner == core_t'(c));
+      end
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < int'(NUM_CORES); c++) begin
       o_release[c] = '{valid: event_r.valid && owner == core_t'(c), tag: event_r.tag};
-      o_busy[c]    = (active_r || event_r.valid) && owner == core_t'(c);
     end
   end
+
+  assign o_busy = busy_r;
 
   assign o_complete = o_release;
   assign o_stall    = o_rd_req.valid && !rd_ready;
@@ -406,6 +421,12 @@ module cpr_red
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  for (genvar c = 0; c < int'(NUM_CORES); c++) begin : g_busy_sva
+    a_busy_owner :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_busy[c] == ((active_r || event_r.valid) && owner == core_t'(c)));
+  end
+
   a_cand_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) word_valid |-> cand_ready);
 
