@@ -93,17 +93,21 @@ The targets of the specification below are missed.
        of zero passed on commit 9da95a1 (doc/synthesis.rst, section 6.3).
    * - 450 MHz at the ASAP7 slow corner, path report of full-size
        synthesis
-     - Missed by 78.8 ps at 46 stage registers of the command decoder
-       (a_span_r), on paths from the issue stage's job_ring_r through its
-       ready into the decoder's stage enables, and by 37.1 ps at the V
-       append's m_top_new_r (make synth). Both lie within the run-to-run
-       spread of synthesis (doc/synthesis.rst, sections 4.1 and 4.3). A
-       counter of completed jobs per ring with its own increment, which
-       takes most of job_ring_r's fan-out off the path, cleared the decoder
-       endpoints but moved the worst path to the V append at -90.2 ps, so
-       it was not taken. The layout estimate of the same run meets the
-       clock by 154 ps, and cpr_cmd and cpr_tmu meet it in their layouts
-       (make pnr-UNIT).
+     - Missed by 58.8 ps at 8 endpoints (make synth): 3 registers of the
+       APB read data (cpr_csr prdata_r) from the reset input, 2 of the
+       requantizer (cpr_ppa_requant part_r from shift_base_r) and 3 of the
+       fetcher's burst sizes (cpr_cmd ring_burst_r from ptr_r, -5.2 ps).
+       The report times the netlist before any repair, and paths near the
+       limit move by up to about 100 ps between runs on unrelated RTL
+       changes (doc/synthesis.rst, section 4.3). The RTL of commit 98184e6,
+       which differs from this one in one gate of the command unit's issue
+       stage and in the reduction unit's busy flags, met the report with
+       +3.5 ps and no failing endpoint. Adding that gate moved the worst
+       path to the reduction unit's owner select into the PPA's fetch
+       (-73.1 ps, 53 endpoints), and the busy flags in flops that took that
+       path off brought the present figure. The layout estimate of the same
+       run meets the clock by 168 ps, and the units on the failing paths
+       meet it in their layouts (make pnr-UNIT).
    * - MAC arrays and accumulators at least 55 % of cell area
      - Missed: 44.90 % for cpr_mpa_array, cpr_mpa_stat and cpr_acc
        (92,477.1 um2 of 205,951.0 um2), and 36.85 % for cpr_mpa_array and
