@@ -12,13 +12,17 @@ ASAP7 RVT standard cells at the slow corner (SS NLDM) for one 450 MHz clock
 are black boxes with their own Liberty timing. The reduced build
 (``CPR_REDUCED``: one 8x8 core, two banks) is laid out whole, and the
 full-size units are laid out one by one. The figures of sections 3.1,
-3.2, 4.1 and 5, the layout of the reduced top level (section 6.2) and the
-equivalence runs (section 7.2) were measured on commit 69ce197 by the make
-target that each table names. Section 4.4 was measured on commit a7cff89
-and the gate-level runs (section 7.1) on commit 33290aa, whose RTL differs
-from that of 69ce197 only in comments and whose synthesis and layout give
-the same summaries. Section 6.3 names the commit of each unit layout.
-Section 3.4 is of commit 71edf1a, the first with the floating-point
+3.2, 4.1 and 5 and the layouts of cpr_cmd, cpr_tmu and cpr_mpa (section
+6.3) were measured on commit 98184e6 by the make target that each table
+names. The layout of the reduced top level (section 6.2), the gate-level
+runs (section 7.1) and the equivalence runs of the reduced build (section
+7.2) were measured on commit 87ad78f. Its RTL differs from that of 98184e6
+in the issue stage of the command unit, which takes the error of a failed
+JOB a cycle later when a held error is logged in the same cycle, and in the
+reduction unit, which keeps its busy flag per core in a flop. The full-size
+synthesis and the unit layouts were not run again on it. Section 4.4 was
+measured on commit a7cff89. Section 6.3 names the commit of each unit
+layout. Section 3.4 is of commit 71edf1a, the first with the floating-point
 formats, and was not measured again. The remaining figures are those of
 commit a818a86 or of the commit named beside them.
 
@@ -132,28 +136,28 @@ sequencer, the fetch engine, the stream buffers and the issue logic.
    ===============================  ==============  ======  ===========  ============  ========
    Instance                         Module          Places  Cells (um2)  Macros (um2)  Share
    ===============================  ==============  ======  ===========  ============  ========
-   u_cmd                            cpr_cmd         1           6,251.8         989.0    3.04 %
-   u_csr                            cpr_csr         1           1,022.3           0.0    0.50 %
-   u_dma                            cpr_dma         1           7,585.5           0.0    3.68 %
-   u_gbuf                           cpr_gbuf        1           7,558.9     176,120.5    3.67 %
-   g_core[*].u_core                 cpr_core        2         168,748.7      10,219.2   81.94 %
-   g_core[*].u_core.u_mpa           cpr_mpa         2          89,525.4           0.0   43.47 %
-   g_core[*].u_core.u_mpa.u_array   cpr_mpa_array   2          56,907.9           0.0   27.63 %
-   g_core[*].u_core.u_mpa.u_stat    cpr_mpa_stat    2          16,587.6           0.0    8.05 %
-   g_core[*].u_core.u_mpa.u_seq     cpr_mpa_seq     2             876.7           0.0    0.43 %
-   g_core[*].u_core.u_mpa.u_fetch   cpr_mpa_fetch   2           6,761.8           0.0    3.28 %
-   g_core[*].u_core.u_mpa.u_stream  cpr_mpa_stream  2           4,793.0           0.0    2.33 %
-   g_core[*].u_core.u_mpa.u_issue   cpr_mpa_issue   2           1,231.1           0.0    0.60 %
-   g_core[*].u_core.u_acc           cpr_acc         2          18,981.6       7,582.0    9.22 %
-   g_core[*].u_core.u_ppa           cpr_ppa         2          59,530.6       2,637.2   28.91 %
-   u_red                            cpr_red         1           2,762.4          82.4    1.34 %
-   u_lut                            cpr_lut         1           7,098.0           0.0    3.45 %
-   u_tmu                            cpr_tmu         1           4,495.1           0.0    2.18 %
-   Top-level logic                  cpr_npu         1             427.6           0.0    0.21 %
-   Total                                                      205,951.0     187,411.1  100.00 %
+   u_cmd                            cpr_cmd         1           6,261.6         989.0    3.04 %
+   u_csr                            cpr_csr         1           1,025.7           0.0    0.50 %
+   u_dma                            cpr_dma         1           7,576.4           0.0    3.68 %
+   u_gbuf                           cpr_gbuf        1           7,587.5     176,120.5    3.68 %
+   g_core[*].u_core                 cpr_core        2         168,800.7      10,219.2   81.91 %
+   g_core[*].u_core.u_mpa           cpr_mpa         2          89,539.9           0.0   43.45 %
+   g_core[*].u_core.u_mpa.u_array   cpr_mpa_array   2          56,908.9           0.0   27.62 %
+   g_core[*].u_core.u_mpa.u_stat    cpr_mpa_stat    2          16,540.0           0.0    8.03 %
+   g_core[*].u_core.u_mpa.u_seq     cpr_mpa_seq     2             877.8           0.0    0.43 %
+   g_core[*].u_core.u_mpa.u_fetch   cpr_mpa_fetch   2           6,886.5           0.0    3.34 %
+   g_core[*].u_core.u_mpa.u_stream  cpr_mpa_stream  2           4,771.3           0.0    2.32 %
+   g_core[*].u_core.u_mpa.u_issue   cpr_mpa_issue   2           1,227.2           0.0    0.60 %
+   g_core[*].u_core.u_acc           cpr_acc         2          19,005.5       7,582.0    9.22 %
+   g_core[*].u_core.u_ppa           cpr_ppa         2          59,548.6       2,637.2   28.90 %
+   u_red                            cpr_red         1           2,756.9          82.4    1.34 %
+   u_lut                            cpr_lut         1           7,110.0           0.0    3.45 %
+   u_tmu                            cpr_tmu         1           4,520.3           0.0    2.19 %
+   Top-level logic                  cpr_npu         1             431.3           0.0    0.21 %
+   Total                                                      206,071.3     187,411.1  100.00 %
    ===============================  ==============  ======  ===========  ============  ========
 
-The design has 1,465,724 cells, of which 266,149 are flip-flops, and 201
+The design has 1,467,725 cells, of which 266,206 are flip-flops, and 201
 macros. On commit 71edf1a the floating-point formats had added 11,216.2 um2
 (5.8 %) to the 194,646.1 um2 of commit a818a86. Section 3.4 gives where.
 
@@ -175,14 +179,14 @@ prints are given below.
    ===========================================  ============  =======  ==============  ======
    Counted units                                Cells (um2)   Share    Specification   Result
    ===========================================  ============  =======  ==============  ======
-   cpr_mpa_array, cpr_mpa_stat and cpr_acc      92,477.1      44.90 %  at least 55 %   missed
-   cpr_mpa_array and cpr_acc (narrow)           75,889.5      36.85 %  at least 55 %   missed
-   cpr_lut and cpr_red                          9,860.5       4.79 %   at most 6 %     met
+   cpr_mpa_array, cpr_mpa_stat and cpr_acc      92,454.4      44.87 %  at least 55 %   missed
+   cpr_mpa_array and cpr_acc (narrow)           75,914.4      36.84 %  at least 55 %   missed
+   cpr_lut and cpr_red                          9,866.9       4.79 %   at most 6 %     met
    ===========================================  ============  =======  ==============  ======
 
 For the 55 % share at the present area of the counted units, the rest of
-the design would have to come to 75,663 um2, against 113,474 um2 now. The
-post-processing arrays of the two cores (59,530.6 um2) are the largest part
+the design would have to come to 75,645 um2, against 113,617 um2 now. The
+post-processing arrays of the two cores (59,548.6 um2) are the largest part
 of the rest.
 
 3.3 Composition of the Larger Units
@@ -265,39 +269,63 @@ below.
 
 .. table:: Setup timing at the slow corner (make synth)
 
-   ==================================  ==============  ======
+   ==================================  ==============  =========
    Figure                              Value           Result
-   ==================================  ==============  ======
-   Worst slack, layout estimate        +154 ps         met
-   Worst port path, layout estimate    -54.5 ps        see below
-   Worst slack, path report            -78.8 ps        missed
-   Total negative slack, path report   -1,000.5 ps
-   Failing endpoints, path report      48
-   ==================================  ==============  ======
+   ==================================  ==============  =========
+   Worst slack, layout estimate        +46 ps          met
+   Worst port path, layout estimate    -55.0 ps        see below
+   Worst slack, path report            +3.5 ps         met
+   Total negative slack, path report   0.0 ps
+   Failing endpoints, path report      0
+   ==================================  ==============  =========
 
 The first row is the slack that the run's summary gives for the layout
 estimate, from a timing of the whole design with the estimate's wires. Its
-latest path runs from the token register to the top register of a new
-element in the tensor unit's V append (``x_tok_r`` to ``m_top_new_r`` of
-``cpr_tmu_rmw``). The second row is the latest path
-in the estimate's report (``estimate.rpt``), where each module is built
-alone against port budgets: the gbuf's read data registers
-(``rsp_data_r``) reach the PPA read port of a core (``i_ppa_rd_rsp``) about
-55 ps after the time that the core's estimate leaves them. The timing of the
-whole meets the clock across that border.
+latest path runs from the reset input to the interrupt output (``i_rst_n``
+to ``o_irq``), through the buffer tree that the estimate builds for the
+reset net, with +45.7 ps in ``estimate.rpt``. The second row is the latest
+path in the estimate's report, where each module is built alone against
+port budgets: the gbuf's read data registers (``rsp_data_r``) reach the PPA
+read port of a core (``i_ppa_rd_rsp``) about 55 ps after the time that the
+core's estimate leaves them. The timing of the whole meets the clock across
+that border.
 
-The path report misses the clock at 48 endpoints in two groups. In the
-command unit, 46 stage registers of the decoder (``a_span_r`` of
-``cpr_cmd_decode``) miss by up to 78.8 ps on paths from the job ring
-register of the issue stage (``job_ring_r``) through its fetch error
-compare and its ready into the decoder's stage enables. About 1 ns of the
-path is spent on nets of high fan-out that the netlist as written drives
-through small cells: ``job_ring_r`` itself, which also selects the ring's
-completed-job counter, and the decoder's stage enable. In the tensor unit,
-``m_top_new_r`` of the V append misses by 37.1 ps from ``x_tok_r``. Both
-lie within the spread of section 4.3. ``cpr_cmd`` meets the clock in layout
-with +25.8 ps, ``cpr_tmu`` with +481.8 ps of setup slack at WC (section
-6.3), and the reduced top level with +233.6 ps (section 6.2).
+The path report meets the clock at every endpoint. The worst endpoints are
+the bit registers of the requantizer in the PPA of each core (``bits_r`` of
+``cpr_ppa_requant``), with +3.5 ps on paths from the PPA's route register
+(``route_r``). Some 600 to 700 ps of each such path are spent on three nets
+of 26 to 32 pins that the netlist as written drives from small cells. The
+table below gives the worst endpoint of each unit in ``endpoints.rpt``, with
+the names relative to the unit. The two cores give the same figures.
+
+.. table:: Worst endpoint per unit, path report (make synth)
+
+   ===========================  =======================  =======================  ==========
+   Unit                         Endpoint                 Start point              Slack (ps)
+   ===========================  =======================  =======================  ==========
+   ``cpr_ppa``                  u_requant/bits_r         route_r                        +3.5
+   ``cpr_mpa``, issue logic     u_issue/operand_r        u_comp_fifo/rd_ptr_r          +36.3
+   ``cpr_lut``                  u_round/amount1_r        num_sum6_r                    +39.1
+   ``cpr_cmd``                  u_fetch/ring_burst_r     u_fetch/ptr_r                 +46.0
+   ``cpr_acc``                  gap_r of a lane          u_load/pass_copy_r            +69.1
+   ``cpr_tmu``                  u_rmw/e_d_old_r          u_rmw/m_old_thermo_r          +88.0
+   ``cpr_red``                  u_word/part2_r           masked_r                      +94.2
+   ``cpr_csr``                  prdata_r                 i_rst_n                      +112.7
+   ``cpr_mpa``, stream buffers  u_stream/row_cnt_r       u_comp_fifo/rd_ptr_r         +158.8
+   ``cpr_mpa``, fetch engine    u_fetch/walk_addr_r      u_fetch/walk_index_r         +258.1
+   ``cpr_dma``                  u_st/w_data_r            i_axi_wready                 +263.5
+   ``cpr_gbuf``                 pop_valid_r of a queue   rd_ptr_r of a queue          +470.0
+   ===========================  =======================  =======================  ==========
+
+The decoder of the command unit (``cpr_cmd_decode``) has +217.3 ps at worst,
+and its stage registers (``a_span_r``) have +229.1 ps. The issue stage
+matches a fetch error to its JOB by a JOB number, so no fetch-error compare
+lies on the paths into the decoder's stage enables. In the V append of the
+tensor unit, stage M registers only the new element's top offset from its
+place (``m_top_offset_r``, 5 bits) and stage E adds the place, so the path
+from the token register (``x_tok_r``) has +340.8 ps. The command unit meets
+the clock in layout with +144.7 ps and the tensor unit with +484.5 ps of
+setup slack at WC (section 6.3).
 
 4.2 Register Boundaries
 -----------------------
@@ -338,6 +366,13 @@ clock.
    ``cpr_mpa_fetch``       The largest binade of an MXFP8 row is found ahead
                            of the response register and the elements are
                            rounded behind it.
+   ``cpr_mpa_fetch``       The valid bits and tags of the two head words of
+                           the return buffer are looked up at the next read
+                           pointer a cycle ahead and held in flops
+                           (``head_valid_r``, ``head_tag_r``), so the pops and
+                           the write enables of the stream buffer's row and
+                           exponent FIFOs start from flops and not from the
+                           read pointer's decode.
    ``cpr_ppa_requant``     The MXFP8 search key tests the significand against
                            1.8125 at every bit position beside the leading-one
                            search, instead of after a normalizing shift.
@@ -353,6 +388,7 @@ Paths near the limit move by up to a few hundred picoseconds between runs on
 unrelated RTL changes, because the structure that synthesis picks for a sum
 or a high fan-out net changes. The path report therefore shows no margin
 below that spread, and a group that passes in one run can fail in the next.
+On commit 98184e6 the path report meets the clock with 3.5 ps to spare.
 
 4.4 Macro Inputs
 ----------------
@@ -397,8 +433,8 @@ write data).
 The netlist of ``make synth`` holds no latch, and the run found no
 combinational loop, no net with several drivers, no undriven net and no open
 input. The synthesis checked each of its steps from the RTL as read to the
-netlist (this is no equivalence proof). 1,947 register bits were found
-constant and removed. 9,676 nets are over the slew limit and 69 over the
+netlist (this is no equivalence proof). 1,935 register bits were found
+constant and removed. 9,828 nets are over the slew limit and 69 over the
 capacitance limit of the pins they drive, the worst inside the RAM wrapper
 of an accumulator buffer (``u_acc/g_buf[*].u_ram``), where one net drives
 the macros of a buffer. Layout repair buffers them.
@@ -519,32 +555,32 @@ instances, without fill, tap and end cells.
    ============================  =================
    Figure                        Value
    ============================  =================
-   Die                           391.0 x 391.0 um
-   Logic cells                   390,283
+   Die                           391.1 x 391.1 um
+   Logic cells                   393,032
    Macros                        21
-   Cell area                     53,469 um2
+   Cell area                     53,627 um2
    Macro area                    23,672 um2
-   Utilization of the core       51.6 %
-   Hold buffers inserted         7,871
-   Signal nets                   415,482
+   Utilization of the core       51.7 %
+   Hold buffers inserted         7,754
+   Signal nets                   418,225
    Unrouted nets                 0
    Router DRC violations         0
-   WC setup, worst / total       +233.6 / 0.0 ps
-   WC hold, worst / total        +45.4 / 0.0 ps
-   BC setup, worst / total       +610.0 / 0.0 ps
-   BC hold, worst / total        +17.1 / 0.0 ps
-   Wall time                     6 min 22 s
+   WC setup, worst / total       +174.1 / 0.0 ps
+   WC hold, worst / total        +44.5 / 0.0 ps
+   BC setup, worst / total       +586.7 / 0.0 ps
+   BC hold, worst / total        +15.0 / 0.0 ps
+   Wall time                     5 min 39 s
    Result                        pass
    ============================  =================
 
 The run has every net routed, no router DRC violation and no negative setup
 or hold slack at either corner, so the reduced top level passes the
-sign-off checks of ``make pnr``. It ran at three threads while other runs
-shared the machine. The worst setup path at WC runs from ``i_apb_pwrite``,
-through the hold buffers that repair placed on the input for its minimum
-input delay of zero, into a ring enable of the register block
-(``ring_enable_r``). The hold buffers are those of the repairs after the
-clock tree and after global routing.
+sign-off checks of ``make pnr``. It ran at three threads. The worst setup
+path at WC runs from ``i_apb_pwdata``, through the hold buffers that repair
+placed on the input for its minimum input delay of zero, into the sync
+write data register of the register block (``sync_wr_data_r``). The hold
+buffers are those of the repairs after the clock tree and after global
+routing.
 
 6.3 Units
 ---------
@@ -560,14 +596,14 @@ buffers included, and hold buffers are those that hold repair added.
    ========  ===============  =======  ======  ===========  ============  ========  ===  ===========  ======
    cpr_csr   pnr-cpr_csr        7,830       0  48.5x48.5             396         0    0  35 s         pass
    cpr_red   pnr-cpr_red       24,915       1  80.5x80.5           1,521         0    0  1 min 23 s   pass
-   cpr_tmu   pnr-cpr_tmu       38,467       0  99.8x99.8           2,743         0    0  1 min 45 s   pass
+   cpr_tmu   pnr-cpr_tmu       38,591       0  99.6x99.6           2,815         0    0  2 min 58 s   pass
    cpr_dma   pnr-cpr_dma       63,669       0  129.6x129.6         6,737         0    0  1 min 34 s   pass
-   cpr_cmd   pnr-cpr_cmd       70,830      12  139.6x139.6         8,415         0    0  1 min 33 s   pass
+   cpr_cmd   pnr-cpr_cmd       68,324      12  139.6x139.6         7,728         0    0  7 min 9 s    pass
    cpr_acc   pnr-cpr_acc       95,111      46  174.0x174.0        19,357         0    0  2 min 47 s   pass
    cpr_lut   pnr-cpr_lut       59,003       0  123.2x123.2         3,697         0    0  2 min 11 s   pass
    cpr_ppa   pnr-cpr_ppa      284,723      16  254.8x254.8        56,235         0    0  12 min 1 s   pass
    cpr_gbuf  pnr-cpr_gbuf           -      64  -                       -         -  122  -            fail
-   cpr_mpa   pnr-cpr_mpa      339,750       0  302.7x302.7        14,814         0    0  10 min 23 s  pass
+   cpr_mpa   pnr-cpr_mpa      337,243       0  302.6x302.6        12,761         0    0  10 min 1 s   pass
    ========  ===============  =======  ======  ===========  ============  ========  ===  ===========  ======
 
 The worst setup and hold slack of each unit that finished, after extraction
@@ -580,38 +616,48 @@ of the routed wires, is given in ps in the table below.
    ========  ========  =======  ========  =======
    cpr_csr      782.3     31.9    1194.5     18.0
    cpr_red      570.2     48.3     784.0     21.0
-   cpr_tmu      481.8     45.5     812.4     19.4
+   cpr_tmu      484.5     49.4     743.0     18.7
    cpr_dma      396.5     50.5     649.2     18.2
-   cpr_cmd       25.8     29.4     502.2     14.4
+   cpr_cmd      144.7     17.7     568.4     13.6
    cpr_acc       74.0     32.4     881.9      9.7
    cpr_lut      496.5     45.8     736.0     18.5
    cpr_ppa       90.1     29.3     535.6      9.9
    cpr_gbuf         -        -         -        -
-   cpr_mpa       41.5     45.9     586.8     18.4
+   cpr_mpa       56.0     46.2     536.4     19.1
    ========  ========  =======  ========  =======
 
 Nine units have every net routed, no router DRC violation and no negative
-slack at either corner. The layout of cpr_cmd was made on commit 69ce197,
-and that of cpr_csr on commit 337b998, whose RTL of the unit is the same.
-cpr_cmd is laid out with a setup repair margin of 30 ps
-(``SETUP_MARGIN_cpr_cmd`` in ``syn/pnr/config.mk``), and its worst path at
-WC runs from the ring configuration input into the command fetch. The
-other units were laid out on the last commit that changed their RTL: cpr_ppa on commit 71edf1a, cpr_mpa, cpr_acc and cpr_red on
-commit e033cd3, whose RTL of those units is that of 71edf1a except that the
-FI32 adder of cpr_red's contexts had not yet gained the decoded-gap option,
-which it leaves off, cpr_tmu on commit 4884e5a, cpr_lut on commit 781b35a,
-and cpr_dma on commit a818a86. The tightest is cpr_mpa, with
-41.5 ps of setup slack at WC. cpr_ppa is laid out with a hold repair margin
-of 10 ps (``HOLD_MARGIN_cpr_ppa`` in ``syn/pnr/config.mk``). cpr_gbuf, whose
-RTL is that of release 1.0, does not route with the minimum input delay of
-32 ps. The router leaves 122 violations, most of them over the bank
-macros, and extraction finds 92 nets touching another net's metal. With
-halos of 4 um round the macros, global routing runs 432 gcell edges short
-of tracks. Its last layout that passed (every net routed,
-no DRC violation, +28.5 ps of setup slack at WC) had the minimum input delay
-of zero and was made on commit 9da95a1. The units ran one to three at a time
-at two or three threads each, beside the other runs, which sets their wall
-times.
+slack at either corner. The layouts of cpr_cmd, cpr_tmu and cpr_mpa were
+made on commit 98184e6, and that of cpr_csr on commit 337b998, whose RTL of
+the unit is the same. The other units were laid out on the last commit
+before 98184e6 that changed their RTL: cpr_ppa on commit 71edf1a, cpr_acc
+and cpr_red on commit e033cd3, whose RTL of those units is that of 71edf1a
+except that the FI32 adder of cpr_red's contexts had not yet gained the
+decoded-gap option, which it leaves off, cpr_lut on commit 781b35a, and
+cpr_dma on commit a818a86. Every layout is a new run of its
+make target from the synthesized netlist, with no ECO or metal change, so
+the tree holds no ECO script.
+
+The tightest unit is cpr_mpa, with 56.0 ps of setup slack at WC on a path
+from the issue input (``i_issue``) into a diagonal base register of the
+sequencer (``diag_base_r`` of ``cpr_mpa_seq``). cpr_cmd is laid out with a
+setup repair margin of 30 ps (``SETUP_MARGIN_cpr_cmd`` in
+``syn/pnr/config.mk``), and its worst path at WC runs from the ring
+configuration input (``i_ring_cfg``) into a ring address register of the
+command fetch (``ring_addr_r``). cpr_ppa is laid out with a hold repair
+margin of 10 ps (``HOLD_MARGIN_cpr_ppa`` in ``syn/pnr/config.mk``).
+
+cpr_gbuf, whose RTL is that of release 1.0, does not route with the minimum
+input delay of 32 ps. The router leaves 122 violations, most of them over
+the bank macros, and extraction finds 92 nets touching another net's metal.
+With halos of 4 um round the macros, global routing runs 432 gcell edges
+short of tracks. Its last layout that passed (every net routed, no DRC
+violation, +28.5 ps of setup slack at WC) had the minimum input delay of
+zero and was made on commit 9da95a1.
+
+The units ran one to three at a time at two or three threads each, beside
+the other runs, which sets their wall times. cpr_cmd, cpr_tmu and cpr_mpa
+ran one at a time at three threads.
 
 7 Gate-Level Simulation and Equivalence
 =======================================
@@ -670,6 +716,8 @@ release, when they come from the flip-flops. The results are given below.
    reduced_fn                    2,586  pass       pass
    pp_reduced                    3,210  pass       pass
    init_reduced                  1,926  pass       pass
+   ferr_reduced_twice_ahead      2,004  pass       pass
+   ferr_reduced_reenable_abort   1,344  pass       pass
    tmu_reduced_heads             2,016  pass       pass
    tmu_reduced_concat              552  pass       pass
    tmu_reduced_copy_all_codes      432  pass       pass
@@ -690,16 +738,16 @@ release, when they come from the flip-flops. The results are given below.
    ring_reduced_move_size_only   1,873  pass       pass
    ===========================  ======  =========  ============
 
-The synthesized netlist has 347,295 cells, of which 72,111 are flip-flops,
-and 21 macros (make synth-reduced), and the routed netlist 390,283 logic
-cells (section 6.2). Every control output was known on every cycle out of
-reset in all 48 runs. ``o_idle_ack``, which reset does not gate, was unknown
-before the first clock edge in every run, which shows that the netlists
-started from unknown values. The runs were made on commit 33290aa, whose
-RTL differs from that of commit 69ce197 only in comments, with the netlists
-of its own ``make synth-reduced`` and ``make pnr``, which gave the figures
-of section 6.2 again. ``make gls`` took 131 s and ``make gls-routed`` 123 s,
-with the netlists already made, beside other runs.
+The synthesized netlist has 345,460 cells, of which 72,123 are flip-flops,
+and 21 macros (make synth-reduced), and the routed netlist 393,032 logic
+cells (section 6.2). All 26 cases passed on both netlists, and every control
+output was known on every cycle out of reset in all 52 runs.
+``o_apb_pslverr`` and ``o_idle_ack`` were unknown before the first clock
+edge in every run, which shows that the netlists started from unknown
+values. The runs were made on commit 87ad78f, with the netlists of its own
+``make synth-reduced`` and ``make pnr``. ``make gls`` took 114 s, of which
+40 s were the synthesis of the reduced build, and ``make gls-routed`` took
+71 s.
 
 7.2 Equivalence
 ---------------
@@ -765,18 +813,23 @@ proved hierarchy. The results are given below.
    cpr_csr                                    1     6,863  equal                    3
    cpr_red                                    9    22,362  equal                   21
    cpr_lut                                    4    13,161  equal                   17
-   Reduced top level                         99   236,118  equal                  291
-   Routed against synthesized (layout)        1   390,283  equal                    9
-   Layout input against hierarchy            99   236,118  same hash                 -
+   Reduced top level                         99   236,216  equal                  277
+   Routed against synthesized (layout)        1   393,032  equal                    9
+   Layout input against hierarchy            99   236,216  same hash                 -
    ===================================  =======  ========  =========  ===============
 
 The last two rows are the two steps of ``make equivalence-routed``
-(``equivalence-routed-layout`` and ``equivalence-routed-synth``).
-The cells are the sum over the module netlists, each module counted once
-for each set of parameters, and the times are the sums of the proofs, two
-or three at a time, without synthesis, while other runs shared the machine.
-``make equivalence-reduced`` took 284 s of wall time with synthesis, and its
-longest proof was that of ``cpr_ppa_tload`` (134 s of the 1,800 s budget).
+(``equivalence-routed-layout`` and ``equivalence-routed-synth``). The cells
+are the sum over the module netlists, each module counted once for each set
+of parameters, and the times are the sums of the proof times in each
+summary. ``make equivalence-reduced`` took 268 s of wall time with
+synthesis, and its longest proof was that of ``cpr_ppa_tload`` (119 s of the
+1,800 s budget). The rows of the reduced top level and of ``make
+equivalence-routed`` were measured on commit 87ad78f. The four units of
+``make equivalence`` were proved on commit 69ce197 and not again. The RTL of
+``cpr_fifo``, ``cpr_csr`` and ``cpr_lut`` is the same on commit 87ad78f, but
+that of ``cpr_red`` has since gained a busy flag per core in a flop, so its
+row is not of commit 87ad78f.
 
 ``cpr_ppa_requant`` and ``cpr_tmu_rmw`` hold register bits without a reset
 that copy a neighbouring bit or are zero once loaded (the requantizer's
