@@ -12,19 +12,13 @@ ASAP7 RVT standard cells at the slow corner (SS NLDM) for one 450 MHz clock
 are black boxes with their own Liberty timing. The reduced build
 (``CPR_REDUCED``: one 8x8 core, two banks) is laid out whole, and the
 full-size units are laid out one by one. The figures of sections 3.1,
-3.2, 4.1 and 5 and the layouts of cpr_cmd, cpr_tmu and cpr_mpa (section
-6.3) were measured on commit 98184e6 by the make target that each table
-names. The layout of the reduced top level (section 6.2), the gate-level
-runs (section 7.1) and the equivalence runs of the reduced build (section
-7.2) were measured on commit 87ad78f. Its RTL differs from that of 98184e6
-in the issue stage of the command unit, which takes the error of a failed
-JOB a cycle later when a held error is logged in the same cycle, and in the
-reduction unit, which keeps its busy flag per core in a flop. The full-size
-synthesis and the unit layouts were not run again on it. Section 4.4 was
-measured on commit a7cff89. Section 6.3 names the commit of each unit
-layout. Section 3.4 is of commit 71edf1a, the first with the floating-point
-formats, and was not measured again. The remaining figures are those of
-commit a818a86 or of the commit named beside them.
+3.2, 4.1 and 5, the layout of the reduced top level (section 6.2), the
+gate-level runs (section 7.1) and the equivalence runs of the reduced build
+(section 7.2) were measured on commit 87ad78f by the make target that each
+table names. Section 4.4 was measured on commit a7cff89. Section 6.3 names
+the commit of each unit layout. Section 3.4 is of commit 71edf1a, the first
+with the floating-point formats, and was not measured again. The remaining
+figures are those of commit a818a86 or of the commit named beside them.
 
 1 Running Synthesis
 ===================
@@ -136,28 +130,28 @@ sequencer, the fetch engine, the stream buffers and the issue logic.
    ===============================  ==============  ======  ===========  ============  ========
    Instance                         Module          Places  Cells (um2)  Macros (um2)  Share
    ===============================  ==============  ======  ===========  ============  ========
-   u_cmd                            cpr_cmd         1           6,261.6         989.0    3.04 %
-   u_csr                            cpr_csr         1           1,025.7           0.0    0.50 %
-   u_dma                            cpr_dma         1           7,576.4           0.0    3.68 %
-   u_gbuf                           cpr_gbuf        1           7,587.5     176,120.5    3.68 %
-   g_core[*].u_core                 cpr_core        2         168,800.7      10,219.2   81.91 %
-   g_core[*].u_core.u_mpa           cpr_mpa         2          89,539.9           0.0   43.45 %
-   g_core[*].u_core.u_mpa.u_array   cpr_mpa_array   2          56,908.9           0.0   27.62 %
-   g_core[*].u_core.u_mpa.u_stat    cpr_mpa_stat    2          16,540.0           0.0    8.03 %
-   g_core[*].u_core.u_mpa.u_seq     cpr_mpa_seq     2             877.8           0.0    0.43 %
-   g_core[*].u_core.u_mpa.u_fetch   cpr_mpa_fetch   2           6,886.5           0.0    3.34 %
-   g_core[*].u_core.u_mpa.u_stream  cpr_mpa_stream  2           4,771.3           0.0    2.32 %
-   g_core[*].u_core.u_mpa.u_issue   cpr_mpa_issue   2           1,227.2           0.0    0.60 %
-   g_core[*].u_core.u_acc           cpr_acc         2          19,005.5       7,582.0    9.22 %
-   g_core[*].u_core.u_ppa           cpr_ppa         2          59,548.6       2,637.2   28.90 %
-   u_red                            cpr_red         1           2,756.9          82.4    1.34 %
-   u_lut                            cpr_lut         1           7,110.0           0.0    3.45 %
-   u_tmu                            cpr_tmu         1           4,520.3           0.0    2.19 %
-   Top-level logic                  cpr_npu         1             431.3           0.0    0.21 %
-   Total                                                      206,071.3     187,411.1  100.00 %
+   u_cmd                            cpr_cmd         1           6,257.5         989.0    3.04 %
+   u_csr                            cpr_csr         1           1,024.3           0.0    0.50 %
+   u_dma                            cpr_dma         1           7,593.8           0.0    3.69 %
+   u_gbuf                           cpr_gbuf        1           7,550.0     176,120.5    3.67 %
+   g_core[*].u_core                 cpr_core        2         168,697.3      10,219.2   81.93 %
+   g_core[*].u_core.u_mpa           cpr_mpa         2          89,459.6           0.0   43.45 %
+   g_core[*].u_core.u_mpa.u_array   cpr_mpa_array   2          56,908.5           0.0   27.64 %
+   g_core[*].u_core.u_mpa.u_stat    cpr_mpa_stat    2          16,520.2           0.0    8.02 %
+   g_core[*].u_core.u_mpa.u_seq     cpr_mpa_seq     2             879.8           0.0    0.43 %
+   g_core[*].u_core.u_mpa.u_fetch   cpr_mpa_fetch   2           6,832.3           0.0    3.32 %
+   g_core[*].u_core.u_mpa.u_stream  cpr_mpa_stream  2           4,772.7           0.0    2.32 %
+   g_core[*].u_core.u_mpa.u_issue   cpr_mpa_issue   2           1,226.1           0.0    0.60 %
+   g_core[*].u_core.u_acc           cpr_acc         2          18,992.5       7,582.0    9.22 %
+   g_core[*].u_core.u_ppa           cpr_ppa         2          59,530.2       2,637.2   28.91 %
+   u_red                            cpr_red         1           2,758.8          82.4    1.34 %
+   u_lut                            cpr_lut         1           7,098.5           0.0    3.45 %
+   u_tmu                            cpr_tmu         1           4,494.2           0.0    2.18 %
+   Top-level logic                  cpr_npu         1             435.3           0.0    0.21 %
+   Total                                                      205,910.6     187,411.1  100.00 %
    ===============================  ==============  ======  ===========  ============  ========
 
-The design has 1,467,725 cells, of which 266,206 are flip-flops, and 201
+The design has 1,466,821 cells, of which 266,208 are flip-flops, and 201
 macros. On commit 71edf1a the floating-point formats had added 11,216.2 um2
 (5.8 %) to the 194,646.1 um2 of commit a818a86. Section 3.4 gives where.
 
@@ -179,14 +173,14 @@ prints are given below.
    ===========================================  ============  =======  ==============  ======
    Counted units                                Cells (um2)   Share    Specification   Result
    ===========================================  ============  =======  ==============  ======
-   cpr_mpa_array, cpr_mpa_stat and cpr_acc      92,454.4      44.87 %  at least 55 %   missed
-   cpr_mpa_array and cpr_acc (narrow)           75,914.4      36.84 %  at least 55 %   missed
-   cpr_lut and cpr_red                          9,866.9       4.79 %   at most 6 %     met
+   cpr_mpa_array, cpr_mpa_stat and cpr_acc      92,421.2      44.88 %  at least 55 %   missed
+   cpr_mpa_array and cpr_acc (narrow)           75,901.0      36.86 %  at least 55 %   missed
+   cpr_lut and cpr_red                          9,857.4       4.79 %   at most 6 %     met
    ===========================================  ============  =======  ==============  ======
 
 For the 55 % share at the present area of the counted units, the rest of
-the design would have to come to 75,645 um2, against 113,617 um2 now. The
-post-processing arrays of the two cores (59,548.6 um2) are the largest part
+the design would have to come to 75,617 um2, against 113,489 um2 now. The
+post-processing arrays of the two cores (59,530.2 um2) are the largest part
 of the rest.
 
 3.3 Composition of the Larger Units
@@ -272,60 +266,64 @@ below.
    ==================================  ==============  =========
    Figure                              Value           Result
    ==================================  ==============  =========
-   Worst slack, layout estimate        +46 ps          met
-   Worst port path, layout estimate    -55.0 ps        see below
-   Worst slack, path report            +3.5 ps         met
-   Total negative slack, path report   0.0 ps
-   Failing endpoints, path report      0
+   Worst slack, layout estimate        +168 ps         met
+   Worst port path, layout estimate    -54.2 ps        see below
+   Worst slack, path report            -58.8 ps        missed
+   Total negative slack, path report   -199.2 ps
+   Failing endpoints, path report      8
    ==================================  ==============  =========
 
 The first row is the slack that the run's summary gives for the layout
 estimate, from a timing of the whole design with the estimate's wires. Its
-latest path runs from the reset input to the interrupt output (``i_rst_n``
-to ``o_irq``), through the buffer tree that the estimate builds for the
-reset net, with +45.7 ps in ``estimate.rpt``. The second row is the latest
-path in the estimate's report, where each module is built alone against
-port budgets: the gbuf's read data registers (``rsp_data_r``) reach the PPA
-read port of a core (``i_ppa_rd_rsp``) about 55 ps after the time that the
-core's estimate leaves them. The timing of the whole meets the clock across
-that border.
+latest path runs from the fetch pointers of the command unit to its burst
+sizes (``ptr_r`` to ``ring_burst_r`` of ``cpr_cmd_fetch``). The second row is
+the latest path in the estimate's report, where each module is built alone
+against port budgets: the gbuf's read data registers (``rsp_data_r``) reach
+the PPA read port of a core (``i_ppa_rd_rsp``) about 54 ps after the time
+that the core's estimate leaves them. The timing of the whole meets the
+clock across that border.
 
-The path report meets the clock at every endpoint. The worst endpoints are
-the bit registers of the requantizer in the PPA of each core (``bits_r`` of
-``cpr_ppa_requant``), with +3.5 ps on paths from the PPA's route register
-(``route_r``). Some 600 to 700 ps of each such path are spent on three nets
-of 26 to 32 pins that the netlist as written drives from small cells. The
-table below gives the worst endpoint of each unit in ``endpoints.rpt``, with
-the names relative to the unit. The two cores give the same figures.
+The path report misses the clock at 8 endpoints: 3 registers of the APB
+read data (``prdata_r`` of ``cpr_csr``) from the reset input, by up to
+58.8 ps, 2 registers of the requantizer in the PPA of each core
+(``part_r`` of ``cpr_ppa_requant``, from ``shift_base_r``), by up to
+43.7 ps, and 3 burst size registers of the command fetcher
+(``ring_burst_r``, from ``ptr_r``), by up to 5.2 ps. Each of these paths
+spends several hundred picoseconds on nets of high fan-out that the netlist
+as written drives from small cells, which layout repair sizes. The table
+below gives the worst endpoint of each unit in ``endpoints.rpt``, with the
+names relative to the unit. The two cores give the same figures.
 
 .. table:: Worst endpoint per unit, path report (make synth)
 
    ===========================  =======================  =======================  ==========
    Unit                         Endpoint                 Start point              Slack (ps)
    ===========================  =======================  =======================  ==========
-   ``cpr_ppa``                  u_requant/bits_r         route_r                        +3.5
-   ``cpr_mpa``, issue logic     u_issue/operand_r        u_comp_fifo/rd_ptr_r          +36.3
-   ``cpr_lut``                  u_round/amount1_r        num_sum6_r                    +39.1
-   ``cpr_cmd``                  u_fetch/ring_burst_r     u_fetch/ptr_r                 +46.0
-   ``cpr_acc``                  gap_r of a lane          u_load/pass_copy_r            +69.1
-   ``cpr_tmu``                  u_rmw/e_d_old_r          u_rmw/m_old_thermo_r          +88.0
-   ``cpr_red``                  u_word/part2_r           masked_r                      +94.2
-   ``cpr_csr``                  prdata_r                 i_rst_n                      +112.7
-   ``cpr_mpa``, stream buffers  u_stream/row_cnt_r       u_comp_fifo/rd_ptr_r         +158.8
-   ``cpr_mpa``, fetch engine    u_fetch/walk_addr_r      u_fetch/walk_index_r         +258.1
-   ``cpr_dma``                  u_st/w_data_r            i_axi_wready                 +263.5
-   ``cpr_gbuf``                 pop_valid_r of a queue   rd_ptr_r of a queue          +470.0
+   ``cpr_csr``                  prdata_r                 i_rst_n                       -58.8
+   ``cpr_ppa``                  u_requant/part_r         u_requant/shift_base_r        -43.7
+   ``cpr_cmd``                  u_fetch/ring_burst_r     u_fetch/ptr_r                  -5.2
+   ``cpr_lut``                  num_low6_r of a lane     value5_r of a lane            +46.7
+   ``cpr_acc``                  norm_max_r of a lane     u_load/slot_pick_r            +87.0
+   ``cpr_dma``                  u_rd/order_r             u_rd/skid_valid_r            +127.9
+   ``cpr_tmu``                  u_rmw/e_d_old_r          u_rmw/m_old_thermo_r         +133.3
+   ``cpr_mpa``, issue logic     u_issue/jobs_rows_r      u_comp_fifo/rd_ptr_r         +161.0
+   ``cpr_red``                  u_word/part2_r           masked_r                     +182.0
+   ``cpr_mpa``, stream buffers  u_stream/exp_cnt_r       u_comp_fifo/rd_ptr_r         +329.6
+   ``cpr_mpa``, fetch engine    u_fetch/data_r           u_fetch/rsp_top_r            +393.6
+   ``cpr_gbuf``                 pop_valid_r of a queue   rd_ptr_r of a queue          +510.6
    ===========================  =======================  =======================  ==========
 
-The decoder of the command unit (``cpr_cmd_decode``) has +217.3 ps at worst,
-and its stage registers (``a_span_r``) have +229.1 ps. The issue stage
+The decoder's stage registers (``a_span_r`` of ``cpr_cmd_decode``) have
++154.7 ps, on paths from the command buffer's macros. The issue stage
 matches a fetch error to its JOB by a JOB number, so no fetch-error compare
 lies on the paths into the decoder's stage enables. In the V append of the
 tensor unit, stage M registers only the new element's top offset from its
 place (``m_top_offset_r``, 5 bits) and stage E adds the place, so the path
-from the token register (``x_tok_r``) has +340.8 ps. The command unit meets
-the clock in layout with +144.7 ps and the tensor unit with +484.5 ps of
-setup slack at WC (section 6.3).
+from the token register (``x_tok_r``) has +345.7 ps. The reduction unit
+keeps its busy flag per core in a flop, so the select of a core's PPA gbuf
+ports starts at a register. The failing units meet the clock in their
+layouts (section 6.3), and the reduced top level with +174.1 ps of setup
+slack at WC (section 6.2).
 
 4.2 Register Boundaries
 -----------------------
@@ -388,7 +386,11 @@ Paths near the limit move by up to a few hundred picoseconds between runs on
 unrelated RTL changes, because the structure that synthesis picks for a sum
 or a high fan-out net changes. The path report therefore shows no margin
 below that spread, and a group that passes in one run can fail in the next.
-On commit 98184e6 the path report meets the clock with 3.5 ps to spare.
+On commit 98184e6 the path report met the clock with 3.5 ps to spare and no
+failing endpoint. One gate added to the command unit's issue stage moved the
+worst path to the reduction unit's owner select into the PPA's fetch
+(-73.1 ps at 53 endpoints), and the busy flags in flops that took that path
+off gave the figures of section 4.1, on paths that neither change touched.
 
 4.4 Macro Inputs
 ----------------
@@ -434,7 +436,7 @@ The netlist of ``make synth`` holds no latch, and the run found no
 combinational loop, no net with several drivers, no undriven net and no open
 input. The synthesis checked each of its steps from the RTL as read to the
 netlist (this is no equivalence proof). 1,935 register bits were found
-constant and removed. 9,828 nets are over the slew limit and 69 over the
+constant and removed. 9,882 nets are over the slew limit and 69 over the
 capacitance limit of the pins they drive, the worst inside the RAM wrapper
 of an accumulator buffer (``u_acc/g_buf[*].u_ram``), where one net drives
 the macros of a buffer. Layout repair buffers them.
@@ -595,10 +597,10 @@ buffers included, and hold buffers are those that hold repair added.
    Unit      Target           Cells    Macros  Die (um)     Hold buffers  Unrouted  DRC  Wall time    Result
    ========  ===============  =======  ======  ===========  ============  ========  ===  ===========  ======
    cpr_csr   pnr-cpr_csr        7,830       0  48.5x48.5             396         0    0  35 s         pass
-   cpr_red   pnr-cpr_red       24,915       1  80.5x80.5           1,521         0    0  1 min 23 s   pass
+   cpr_red   pnr-cpr_red       25,801       1  80.6x80.6           2,315         0    0  51 s         pass
    cpr_tmu   pnr-cpr_tmu       38,591       0  99.6x99.6           2,815         0    0  2 min 58 s   pass
    cpr_dma   pnr-cpr_dma       63,669       0  129.6x129.6         6,737         0    0  1 min 34 s   pass
-   cpr_cmd   pnr-cpr_cmd       68,324      12  139.6x139.6         7,728         0    0  7 min 9 s    pass
+   cpr_cmd   pnr-cpr_cmd       70,078      12  139.6x139.6         8,166         0    0  1 min 21 s   pass
    cpr_acc   pnr-cpr_acc       95,111      46  174.0x174.0        19,357         0    0  2 min 47 s   pass
    cpr_lut   pnr-cpr_lut       59,003       0  123.2x123.2         3,697         0    0  2 min 11 s   pass
    cpr_ppa   pnr-cpr_ppa      284,723      16  254.8x254.8        56,235         0    0  12 min 1 s   pass
@@ -615,10 +617,10 @@ of the routed wires, is given in ps in the table below.
    Unit      WC setup  WC hold  BC setup  BC hold
    ========  ========  =======  ========  =======
    cpr_csr      782.3     31.9    1194.5     18.0
-   cpr_red      570.2     48.3     784.0     21.0
+   cpr_red      539.3     47.3     757.9     18.8
    cpr_tmu      484.5     49.4     743.0     18.7
    cpr_dma      396.5     50.5     649.2     18.2
-   cpr_cmd      144.7     17.7     568.4     13.6
+   cpr_cmd       75.7     21.6     531.6     21.6
    cpr_acc       74.0     32.4     881.9      9.7
    cpr_lut      496.5     45.8     736.0     18.5
    cpr_ppa       90.1     29.3     535.6      9.9
@@ -627,14 +629,13 @@ of the routed wires, is given in ps in the table below.
    ========  ========  =======  ========  =======
 
 Nine units have every net routed, no router DRC violation and no negative
-slack at either corner. The layouts of cpr_cmd, cpr_tmu and cpr_mpa were
-made on commit 98184e6, and that of cpr_csr on commit 337b998, whose RTL of
-the unit is the same. The other units were laid out on the last commit
-before 98184e6 that changed their RTL: cpr_ppa on commit 71edf1a, cpr_acc
-and cpr_red on commit e033cd3, whose RTL of those units is that of 71edf1a
-except that the FI32 adder of cpr_red's contexts had not yet gained the
-decoded-gap option, which it leaves off, cpr_lut on commit 781b35a, and
-cpr_dma on commit a818a86. Every layout is a new run of its
+slack at either corner. The layouts of cpr_cmd and cpr_red were made on
+commit 87ad78f, those of cpr_tmu and cpr_mpa on commit 98184e6, and that of
+cpr_csr on commit 337b998, whose RTL of each of those units is that of
+87ad78f. The other units were laid out on the last commit that changed
+their RTL: cpr_ppa on commit 71edf1a, cpr_acc on commit e033cd3, whose RTL
+of the unit is that of 71edf1a, cpr_lut on commit 781b35a, and cpr_dma on
+commit a818a86. Every layout is a new run of its
 make target from the synthesized netlist, with no ECO or metal change, so
 the tree holds no ECO script.
 
@@ -642,9 +643,7 @@ The tightest unit is cpr_mpa, with 56.0 ps of setup slack at WC on a path
 from the issue input (``i_issue``) into a diagonal base register of the
 sequencer (``diag_base_r`` of ``cpr_mpa_seq``). cpr_cmd is laid out with a
 setup repair margin of 30 ps (``SETUP_MARGIN_cpr_cmd`` in
-``syn/pnr/config.mk``), and its worst path at WC runs from the ring
-configuration input (``i_ring_cfg``) into a ring address register of the
-command fetch (``ring_addr_r``). cpr_ppa is laid out with a hold repair
+``syn/pnr/config.mk``) and meets the clock with 75.7 ps at WC. cpr_ppa is laid out with a hold repair
 margin of 10 ps (``HOLD_MARGIN_cpr_ppa`` in ``syn/pnr/config.mk``).
 
 cpr_gbuf, whose RTL is that of release 1.0, does not route with the minimum
