@@ -799,7 +799,10 @@ two. Each row names the commit of its figures.
        the fetch port before a move of its ring, or that belongs to a burst
        formed before it, and had not issued by then must never issue. Such a
        command is given a new id in its slot, so that the copy fetched again is
-       told apart. Jobs skipped by a load must never run, and their slots are
+       told apart. The new ids are given once every burst of the ring formed
+       before its last move has been answered. A burst formed in the cycle of a
+       drop can be answered after the ring is enabled again, so the test waits
+       for it there. Jobs skipped by a load must never run, and their slots are
        sometimes refilled with other commands, which must never be fetched. No
        job of a disabled ring may start, and at the end every job left in the
        rings must have run once, in ring order. The test counts the moves with

@@ -442,6 +442,7 @@ module tb_cmd;
   int unsigned  ring_moves[NUM_RINGS];
   int unsigned  ring_drops[NUM_RINGS];
   int unsigned  moves_before[NUM_RINGS];  // ring_moves before the moves of the last edge
+  time          moved_at[NUM_RINGS];  // edge of the last move
   int unsigned  req_moves;  // moves of its ring before the open request was formed
   time          req_formed;
   bit           track_moves;
@@ -489,6 +490,7 @@ module tb_cmd;
         ring_moves[r]   = 0;
         ring_drops[r]   = 0;
         moves_before[r] = 0;
+        moved_at[r]     = 0;
       end
     end else begin
       int unsigned moves_now[NUM_RINGS];
@@ -506,7 +508,10 @@ module tb_cmd;
         bit drop;
         drop = dut.drop_valid && int'(dut.drop_ring) == r;
         if (track_moves) note_move(r, ptr_load_port[r], drop);
-        if (ptr_load_port[r] || drop) ring_moves[r]++;
+        if (ptr_load_port[r] || drop) begin
+          ring_moves[r]++;
+          moved_at[r] = $time;
+        end
         ring_drops[r] += drop;
       end
       if (track_moves) note_in_flight();
@@ -3424,6 +3429,24 @@ module tb_cmd;
     return 0;
   endfunction
 
+  // A read of the ring requested before its last move and not yet answered
+  // in full. A read requested in the cycle of a move is seen one edge after
+  // it, so the two edges after a move count as well.
+  function automatic bit stale_read_due(int r);
+    int ring;
+    int slot;
+    bit hit;
+    if ($time < moved_at[r] + 4 || (dut.drop_valid && int'(dut.drop_ring) == r)) return 1;
+    if (fetch_req.valid && fetch_req_seen) begin
+      hit = slot_any(fetch_req.addr, ring, slot);
+      if (hit && ring == r && req_moves != ring_moves[r]) return 1;
+    end
+    for (int k = int'(fetch_delivered); k < fetch_log.size(); k++) begin
+      if (fetch_log[k].ring == r && fetch_log[k].moves != ring_moves[r]) return 1;
+    end
+    return 0;
+  endfunction
+
   // The slots in use reach back to the fetch pointer, or to the oldest job
   // not fully issued if that is further back
   task automatic post_random_job(int r);
@@ -3622,10 +3645,18 @@ module tb_cmd;
       end
     end
 
-    // A JOB may still be dropped in the cycle before the enable takes effect
+    // A JOB may still be dropped in the cycle before the enable takes effect.
+    // A read requested in the cycle of a late drop is answered after the
+    // enable, and its commands are found stale only then, so their slots
+    // are renewed once every such read has arrived. The read again after
+    // the move comes behind it and takes the new ids.
     ring_off[r] = 0;
     ring_cfg[r].enable <= 1'b1;
     @(posedge clk);
+    first = cycle;
+    while (stale_read_due(r) && cycle - first < STEP_LIMIT) @(posedge clk);
+    if (stale_read_due(r)) fail($sformatf("%s: ring %0d read from before its move never answered",
+                                          name, r));
     renew_stale(r);
   endtask
 
