@@ -12,7 +12,7 @@ weaknesses found by review, by the models or by probes. Tests listed here
 run in their make target and are reported as XFAIL, so that they do not stop
 the run while staying visible. Each figure names the make target that
 measured it. Figures of synthesis, layout, gate-level simulation and
-equivalence are of commit 69ce197, and the others of the CI run that the
+equivalence are of commit 87ad78f, and the others of the CI run that the
 README names, unless another commit is named beside them.
 
 1 Features
@@ -53,24 +53,6 @@ The tests below fail.
        An MXFP8 tile takes the words of an MXINT8 tile, so its MXFP8 x
        MXFP8 command reaches the same 0.9446 MAC rows a cycle and its
        MXFP8 x MXINT4 command the same 1.0000.
-
-   * - unit-cmd-ferr-log-meet, unit-reduced-cmd-ferr-log-meet (make
-       test-unit-cmd-ferr-log-meet, test-unit-reduced-cmd-ferr-log-meet)
-     - Job X of ring 0 runs with the DMA held, and job A behind it (JOB and
-       three commands) is fetched ahead. The read of A's slot 2 fails with
-       SLVERR, so A's error is held until A's JOB reaches issue at the end
-       of X, and ring 0 is disabled. Job B of ring 1 (JOB and two commands)
-       is posted and the read of its JOB fails with SLVERR, while X is
-       released a swept number of cycles before or after the post. By
-       section 7 of the specification each error gives one entry of cause
-       2, A's at A's JOB and B's at once. In a round in which A's JOB
-       reaches issue two cycles after the last beat of B's JOB, the
-       design's assertion a_one_log (one log event a cycle) fails in the
-       issue stage. In a build without assertions the same round logs A's
-       entry alone, and B's error is lost without setting the overflow
-       flag. The random fetch-error test met the same collision on seed 13
-       of sweep-cmd-ferr at full size, with the failed JOB of a job fetched
-       again after an enable.
 
 3 Targets Missed
 ================
