@@ -810,7 +810,7 @@ proved hierarchy. The results are given below.
    ===================================  =======  ========  =========  ===============
    cpr_fifo                                   1       524  equal                    1
    cpr_csr                                    1     6,863  equal                    3
-   cpr_red                                    9    22,362  equal                   21
+   cpr_red                                    9    22,375  equal                  359
    cpr_lut                                    4    13,161  equal                   17
    Reduced top level                         99   236,216  equal                  277
    Routed against synthesized (layout)        1   393,032  equal                    9
@@ -825,10 +825,10 @@ summary. ``make equivalence-reduced`` took 268 s of wall time with
 synthesis, and its longest proof was that of ``cpr_ppa_tload`` (119 s of the
 1,800 s budget). The rows of the reduced top level and of ``make
 equivalence-routed`` were measured on commit 87ad78f. The four units of
-``make equivalence`` were proved on commit 69ce197 and not again. The RTL of
-``cpr_fifo``, ``cpr_csr`` and ``cpr_lut`` is the same on commit 87ad78f, but
-that of ``cpr_red`` has since gained a busy flag per core in a flop, so its
-row is not of commit 87ad78f.
+``make equivalence`` were proved on commit 69ce197, whose RTL of
+``cpr_fifo``, ``cpr_csr`` and ``cpr_lut`` is that of commit 87ad78f, and
+``cpr_red``, which has since gained a busy flag per core in a flop, was
+proved again on commit 87ad78f (``make equivalence-unit-red``, 364 s).
 
 ``cpr_ppa_requant`` and ``cpr_tmu_rmw`` hold register bits without a reset
 that copy a neighbouring bit or are zero once loaded (the requantizer's
