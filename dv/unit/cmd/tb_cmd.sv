@@ -5444,7 +5444,19 @@ module tb_cmd;
     end
   endtask
 
+  // Entries logged so far both at an abort end and without an abort
+  function automatic bit rnd_both_kinds();
+    bit at_abort;
+    bit without;
+    foreach (rnd_entries[i]) begin
+      if (rnd_entries[i].abort_place >= 0) at_abort = 1;
+      else without = 1;
+    end
+    return at_abort && without;
+  endfunction
+
   task automatic test_ferr_random(int unsigned seed, int unsigned rounds);
+    int unsigned rounds_run;
     string       name;
     process      self;
     int          counts[5];
@@ -5493,7 +5505,15 @@ module tb_cmd;
     longest           = 0;
     rnd_on            = 1;
 
-    for (int round = 0; round < int'(rounds); round++) begin
+    // Rounds are added, up to four times as many, until an error of a job
+    // not started and one of an aborted job have both been logged, because
+    // the stream of a seed changes with the build
+    rounds_run = 0;
+    for (int round = 0;
+         round < int'(rounds) ||
+         (!rnd_both_kinds() && round < 4 * int'(rounds));
+         round++) begin
+      rounds_run++;
       for (int e = 0; e < NUM_ENG; e++) hold_until[e] = cycle + pick(0, 100);
       hold_random = 1;
       rnd_drain   = 0;
@@ -5570,7 +5590,7 @@ module tb_cmd;
     check_idle(name);
     check_counts(name);
     $display("tb_cmd: %s: seed %0d, %0d rounds, %0d jobs, %0d run, %0d fetch errors (%0d %s)",
-             name, seed, rounds, jobs.size(), plan[0].size() + plan[1].size(), rnd_errors.size(),
+             name, seed, rounds_run, jobs.size(), plan[0].size() + plan[1].size(), rnd_errors.size(),
              rnd_twice, "on a slot that failed before");
     $display("tb_cmd: %s: %0d errors on discarded reads, %0d commands delivered", name,
              rnd_dropped, rnd_delivered);
