@@ -71,11 +71,8 @@ following limits:
 Each copy's make gets ``NPROC=2``, or the ``NPROC`` given to ``make
 mutants``. ``MUTANT_COSTS`` gives the time and peak memory of one copy of
 the larger targets, and the runs start longest first, so the function stage,
-the command unit and the full-size core cases start before the small units.
-Memory, not cores, limits how many copies of the command unit's testbench
-build at once. Its two largest generated files hold the testbench's initial
-blocks, and the copies' compiler is therefore told to collect garbage more
-often (``--param ggc-min-expand=10``). Results go to
+the full-size core cases and the command unit start before the small units.
+Results go to
 ``$(BUILD)/mutants/results.tsv`` and the logs to ``$(BUILD)/mutants/logs``.
 
 The time and peak memory of one copy of each larger target are listed in the
