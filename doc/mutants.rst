@@ -283,7 +283,7 @@ same 67 rows with the same targets in 1,613 s. The table has the form that
 The two ``waived`` rows, M71 and M74, are not run, and the note of each row
 gives the reason it may survive. The ``equivalent`` rows are not run by
 ``make mutants`` either. Their outcome is that of ``make mutants-equiv``
-(section 5), on commit 69ce197 for M12 and on commit 9da95a1 for M25, M29
+(section 5), on commit 794175d for M12 and on commit 9da95a1 for M25, M29
 and M47, whose modules have not changed since.
 
 .. table:: Mutant rows and outcomes (make mutants)
@@ -301,7 +301,7 @@ and M47, whose modules have not changed since.
    M09  core     ``cpr_mpa_fetch.sv:364``    datapath  stuck-at          ``test-unit-core-r8_in0s_8x8``  ci          killed
    M10  common   ``cpr_ram_sp.sv:105``       datapath  stuck-at          ``test-unit-ram``               ci          killed
    M11  acc      ``cpr_ppa.sv:535``          datapath  stuck-at          ``test-unit-acc``               ci          killed
-   M12  cmd      ``cpr_cmd_issue.sv:393``    datapath  off-by-one        ``test-unit-cmd``               equivalent  proven 
+   M12  cmd      ``cpr_cmd_issue.sv:394``    datapath  off-by-one        ``test-unit-cmd``               equivalent  proven 
    M13  cmd      ``cpr_cmd_issue.sv:107``    datapath  stuck-at          ``test-unit-cmd``               ci          killed
    M14  cmd      ``cpr_cmd_decode.sv:73``    control   invert-condition  ``test-unit-cmddec``            ci          killed
    M15  acc      ``cpr_acc.sv:292``          control   invert-condition  ``test-unit-acc``               ci          killed
@@ -376,7 +376,7 @@ burst generator reports a command issued on any row, and that of M47 with the
 read enables matched, and both proofs failed as they must. M25's harness has
 not been run against any fault, so its proof is unchecked.
 
-M12 (``cpr_cmd_issue.sv:393``, reset value of ``job_ending_r`` set to one).
+M12 (``cpr_cmd_issue.sv:394``, reset value of ``job_ending_r`` set to one).
 ``job_ending_r`` is read only in ``job_end`` together with
 ``job_active_r``, which reset clears and which is set only at the start of a
 job, in the cycle that also writes ``job_ending_r``. ``M12.sby`` joins the
