@@ -1512,9 +1512,10 @@ failed, and discards every command read then in flight, of either ring. So
 do a move of a ring (a write of its base, size or fetch pointer, or a JOB
 dropped at issue) for the reads of that ring, a command whose last beat
 arrives in the cycle of the move included, and the end of an abort for the
-reads of the aborted job. The response to a discarded read is not a fetch
-error and is not logged, because its commands are read again when their
-ring is next fetched.
+reads of the aborted job. A command read past the end of its job in the
+job's first burst is discarded as well (6.1). The response to a discarded
+read is not a fetch error and is not logged, because its commands are read
+again when their ring is next fetched.
 
 Each started TMATMUL ends on its output tile in progress, or on its first
 tile if none was in progress. A core can hold two started commands, so the

@@ -338,6 +338,23 @@ The weaknesses below are open.
        it. A decoder stage added without raising it is caught only by the
        capacity assertions of the count and of the JOB numbers
        (a_job_window) in simulation.
+   * - Tie of a log entry to its JOB in the command testbench
+     - The fetch-error tests of tb_cmd tie an error entry to the last JOB
+       that left issue up to four cycles before it. A design that logged
+       a held error later than the next JOB leaving issue would fail those
+       checks without a fault of section 7.
+   * - Fetch pointer watch of the top-level fetch-error cases
+     - The host reads RING_r_FETCH at each of its polls, about every 12 to
+       15 cycles, so a pointer that moved back and forward again between
+       two reads would be missed. The unit testbench checks the pointer in
+       every cycle.
+   * - Random streams that change with the build
+     - A seed of the command testbench's random tests does not give the
+       same stream in every build, because the order of events at one edge
+       and the draws kept by the compiled code change with the build and
+       its coverage counters. The random ring-move and fetch-error tests
+       add rounds until their cover goals are met, and a seed that found a
+       fault in one build may not reach it in another.
    * - Order of fetch responses
      - A fetch error is matched to the JOB that the fetcher pushed last,
        which holds because every fetch read is issued on one AXI ID and
