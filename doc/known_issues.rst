@@ -352,7 +352,7 @@ The weaknesses below are open.
      - A seed of the command testbench's random tests does not give the
        same stream in every build, because the order of events at one edge
        and the draws kept by the compiled code change with the build and
-       its coverage counters. The random ring-move and fetch-error tests
+       its coverage counters. The reset test and the random fetch-error test
        add rounds until their cover goals are met, and a seed that found a
        fault in one build may not reach it in another.
    * - Order of fetch responses
