@@ -247,7 +247,7 @@ offset inside the error-log or ring block reaches them.
 =========
 
 The figures below were measured by ``make test`` and ``make
-coverage-check`` in ``.ci/run`` on commit 3d072ab. Each cell of the table
+coverage-check`` in ``.ci/run`` on commit 794175d. Each cell of the table
 below gives the percentage and, in parentheses, covered points over points
 after the exclusions, with every test merged and with the unit's own
 testbench alone.
@@ -258,26 +258,25 @@ testbench alone.
    Unit   Files  Line              Branch            Line, own testbench  Branch, own testbench  Own testbench
    =====  =====  ================  ================  ===================  =====================  ======================================================
    csr    1      98.3 (57/58)      100.0 (50/50)     96.6 (56/58)         100.0 (50/50)          test-unit-csr
-   cmd    12     100.0 (153/153)   99.3 (282/284)    98.7 (151/153)       96.5 (274/284)         test-unit-cmd
+   cmd    12     100.0 (152/152)   99.3 (290/292)    98.7 (150/152)       96.6 (282/292)         test-unit-cmd
    dma    10     100.0 (102/102)   99.5 (213/214)    100.0 (102/102)      99.5 (213/214)         test-unit-dma
    gbuf   4      100.0 (40/40)     96.0 (24/25)      100.0 (40/40)        92.0 (23/25)           test-unit-gbuf
    fp8    2      100.0 (5/5)       100.0 (10/10)     100.0 (5/5)          100.0 (10/10)          test-unit-core
    ram    2      100.0 (9/9)       100.0 (16/16)     100.0 (9/9)          100.0 (16/16)          test-unit-ram
    fifo   1      100.0 (12/12)     100.0 (14/14)     100.0 (12/12)        100.0 (14/14)          test-unit-fifo
-   mpa    10     100.0 (106/106)   99.6 (229/230)    100.0 (106/106)      97.8 (225/230)         test-unit-core
+   mpa    10     100.0 (108/108)   99.6 (231/232)    100.0 (108/108)      97.8 (227/232)         test-unit-core
    acc    4      100.0 (77/77)     98.0 (147/150)    94.8 (73/77)         94.0 (141/150)         test-unit-acc
    ppa    16     97.4 (299/307)    98.3 (401/408)    87.3 (268/307)       86.3 (352/408)         test-unit-acc, test-unit-requant, test-unit-ppacore
-   red    4      100.0 (105/105)   98.4 (124/126)    100.0 (105/105)      96.0 (121/126)         test-unit-red
+   red    4      100.0 (107/107)   98.5 (128/130)    100.0 (107/107)      96.2 (125/130)         test-unit-red
    tmu    4      97.6 (83/85)      100.0 (146/146)   97.6 (83/85)         99.3 (145/146)         test-unit-tmu
    lut    5      96.2 (100/104)    100.0 (70/70)     96.2 (100/104)       98.6 (69/70)           test-unit-lut
    top    1      100.0 (1/1)       -                 100.0 (1/1)          -                      test-top, test-reduced
-   Total  79     98.7 (1149/1164)  99.0 (1726/1743)
+   Total  79     98.7 (1152/1167)  99.0 (1740/1757)
    =====  =====  ================  ================  ===================  =====================  ======================================================
 
-Both totals meet the specification's 90 %. The summary named 384 tests and
-merged 379. ``core_rate_k2``, ``core_rate_k2_fp8`` and the three
-``unit-cmd-ferr-*`` tests, known issues, failed as expected and their counts
-are not merged. All 72 cover points of the testbenches and all 72 of the
+Both totals meet the specification's 90 %. The summary named 391 tests and
+merged 389. ``core_rate_k2`` and ``core_rate_k2_fp8``, known issues, failed
+as expected and their counts are not merged. All 72 cover points of the testbenches and all 72 of the
 test plan were reached. ``cpr_cmd_queues`` holds only instances and
 continuous assignments without conditions, so it has no points, and the
 packages have none either. The gbuf branch that was not reached is the

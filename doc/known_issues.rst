@@ -103,18 +103,14 @@ The targets of the specification below are missed.
        specification's arithmetic.
    * - CI time aim of half an hour
      - Missed. .ci/run passed on a clean clone with an empty HOME in
-       71 min 41 s on commit 3d072ab, alone on the machine of 8 cores. It
-       holds lint, elab, 603 passing tests of make test with coverage
-       counters, the coverage summary, make formal (64 s) and make mutants
-       (67 rows in 2,241 s), with the command unit's mutant copies built
-       one at a time. On commit 4d2ab89, make mutants alone killed the same
-       67 rows in 1,613 s, with up to four copies of the command unit at
-       once and no other large job on the machine (load average 11.3 on 8
-       cores, mostly its own copies, and at most 17.9 GB in use). make
-       formal took 99 s and 0.38 GB with -j2 beside other engineers' jobs,
-       and .ci/run now runs it beside make mutants. .ci/run as a whole was
-       not run again. A copy of the command unit's testbench takes 248 s
-       and 4.94 GB, and its 14 copies are the largest part of make mutants.
+       45 min 38 s on commit 794175d, alone on the machine of 8 cores. It
+       holds lint, elab, 618 passing tests of make test with coverage
+       counters and the coverage summary (about 30 min together), and make
+       mutants (67 rows in 936 s) with make formal (127 s) beside it. Most
+       of make test is the top-level cases in the first simulator, about
+       236 runs of 5 to 170 s each at full size, and their testbench is
+       compiled without optimization, because at -O1 on the fast code its
+       largest generated file had not compiled after 15 minutes.
 
 4 Checks Not Run
 ================

@@ -75,24 +75,27 @@ the full-size core cases and the command unit start before the small units.
 Results go to
 ``$(BUILD)/mutants/results.tsv`` and the logs to ``$(BUILD)/mutants/logs``.
 
-The time and peak memory of one copy of each larger target are listed in the
-table below. They were measured by ``make mutants`` on commit 4d2ab89, with
-up to six copies at once and no other large job on the machine of 8 cores
-and 23 GB, by summing the resident memory of each copy's processes once a
-second. ``MUTANT_COSTS`` holds these figures rounded up.
+The mean time of one copy of each larger target in ``make mutants`` of
+the CI run on commit 794175d is listed in the table below, with up to six
+copies at once on the machine of 8 cores and 23 GB. ``MUTANT_COSTS`` holds
+estimates of time and peak memory rounded up: those of the command unit's
+copy from a build of its testbench alone (41 s at ``NPROC=2``, largest
+compiler process 1.6 GB), the others from the peaks measured by ``make
+mutants`` on commit 4d2ab89 (function stage 2.93 GB, full-size core cases
+3.87 GB with a compiler setting that the copies no longer take).
 
 .. table:: Copies of the larger targets (make mutants)
 
-   ==============================  ======  ==========  ===========
-   Target                          Copies  Mean time   Peak memory
-   ==============================  ======  ==========  ===========
-   ``test-unit-func``              3       343 s       2.93 GB
-   ``test-unit-cmd``               14      248 s       4.94 GB
-   ``test-unit-core-*``, full      8       154 s       3.87 GB
-   ``test-unit-core-r8_in0s_8x8``  5       102 s       0.60 GB
-   ``test-unit-acc``               11      101 s       0.80 GB
-   ``test-unit-lut``               5       94 s        0.52 GB
-   ==============================  ======  ==========  ===========
+   ==============================  ======  =========
+   Target                          Copies  Mean time
+   ==============================  ======  =========
+   ``test-unit-func``              2       332 s
+   ``test-unit-core-fmt_f8``       3       122 s
+   ``test-unit-core-r8_in0s_8x8``  4       100 s
+   ``test-unit-lut``               4       83 s
+   ``test-unit-acc``               10      67 s
+   ``test-unit-cmd``               13      55 s
+   ==============================  ======  =========
 
 The outcomes of a row are listed in the table below.
 
@@ -274,10 +277,8 @@ names the fastest target that was seen to kill it.
 =========
 
 The outcomes below are those of ``make mutants`` in ``.ci/run`` on commit
-3d072ab, which killed the 67 ``ci`` rows with the targets shown in 2,241 s.
-The copies of the command unit's testbench ran one at a time then. With the
-scheduling of section 1.2, ``make mutants`` on commit 4d2ab89 killed the
-same 67 rows with the same targets in 1,613 s. The table has the form that
+794175d, which killed the 67 ``ci`` rows with the targets shown in 936 s,
+with ``make formal`` running beside it. The table has the form that
 ``run_mutants.py --rst`` prints from a results file.
 
 The two ``waived`` rows, M71 and M74, are not run, and the note of each row
@@ -298,17 +299,17 @@ and M47, whose modules have not changed since.
    M06  csr      ``cpr_csr.sv:219``          datapath  stuck-at          ``test-unit-csr``               ci          killed
    M07  core     ``cpr_mpa.sv:190``          datapath  bit-index         ``test-unit-core-rate_k2_i8``   ci          killed
    M08  gbuf     ``cpr_gbuf.sv:254``         control   invert-condition  ``test-unit-gbuf``              ci          killed
-   M09  core     ``cpr_mpa_fetch.sv:364``    datapath  stuck-at          ``test-unit-core-r8_in0s_8x8``  ci          killed
+   M09  core     ``cpr_mpa_fetch.sv:392``    datapath  stuck-at          ``test-unit-core-r8_in0s_8x8``  ci          killed
    M10  common   ``cpr_ram_sp.sv:105``       datapath  stuck-at          ``test-unit-ram``               ci          killed
    M11  acc      ``cpr_ppa.sv:535``          datapath  stuck-at          ``test-unit-acc``               ci          killed
    M12  cmd      ``cpr_cmd_issue.sv:394``    datapath  off-by-one        ``test-unit-cmd``               equivalent  proven 
-   M13  cmd      ``cpr_cmd_issue.sv:107``    datapath  stuck-at          ``test-unit-cmd``               ci          killed
+   M13  cmd      ``cpr_cmd_issue.sv:110``    datapath  stuck-at          ``test-unit-cmd``               ci          killed
    M14  cmd      ``cpr_cmd_decode.sv:73``    control   invert-condition  ``test-unit-cmddec``            ci          killed
    M15  acc      ``cpr_acc.sv:292``          control   invert-condition  ``test-unit-acc``               ci          killed
-   M17  cmd      ``cpr_cmd_issue.sv:463``    control   invert-condition  ``test-unit-cmd``               ci          killed
+   M17  cmd      ``cpr_cmd_issue.sv:465``    control   invert-condition  ``test-unit-cmd``               ci          killed
    M18  cmd      ``cpr_cmd_decode.sv:256``   datapath  swap-eq-ne        ``test-unit-cmddec``            ci          killed
    M21  cmd      ``cpr_cmd_buf.sv:69``       control   stuck-at          ``test-unit-cmd``               ci          killed
-   M22  cmd      ``cpr_cmd_fetch.sv:395``    control   stuck-at          ``test-unit-cmd``               ci          killed
+   M22  cmd      ``cpr_cmd_fetch.sv:403``    control   stuck-at          ``test-unit-cmd``               ci          killed
    M23  cmd      ``cpr_cmd_queues.sv:65``    control   stuck-at          ``test-unit-cmd``               ci          killed
    M24  acc      ``cpr_acc_lane.sv:99``      datapath  stuck-at          ``test-unit-acc``               ci          killed
    M25  dma      ``cpr_dma_track.sv:81``     datapath  stuck-at          ``test-unit-dma``               equivalent  proven 
@@ -320,9 +321,9 @@ and M47, whose modules have not changed since.
    M31  dma      ``cpr_dma_st.sv:83``        control   drop-term         ``test-unit-dma``               ci          killed
    M32  dma      ``cpr_dma.sv:400``          control   stuck-at          ``test-unit-dma``               ci          killed
    M33  acc      ``cpr_acc_lane.sv:162``     datapath  stuck-at          ``test-unit-acc``               ci          killed
-   M34  tmu      ``cpr_tmu_rmw.sv:536``      control   stuck-at          ``test-unit-tmu``               ci          killed
-   M36  tmu      ``cpr_tmu_rmw.sv:648``      control   stuck-at          ``test-unit-tmu``               ci          killed
-   M37  tmu      ``cpr_tmu_rmw.sv:579``      datapath  stuck-at          ``test-unit-tmu``               ci          killed
+   M34  tmu      ``cpr_tmu_rmw.sv:540``      control   stuck-at          ``test-unit-tmu``               ci          killed
+   M36  tmu      ``cpr_tmu_rmw.sv:652``      control   stuck-at          ``test-unit-tmu``               ci          killed
+   M37  tmu      ``cpr_tmu_rmw.sv:583``      datapath  stuck-at          ``test-unit-tmu``               ci          killed
    M38  sb       ``cpr_cmd_sb.sv:68``        datapath  drop-not          ``test-unit-cmd``               ci          killed
    M39  sb       ``cpr_cmd_sb.sv:101``       datapath  stuck-at          ``test-unit-cmd``               ci          killed
    M40  sb       ``cpr_cmd_sb.sv:112``       control   invert-condition  ``test-unit-cmd``               ci          killed
@@ -358,10 +359,10 @@ and M47, whose modules have not changed since.
    M74  core     ``cpr_mpa_stat.sv:144``     control   swap-lt-le        ``test-unit-core-fmt_f8``       waived      not run
    M75  red      ``cpr_red_word.sv:79``      datapath  swap-eq-ne        ``test-unit-red``               ci          killed
    M76  tmu      ``cpr_tmu_rmw.sv:269``      datapath  swap-add-sub      ``test-unit-tmu``               ci          killed
-   M77  core     ``cpr_mpa_fetch.sv:327``    datapath  stuck-at          ``test-unit-core-fmt_f8``       ci          killed
+   M77  core     ``cpr_mpa_fetch.sv:334``    datapath  stuck-at          ``test-unit-core-fmt_f8``       ci          killed
    M78  core     ``cpr_mpa_fetch.sv:207``    control   off-by-one        ``test-unit-core-fmt_f8``       ci          killed
    M79  core     ``cpr_mpa_stream.sv:72``    control   bit-index         ``test-unit-core-fmt_f8``       ci          killed
-   M80  tmu      ``cpr_tmu_rmw.sv:597``      control   invert-condition  ``test-unit-tmu``               ci          killed
+   M80  tmu      ``cpr_tmu_rmw.sv:601``      control   invert-condition  ``test-unit-tmu``               ci          killed
    M81  tmu      ``cpr_tmu_rmw.sv:217``      control   swap-lt-le        ``test-unit-tmu``               ci          killed
    M82  tmu      ``cpr_tmu_rmw.sv:169``      control   invert-condition  ``test-unit-tmu``               ci          killed
    ===  =======  ==========================  ========  ================  ==============================  ==========  =======
