@@ -940,8 +940,11 @@ two. Each row names the commit of its figures.
        after K.
    * - Random fetch errors (6.1, 7)
      - ``test_ferr_random`` runs in the full run of ``test-unit-cmd`` and
-       ``test-unit-reduced-cmd`` (seed 5, three rounds of 25 steps, 3,789
-       and 5,253 cycles, well under 1 s), and ``sweep-cmd-ferr`` runs
+       ``test-unit-reduced-cmd`` (seed 5, three rounds of 25 steps, and
+       more up to twelve until an entry at an abort end and one without an
+       abort have been logged). In the CI run of commit 794175d it took 3
+       rounds and 4,309 cycles at full size and 4 rounds and 6,796 cycles
+       reduced, well under 1 s each, and ``sweep-cmd-ferr`` runs
        it alone over seeds 1 to 20 with twelve rounds in both builds, about
        3 s a run, outside CI. Jobs of 1 to 12 commands (ring 0) and 1 to 7
        (ring 1) are posted with engines held at random, and a third of them
